@@ -1,0 +1,149 @@
+Scarp-VPU microarchitecture
+===========================
+
+Scarp-VPU runs on one clock with one synchronous active-low reset. Instructions arrive over the issue
+port, are decoded in order by ``scp_issue``, renamed by ``scp_shadow``, placed in the instruction window
+of ``scp_seq`` and dispatched to a functional unit. Units work by element group (EG, 256 bits, a quarter
+of a register), read and write the register file ``scp_vrf`` through per-unit ports, and report back to
+the window. Responses leave in program order from the window through ``scp_issue``.
+
+.. code-block:: text
+
+   issue --> scp_issue --> scp_shadow --> scp_seq ---> scp_alu  scp_mac  scp_rq  scp_perm  scp_mask  scp_lsu
+   resp  <--  (queue,       (maps, pool,   (window,        |        read and write requests        |
+              decode,        commit,        scoreboard,    v                                       v
+              CSRs)          rollback)      dispatch)     scp_vrf (4 banks, 2R1W each)       AXI4 master
+
+Shared types, opcodes and sizes are in ``rtl/scp_pkg.sv``. The rest of this document defines the
+interfaces between the units. The ports and registers seen by software and by the system are specified
+in ``interface.rst``.
+
+Tags and age
+------------
+
+Every instruction that leaves decode, including CSR accesses, ``vset{i}vl{i}`` and illegal
+instructions, takes the next window tag (``tag_t``, 6 bits). Tags are given in program order, starting at
+0 after reset. After a trap of the instruction tagged T, the next instruction takes tag T + 1. At most 16
+instructions are in the window, so ``tag_older(a, b)`` compares any two live tags by the sign of their
+difference. Every arbiter in the block resolves a conflict in favour of the older tag, and between
+requests of one tag in favour of the lower port index.
+
+Decode to window
+----------------
+
+``scp_issue`` hands a decoded ``uop_t`` to ``scp_shadow`` with a valid/ready handshake (``dec``). The
+uop carries everything the units need, already resolved at decode:
+
+* ``unit`` and the unit's opcode ``op``. ``UNIT_NONE`` marks an instruction finished at decode
+  (``vset{i}vl{i}``, CSR access, an illegal instruction, or an instruction that updates no element).
+  Its response is in ``ltrap``, ``lcause`` and ``ldata``.
+* ``vtype``, the architectural ``vl``, the effective element count ``evl`` the unit processes (whole
+  register moves and accesses, ``vlm.v`` and ``vsm.v`` differ from ``vl``), ``vstart``, ``vxrm`` and the
+  two trap enables, all as they stood for this instruction in program order.
+* ``scalar`` holds x[rs1], the sign- or zero-extended immediate, or x[rs3] for ``scp.vrq``, when
+  ``src1_scalar`` is set. ``opb`` holds x[rs2].
+* Register groups: ``vd``, ``vs1``, ``vs2`` with ``nreg_*`` (registers in the group, 1 to 8, fractional
+  LMUL counting as 1), ``eew_*`` and ``*_mask`` (mask-register layout). ``rd_vs1``, ``rd_vs2`` say which
+  sources are read, ``rd_vs3`` that the vd group is read as a source (store data, accumulator), and
+  ``wr_vd`` that the vd group is written and so renamed. ``rd_vd`` asks for the old destination values
+  as well (merges under tu/mu/prestart, accumulators).
+* ``trappable`` (the instruction may still fault, so its response waits for the unit's status),
+  ``result`` (its response carries a scalar from the unit), ``hold_vl`` (fault-only-first: decode waits
+  for its response before the next instruction).
+
+``scp_shadow`` renames the uop into ``ruop_t``: ``pvd`` are fresh physical registers for the written
+group, ``pvd_old`` the current mapping of the vd group (the superseded registers of a writer, the data
+of a store, the accumulator of a multiply-add), ``pvs1`` and ``pvs2`` the source groups, ``pvs3`` the
+group after vs1 (the shift group of ``scp.vrq``) and ``pv0`` the current v0. Entries past ``nreg_*`` are
+don't-care. Allocation is all-or-nothing and stalls while the pool is short.
+
+Window, scoreboard and dispatch
+-------------------------------
+
+``scp_seq`` holds 16 entries in program order. Each functional unit has its own dispatch port
+(``disp_valid``, ``disp_ready``, ``disp_uop``). Instructions of one unit are dispatched in program order;
+units do not wait for each other. A killed instruction is never dispatched, including in the kill cycle.
+
+The scoreboard is one ready bit per physical EG (48 x 4), exported as ``eg_ready``. The bits of a
+register are cleared when the register is allocated and each is set at the end of the cycle in which
+that EG's write is granted. Registers 0 to 31 are ready after reset. A register-file read is granted
+only for an EG whose ready bit is set.
+
+Register file
+-------------
+
+Physical register p, EG k is held in bank (p + k) mod 4 at address p. Each bank has two read ports and
+one write port. The register file has ``NRP`` (4) read request ports and one write request port per
+unit, numbered by ``unit_e``; ports of units that are not built are tied off at the top level.
+
+Read
+  A unit drives ``vrf_rreq_t`` {valid, preg, eg, tag} from a register. The request is granted
+  (``rgnt``) in the same cycle when its EG is ready and it is among the two oldest requests for its
+  bank. The data arrives on ``rdata`` with ``rvalid`` in the next cycle. A request that is not granted
+  may change or be withdrawn.
+Write
+  A unit drives ``vrf_wr_t`` {valid, preg, eg, tag, data} from the head of its write buffer. The oldest
+  request for a bank is granted (``wgnt``) and written at the end of the cycle. A request whose tag is
+  being killed in that cycle is never granted. Every write is a whole EG, so units merge masked-off,
+  tail and prestart elements themselves.
+Write bus
+  For each bank, ``wbus`` shows the write granted in the current cycle. Operand queues that wait for an
+  EG capture it from the write bus in that cycle, matched on preg and EG.
+
+Requests and write buffers are driven from registers, so that ``rgnt`` and ``wgnt`` are the only
+combinational paths from the register file back into a unit.
+
+Unit reports and kill
+---------------------
+
+Each unit drives one ``unit_rpt_t`` per cycle with three independent events:
+
+``rdone``
+  The instruction has made its last register-file read. Every dispatched instruction reports it once,
+  even one that reads nothing.
+``done``
+  Every EG of the instruction's destination group has been written (once each), with ``done_vxsat``
+  set if any element saturated. Every dispatched instruction reports it once.
+``st``
+  Status of an instruction marked ``trappable`` or ``result``: either clear (with the scalar result in
+  ``st_data`` if any, and for a fault-only-first load that trimmed vl, ``st_vl_valid`` and the new
+  ``st_vl``), or a trap with ``st_cause``, ``st_elem`` (the first offending element) and ``st_data``
+  (tval). A unit that reports a trap goes on to write the remaining EGs of the instruction with the old
+  values (elements at or past ``st_elem`` keep their old values) and then reports ``done``.
+
+``kill`` {valid, tag} kills every instruction younger than tag. In the cycle it is valid, every unit
+drops every younger instruction from every stage, queue and buffer, and the window ignores reports
+carrying younger tags. The instruction with the kill tag itself carries on.
+
+Commit, release and rollback
+----------------------------
+
+The oldest entry that has not responded commits when its response is known: at once for a
+non-trappable instruction without a result, at its ``st`` report otherwise. Commit sends a ``cmt_t`` to
+the response queue in ``scp_issue`` and moves the entry's new registers into the committed map.
+
+An entry retires in program order once it has committed, reported ``rdone`` and reported ``done``.
+Retirement returns its ``pvd_old`` registers (for a writer) to the pool and merges its vxsat into the
+CSR (``vxsat_set``). Because retirement is in order, a superseded register is released only after its
+own writer, every reader older than its superseder, and the superseder itself are finished.
+
+A trap at the head entry T commits T (as partly written), sends the trap response and, in the same
+cycle, raises ``kill`` with T's tag and ``rollback`` towards ``scp_issue``: the speculative map is
+reloaded from the committed map, the registers allocated by killed entries return to the pool as one
+bitmap OR, the window tail moves back to T + 1, and ``scp_issue`` flushes its queue and decode stage and
+restores T's vtype and vl with vstart at the offending element (unchanged for an illegal instruction).
+
+Window status towards decode
+----------------------------
+
+``win_unresp`` is set while any instruction in ``scp_shadow`` or ``scp_seq`` has not responded;
+``win_busy`` while any has not retired; ``cmt_tag`` is the tag of the oldest instruction that has not
+responded (the next tag to be given when there is none). A CSR write waits in decode until
+``win_unresp`` is clear, an access to vxsat or vcsr until ``win_busy`` is clear. A store sends nothing on
+AXI until ``cmt_tag`` is not older than its own tag.
+
+Testbench probes
+----------------
+
+The top-level tests observe two internal nets of ``scp_vpu`` to measure timing, and nothing else:
+``vrf_wbus`` (``vrf_wr_t [NBANK]``, the write bus of each bank) and ``seq_kill`` (``kill_t``).
