@@ -1,0 +1,432 @@
+module scp_issue
+  import scp_pkg::*;
+(
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_issue_valid,
+    output logic                    o_issue_ready,
+    input  logic      [   XLEN-1:0] i_issue_insn,
+    input  logic      [   XLEN-1:0] i_issue_opa,
+    input  logic      [   XLEN-1:0] i_issue_opb,
+    output logic                    o_resp_valid,
+    input  logic                    i_resp_ready,
+    output logic                    o_resp_trap,
+    output logic      [CAUSE_W-1:0] o_resp_cause,
+    output logic      [   XLEN-1:0] o_resp_data,
+    output logic                    o_dec_valid,
+    input  logic                    i_dec_ready,
+    output uop_t                    o_dec_uop,
+    input  cmt_t                    i_cmt,
+    output logic                    o_cmt_ready,
+    input  rollback_t               i_rollback,
+    input  logic                    i_win_unresp,
+    input  logic                    i_win_busy,
+    input  logic                    i_vxsat_set,
+    output region_t   [NREGION-1:0] o_regions,
+    input  buserr_t                 i_buserr,
+    output logic                    o_irq_buserr,
+    output logic                    o_busy
+);
+
+  localparam int unsigned IQ_PTR_W = $clog2(IQ_DEPTH);
+  localparam int unsigned IQ_CNT_W = $clog2(IQ_DEPTH + 1);
+  localparam int unsigned RQ_DEPTH = 4;
+  localparam int unsigned RQ_PTR_W = $clog2(RQ_DEPTH);
+  localparam int unsigned RQ_CNT_W = $clog2(RQ_DEPTH + 1);
+  localparam int unsigned UNRESP_W = TAG_W;
+
+  typedef struct packed {
+    logic [XLEN-1:0] insn;
+    logic [XLEN-1:0] opa;
+    logic [XLEN-1:0] opb;
+  } iq_entry_t;
+
+  typedef struct packed {
+    logic               trap;
+    logic [CAUSE_W-1:0] cause;
+    logic [XLEN-1:0]    data;
+  } resp_t;
+
+  logic rollback;
+
+  assign rollback = i_rollback.valid;
+
+  // issue queue
+  iq_entry_t [IQ_DEPTH-1:0] iq_r;
+  logic [IQ_PTR_W-1:0] iq_head_r;
+  logic [IQ_PTR_W-1:0] iq_tail_r;
+  logic [IQ_CNT_W-1:0] iq_count_r;
+  logic iq_push;
+  logic iq_pop;
+  logic block_r;
+  logic release_r;
+
+  assign o_issue_ready = i_rst_n && !block_r && (iq_count_r != IQ_CNT_W'(IQ_DEPTH));
+  assign iq_push = i_issue_valid && o_issue_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (iq_push) iq_r[iq_tail_r] <= '{insn: i_issue_insn, opa: i_issue_opa, opb: i_issue_opb};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || rollback) begin
+      iq_head_r  <= '0;
+      iq_tail_r  <= '0;
+      iq_count_r <= '0;
+    end else begin
+      if (iq_push) iq_tail_r <= iq_tail_r + 1'b1;
+      if (iq_pop) iq_head_r <= iq_head_r + 1'b1;
+      iq_count_r <= iq_count_r + IQ_CNT_W'(iq_push) - IQ_CNT_W'(iq_pop);
+    end
+  end
+
+  // issue is blocked from a rollback until the cycle after its trap response is taken
+  logic trap_taken;
+
+  assign trap_taken = o_resp_valid && i_resp_ready && o_resp_trap;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      block_r   <= 1'b0;
+      release_r <= 1'b0;
+    end else if (rollback) begin
+      block_r   <= 1'b1;
+      release_r <= 1'b0;
+    end else if (release_r) begin
+      block_r   <= 1'b0;
+      release_r <= 1'b0;
+    end else if (block_r && trap_taken) begin
+      release_r <= 1'b1;
+    end
+  end
+
+  // decode-time vector state
+  vtype_t vtype_r;
+  vlen_t vl_r;
+  vlen_t vstart_r;
+
+  iq_entry_t head;
+  logic head_valid;
+
+  assign head = iq_r[iq_head_r];
+  assign head_valid = iq_count_r != '0;
+
+  vxrm_e vxrm;
+  logic  rqsat_en;
+  logic  dotovf_en;
+  uop_t  vec_uop;
+  logic  vec_legal;
+
+  scp_issue_dec u_dec (
+      .i_insn     (head.insn),
+      .i_opa      (head.opa),
+      .i_opb      (head.opb),
+      .i_vtype    (vtype_r),
+      .i_vl       (vl_r),
+      .i_vstart   (vstart_r),
+      .i_vxrm     (vxrm),
+      .i_rqsat_en (rqsat_en),
+      .i_dotovf_en(dotovf_en),
+      .o_uop      (vec_uop),
+      .o_legal    (vec_legal)
+  );
+
+  logic   vset_legal;
+  vtype_t vset_vtype;
+  vlen_t  vset_vl;
+
+  scp_issue_vset u_vset (
+      .i_insn (head.insn),
+      .i_opa  (head.opa),
+      .i_opb  (head.opb),
+      .i_vl   (vl_r),
+      .o_legal(vset_legal),
+      .o_vtype(vset_vtype),
+      .o_vl   (vset_vl)
+  );
+
+  logic csr_exec;
+  logic csr_legal;
+  logic csr_write;
+  logic csr_wait_busy;
+  logic [XLEN-1:0] csr_rdata;
+  logic csr_vstart_we;
+  vlen_t csr_vstart;
+
+  scp_issue_csr u_csr (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_insn      (head.insn),
+      .i_opa       (head.opa),
+      .i_exec      (csr_exec),
+      .i_vtype     (vtype_r),
+      .i_vl        (vl_r),
+      .i_vstart    (vstart_r),
+      .i_vxsat_set (i_vxsat_set),
+      .i_buserr    (i_buserr),
+      .o_legal     (csr_legal),
+      .o_write     (csr_write),
+      .o_wait_busy (csr_wait_busy),
+      .o_rdata     (csr_rdata),
+      .o_vstart_we (csr_vstart_we),
+      .o_vstart    (csr_vstart),
+      .o_vxrm      (vxrm),
+      .o_rqsat_en  (rqsat_en),
+      .o_dotovf_en (dotovf_en),
+      .o_regions   (o_regions),
+      .o_irq_buserr(o_irq_buserr)
+  );
+
+  // instruction classes
+  logic [6:0] opcode;
+  logic [2:0] funct3;
+  logic is_vset;
+  logic is_vector;
+  logic is_csr;
+
+  assign opcode = head.insn[6:0];
+  assign funct3 = head.insn[14:12];
+  assign is_vset = (opcode == OPC_OP_V) && (funct3 == F3_OPCFG);
+  assign is_vector = ((opcode == OPC_OP_V) && !is_vset) || (opcode == OPC_CUSTOM2) ||
+      (opcode == OPC_LOAD_FP) || (opcode == OPC_STORE_FP);
+  assign is_csr = (opcode == OPC_SYSTEM) && (funct3[1:0] != 2'b00);
+
+  logic legal;
+
+  always_comb begin
+    if (is_vector) legal = vec_legal;
+    else if (is_vset) legal = vset_legal;
+    else if (is_csr) legal = csr_legal;
+    else legal = 1'b0;
+  end
+
+  // ordering stalls
+  logic dec_valid_r;
+  uop_t dec_uop_r;
+  logic [UNRESP_W-1:0] unresp_r;
+  logic hold_r;
+  logic older_unresp;
+  logic older_busy;
+  logic csr_stall;
+  logic hold_stall;
+  logic dec_load;
+  logic dec_take;
+
+  assign older_unresp = dec_valid_r || (unresp_r != '0) || i_win_unresp;
+  assign older_busy = older_unresp || i_win_busy;
+  assign csr_stall = is_csr && csr_legal && ((csr_write && older_unresp) ||
+                                             (csr_wait_busy && older_busy));
+  assign hold_stall = hold_r && older_unresp;
+
+  assign dec_take = dec_valid_r && i_dec_ready && !rollback;
+  assign dec_load = head_valid && (!dec_valid_r || i_dec_ready) && !csr_stall && !hold_stall &&
+      !rollback;
+  assign iq_pop = dec_load;
+  assign csr_exec = dec_load && is_csr;
+
+  // decoded uop
+  uop_t uop;
+
+  always_comb begin
+    uop = vec_uop;
+    if (!is_vector || !legal) begin
+      uop.unit = UNIT_NONE;
+      uop.rd_vs1 = 1'b0;
+      uop.rd_vs2 = 1'b0;
+      uop.rd_vs3 = 1'b0;
+      uop.rd_vd = 1'b0;
+      uop.wr_vd = 1'b0;
+      uop.trappable = 1'b0;
+      uop.result = 1'b0;
+      uop.hold_vl = 1'b0;
+      uop.ltrap = !legal;
+      uop.lcause = legal ? '0 : CAUSE_ILLEGAL;
+      if (!legal) uop.ldata = head.insn;
+      else if (is_vset) uop.ldata = XLEN'(vset_vl);
+      else uop.ldata = csr_rdata;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dec_valid_r <= 1'b0;
+      hold_r <= 1'b0;
+    end else if (rollback) begin
+      dec_valid_r <= 1'b0;
+      hold_r <= 1'b0;
+    end else begin
+      if (dec_load) dec_valid_r <= 1'b1;
+      else if (dec_take) dec_valid_r <= 1'b0;
+      if (dec_load) hold_r <= uop.hold_vl;
+      else if (!older_unresp) hold_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dec_load) dec_uop_r <= uop;
+  end
+
+  assign o_dec_valid = dec_valid_r;
+  assign o_dec_uop   = dec_uop_r;
+
+  // instructions handed on and not yet responded to
+  logic cmt_take;
+
+  assign cmt_take = i_cmt.valid && o_cmt_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || rollback) begin
+      unresp_r <= '0;
+    end else begin
+      unresp_r <= unresp_r + UNRESP_W'(dec_take) - UNRESP_W'(cmt_take);
+    end
+  end
+
+  // vtype, vl and vstart in program order
+  logic vset_load;
+  logic vector_load;
+
+  assign vset_load   = dec_load && is_vset && vset_legal;
+  assign vector_load = dec_load && is_vector && vec_legal;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vtype_r <= VTYPE_RESET;
+      vl_r <= '0;
+    end else if (rollback) begin
+      vtype_r <= i_rollback.vtype;
+      vl_r <= i_rollback.vl;
+    end else if (vset_load) begin
+      vtype_r <= vset_vtype;
+      vl_r <= vset_vl;
+    end else if (cmt_take && i_cmt.vl_valid) begin
+      vl_r <= i_cmt.vl;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vstart_r <= '0;
+    end else if (rollback) begin
+      vstart_r <= i_rollback.vstart;
+    end else if (vset_load || vector_load) begin
+      vstart_r <= '0;
+    end else if (csr_vstart_we) begin
+      vstart_r <= csr_vstart;
+    end
+  end
+
+  // response queue
+  resp_t [RQ_DEPTH-1:0] rq_r;
+  logic [RQ_PTR_W-1:0] rq_head_r;
+  logic [RQ_PTR_W-1:0] rq_tail_r;
+  logic [RQ_CNT_W-1:0] rq_count_r;
+  logic rq_pop;
+
+  assign o_cmt_ready = rq_count_r != RQ_CNT_W'(RQ_DEPTH);
+  assign rq_pop = o_resp_valid && i_resp_ready;
+
+  // entries are reset so that the response outputs are known from reset on
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rq_r <= '0;
+    else if (cmt_take)
+      rq_r[rq_tail_r] <= '{trap: i_cmt.trap, cause: i_cmt.cause, data: i_cmt.data};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rq_head_r  <= '0;
+      rq_tail_r  <= '0;
+      rq_count_r <= '0;
+    end else begin
+      if (cmt_take) rq_tail_r <= rq_tail_r + 1'b1;
+      if (rq_pop) rq_head_r <= rq_head_r + 1'b1;
+      rq_count_r <= rq_count_r + RQ_CNT_W'(cmt_take) - RQ_CNT_W'(rq_pop);
+    end
+  end
+
+  resp_t rq_head;
+
+  assign rq_head = rq_r[rq_head_r];
+  assign o_resp_valid = i_rst_n && (rq_count_r != '0);
+  assign o_resp_trap = rq_head.trap;
+  assign o_resp_cause = rq_head.cause;
+  assign o_resp_data = rq_head.data;
+
+  assign o_busy = head_valid || dec_valid_r || (rq_count_r != '0);
+
+`ifndef SYNTHESIS
+  // handshakes
+  a_dec_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_dec_valid && !i_dec_ready && !rollback |=> o_dec_valid && $stable(
+      o_dec_uop
+  ));
+  a_resp_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_resp_valid && !i_resp_ready |=> o_resp_valid && $stable(
+      {o_resp_trap, o_resp_cause, o_resp_data}
+  ));
+  a_resp_clear_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_resp_valid && !o_resp_trap |-> o_resp_cause == '0);
+
+  // queues
+  a_iq_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) iq_count_r <= IQ_CNT_W'(IQ_DEPTH));
+  a_iq_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      iq_tail_r - iq_head_r == iq_count_r[IQ_PTR_W-1:0]);
+  a_rq_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_count_r <= RQ_CNT_W'(RQ_DEPTH));
+  a_rq_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rq_tail_r - rq_head_r == rq_count_r[RQ_PTR_W-1:0]);
+
+  // commits and rollback
+  a_cmt_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmt.valid |-> unresp_r != '0);
+  a_rollback_on_trap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rollback |-> cmt_take && i_cmt.trap);
+  a_blocked_after_trap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rollback |=> !o_issue_ready);
+  a_trap_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      trap_taken |=> !o_issue_ready ##1 !block_r);
+
+  // ordering
+  a_csr_write_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      csr_exec && csr_legal && csr_write |-> !dec_valid_r && (unresp_r == '0) && !i_win_unresp);
+  a_vl_update_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmt_take && i_cmt.vl_valid |-> !vset_load);
+  a_vstart_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vstart_r < vlen_t'(VLEN));
+  a_hold_vl :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r && older_unresp |-> !dec_load);
+  a_vstart_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vector_load |=> vstart_r == '0);
+  a_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_r |-> !o_issue_ready);
+
+  // decoded uops
+  a_unit_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_load && (uop.unit != UNIT_NONE) |-> is_vector && vec_legal && !uop.ltrap);
+  a_local_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_load && (uop.unit == UNIT_NONE) |-> !uop.wr_vd && !uop.rd_vd && !uop.trappable &&
+      !uop.result && !uop.hold_vl);
+  a_group_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_load && uop.wr_vd |-> (uop.nreg_vd != '0) && (uop.nreg_vd <= 4'(MAX_GRP)) &&
+      ({1'b0, uop.vd} + {2'b00, uop.nreg_vd} <= 6'(NARCH)));
+  a_trap_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_load && uop.ltrap |-> uop.lcause == CAUSE_ILLEGAL && uop.ldata == head.insn);
+  a_unresp_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unresp_r <= UNRESP_W'(WIN + 2));
+`endif
+
+endmodule
