@@ -57,6 +57,34 @@ of a store, the accumulator of a multiply-add), ``pvs1`` and ``pvs2`` the source
 group after vs1 (the shift group of ``scp.vrq``) and ``pv0`` the current v0. Entries past ``nreg_*`` are
 don't-care. Allocation is all-or-nothing and stalls while the pool is short.
 
+Rename has no holding stage. ``scp_shadow`` raises ``ren_valid`` only in a cycle in which it accepts a
+``dec`` uop, which it does only while the window has room (``ren_ready``), enough preselected free
+registers are at hand and no trap waits at the commit point, so ``ren_valid`` is never high in a kill
+cycle and the uop enters the window at the end of that cycle with the tag ``ren_tag``. The rest of the
+link between the two units is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signals
+     - Direction
+     - Meaning
+   * - ``cand_valid``, ``cand_uop``, ``cand_st_*``
+     - seq to shadow
+     - The oldest entry that has not responded (tag ``cmt_tag``) and the status its unit reported
+   * - ``cmt_fire``, ``cmt_kill``
+     - shadow to seq
+     - That entry responds in this cycle, with a trap when ``cmt_kill`` is set
+   * - ``ret_valid``, ``ret_release``, ``ret_nreg``, ``ret_pvd_old``, ``ret_vxsat``
+     - seq to shadow
+     - The oldest entry retires in this cycle, with the registers it supersedes
+   * - ``seq_unresp``, ``seq_busy``
+     - seq to shadow
+     - Some entry has not responded, or has not retired
+
+While the commit point holds a known trap, ``scp_seq`` withdraws ``disp_valid`` without a handshake,
+since every younger instruction is about to be killed.
+
 Window, scoreboard and dispatch
 -------------------------------
 
