@@ -83,7 +83,17 @@ link between the two units is:
      - Some entry has not responded, or has not retired
 
 While the commit point holds a known trap, ``scp_seq`` withdraws ``disp_valid`` without a handshake,
-since every younger instruction is about to be killed.
+since every younger instruction is about to be killed, and ``scp_shadow`` renames nothing.
+
+The lowest eight free registers are preselected into a register together with their count, so
+allocation only compares ``nreg_vd`` with the count. A register released or restored in one cycle can
+be allocated from the second cycle after it. A status report is recorded in the window at the end of its
+cycle and the response is offered from the next cycle. A non-trappable instruction without a result is
+offered from the cycle after its rename, so an instruction never commits in its own rename cycle. When a
+commit and a rename name one architectural register in the same cycle, the committed map takes the
+committing instruction's register and the speculative map the renamed one's. In a kill cycle the
+speculative map is reloaded from the committed map including that cycle's commit of T. One entry
+retires per cycle.
 
 Window, scoreboard and dispatch
 -------------------------------
