@@ -77,7 +77,13 @@ package scp_pkg;
     logic [2:0] vlmul;
   } vtype_t;
 
-  localparam vtype_t VTYPE_RESET = '{vill: 1'b1, vma: 1'b0, vta: 1'b0, vsew: SEW8, vlmul: 3'd0};
+  localparam vtype_t VTYPE_RESET = '{
+      vill: 1'b1,
+      vma: 1'b0,
+      vta: 1'b0,
+      vsew: SEW8,
+      vlmul: 3'd0
+  };
 
   typedef enum logic [1:0] {
     VXRM_RNU = 2'd0,
@@ -227,56 +233,56 @@ package scp_pkg;
 
   // decoded instruction, as it leaves scp_issue
   typedef struct packed {
-    unit_e             unit;
-    logic [OP_W-1:0]   op;
-    vtype_t            vtype;
-    vlen_t             vl;
-    vlen_t             evl;
-    vlen_t             vstart;
-    vxrm_e             vxrm;
-    logic              rqsat_en;
-    logic              dotovf_en;
-    logic              vm;
-    logic [AREG_W-1:0] vd;
-    logic [AREG_W-1:0] vs1;
-    logic [AREG_W-1:0] vs2;
-    logic              src1_scalar;
-    logic [XLEN-1:0]   scalar;
-    logic [XLEN-1:0]   opb;
-    logic              rd_vs1;
-    logic              rd_vs2;
-    logic              rd_vs3;
-    logic              rd_vd;
-    logic              wr_vd;
-    logic [3:0]        nreg_vd;
-    logic [3:0]        nreg_vs1;
-    logic [3:0]        nreg_vs2;
-    sew_e              eew_vd;
-    sew_e              eew_vs1;
-    sew_e              eew_vs2;
-    logic              vd_mask;
-    logic              vs1_mask;
-    logic              vs2_mask;
-    lsu_mode_e         lsu_mode;
-    logic [2:0]        nf;
-    logic              trappable;
-    logic              result;
-    logic              hold_vl;
-    logic              ltrap;
+    unit_e              unit;
+    logic [OP_W-1:0]    op;
+    vtype_t             vtype;
+    vlen_t              vl;
+    vlen_t              evl;
+    vlen_t              vstart;
+    vxrm_e              vxrm;
+    logic               rqsat_en;
+    logic               dotovf_en;
+    logic               vm;
+    logic [AREG_W-1:0]  vd;
+    logic [AREG_W-1:0]  vs1;
+    logic [AREG_W-1:0]  vs2;
+    logic               src1_scalar;
+    logic [XLEN-1:0]    scalar;
+    logic [XLEN-1:0]    opb;
+    logic               rd_vs1;
+    logic               rd_vs2;
+    logic               rd_vs3;
+    logic               rd_vd;
+    logic               wr_vd;
+    logic [3:0]         nreg_vd;
+    logic [3:0]         nreg_vs1;
+    logic [3:0]         nreg_vs2;
+    sew_e               eew_vd;
+    sew_e               eew_vs1;
+    sew_e               eew_vs2;
+    logic               vd_mask;
+    logic               vs1_mask;
+    logic               vs2_mask;
+    lsu_mode_e          lsu_mode;
+    logic [2:0]         nf;
+    logic               trappable;
+    logic               result;
+    logic               hold_vl;
+    logic               ltrap;
     logic [CAUSE_W-1:0] lcause;
-    logic [XLEN-1:0]   ldata;
+    logic [XLEN-1:0]    ldata;
   } uop_t;
 
   // renamed instruction, as it enters the window and the units
   typedef struct packed {
-    uop_t                          u;
-    tag_t                          tag;
+    uop_t                           u;
+    tag_t                           tag;
     logic [MAX_GRP-1:0][PREG_W-1:0] pvd;
     logic [MAX_GRP-1:0][PREG_W-1:0] pvd_old;
     logic [MAX_GRP-1:0][PREG_W-1:0] pvs1;
     logic [MAX_GRP-1:0][PREG_W-1:0] pvs2;
     logic [MAX_GRP-1:0][PREG_W-1:0] pvs3;
-    preg_t                         pv0;
+    preg_t                          pv0;
   } ruop_t;
 
   // register-file read request, one per unit read port
@@ -298,19 +304,19 @@ package scp_pkg;
 
   // per-unit events towards the window
   typedef struct packed {
-    logic         rdone_valid;
-    tag_t         rdone_tag;
-    logic         done_valid;
-    tag_t         done_tag;
-    logic         done_vxsat;
-    logic         st_valid;
-    tag_t         st_tag;
-    logic         st_trap;
+    logic               rdone_valid;
+    tag_t               rdone_tag;
+    logic               done_valid;
+    tag_t               done_tag;
+    logic               done_vxsat;
+    logic               st_valid;
+    tag_t               st_tag;
+    logic               st_trap;
     logic [CAUSE_W-1:0] st_cause;
-    vlen_t        st_elem;
-    logic [XLEN-1:0] st_data;
-    logic         st_vl_valid;
-    vlen_t        st_vl;
+    vlen_t              st_elem;
+    logic [XLEN-1:0]    st_data;
+    logic               st_vl_valid;
+    vlen_t              st_vl;
   } unit_rpt_t;
 
   typedef struct packed {

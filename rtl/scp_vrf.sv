@@ -1,17 +1,17 @@
 module scp_vrf
   import scp_pkg::*;
 (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  vrf_rreq_t [NRREQ-1:0]                i_rreq,
-    output logic      [NRREQ-1:0]                o_rgnt,
-    output logic      [NRREQ-1:0]                o_rvalid,
-    output eg_data_t  [NRREQ-1:0]                o_rdata,
-    input  vrf_wr_t   [NUNIT-1:0]                i_wreq,
-    output logic      [NUNIT-1:0]                o_wgnt,
-    output vrf_wr_t   [NBANK-1:0]                o_wbus,
-    input  logic      [NPHYS*EG_PER_REG-1:0]     i_eg_ready,
-    input  kill_t                                i_kill
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  vrf_rreq_t [           NRREQ-1:0] i_rreq,
+    output logic      [           NRREQ-1:0] o_rgnt,
+    output logic      [           NRREQ-1:0] o_rvalid,
+    output eg_data_t  [           NRREQ-1:0] o_rdata,
+    input  vrf_wr_t   [           NUNIT-1:0] i_wreq,
+    output logic      [           NUNIT-1:0] o_wgnt,
+    output vrf_wr_t   [           NBANK-1:0] o_wbus,
+    input  logic      [NPHYS*EG_PER_REG-1:0] i_eg_ready,
+    input  kill_t                            i_kill
 );
 
   localparam int unsigned BANK_W = $clog2(NBANK);
@@ -52,7 +52,7 @@ module scp_vrf
   always_comb begin
     for (int i = 0; i < NRREQ; i++) begin
       rd_none_older[i] = ~|rd_beats[i];
-      rd_one_older[i]  = $onehot(rd_beats[i]);
+      rd_one_older[i]  = (|rd_beats[i]) && ((rd_beats[i] & (rd_beats[i] - 1'b1)) == '0);
     end
   end
 
@@ -91,15 +91,14 @@ module scp_vrf
   always_comb begin
     for (int u = 0; u < NUNIT; u++) begin
       wr_bank[u] = vrf_bank(i_wreq[u].preg, i_wreq[u].eg);
-      wr_elig[u] = i_wreq[u].valid &&
-          !(i_kill.valid && tag_older(i_kill.tag, i_wreq[u].tag));
+      wr_elig[u] = i_wreq[u].valid && !(i_kill.valid && tag_older(i_kill.tag, i_wreq[u].tag));
     end
     for (int u = 0; u < NUNIT; u++) begin
       wr_gnt[u] = wr_elig[u];
       for (int v = 0; v < NUNIT; v++) begin
-        if (v != u && wr_elig[v] && (wr_bank[v] == wr_bank[u]) &&
-            (tag_older(i_wreq[v].tag, i_wreq[u].tag) ||
-             ((i_wreq[v].tag == i_wreq[u].tag) && (v < u)))) begin
+        if (v != u && wr_elig[v] && (wr_bank[v] == wr_bank[u]) && (tag_older(
+                i_wreq[v].tag, i_wreq[u].tag
+            ) || ((i_wreq[v].tag == i_wreq[u].tag) && (v < u)))) begin
           wr_gnt[u] = 1'b0;
         end
       end
@@ -191,8 +190,9 @@ module scp_vrf
   for (genvar i = 0; i < NRREQ; i++) begin : g_rd_assert
     // no read is granted before its element group is written
     a_read_ready :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        rd_gnt[i] |-> i_eg_ready[{i_rreq[i].preg, i_rreq[i].eg}]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_gnt[i] |-> i_eg_ready[{
+      i_rreq[i].preg, i_rreq[i].eg
+    }]);
     a_rvalid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_gnt[i] |=> o_rvalid[i]);
   end
@@ -200,11 +200,14 @@ module scp_vrf
   for (genvar u = 0; u < NUNIT; u++) begin : g_wr_assert
     // every element group is written once per allocation
     a_write_once :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        wr_gnt[u] |-> !i_eg_ready[{i_wreq[u].preg, i_wreq[u].eg}]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_gnt[u] |-> !i_eg_ready[{
+      i_wreq[u].preg, i_wreq[u].eg
+    }]);
     a_write_not_killed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        wr_gnt[u] |-> !(i_kill.valid && tag_older(i_kill.tag, i_wreq[u].tag)));
+        wr_gnt[u] |-> !(i_kill.valid && tag_older(
+        i_kill.tag, i_wreq[u].tag
+    )));
     a_write_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_wreq[u].valid |-> (i_wreq[u].preg < PREG_W'(NPHYS)));
