@@ -185,3 +185,67 @@ Testbench probes
 
 The top-level tests observe two internal nets of ``scp_vpu`` to measure timing, and nothing else:
 ``vrf_wbus`` (``vrf_wr_t [NBANK]``, the write bus of each bank) and ``seq_kill`` (``kill_t``).
+
+Load-store unit
+---------------
+
+``scp_lsu`` keeps up to eight dispatched loads and stores in an instruction table in program order.
+Five pointers walk the table: the address check, the read-address generator, the old-value fetch, the
+load drain and the store path. Each pointer passes over entries of the other kind, so loads and stores
+proceed independently of each other except where their byte ranges meet. An entry leaves the table
+from its head once a load has written its last EG, or once a store has sent its last beat and received
+its last B response.
+
+Address check
+  At dispatch the unit computes the byte range of the body elements (vstart to evl). In the next cycle
+  ``scp_lsu_check`` compares the whole range against the eight regions and tests the base for
+  alignment. If the range lies inside one region that permits the access and the base is aligned, the
+  instruction is clear, and the ``st`` report leaves at most 3 cycles after dispatch. Otherwise the
+  checker steps from vstart one granule per cycle. A step covers the elements up to the end of the
+  current 32-byte granule and never crosses a 256-element group of v0, so it holds at most 32 elements.
+  The checker stops at the first active element that is misaligned or lies in a granule that no
+  region permits. For a masked access it reads the v0 EG it needs through the
+  load mask port, and only once that EG is written, because v0 may come from a load that is still
+  draining through the same queue. A fault shortens the access to the beats below the one that holds the
+  faulting element.
+Reads
+  ``scp_lsu_rob`` cuts the range of a checked load into INCR bursts at 256-byte boundaries, so no burst
+  is longer than eight beats or crosses 4 KB, and gives each burst a free slot of the 128-entry reorder
+  buffer. The slot number is the ARID, and beat b of the burst is stored in row (slot, address bits
+  [7:5]). R data is always accepted. A queue of slot numbers in program order lets the drain read the
+  rows in order, one beat per cycle, and frees each slot after its last row is read.
+Drain
+  ``scp_lsu_drain`` walks the beat positions of a load and forms each destination EG from two
+  consecutive beats rotated by the base address bits [4:0]. It merges the EG with the old destination
+  value and v0 through ``scp_mask_elem`` and writes it from a four-entry write buffer. Old values are read
+  only for EGs that are not entirely new.
+Stores
+  ``scp_lsu_st`` starts a store once every older instruction has responded (``cmt_tag``). It reads the
+  store data and v0 EG by EG, rotates them into beats with byte strobes for the active body elements
+  below the fault, and sends the bursts on AWID 0. W beats of a burst follow its AW handshake.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Use
+   * - ``rreq[0]``
+     - old destination EGs of loads
+   * - ``rreq[1]``
+     - v0 of loads, shared with the address check
+   * - ``rreq[2]``
+     - store data EGs
+   * - ``rreq[3]``
+     - v0 of stores
+
+A load sends no AR until every older store whose byte range overlaps it has received its last B
+response, and a store sends nothing until every older overlapping load has written its destination. Ranges
+that wrap past the top of the address space are treated as overlapping everything. Reports of
+``rdone`` and ``done`` are given together, after the last EG write of a load or the last data read of a
+store.
+
+On a kill, younger entries leave the table in the same cycle. A burst of a killed load that is still
+outstanding keeps its slot, which is freed when the last beat arrives, so the ID is never reused while a
+response for it can still come. The AR channel completes a handshake that is already offered. A store starts only after it has
+responded, so it is never killed afterwards, and its entry ignores kills from then on. This matters
+because the window may hand its tag to a new instruction before the store's last B response returns.

@@ -1,0 +1,282 @@
+module scp_lsu_check
+  import scp_pkg::*;
+#(
+    parameter int unsigned IDX_W = 3
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_valid,
+    input  logic     [     IDX_W-1:0] i_idx,
+    input  tag_t                      i_tag,
+    input  logic                      i_store,
+    input  logic                      i_ff,
+    input  logic     [           1:0] i_wshift,
+    input  logic     [AXI_ADDR_W-1:0] i_base,
+    input  vlen_t                     i_vstart,
+    input  vlen_t                     i_evl,
+    input  logic                      i_vm,
+    input  preg_t                     i_pv0,
+    input  logic     [AXI_ADDR_W-1:0] i_lo,
+    input  logic     [AXI_ADDR_W-1:0] i_last,
+    input  logic                      i_wrap,
+    input  region_t  [   NREGION-1:0] i_regions,
+    input  kill_t                     i_kill,
+    output logic                      o_advance,
+    output logic                      o_fetch_push,
+    input  logic                      i_fetch_ready,
+    output preg_t                     o_fetch_preg,
+    output logic     [      EG_W-1:0] o_fetch_eg,
+    output tag_t                      o_fetch_tag,
+    input  logic                      i_fetch_valid,
+    input  eg_data_t                  i_fetch_data,
+    output logic                      o_fetch_pop,
+    output logic                      o_res_valid,
+    output logic     [     IDX_W-1:0] o_res_idx,
+    output logic                      o_res_fault,
+    output logic                      o_res_trap,
+    output vlen_t                     o_res_cut,
+    output logic     [AXI_ADDR_W-1:0] o_res_last,
+    output logic                      o_res_empty,
+    output logic                      o_st_valid,
+    output tag_t                      o_st_tag,
+    output logic                      o_st_trap,
+    output logic     [   CAUSE_W-1:0] o_st_cause,
+    output vlen_t                     o_st_elem,
+    output logic     [      XLEN-1:0] o_st_data,
+    output logic                      o_st_vl_valid,
+    output vlen_t                     o_st_vl,
+    output logic                      o_idle
+);
+
+
+
+  typedef enum logic [1:0] {
+    CHK_IDLE,
+    CHK_STEP,
+    CHK_MASK_REQ,
+    CHK_MASK_WAIT
+  } chk_state_e;
+
+  localparam int unsigned STEP_MAX = DLEN_B;
+  localparam int unsigned STEP_W = $clog2(STEP_MAX);
+
+  chk_state_e                  state_r;
+  chk_state_e                  state_nxt;
+  vlen_t                       elem_r;
+  vlen_t                       elem_nxt;
+  logic       [AXI_ADDR_W-1:0] addr_r;
+  logic       [AXI_ADDR_W-1:0] addr_nxt;
+  eg_data_t                    mask_r;
+  logic       [           1:0] mask_eg_r;
+  logic                        mask_ok_r;
+
+  logic                        killed;
+  logic                        aligned;
+  logic                        empty;
+  logic                        range_inside;
+  logic                        elem_inside;
+  logic                        mask_missing;
+  logic       [           4:0] granule_left;
+  vlen_t                       step_last;
+  logic       [      STEP_W:0] step_count;
+  logic       [  STEP_MAX-1:0] step_window;
+  logic       [  STEP_MAX-1:0] step_active;
+  logic       [    STEP_W-1:0] step_first;
+  vlen_t                       fault_elem;
+  logic       [AXI_ADDR_W-1:0] fault_addr;
+  logic       [AXI_ADDR_W-1:0] elem_bytes;
+
+  logic                        finish;
+  logic                        finish_fault;
+  logic                        finish_misalign;
+
+  assign killed = i_kill.valid && tag_older(i_kill.tag, i_tag);
+  assign elem_bytes = AXI_ADDR_W'(1) << i_wshift;
+  assign aligned = (i_base & (elem_bytes - 1'b1)) == '0;
+  assign empty = i_vstart >= i_evl;
+
+  // whole range and single element against the regions
+  scp_lsu_region u_range (
+      .i_regions(i_regions),
+      .i_first  (i_lo[AXI_ADDR_W-1:5]),
+      .i_last   (i_last[AXI_ADDR_W-1:5]),
+      .i_write  (i_store),
+      .o_inside (range_inside)
+  );
+
+  scp_lsu_region u_elem (
+      .i_regions(i_regions),
+      .i_first  (addr_r[AXI_ADDR_W-1:5]),
+      .i_last   (addr_r[AXI_ADDR_W-1:5]),
+      .i_write  (i_store),
+      .o_inside (elem_inside)
+  );
+
+  assign mask_missing = !i_vm && !(mask_ok_r && mask_eg_r == elem_r[9:8]);
+
+  // one step covers the elements up to the end of the granule, of the v0 eg and of the body
+  assign granule_left = (5'd31 - addr_r[4:0]) >> i_wshift;
+
+  always_comb begin
+    step_last = elem_r + vlen_t'(granule_left);
+    if (step_last[VL_W-1:8] != elem_r[VL_W-1:8]) begin
+      step_last = {elem_r[VL_W-1:8], 8'hff};
+    end
+    if (step_last >= i_evl) begin
+      step_last = i_evl - 1'b1;
+    end
+    step_count  = (STEP_W + 1)'(step_last - elem_r) + 1'b1;
+    step_window = STEP_MAX'(mask_r >> elem_r[7:0]);
+    step_active = ~({STEP_MAX{1'b1}} << step_count) & (i_vm ? '1 : step_window);
+    step_first  = '0;
+    for (int b = STEP_MAX - 1; b >= 0; b--) begin
+      if (step_active[b]) begin
+        step_first = STEP_W'(b);
+      end
+    end
+  end
+
+  assign fault_elem = elem_r + vlen_t'(step_first);
+  assign fault_addr = addr_r + (AXI_ADDR_W'(step_first) << i_wshift);
+
+  // The access stops before the beat of the faulting element. Active elements below it in that
+  // beat cannot exist, since they share its granule or its misalignment.
+
+  // stepper
+  always_comb begin
+    state_nxt = state_r;
+    elem_nxt = elem_r;
+    addr_nxt = addr_r;
+    finish = 1'b0;
+    finish_fault = 1'b0;
+    finish_misalign = 1'b0;
+    o_fetch_push = 1'b0;
+    o_fetch_pop = 1'b0;
+    case (state_r)
+      CHK_IDLE: begin
+        if (i_valid && !killed) begin
+          if (empty || (range_inside && aligned && !i_wrap)) begin
+            finish = 1'b1;
+          end else begin
+            state_nxt = CHK_STEP;
+            elem_nxt  = i_vstart;
+            addr_nxt  = i_lo;
+          end
+        end
+      end
+      CHK_STEP: begin
+        if (elem_r >= i_evl) begin
+          finish = 1'b1;
+        end else if (mask_missing) begin
+          state_nxt = CHK_MASK_REQ;
+        end else if (step_active != '0 && (!aligned || !elem_inside)) begin
+          finish = 1'b1;
+          finish_fault = 1'b1;
+          finish_misalign = !aligned;
+        end else begin
+          elem_nxt = step_last + 1'b1;
+          addr_nxt = addr_r + (AXI_ADDR_W'(step_count) << i_wshift);
+        end
+      end
+      CHK_MASK_REQ: begin
+        o_fetch_push = 1'b1;
+        if (i_fetch_ready) begin
+          state_nxt = CHK_MASK_WAIT;
+        end
+      end
+      default: begin
+        if (i_fetch_valid) begin
+          o_fetch_pop = 1'b1;
+          state_nxt   = CHK_STEP;
+        end
+      end
+    endcase
+    if (finish) begin
+      state_nxt = CHK_IDLE;
+    end
+    if (killed) begin
+      state_nxt = CHK_IDLE;
+      o_fetch_push = 1'b0;
+    end
+  end
+
+  assign o_advance = finish && !killed;
+  assign o_fetch_preg = i_pv0;
+  assign o_fetch_eg = elem_r[9:8];
+  assign o_fetch_tag = i_tag;
+  assign o_idle = state_r == CHK_IDLE;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= CHK_IDLE;
+      elem_r <= '0;
+      addr_r <= '0;
+      mask_ok_r <= 1'b0;
+      mask_eg_r <= '0;
+      o_res_valid <= 1'b0;
+      o_st_valid <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      elem_r  <= elem_nxt;
+      addr_r  <= addr_nxt;
+      if (state_r == CHK_IDLE) begin
+        mask_ok_r <= 1'b0;
+      end
+      if (o_fetch_pop) begin
+        mask_ok_r <= 1'b1;
+        mask_eg_r <= elem_r[9:8];
+      end
+      o_res_valid <= o_advance;
+      o_st_valid  <= o_advance;
+    end
+  end
+
+  // result of the finished check
+  always_ff @(posedge i_clk) begin
+    if (o_fetch_pop) begin
+      mask_r <= i_fetch_data;
+    end
+    if (o_advance) begin
+      o_res_idx <= i_idx;
+      o_res_fault <= finish_fault;
+      o_res_trap <= finish_fault && (!i_ff || fault_elem == '0);
+      o_res_cut <= finish_fault ? fault_elem : i_evl;
+      o_res_last <= finish_fault ? {fault_addr[AXI_ADDR_W-1:5], 5'd0} - 1'b1 : i_last;
+      o_res_empty <= empty || (finish_fault && fault_addr[AXI_ADDR_W-1:5] == i_lo[AXI_ADDR_W-1:5]);
+      o_st_tag <= i_tag;
+      o_st_trap <= finish_fault && (!i_ff || fault_elem == '0);
+      o_st_cause <= i_store ? (finish_misalign ? CAUSE_ST_MISALIGN : CAUSE_ST_ACCESS) :
+          (finish_misalign ? CAUSE_LD_MISALIGN : CAUSE_LD_ACCESS);
+      o_st_elem <= finish_fault ? fault_elem : '0;
+      o_st_data <= (finish_fault && (!i_ff || fault_elem == '0)) ? fault_addr : '0;
+      o_st_vl_valid <= finish_fault && i_ff && fault_elem != '0;
+      o_st_vl <= fault_elem;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // the state is random until the first reset, so the checks start there
+  logic armed;
+  logic unarmed;
+
+  initial armed = 1'b0;
+  assign unarmed = !i_rst_n || !armed;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      armed <= 1'b1;
+    end
+  end
+
+  step_in_range :
+  assert property (@(posedge i_clk) disable iff (unarmed) state_r == CHK_STEP |-> elem_r <= i_evl);
+
+  idle_between :
+  assert property (@(posedge i_clk) disable iff (unarmed) o_advance |=> state_r == CHK_IDLE);
+
+  push_held :
+  assert property (@(posedge i_clk) disable iff (unarmed)
+    o_fetch_push && !i_fetch_ready && !killed |=> state_r == CHK_MASK_REQ);
+`endif
+
+endmodule

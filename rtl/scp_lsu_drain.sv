@@ -1,0 +1,329 @@
+module scp_lsu_drain
+  import scp_pkg::*;
+#(
+    parameter int unsigned IDX_W = 3
+) (
+    input logic                            i_clk,
+    input logic                            i_rst_n,
+    input kill_t                           i_kill,
+    input logic                            i_fe_valid,
+    input tag_t                            i_fe_tag,
+    input logic  [MAX_GRP-1:0][PREG_W-1:0] i_fe_pvd_old,
+
+    input  sew_e                               i_fe_eew,
+    input  logic                               i_fe_vm,
+    input  logic     [    GEG_W:0]             i_fe_egs,
+    input  logic     [   VL_W+1:0]             i_fe_new_lo,
+    input  logic     [   VL_W+1:0]             i_fe_new_hi,
+    output logic                               o_fe_next,
+    output logic                               o_old_push,
+    output logic                               o_old_skip,
+    input  logic                               i_old_ready,
+    output preg_t                              o_old_preg,
+    output logic     [   EG_W-1:0]             o_old_eg,
+    output logic                               o_v0_push,
+    input  logic                               i_v0_ready,
+    output logic     [   EG_W-1:0]             o_v0_eg,
+    output tag_t                               o_fe_tag,
+    input  logic                               i_dr_valid,
+    input  logic     [  IDX_W-1:0]             i_dr_idx,
+    input  tag_t                               i_dr_tag,
+    input  logic     [MAX_GRP-1:0][PREG_W-1:0] i_dr_pvd,
+    input  sew_e                               i_dr_eew,
+    input  logic                               i_dr_vm,
+    input  logic                               i_dr_vta,
+    input  logic                               i_dr_vma,
+    input  vlen_t                              i_dr_vstart,
+    input  vlen_t                              i_dr_vl,
+    input  logic                               i_dr_cut_valid,
+    input  vlen_t                              i_dr_cut,
+    input  logic     [    GEG_W:0]             i_dr_egs,
+    input  logic     [        4:0]             i_dr_off,
+    input  logic     [        2:0]             i_dr_beat0,
+    input  logic                               i_dr_empty,
+    input  logic     [    GEG_W:0]             i_dr_first,
+    input  logic     [    GEG_W:0]             i_dr_last,
+    output logic                               o_dr_next,
+    input  logic                               i_old_valid,
+    input  eg_data_t                           i_old_data,
+    output logic                               o_old_pop,
+    input  logic                               i_v0_valid,
+    input  eg_data_t                           i_v0_data,
+    output logic                               o_v0_pop,
+    output logic                               o_rob_en,
+    output logic     [        2:0]             o_rob_beat,
+    input  logic                               i_rob_ready,
+    input  eg_data_t                           i_rob_data,
+    output vrf_wr_t                            o_wreq,
+    input  logic                               i_wgnt,
+    output logic                               o_done_valid,
+    output tag_t                               o_done_tag,
+    output logic     [  IDX_W-1:0]             o_done_idx,
+    output logic                               o_idle
+);
+
+  localparam int unsigned WB_DEPTH = 4;
+  localparam int unsigned WB_IDX_W = $clog2(WB_DEPTH);
+  localparam int unsigned WB_CNT_W = WB_IDX_W + 1;
+  localparam int unsigned POS_W = GEG_W + 1;
+  localparam int unsigned BYTE_W = VL_W + 2;
+
+  typedef logic [POS_W-1:0] pos_t;
+  typedef logic [WB_IDX_W-1:0] wb_idx_t;
+
+  // old-value and mask fetch, one entry per destination eg
+  pos_t fe_eg_r;
+  logic [BYTE_W-1:0] fe_eg_lo;
+  logic fe_full_new;
+  logic fe_killed;
+  logic fe_advance;
+
+  assign fe_killed = i_kill.valid && tag_older(i_kill.tag, i_fe_tag);
+  assign fe_eg_lo = BYTE_W'({fe_eg_r, 5'd0});
+  assign fe_full_new = i_fe_vm && fe_eg_lo >= i_fe_new_lo &&
+      fe_eg_lo + BYTE_W'(DLEN_B) <= i_fe_new_hi;
+  assign fe_advance = i_fe_valid && !fe_killed && i_old_ready && (i_fe_vm || i_v0_ready);
+  assign o_fe_next = fe_advance && fe_eg_r == i_fe_egs - 1'b1;
+
+  assign o_old_push = fe_advance;
+  assign o_old_skip = fe_full_new;
+  assign o_old_preg = i_fe_pvd_old[fe_eg_r[GEG_W-1:EG_W]];
+  assign o_old_eg = fe_eg_r[EG_W-1:0];
+  assign o_v0_push = fe_advance && !i_fe_vm;
+  assign o_fe_tag = i_fe_tag;
+
+  always_comb begin
+    case (i_fe_eew)
+      SEW8: o_v0_eg = fe_eg_r[4:3];
+      SEW16: o_v0_eg = {1'b0, fe_eg_r[4]};
+      default: o_v0_eg = '0;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fe_eg_r <= '0;
+    end else if (fe_killed || o_fe_next) begin
+      fe_eg_r <= '0;
+    end else if (fe_advance) begin
+      fe_eg_r <= fe_eg_r + 1'b1;
+    end
+  end
+
+  // drain sequencer, one beat position per cycle
+  pos_t pos_r;
+  pos_t pos_end;
+  logic dr_killed;
+  logic dr_real;
+  logic dr_emit;
+  logic dr_advance;
+  logic credit_ok;
+  pos_t dr_eg;
+
+  logic a_valid_r;
+  logic a_real_r;
+  logic a_emit_r;
+  logic a_last_r;
+  logic [GEG_W-1:0] a_eg_r;
+  preg_t a_preg_r;
+  tag_t a_tag_r;
+  logic [IDX_W-1:0] a_idx_r;
+  logic [4:0] a_off_r;
+  sew_e a_eew_r;
+  logic a_vm_r;
+  logic a_vta_r;
+  logic a_vma_r;
+  vlen_t a_vstart_r;
+  vlen_t a_vl_r;
+  logic a_cut_valid_r;
+  vlen_t a_cut_r;
+  eg_data_t a_old_r;
+  eg_data_t a_v0_r;
+
+  logic [WB_CNT_W-1:0] wb_count_r;
+  logic [WB_CNT_W-1:0] wb_keep;
+  logic [WB_DEPTH-1:0] wb_killed;
+
+  assign dr_killed = i_kill.valid && tag_older(i_kill.tag, i_dr_tag);
+  assign pos_end = i_dr_egs - pos_t'(i_dr_off == '0);
+  assign dr_real = !i_dr_empty && pos_r >= i_dr_first && pos_r <= i_dr_last;
+  assign dr_emit = i_dr_off == '0 || pos_r != '0;
+  assign dr_eg = (i_dr_off == '0) ? pos_r : pos_r - 1'b1;
+  assign credit_ok = WB_CNT_W'(a_valid_r) + wb_count_r < WB_CNT_W'(WB_DEPTH);
+  assign dr_advance = i_dr_valid && !dr_killed && credit_ok && (!dr_real || i_rob_ready) &&
+      (!dr_emit || (i_old_valid && (i_dr_vm || i_v0_valid)));
+  assign o_dr_next = dr_advance && pos_r == pos_end;
+
+  assign o_rob_en = dr_advance && dr_real;
+  assign o_rob_beat = i_dr_beat0 + pos_r[2:0];
+  assign o_old_pop = dr_advance && dr_emit;
+  assign o_v0_pop = dr_advance && dr_emit && !i_dr_vm;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pos_r <= '0;
+      a_valid_r <= 1'b0;
+    end else begin
+      if (dr_killed || o_dr_next) begin
+        pos_r <= '0;
+      end else if (dr_advance) begin
+        pos_r <= pos_r + 1'b1;
+      end
+      a_valid_r <= dr_advance;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dr_advance) begin
+      a_real_r <= dr_real;
+      a_emit_r <= dr_emit;
+      a_last_r <= pos_r == pos_end;
+      a_eg_r <= dr_eg[GEG_W-1:0];
+      a_preg_r <= i_dr_pvd[dr_eg[GEG_W-1:EG_W]];
+      a_tag_r <= i_dr_tag;
+      a_idx_r <= i_dr_idx;
+      a_off_r <= i_dr_off;
+      a_eew_r <= i_dr_eew;
+      a_vm_r <= i_dr_vm;
+      a_vta_r <= i_dr_vta;
+      a_vma_r <= i_dr_vma;
+      a_vstart_r <= i_dr_vstart;
+      a_vl_r <= i_dr_vl;
+      a_cut_valid_r <= i_dr_cut_valid;
+      a_cut_r <= i_dr_cut;
+      a_old_r <= i_old_data;
+      a_v0_r <= i_dr_vm ? '0 : i_v0_data;
+    end
+  end
+
+  // rotate and merge
+  eg_data_t beat;
+  eg_data_t prev_r;
+  eg_data_t rotated;
+  eg_data_t take_new;
+  eg_data_t take_ones;
+  eg_data_t merged;
+  logic a_kill;
+  logic eg_active_unused;
+
+  assign beat = a_real_r ? i_rob_data : '0;
+  assign rotated = (a_off_r == '0) ? beat : eg_data_t'({beat, prev_r} >> {a_off_r, 3'd0});
+
+  always_ff @(posedge i_clk) begin
+    if (a_valid_r) begin
+      prev_r <= beat;
+    end
+  end
+
+  scp_mask_elem u_elem (
+      .i_eew      (a_eew_r),
+      .i_vd_mask  (1'b0),
+      .i_eg       (a_eg_r),
+      .i_evl      (a_vl_r),
+      .i_vstart   (a_vstart_r),
+      .i_cut_valid(a_cut_valid_r),
+      .i_cut      (a_cut_r),
+      .i_vm       (a_vm_r),
+      .i_v0       (a_v0_r),
+      .i_vta      (a_vta_r),
+      .i_vma      (a_vma_r),
+      .o_new      (take_new),
+      .o_ones     (take_ones),
+      .o_active   (eg_active_unused)
+  );
+
+  assign merged = (rotated & take_new) | take_ones | (a_old_r & ~(take_new | take_ones));
+  assign a_kill = i_kill.valid && tag_older(i_kill.tag, a_tag_r);
+
+  // write buffer
+  vrf_wr_t wb_r[WB_DEPTH];
+  logic [WB_DEPTH-1:0] wb_last_r;
+  logic [IDX_W-1:0] wb_idx_r[WB_DEPTH];
+  wb_idx_t wb_head_r;
+  logic wb_push;
+  logic wb_pop;
+
+  assign wb_push = a_valid_r && a_emit_r && !a_kill;
+  assign wb_pop  = wb_count_r != '0 && i_wgnt;
+
+  always_comb begin
+    wb_keep = '0;
+    for (int i = 0; i < WB_DEPTH; i++) begin
+      wb_killed[i] = i_kill.valid &&
+          tag_older(i_kill.tag, wb_r[wb_idx_t'(wb_head_r+wb_idx_t'(i))].tag);
+      if (WB_CNT_W'(i) < wb_count_r && !wb_killed[i]) begin
+        wb_keep = wb_keep + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    o_wreq = wb_r[wb_head_r];
+    o_wreq.valid = wb_count_r != '0;
+  end
+
+  assign o_done_valid = wb_pop && wb_last_r[wb_head_r];
+  assign o_done_tag   = wb_r[wb_head_r].tag;
+  assign o_done_idx   = wb_idx_r[wb_head_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_head_r  <= '0;
+      wb_count_r <= '0;
+    end else begin
+      if (wb_pop) begin
+        wb_head_r <= wb_head_r + 1'b1;
+      end
+      wb_count_r <= wb_keep - WB_CNT_W'(wb_pop) + WB_CNT_W'(wb_push);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wb_push) begin
+      wb_r[wb_idx_t'(wb_head_r+wb_idx_t'(wb_count_r))] <= '{
+          valid: 1'b1,
+          preg: a_preg_r,
+          eg: a_eg_r[EG_W-1:0],
+          tag: a_tag_r,
+          data: merged
+      };
+      wb_last_r[wb_idx_t'(wb_head_r+wb_idx_t'(wb_count_r))] <= a_last_r;
+      wb_idx_r[wb_idx_t'(wb_head_r+wb_idx_t'(wb_count_r))] <= a_idx_r;
+    end
+  end
+
+  assign o_idle = !a_valid_r && wb_count_r == '0;
+
+`ifndef SYNTHESIS
+  // the state is random until the first reset, so the checks start there
+  logic armed;
+  logic unarmed;
+
+  initial armed = 1'b0;
+  assign unarmed = !i_rst_n || !armed;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      armed <= 1'b1;
+    end
+  end
+
+  wb_bounded :
+  assert property (@(posedge i_clk) disable iff (unarmed) wb_count_r <= WB_CNT_W'(WB_DEPTH));
+
+  wb_push_fits :
+  assert property (@(posedge i_clk) disable iff (unarmed)
+    wb_push |-> wb_count_r - WB_CNT_W'(wb_pop) < WB_CNT_W'(WB_DEPTH));
+
+  wreq_stable_tag :
+  assert property (@(posedge i_clk) disable iff (unarmed)
+    o_wreq.valid && !i_wgnt && !i_kill.valid |=> o_wreq.valid && $stable(
+      o_wreq.tag
+  ));
+
+  drain_eg_in_group :
+  assert property (@(posedge i_clk) disable iff (unarmed)
+    dr_advance && dr_emit |-> dr_eg < i_dr_egs);
+`endif
+
+endmodule

@@ -1,0 +1,294 @@
+module scp_lsu_rob
+  import scp_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_ar_valid,
+    input  tag_t                      i_ar_tag,
+    input  logic     [AXI_ADDR_W-6:0] i_ar_first,
+    input  logic     [AXI_ADDR_W-6:0] i_ar_last,
+    output logic                      o_ar_next,
+    output logic                      o_axi_arvalid,
+    input  logic                      i_axi_arready,
+    output logic     [  AXI_ID_W-1:0] o_axi_arid,
+    output logic     [AXI_ADDR_W-1:0] o_axi_araddr,
+    output logic     [           7:0] o_axi_arlen,
+    output logic     [           2:0] o_axi_arsize,
+    output logic     [           1:0] o_axi_arburst,
+    input  logic                      i_axi_rvalid,
+    output logic                      o_axi_rready,
+    input  logic     [  AXI_ID_W-1:0] i_axi_rid,
+    input  logic     [AXI_DATA_W-1:0] i_axi_rdata,
+    input  logic     [           1:0] i_axi_rresp,
+    input  logic                      i_axi_rlast,
+    input  logic                      i_rd_en,
+    input  logic     [           2:0] i_rd_beat,
+    output logic                      o_rd_ready,
+    output eg_data_t                  o_rd_data,
+    input  kill_t                     i_kill,
+    output logic                      o_rerr_valid,
+    output logic     [           1:0] o_rerr_resp,
+    output logic     [AXI_ADDR_W-1:0] o_rerr_addr,
+    output logic                      o_idle
+);
+
+  localparam int unsigned NSLOTS = AXI_MAX_RD;
+  localparam int unsigned SLOT_W = $clog2(NSLOTS);
+  localparam int unsigned BEAT_W = $clog2(AXI_MAX_BEATS);
+  localparam int unsigned ROWS = NSLOTS * AXI_MAX_BEATS;
+  localparam int unsigned GRAN_W = AXI_ADDR_W - 5;
+  localparam int unsigned CHUNK_W = GRAN_W - BEAT_W;
+  localparam int unsigned CNT_W = SLOT_W + 1;
+  localparam logic [2:0] SIZE_BEAT = 3'd5;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [BEAT_W-1:0] beat_t;
+
+  // slots
+  logic  [ NSLOTS-1:0] busy_r;
+  logic  [ NSLOTS-1:0] orphan_r;
+  logic  [ NSLOTS-1:0] complete_r;
+  tag_t                slot_tag_r    [NSLOTS];
+  beat_t               slot_end_r    [NSLOTS];
+  beat_t               slot_next_r   [NSLOTS];
+  logic  [CHUNK_W-1:0] slot_chunk_r  [NSLOTS];
+  logic  [   ROWS-1:0] row_valid_r;
+
+  // drain order
+  slot_t               order_r       [NSLOTS];
+  slot_t               order_head_r;
+  logic  [  CNT_W-1:0] order_count_r;
+  logic  [  CNT_W-1:0] order_keep;
+  slot_t               head_slot;
+
+  // burst generator
+  logic                started_r;
+  logic  [ GRAN_W-1:0] cur_r;
+  logic  [ GRAN_W-1:0] burst_first;
+  logic  [ GRAN_W-1:0] burst_end;
+  logic                burst_final;
+  logic                arvalid_r;
+  logic                ar_load;
+  logic                ar_killed;
+  logic                free_found;
+  slot_t               free_slot;
+
+  logic                rd_pop;
+  logic                r_beat;
+  slot_t               r_slot;
+  logic  [ NSLOTS-1:0] slot_killed;
+  logic  [ NSLOTS-1:0] slot_free;
+
+  // free slot
+  always_comb begin
+    free_found = 1'b0;
+    free_slot  = '0;
+    for (int s = NSLOTS - 1; s >= 0; s--) begin
+      if (!busy_r[s]) begin
+        free_found = 1'b1;
+        free_slot  = slot_t'(s);
+      end
+    end
+  end
+
+  // next burst, cut at 256-byte chunks so that no burst crosses 4 KB
+  assign burst_first = started_r ? cur_r : i_ar_first;
+  assign burst_final = burst_first[GRAN_W-1:BEAT_W] == i_ar_last[GRAN_W-1:BEAT_W];
+  assign burst_end = burst_final ? i_ar_last : {burst_first[GRAN_W-1:BEAT_W], {BEAT_W{1'b1}}};
+  assign ar_killed = i_kill.valid && tag_older(i_kill.tag, i_ar_tag);
+  assign ar_load = i_ar_valid && !ar_killed && (!arvalid_r || i_axi_arready) && free_found;
+  assign o_ar_next = ar_load && burst_final;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r <= 1'b0;
+      cur_r <= '0;
+      arvalid_r <= 1'b0;
+    end else begin
+      if (arvalid_r && i_axi_arready) begin
+        arvalid_r <= 1'b0;
+      end
+      if (ar_load) begin
+        arvalid_r <= 1'b1;
+        started_r <= !burst_final;
+        cur_r <= burst_end + 1'b1;
+      end
+      if (ar_killed) begin
+        started_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_load) begin
+      o_axi_arid   <= AXI_ID_W'(free_slot);
+      o_axi_araddr <= {burst_first, 5'd0};
+      o_axi_arlen  <= 8'(burst_end[BEAT_W-1:0] - burst_first[BEAT_W-1:0]);
+    end
+  end
+
+  assign o_axi_arvalid = arvalid_r && i_rst_n;
+  assign o_axi_arsize = SIZE_BEAT;
+  assign o_axi_arburst = BURST_INCR;
+
+  // read data, never back-pressured since every burst owns its slot
+  assign o_axi_rready = i_rst_n;
+  assign r_beat = i_axi_rvalid && i_rst_n;
+  assign r_slot = slot_t'(i_axi_rid);
+
+  // drain side
+  assign head_slot = order_r[order_head_r];
+  assign o_rd_ready = order_count_r != '0 && row_valid_r[{head_slot, i_rd_beat}];
+  assign rd_pop = i_rd_en && i_rd_beat == slot_end_r[head_slot];
+
+  // kill
+  always_comb begin
+    order_keep = '0;
+    for (int i = 0; i < NSLOTS; i++) begin
+      if (CNT_W'(i) < order_count_r && !(i_kill.valid && tag_older(
+              i_kill.tag, slot_tag_r[order_r[slot_t'(order_head_r+slot_t'(i))]]
+          ))) begin
+        order_keep = order_keep + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NSLOTS; s++) begin
+      slot_killed[s] = i_kill.valid && busy_r[s] && !orphan_r[s] &&
+          tag_older(i_kill.tag, slot_tag_r[s]);
+      slot_free[s] = (rd_pop && head_slot == slot_t'(s)) ||
+          ((orphan_r[s] || slot_killed[s]) && (complete_r[s] ||
+          (r_beat && r_slot == slot_t'(s) && i_axi_rlast)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+      orphan_r <= '0;
+      complete_r <= '0;
+      row_valid_r <= '0;
+      order_head_r <= '0;
+      order_count_r <= '0;
+      for (int s = 0; s < NSLOTS; s++) begin
+        slot_next_r[s] <= '0;
+      end
+    end else begin
+      orphan_r <= orphan_r | slot_killed;
+
+      // allocation
+      if (ar_load) begin
+        busy_r[free_slot] <= 1'b1;
+        orphan_r[free_slot] <= 1'b0;
+        complete_r[free_slot] <= 1'b0;
+        slot_next_r[free_slot] <= burst_first[BEAT_W-1:0];
+        order_r[slot_t'(order_head_r+slot_t'(order_keep))] <= free_slot;
+      end
+
+      // fill
+      if (r_beat) begin
+        row_valid_r[{r_slot, slot_next_r[r_slot]}] <= 1'b1;
+        slot_next_r[r_slot] <= slot_next_r[r_slot] + 1'b1;
+        if (i_axi_rlast) begin
+          complete_r[r_slot] <= 1'b1;
+        end
+      end
+
+      // release
+      for (int s = 0; s < NSLOTS; s++) begin
+        if (slot_free[s]) begin
+          busy_r[s] <= 1'b0;
+          orphan_r[s] <= 1'b0;
+          row_valid_r[s*AXI_MAX_BEATS+:AXI_MAX_BEATS] <= '0;
+        end
+      end
+
+      if (rd_pop) begin
+        order_head_r <= order_head_r + 1'b1;
+      end
+      order_count_r <= order_keep + CNT_W'(ar_load) - CNT_W'(rd_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_load) begin
+      slot_tag_r[free_slot]   <= i_ar_tag;
+      slot_end_r[free_slot]   <= burst_end[BEAT_W-1:0];
+      slot_chunk_r[free_slot] <= burst_first[GRAN_W-1:BEAT_W];
+    end
+  end
+
+  // reorder buffer
+  scp_ram_1r1w #(
+      .DEPTH(ROWS),
+      .WIDTH(AXI_DATA_W)
+  ) u_ram (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_read_enable (i_rd_en),
+      .i_read_addr   ({head_slot, i_rd_beat}),
+      .o_read_data   (o_rd_data),
+      .i_write_enable(r_beat),
+      .i_write_addr  ({r_slot, slot_next_r[r_slot]}),
+      .i_write_data  (i_axi_rdata),
+      .i_write_mask  ('1)
+  );
+
+  // bus errors
+  assign o_rerr_valid = r_beat && i_axi_rresp[1];
+  assign o_rerr_resp = i_axi_rresp;
+  assign o_rerr_addr = {slot_chunk_r[r_slot], slot_next_r[r_slot], 5'd0};
+
+  assign o_idle = busy_r == '0 && !arvalid_r;
+
+`ifndef SYNTHESIS
+  // the state is random until the first reset, so the checks start there
+  logic armed;
+  logic unarmed;
+
+  initial armed = 1'b0;
+  assign unarmed = !i_rst_n || !armed;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      armed <= 1'b1;
+    end
+  end
+
+  ar_stable :
+  assert property (@(posedge i_clk) disable iff (unarmed)
+    o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
+      {o_axi_arid, o_axi_araddr, o_axi_arlen}
+  ));
+
+  ar_len_limit :
+  assert property (@(posedge i_clk) disable iff (unarmed)
+    o_axi_arvalid |-> o_axi_arlen < 8'(AXI_MAX_BEATS));
+
+  ar_no_4k_cross :
+  assert property (@(posedge i_clk) disable iff (unarmed)
+    o_axi_arvalid |-> {1'b0, o_axi_araddr[11:5]} + {1'b0, o_axi_arlen[6:0]} < 8'd128);
+
+  ar_id_owned :
+  assert property (@(posedge i_clk) disable iff (unarmed)
+    o_axi_arvalid |-> busy_r[slot_t'(o_axi_arid)]);
+
+  r_slot_owned :
+  assert property (@(posedge i_clk) disable iff (unarmed)
+    r_beat |-> busy_r[r_slot] && !complete_r[r_slot]);
+
+  r_last_at_end :
+  assert property (@(posedge i_clk) disable iff (unarmed)
+    r_beat |-> i_axi_rlast == (slot_next_r[r_slot] == slot_end_r[r_slot]));
+
+  drain_slot_live :
+  assert property (@(posedge i_clk) disable iff (unarmed)
+    i_rd_en |-> o_rd_ready && busy_r[head_slot] && !orphan_r[head_slot]);
+
+  order_bounded :
+  assert property (@(posedge i_clk) disable iff (unarmed) order_count_r <= CNT_W'(NSLOTS));
+`endif
+
+endmodule
