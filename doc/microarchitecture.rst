@@ -86,7 +86,8 @@ While the commit point holds a known trap, ``scp_seq`` withdraws ``disp_valid`` 
 since every younger instruction is about to be killed, and ``scp_shadow`` renames nothing.
 
 The lowest eight free registers are preselected into a register together with their count, so
-allocation only compares ``nreg_vd`` with the count. A register released or restored in one cycle can
+allocation only compares ``nreg_vd`` with the count. A group of n registers takes the n lowest free
+registers in ascending order. A register released or restored in one cycle can
 be allocated from the second cycle after it. A status report is recorded in the window at the end of its
 cycle and the response is offered from the next cycle. A non-trappable instruction without a result is
 offered from the cycle after its rename, so an instruction never commits in its own rename cycle. When a
