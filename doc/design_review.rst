@@ -1,0 +1,308 @@
+Scarp-VPU design review
+=======================
+
+The architecture was reviewed before any RTL was written, by reviewers who had only the requirements
+and the plan. They worked concrete cases through it and reported only faults they could demonstrate. A
+second review of the revised plan found five more cases. Every finding was fixed in the architecture
+before the affected unit was designed, and the fixes are part of the interface specification or of the
+microarchitecture. The table gives each failing case, its severity, the fix and the test or run that
+covers it. The last column names the cocotb tests.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 27 16 16
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Test
+   * - 1
+     - A superseded register is freed while an older instruction still reads it. At e32 m1,
+       ``vdivu.vv v10, v9, v8`` reads v8 for about 100 cycles, ``vadd.vv v11, v8, v8`` follows,
+       then ``vmv.v.i v8, 0`` supersedes v8. Freed when the last-reader tag (the vadd) finishes, the
+       register is handed to the next writer and the divide reads its data. A killed younger reader
+       that overwrote the tag loses the older reader as well, and a store stalled on W reads the new
+       owner's data.
+     - High
+     - The superseded registers of W are released only when W has committed and every instruction up
+       to and including W has made its last register read. An in-order pointer tracks this, and a
+       rollback never moves it back.
+     - Top-level tests of the sequence, of a store held by W backpressure while its data register is
+       superseded, and of a trap that kills a younger reader. Pool ownership assertion. Pipeline model.
+     - ``dv/tb/test_rollback.py::test_release_after_slow_reader``,
+       ``dv/tb/test_rollback.py::test_store_source_superseded``,
+       ``dv/tb/test_rollback.py::test_trap_kills_younger_reader``
+   * - 2
+     - CSR writes took effect at decode and survived a rollback. A ``scp.vqdot.vx`` with the overflow
+       trap enabled overflows at element 40, and a younger ``csrw`` clearing the enable completes
+       first. The handler resumes at vstart 40 with the trap disabled and a later overflow wraps
+       silently. A younger vxrm write behind a trapping ``scp.vrq`` does the same to rounding, and a
+       write-one-to-clear of the bus-error status cannot be undone at all.
+     - High
+     - A CSR write other than ``vset{i}vl{i}`` waits in decode until every older instruction has
+       received its response.
+     - Top-level tests of a trap followed by a younger trap-enable write, and of a trapping
+       ``scp.vrq`` followed by a vxrm write, resumed and compared with the unfused sequence.
+     - ``dv/tb/test_csr.py::test_trap_enable_write_after_trap``,
+       ``dv/tb/test_csr.py::test_vxrm_write_after_vrq_trap``
+   * - 3
+     - CSR writes overtook older instructions. A ``vsadd.vv`` at m8 saturates and completes 35 cycles
+       later, ``csrwi vxsat, 0`` executes at decode before that, and ``csrr vxsat`` returns 1. A
+       ``vle32.v`` at m8 followed by a write that removes the read permission of region 0 faults on
+       the beats checked after the write, though the load was legal in program order.
+     - High
+     - As in 2. Reads and writes of vxsat and vcsr also wait until every older instruction has
+       completed.
+     - Top-level tests of both sequences.
+     - ``dv/tb/test_csr.py::test_vxsat_clear_after_saturation``,
+       ``dv/tb/test_csr.py::test_region_write_after_load``
+   * - 4
+     - The 3-cycle ALU chaining target was missed. With the reset map, ``vadd.vv v1, v5, v9`` then
+       ``vadd.vv v2, v1, v6``: the producer's EG3 reads of v5 and v9 take both read ports of bank 0 in
+       c1, the consumer's EG0 read loses and it writes in c4. A consumer whose register is congruent
+       to the producer's plus 3 loses the write port in c3. With two alternating ALU pipes, an
+       independent instruction in between sends the consumer to the busy pipe (c4, or c32 at LMUL 8).
+     - High
+     - Operand queues capture a waiting EG from the bank write bus, so a chained operand needs no bank
+       read. Every ALU operation except divide fits one compute stage. One ALU pipe holds four
+       instructions and issues one EG per cycle, an EG made ready by capture first, otherwise the
+       oldest ready. Divide has its own iterative divider. A simple consumer now writes in c2.
+     - Chaining test with a producer on every unit and a dependent ALU instruction, LMUL 1 to 8,
+       random register allocation, with and without an independent ALU instruction in between, and a
+       three-deep ALU chain.
+     - ``dv/tb/test_chain.py::test_alu_chain_latency``,
+       ``dv/tb/test_chain.py::test_alu_chain_with_independent``,
+       ``dv/tb/test_chain.py::test_alu_chain_three_deep``
+   * - 5
+     - Reductions and ``vmv.s.x`` wrote only EG0 of a renamed four-EG destination. At e32 m1,
+       ``vredsum.vs v4, v8, v12`` then ``vadd.vv v5, v4, v4`` waits forever for EGs 1 to 3, and under
+       tu those EGs would hold the previous owner's data. With vl = 0 agnostic tails were written as
+       ones, though no element may change then.
+     - High
+     - An instruction that updates no element (vl = 0, or vstart at or past vl) takes no register and
+       writes nothing. Otherwise every destination EG is written exactly once: reductions and
+       ``vmv.s.x`` write EGs 1 to 3 first and EG0 last, and mask producers write each mask EG when it
+       is complete.
+     - Top-level tests of a reduction and of ``vmv.s.x`` under tu and ta followed by a consumer, and of
+       vl = 0. Assertion that every allocated EG is written before its instruction completes.
+     - ``dv/tb/test_policy.py::test_reduction_then_consumer``,
+       ``dv/tb/test_policy.py::test_vmv_s_x_then_consumer``,
+       ``dv/tb/test_policy.py::test_vl_zero_writes_nothing``
+   * - 6
+     - The throughput budget did not hold. With each ``vle32.v`` just before its ``scp.vqdot``, the 44
+       to 51 cycles of load lead need four live accumulator versions (12 slots) and two loads (8), 20
+       slots of 16. An 8-entry window is full in steady state. Loads checked one beat per cycle clear
+       17 cycles after dispatch, and the scalar core stalls on each response. The loop reaches 76 to
+       81%.
+     - High
+     - A unit-stride access checks its whole range against the eight regions in one cycle (a strided
+       one its bounding range) and clears within 3 cycles of dispatch. The window holds 16. The
+       reference loop clears its accumulators per pixel and places each ``vle32.v`` three quads ahead
+       of its ``scp.vqdot``. Recounted, the loop needs at most 16 slots, about 8 window entries and
+       gives about 64 cycles of lead.
+     - The throughput test, with both trap enables clear (target) and set (reported).
+     - ``dv/tb/test_perf.py::test_conv1x1_throughput``
+   * - 7
+     - With responses in order, a trap-enabled ``scp.vqdot`` at LMUL 1 behind a ``vle32.v`` at LMUL 8
+       checked one beat per cycle responds about 25 cycles after its last EG.
+     - Medium
+     - Fast address checks as in 6. Indexed accesses check one index EG per cycle by minimum and
+       maximum address. Responses stay in order, so the 12-cycle bound counts from the later of the
+       instruction's own last EG and the previous response, because a precise trap cannot be declared
+       while an older instruction may still trap.
+     - Trap-timing test with an older load and an older trap-enabled instruction in flight, measuring
+       both bounds.
+     - ``dv/tb/test_trap.py::test_response_bound``,
+       ``dv/tb/test_trap.py::test_handler_accept_bound``
+   * - 8
+     - At 400 MHz, ``scp_rq`` stage B as planned (the high 17x17 partial products, a 64-bit
+       carry-propagate add and vxrm rounding) needs about 3.2 ns of a 2.5 ns cycle.
+     - High
+     - All four 17x17 partial products are formed in stage A (about 2.0 ns). Stage B is a 4:2
+       compressor and a 64-bit compound adder that picks sum or sum + 1 at bit 31 by vxrm (about
+       1.8 ns). The requantize chain then writes in c7 against a target of 9.
+     - ``make synth`` timing report for ``scp_rq``, requantize chaining test.
+     - ``dv/tb/test_chain.py::test_vrq_chain_latency``
+   * - 9
+     - A superseded register was released before its own writer had finished. ``vdivu.vv v1, v2, v3``
+       has made its last read but still writes its EGs when ``vmv.v.i v1, 0`` supersedes v1 and
+       commits. The register returns to the pool, the next writer takes it, and the divide's late
+       writes overwrite the new owner's data.
+     - High
+     - Release happens at in-order retirement: W's superseded registers return to the pool when W and
+       every older instruction have committed, completed and made their last register read.
+     - Top-level test of the sequence with a third instruction that takes the freed register.
+       Pipeline model (ownership and data).
+     - ``dv/tb/test_rollback.py::test_release_waits_for_old_writer``
+   * - 10
+     - Scalar and vector memory accesses were unordered. A ``vse32.v`` responds clear after its address
+       check, before its W beats reach AXI, and a younger scalar ``lw`` of the same address reads the
+       old data. A scalar ``sw`` behind a vector load can likewise change the data the load reads.
+     - High
+     - Ordering against scalar accesses is the core's job. It holds a scalar load that may overlap an
+       unfinished vector store, and a scalar store that may overlap any unfinished vector access,
+       until ``o_idle`` is high. The testbench core waits for ``o_idle`` before every scalar access.
+     - Top-level tests of both orders with AXI write latency.
+     - ``dv/tb/test_memory.py::test_store_then_scalar_load``,
+       ``dv/tb/test_memory.py::test_load_then_scalar_store``
+   * - 11
+     - An instruction offered but not accepted when a trap response is taken stays offered under the
+       valid-stability rule. When ``o_issue_ready`` returns, it is accepted as if it were the first
+       handler instruction, though it was younger than the trap.
+     - High
+     - The core drops ``i_issue_valid`` in the cycle after it takes a trap response, an exception to
+       valid stability. ``o_issue_ready`` is low from the trap response through that cycle.
+     - Top-level test with an instruction offered in the cycle of the trap handshake. Message model.
+     - ``dv/tb/test_trap.py::test_withdraw_offer_at_trap``
+   * - 12
+     - Overlaps that break resumption. At e32 m4, ``scp.vrq v9, v8, v16, a0`` with the saturation trap
+       enabled traps at element 40 after writing bytes 0 to 39 of v9, which hold vs2 elements 32 to 41.
+       The resumed instruction reads two corrupted accumulators. A masked custom instruction whose vd
+       overlaps v0 changes its own mask before the resume in the same way.
+     - Medium
+     - ``scp.vrq`` is illegal when vd overlaps vs2 anywhere but the lowest-numbered register of the vs2
+       group. Both custom instructions are illegal when masked with vd overlapping v0.
+     - Decode tests of every overlap position at each LMUL.
+     - ``dv/tb/test_custom.py::test_vrq_overlap_illegal``,
+       ``dv/tb/test_custom.py::test_masked_custom_v0_overlap_illegal``
+   * - 13
+     - The fast address check cleared an access whose whole range lay in one region but whose
+       elements were misaligned. ``vle32.v`` at base 0x1002 inside region 0 responded clear instead
+       of trapping with cause 4.
+     - High
+     - The fast check clears an access only when every active element is also aligned (base and
+       stride low bits, or each active index). Otherwise the elements are stepped to find the first
+       fault.
+     - Top-level tests of misaligned unit-stride accesses inside a permitted region, masked and
+       unmasked.
+     - ``dv/tb/test_lsu.py::test_misaligned_in_region``
+
+Findings 1 to 8 come from the first review and 9 to 13 from the second. The first review checked the
+8-cycle handler acceptance, the single-stage ALU path (about 1.9 ns), the MAC stages and requantize stage
+S (about 2.3 ns) and found no fault in them.
+
+Model checking
+--------------
+
+The trap, commit, release and rollback protocol was model-checked in Murphi with Rumur before the RTL
+of ``scp_shadow`` and ``scp_seq`` was written. Both models are cycle by cycle. The pipeline model picks
+the register-file grants and trap verdict of a cycle in one step and runs the cycle in the next, and
+``make model`` runs them. Each model has constants that switch off one rule of the architecture, and
+every such switch reproduces a counterexample.
+
+.. list-table:: Models
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Model
+     - Contents
+     - Checks
+   * - ``dv/murphi/scp_issue_msg.m``
+     - The core and the unit exchanging instructions, clear and trap responses and the withdrawal,
+       with 3 instructions in the unit, any response backpressure, and ``o_issue_ready`` held low for
+       1 to 7 cycles after the trap handshake.
+     - A response always matches the oldest outstanding instruction (a response the core does not
+       expect is an error). Core and unit agree on the outstanding instructions. No instruction
+       offered before a trap is accepted after it, and none is accepted in the trap handshake cycle.
+       The first handler instruction is accepted by t+8. Every instruction is eventually answered.
+   * - ``dv/murphi/scp_commit_pipe.m``
+     - Speculative and committed maps, the free-pool bitmap, the ready bits and register contents, a
+       window of 3, and instructions that write a register with or without a merge of the old value,
+       trap-capable writers and stores. Each cycle has one register read (with capture from the write
+       bus), one register write, one rename, in-order commit, release at in-order retirement, and
+       rollback as bulk operations.
+     - Every physical register is exactly one of free, committed, speculative or awaiting release.
+       No write goes to a free register or to one owned by another instruction. Every read sees the
+       value of its program-order producer, and no element group is read before it is written.
+       Responses are in program order. A drained machine holds the committed program state. The
+       window always drains again.
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - Model
+     - Size
+     - States
+     - Time
+     - Result
+   * - ``scp_issue_msg``
+     - 3 instructions in flight
+     - 496
+     - under 1 s
+     - No error
+   * - ``scp_commit_pipe``
+     - 2 architectural registers, 2 shadow slots, window of 3
+     - 2,438,472
+     - 118 to 135 s
+     - No error
+   * - ``scp_commit_pipe``, without stores
+     - 3 architectural registers, 2 shadow slots, window of 3
+     - 7,009,920
+     - 577 s
+     - No error, run once and not part of ``make model``
+
+The times were measured with two threads on a shared machine. The three-register run exceeds five
+minutes, so ``make model`` runs the pipeline model with two architectural registers. Two registers are
+enough for every collision in findings 1 and 9 (a producer, a reader of its register, and a younger
+writer that supersedes it).
+
+.. list-table:: Counterexamples
+   :header-rows: 1
+   :widths: 28 40 32
+
+   * - Rule switched off
+     - Counterexample
+     - Test
+   * - Release at in-order retirement (``RELEASE_AT_RETIRE``)
+     - P writes v0 without a merge and reads early, W writes v0 without a merge. Both commit at once,
+       both have read, so W releases P's register. P then writes a free register. This is finding 9.
+     - ``dv/tb/test_rollback.py::test_release_waits_for_old_writer``
+   * - No rename in the kill cycle (``NO_RENAME_IN_KILL``)
+     - An instruction renamed in the cycle of a trap takes a register from the pool, but the bulk
+       restore only returns the registers of instructions already in the window, so the register is
+       lost.
+     - ``dv/tb/test_trap.py::test_issue_during_trap_response`` with a pool-count assertion
+   * - Ready bit cleared at allocation (``CLEAR_READY_AT_ALLOC``)
+     - A register returned to the pool keeps its ready bit, and its next owner's reader reads the
+       previous owner's data.
+     - ``dv/tb/test_chain.py::test_reuse_of_released_register``
+   * - Core withdraws in t+1 (``CORE_WITHDRAWS``)
+     - An instruction offered when the trap response is taken is accepted at t+2, after the trap,
+       though it is younger than T. This is finding 11.
+     - ``dv/tb/test_trap.py::test_withdraw_offer_at_trap``
+   * - Ready low from the trap response (``READY_LOW_AT_TRAP``)
+     - An instruction accepted in the trap handshake cycle is younger than T but not discarded.
+     - ``dv/tb/test_trap.py::test_no_accept_during_trap_response``
+   * - Unit discards younger instructions (``UNIT_DISCARDS``)
+     - The unit answers an instruction that the core has already discarded.
+     - ``dv/tb/test_trap.py::test_trap_discards_younger``
+
+Decisions taken while writing the models:
+
+* A trap-capable writer always reads its old destination, because the elements from the trap point on
+  keep their old values. Other writers read it only when they merge.
+* A store's response can be sent before it reads its data, since its address check does not depend on
+  the data. The store still retires after the read, so the register it reads cannot be released first.
+* A register released in one cycle can be allocated from the next cycle on. The model has no bypass from
+  release to allocation, and the architecture states none.
+* Rename stalls in the kill cycle. ``o_issue_ready`` is low then in any case, so an instruction already
+  past the issue port is flushed and takes no register.
+* Holding ``o_issue_ready`` low in t+1 is not needed by the message protocol once the core
+  withdraws its offer. The unit uses that cycle for the rollback.
+
+What the models leave out:
+
+* Element groups and register groups. Each register is one element group, so chaining within a register,
+  the trap cut inside a register, LMUL above 1 and the widening instruction that needs all 16 slots are
+  not modelled.
+* Bank conflicts and more than one read or write per cycle, which change timing but not ownership.
+* The functional units' own pipelines. A killed instruction leaves every unit in the kill cycle, which
+  the model assumes.
+* vl, vtype and vstart restore, CSR ordering, fault-only-first, AXI and the load-store ordering of the
+  LSU.
+* The response and handler bounds of the RTL. The message model checks only the protocol's own bound.
