@@ -1,0 +1,274 @@
+module scp_alu_div
+  import scp_pkg::*;
+(
+    input  logic     i_clk,
+    input  logic     i_rst_n,
+    input  logic     i_start,
+    input  alu_op_e  i_op,
+    input  sew_e     i_sew,
+    input  eg_data_t i_dividend,
+    input  eg_data_t i_divisor,
+    input  logic     i_flush,
+    input  logic     i_hold,
+    output logic     o_ready,
+    output logic     o_finish,
+    output eg_data_t o_result
+);
+
+  localparam int unsigned MAX_ELEMS = DLEN / 8;
+  localparam int unsigned COUNT_W = 6;
+
+  typedef enum logic [2:0] {
+    DIV_IDLE,
+    DIV_SETUP,
+    DIV_ITER,
+    DIV_FINISH
+  } div_state_e;
+
+  div_state_e state_r, state_nxt;
+  logic [COUNT_W-1:0] count_r, count_nxt;
+  alu_op_e op_r;
+  sew_e sew_r;
+  eg_data_t quotient_r, quotient_nxt;
+  eg_data_t remainder_r, remainder_nxt;
+  eg_data_t divisor_r, divisor_nxt;
+  logic [MAX_ELEMS-1:0] quotient_neg_r, quotient_neg_nxt;
+  logic [MAX_ELEMS-1:0] remainder_neg_r, remainder_neg_nxt;
+
+  logic is_signed;
+  logic want_remainder;
+  eg_data_t start_bits;
+  eg_data_t quotient_msb;
+  eg_data_t remainder_shift;
+  eg_data_t quotient_out;
+  eg_data_t remainder_out;
+  eg_data_t quotient_neg_bits;
+  eg_data_t remainder_neg_bits;
+  logic [MAX_ELEMS-1:0] dividend_neg;
+  logic [MAX_ELEMS-1:0] divisor_neg;
+  logic [MAX_ELEMS-1:0] divisor_zero;
+  logic [MAX_ELEMS-1:0] trial_ok;
+  logic [MAX_ELEMS-1:0] remainder_top;
+
+  eg_data_t add0_x;
+  eg_data_t add0_y;
+  eg_data_t add0_sum;
+  logic [DLEN_B-1:0] add0_cout;
+  eg_data_t add1_y;
+  eg_data_t add1_sum;
+  // negation only, so the carry out is not looked at
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DLEN_B-1:0] add1_cout;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign is_signed = (op_r == ALU_DIV) || (op_r == ALU_REM);
+  assign want_remainder = (op_r == ALU_REMU) || (op_r == ALU_REM);
+
+  // element boundary masks
+  always_comb begin
+    for (int i = 0; i < DLEN; i++) begin
+      case (sew_r)
+        SEW8: begin
+          start_bits[i] = (i % 8) == 0;
+        end
+        SEW16: begin
+          start_bits[i] = (i % 16) == 0;
+        end
+        default: begin
+          start_bits[i] = (i % 32) == 0;
+        end
+      endcase
+    end
+  end
+
+  // per element views
+  always_comb begin
+    dividend_neg = '0;
+    divisor_neg = '0;
+    divisor_zero = '0;
+    trial_ok = '0;
+    remainder_top = '0;
+    quotient_neg_bits = '0;
+    remainder_neg_bits = '0;
+    quotient_msb = '0;
+    case (sew_r)
+      SEW8: begin
+        for (int j = 0; j < 32; j++) begin
+          dividend_neg[j] = quotient_r[8*j+7];
+          divisor_neg[j] = divisor_r[8*j+7];
+          divisor_zero[j] = divisor_r[8*j+:8] == '0;
+          remainder_top[j] = remainder_r[8*j+7];
+          trial_ok[j] = remainder_top[j] || add0_cout[j];
+          quotient_neg_bits[8*j+:8] = {8{quotient_neg_r[j]}};
+          remainder_neg_bits[8*j+:8] = {8{remainder_neg_r[j]}};
+          quotient_msb[8*j] = quotient_r[8*j+7];
+        end
+      end
+      SEW16: begin
+        for (int j = 0; j < 16; j++) begin
+          dividend_neg[j] = quotient_r[16*j+15];
+          divisor_neg[j] = divisor_r[16*j+15];
+          divisor_zero[j] = divisor_r[16*j+:16] == '0;
+          remainder_top[j] = remainder_r[16*j+15];
+          trial_ok[j] = remainder_top[j] || add0_cout[2*j+1];
+          quotient_neg_bits[16*j+:16] = {16{quotient_neg_r[j]}};
+          remainder_neg_bits[16*j+:16] = {16{remainder_neg_r[j]}};
+          quotient_msb[16*j] = quotient_r[16*j+15];
+        end
+      end
+      default: begin
+        for (int j = 0; j < 8; j++) begin
+          dividend_neg[j] = quotient_r[32*j+31];
+          divisor_neg[j] = divisor_r[32*j+31];
+          divisor_zero[j] = divisor_r[32*j+:32] == '0;
+          remainder_top[j] = remainder_r[32*j+31];
+          trial_ok[j] = remainder_top[j] || add0_cout[4*j+3];
+          quotient_neg_bits[32*j+:32] = {32{quotient_neg_r[j]}};
+          remainder_neg_bits[32*j+:32] = {32{remainder_neg_r[j]}};
+          quotient_msb[32*j] = quotient_r[32*j+31];
+        end
+      end
+    endcase
+  end
+
+  assign remainder_shift = ((remainder_r << 1) & ~start_bits) | quotient_msb;
+
+  // shared split adders: negate in setup and finish, trial subtract while iterating
+  always_comb begin
+    add0_x = '0;
+    add0_y = ~quotient_r;
+    add1_y = ~divisor_r;
+    if (state_r == DIV_ITER) begin
+      add0_x = remainder_shift;
+      add0_y = ~divisor_r;
+    end
+    if (state_r == DIV_FINISH) begin
+      add1_y = ~remainder_r;
+    end
+  end
+
+  for (genvar l = 0; l < NLANE; l++) begin : g_lane
+    scp_alu_adder u_add0 (
+        .i_sew (sew_r),
+        .i_x   (add0_x[l*LANE_W+:LANE_W]),
+        .i_y   (add0_y[l*LANE_W+:LANE_W]),
+        .i_z   ('0),
+        .i_cin ('1),
+        .o_sum (add0_sum[l*LANE_W+:LANE_W]),
+        .o_cout(add0_cout[l*LANE_W/8+:LANE_W/8])
+    );
+    scp_alu_adder u_add1 (
+        .i_sew (sew_r),
+        .i_x   ('0),
+        .i_y   (add1_y[l*LANE_W+:LANE_W]),
+        .i_z   ('0),
+        .i_cin ('1),
+        .o_sum (add1_sum[l*LANE_W+:LANE_W]),
+        .o_cout(add1_cout[l*LANE_W/8+:LANE_W/8])
+    );
+  end
+
+  // sequence
+  always_comb begin
+    state_nxt = state_r;
+    count_nxt = count_r;
+    quotient_nxt = quotient_r;
+    remainder_nxt = remainder_r;
+    divisor_nxt = divisor_r;
+    quotient_neg_nxt = quotient_neg_r;
+    remainder_neg_nxt = remainder_neg_r;
+    case (state_r)
+      DIV_SETUP: begin
+        // a zero divisor keeps the quotient positive so that it reads all ones
+        quotient_neg_nxt  = is_signed ? (dividend_neg ^ divisor_neg) & ~divisor_zero : '0;
+        remainder_neg_nxt = is_signed ? dividend_neg : '0;
+        if (is_signed) begin
+          for (int i = 0; i < DLEN; i++) begin
+            if (dividend_neg[element_of(i)]) quotient_nxt[i] = add0_sum[i];
+            if (divisor_neg[element_of(i)]) divisor_nxt[i] = add1_sum[i];
+          end
+        end
+        remainder_nxt = '0;
+        count_nxt = COUNT_W'(8 << sew_r) - 1'b1;
+        state_nxt = DIV_ITER;
+      end
+      DIV_ITER: begin
+        remainder_nxt = remainder_shift;
+        quotient_nxt  = (quotient_r << 1) & ~start_bits;
+        for (int i = 0; i < DLEN; i++) begin
+          if (trial_ok[element_of(i)]) begin
+            remainder_nxt[i] = add0_sum[i];
+            if (start_bits[i]) quotient_nxt[i] = 1'b1;
+          end
+        end
+        count_nxt = count_r - 1'b1;
+        if (count_r == '0) state_nxt = DIV_FINISH;
+      end
+      DIV_FINISH: begin
+        if (!i_hold) state_nxt = DIV_IDLE;
+      end
+      default: ;
+    endcase
+
+    // the next divide loads while the last result leaves, so one eg takes sew + 2 cycles
+    if (i_flush) state_nxt = DIV_IDLE;
+    if (i_start) begin
+      state_nxt = DIV_SETUP;
+      quotient_nxt = i_dividend;
+      divisor_nxt = i_divisor;
+    end
+  end
+
+  assign quotient_out  = (add0_sum & quotient_neg_bits) | (quotient_r & ~quotient_neg_bits);
+  assign remainder_out = (add1_sum & remainder_neg_bits) | (remainder_r & ~remainder_neg_bits);
+
+  // element index of a bit at the current width
+  function automatic logic [4:0] element_of(int bit_index);
+    case (sew_r)
+      SEW8: return 5'(bit_index >> 3);
+      SEW16: return 5'(bit_index >> 4);
+      default: return 5'(bit_index >> 5);
+    endcase
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= DIV_IDLE;
+      count_r <= '0;
+      op_r <= ALU_DIVU;
+      sew_r <= SEW8;
+      quotient_neg_r <= '0;
+      remainder_neg_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      count_r <= count_nxt;
+      quotient_neg_r <= quotient_neg_nxt;
+      remainder_neg_r <= remainder_neg_nxt;
+      if (i_start) begin
+        op_r  <= i_op;
+        sew_r <= i_sew;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    quotient_r  <= quotient_nxt;
+    remainder_r <= remainder_nxt;
+    divisor_r   <= divisor_nxt;
+  end
+
+  assign o_ready  = state_r == DIV_IDLE || (state_r == DIV_FINISH && !i_hold);
+  assign o_finish = state_r == DIV_FINISH;
+  assign o_result = want_remainder ? remainder_out : quotient_out;
+
+`ifndef SYNTHESIS
+  a_start_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_ready);
+  a_hold_finish :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold && o_finish && !i_flush |=>
+      o_finish && $stable(
+      o_result
+  ));
+`endif
+
+endmodule

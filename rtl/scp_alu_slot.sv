@@ -1,0 +1,230 @@
+module scp_alu_slot
+  import scp_pkg::*;
+  import scp_alu_pkg::*;
+(
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_load,
+    input  ruop_t                            i_uop,
+    input  logic                             i_kill,
+    input  logic                             i_free,
+    input  logic                             i_pop,
+    input  vrf_wr_t   [           NBANK-1:0] i_wbus,
+    input  logic      [NPHYS*EG_PER_REG-1:0] i_eg_ready,
+    input  logic      [             NRP-1:0] i_grant,
+    input  logic      [             NRP-1:0] i_grant_entry,
+    input  eg_data_t  [             NRP-1:0] i_rdata,
+    output logic                             o_valid,
+    output alu_slot_t                        o_info,
+    output logic                             o_head_ready,
+    output alu_step_t                        o_head_step,
+    output eg_data_t  [             NRP-1:0] o_head_data,
+    output logic                             o_captured,
+    output logic      [             NRP-1:0] o_req_valid,
+    output logic      [             NRP-1:0] o_req_entry,
+    output logic      [             NRP-1:0] o_req_chained,
+    output vrf_rreq_t [             NRP-1:0] o_req
+);
+
+  localparam operand_state_e [QUEUE_DEPTH-1:0][NRP-1:0] ALL_FULL =
+      {(QUEUE_DEPTH * NRP) {OPERAND_FULL}};
+
+  logic valid_r;
+  alu_slot_t info_r;
+  step_idx_t fetch_r, fetch_nxt;
+  logic head_r, head_nxt;
+  logic [1:0] count_r, count_nxt;
+  logic captured_nxt;
+  logic captured_r;
+
+  alu_step_t [QUEUE_DEPTH-1:0] step_r, step_nxt;
+  operand_state_e [QUEUE_DEPTH-1:0][NRP-1:0] state_r, state_nxt;
+  preg_t [QUEUE_DEPTH-1:0][NRP-1:0] preg_r, preg_nxt;
+  logic [QUEUE_DEPTH-1:0][NRP-1:0][EG_W-1:0] eg_r, eg_nxt;
+  eg_data_t [QUEUE_DEPTH-1:0][NRP-1:0] data_r, data_nxt;
+
+  alu_step_t fetch_step;
+  logic push;
+  logic push_entry;
+  preg_t [NRP-1:0] fetch_preg;
+  logic [NRP-1:0][EG_W-1:0] fetch_eg;
+
+  // the eg is being written this cycle
+  function automatic logic on_bus(preg_t preg, logic [EG_W-1:0] eg);
+    logic [1:0] bank;
+    bank = vrf_bank(preg, eg);
+    return i_wbus[bank].valid && i_wbus[bank].preg == preg && i_wbus[bank].eg == eg;
+  endfunction
+
+  // registers behind each operand of the step being fetched
+  always_comb begin
+    fetch_step = plan(info_r, fetch_r);
+    fetch_preg[SRC_VS1] = info_r.pvs1[fetch_step.index[SRC_VS1][GEG_W-1:EG_W]];
+    fetch_preg[SRC_VS2] = info_r.pvs2[fetch_step.index[SRC_VS2][GEG_W-1:EG_W]];
+    fetch_preg[SRC_OLD] = info_r.pvd_old[fetch_step.index[SRC_OLD][GEG_W-1:EG_W]];
+    fetch_preg[SRC_V0] = info_r.pv0;
+    for (int p = 0; p < NRP; p++) begin
+      fetch_eg[p] = fetch_step.index[p][EG_W-1:0];
+    end
+  end
+
+  assign push = valid_r && !i_kill && (fetch_r != info_r.step_count) && (count_r != 2'd2 || i_pop);
+  assign push_entry = head_r ^ count_r[0];
+
+  // operand queue entries
+  always_comb begin
+    step_nxt = step_r;
+    state_nxt = state_r;
+    preg_nxt = preg_r;
+    eg_nxt = eg_r;
+    data_nxt = data_r;
+    captured_nxt = 1'b0;
+
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      for (int p = 0; p < NRP; p++) begin
+        case (state_r[e][p])
+          OPERAND_WAIT: begin
+            if (on_bus(preg_r[e][p], eg_r[e][p])) begin
+              state_nxt[e][p] = OPERAND_FULL;
+              data_nxt[e][p] = i_wbus[vrf_bank(preg_r[e][p], eg_r[e][p])].data;
+              captured_nxt = 1'b1;
+            end
+          end
+          OPERAND_REQ: begin
+            if (i_grant[p] && i_grant_entry[p] == 1'(e)) state_nxt[e][p] = OPERAND_INFLIGHT;
+          end
+          OPERAND_INFLIGHT: begin
+            state_nxt[e][p] = OPERAND_FULL;
+            data_nxt[e][p]  = i_rdata[p];
+          end
+          default: state_nxt[e][p] = OPERAND_FULL;
+        endcase
+      end
+    end
+
+    if (push) begin
+      step_nxt[push_entry] = fetch_step;
+      for (int p = 0; p < NRP; p++) begin
+        preg_nxt[push_entry][p] = fetch_preg[p];
+        eg_nxt[push_entry][p]   = fetch_eg[p];
+        if (!fetch_step.need[p]) begin
+          state_nxt[push_entry][p] = OPERAND_FULL;
+        end else if (i_eg_ready[{fetch_preg[p], fetch_eg[p]}]) begin
+          state_nxt[push_entry][p] = OPERAND_REQ;
+        end else if (on_bus(fetch_preg[p], fetch_eg[p])) begin
+          state_nxt[push_entry][p] = OPERAND_FULL;
+          data_nxt[push_entry][p]  = i_wbus[vrf_bank(fetch_preg[p], fetch_eg[p])].data;
+        end else begin
+          state_nxt[push_entry][p] = OPERAND_WAIT;
+        end
+      end
+    end
+  end
+
+  // queue pointers
+  always_comb begin
+    fetch_nxt = fetch_r + step_idx_t'(push);
+    head_nxt  = head_r ^ i_pop;
+    count_nxt = count_r + 2'(push) - 2'(i_pop);
+    if (i_load) begin
+      fetch_nxt = '0;
+      head_nxt  = 1'b0;
+      count_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= 1'b0;
+      fetch_r <= '0;
+      head_r <= 1'b0;
+      count_r <= '0;
+      captured_r <= 1'b0;
+      state_r <= ALL_FULL;
+    end else begin
+      if (i_load) begin
+        valid_r <= 1'b1;
+      end else if (i_kill || i_free) begin
+        valid_r <= 1'b0;
+      end
+      fetch_r <= fetch_nxt;
+      head_r <= head_nxt;
+      count_r <= (i_kill && !i_load) ? '0 : count_nxt;
+      captured_r <= captured_nxt && !i_kill;
+      state_r <= (i_kill || i_load) ? ALL_FULL : state_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) info_r <= slot_of(i_uop);
+    step_r <= step_nxt;
+    preg_r <= preg_nxt;
+    eg_r   <= eg_nxt;
+    data_r <= data_nxt;
+  end
+
+  // head entry towards the pipe
+  always_comb begin
+    o_head_ready = valid_r && count_r != '0;
+    for (int p = 0; p < NRP; p++) begin
+      o_head_ready = o_head_ready &&
+          (state_r[head_r][p] == OPERAND_FULL || state_r[head_r][p] == OPERAND_INFLIGHT);
+      o_head_data[p] = state_r[head_r][p] == OPERAND_INFLIGHT ? i_rdata[p] : data_r[head_r][p];
+    end
+  end
+
+  assign o_head_step = step_r[head_r];
+  assign o_valid = valid_r;
+  assign o_info = info_r;
+  assign o_captured = captured_r;
+
+  // read requests for the next cycle, older entry first
+  always_comb begin
+    for (int p = 0; p < NRP; p++) begin
+      logic first;
+      first = head_nxt;
+      o_req_valid[p] = 1'b0;
+      o_req_entry[p] = first;
+      if (state_nxt[first][p] == OPERAND_REQ && count_nxt != '0) begin
+        o_req_valid[p] = 1'b1;
+      end else if (state_nxt[!first][p] == OPERAND_REQ && count_nxt == 2'd2) begin
+        o_req_valid[p] = 1'b1;
+        o_req_entry[p] = !first;
+      end
+      o_req_valid[p]   = o_req_valid[p] && valid_r && !i_kill && !i_free;
+      o_req_chained[p] = info_r.kind == KIND_MVXS;
+      for (int q = 0; q < NRP; q++) begin
+        if (state_nxt[o_req_entry[p]][q] == OPERAND_WAIT) o_req_chained[p] = 1'b1;
+      end
+      o_req[p].valid = o_req_valid[p];
+      o_req[p].preg = preg_nxt[o_req_entry[p]][p];
+      o_req[p].eg = eg_nxt[o_req_entry[p]][p];
+      o_req[p].tag = info_r.tag;
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_entry_check
+    for (genvar p = 0; p < NRP; p++) begin : g_operand_check
+      // a waiting entry whose eg became ready has missed its capture and would never fill
+      a_wait_not_ready :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r &&
+          state_r[e][p] == OPERAND_WAIT |-> !i_eg_ready[{
+        preg_r[e][p], eg_r[e][p]
+      }]);
+      a_request_ready :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r &&
+          state_r[e][p] == OPERAND_REQ |-> i_eg_ready[{
+        preg_r[e][p], eg_r[e][p]
+      }]);
+    end
+  end
+  a_pop_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_head_ready);
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= 2'd2);
+  a_load_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !valid_r || i_free);
+`endif
+
+endmodule
