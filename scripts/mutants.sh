@@ -1,0 +1,217 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+script=$(realpath "$0")
+cd "$(dirname "$script")/.."
+table=dv/mutants.tsv
+work=build/mutants
+
+usage() {
+  echo "usage: $0 draw UNIT COUNT TEST | run [ID...] | one ID" >&2
+  exit 2
+}
+
+# COUNT lines of the unit's RTL, one fault each, with control lines making up half the table
+draw() {
+  local unit=$1 count=$2 test=$3
+  unit=${unit#rtl/}
+  unit=${unit#scp_}
+  unit=${unit%.sv}
+  local files
+  files=$(ls rtl/scp_"$unit".sv rtl/scp_"$unit"_*.sv 2> /dev/null | grep -v '_pkg\.sv$' || true)
+  [[ -n $files ]] || { echo "no RTL files for unit $unit" >&2; exit 1; }
+
+  python3 - "$table" $files > "$work.candidates" <<'EOF'
+import re, sys
+
+table, files = sys.argv[1], sys.argv[2:]
+taken = set()
+for row in open(table):
+    fields = row.rstrip("\n").split("\t")
+    if len(fields) > 2 and fields[2].isdigit():
+        taken.add((fields[1], int(fields[2])))
+
+skip = re.compile(r"^\s*(//|$)|^\s*(input|output|inout|logic|wire|reg|localparam|parameter|typedef"
+                  r"|import|package|module|endmodule|genvar|function|endfunction|task|endtask"
+                  r"|end\b|begin\b|else\s*begin|endcase|endgenerate|for\s*\()|\$")
+declaration = re.compile(r"^\s*\w+(::\w+)?\s*(\[[^\]]*\]\s*)*\w+\s*(\[[^\]]*\]\s*)*(,\s*\w+\s*)*;")
+check = re.compile(r"\b(assert|assume|cover|property)\b")
+control = re.compile(r"valid|ready|state|ptr|head|tail_tag|occupancy|full|empty|gnt|grant|req|arb|kill"
+                     r"|stall|busy|hazard|fire|cmt|commit|trap|flush|alloc|free|pend|done|retire|map"
+                     r"|disp|credit|outstanding|hold|older|oldest|issue|accept|seen|last|wait|slot|tag"
+                     r"|cnt|count|inflight|active|pick|sel\b|ren_|_rst")
+operators = [
+    (r"==", "!="), (r"!=", "=="), (r"&&", "||"), (r"\|\|", "&&"),
+    (r"(?<=\s)&(?=\s)", "|"), (r"(?<=\s)\|(?=\s)", "&"),
+    (r"(?<=\s)\+(?=\s)", "-"), (r"(?<=\s)-(?=\s)", "+"),
+    (r"(?<=\s)<(?=\s)", "<="), (r"(?<=\s)>=(?=\s)", ">"),
+    (r"!(?=[a-z_(])", ""), (r"~(?=[a-z_(])", ""),
+    (r"\b([a-z]\w*)_r\b", r"\1_nxt"), (r"\b([a-z]\w*)_nxt\b", r"\1_r"),
+    (r"\bif \(", "if (1'b1)"), (r"\bif \(", "if (1'b0)"),
+    (r"\b(\d+)'d(\d+)\b", "OFF_BY_ONE"), (r"(?<!\d)1'b1\b", "1'b0"), (r"(?<!\d)1'b0\b", "1'b1"),
+]
+
+
+def condition_end(line, start):
+    depth = 1
+    for index in range(start, len(line)):
+        depth += {"(": 1, ")": -1}.get(line[index], 0)
+        if depth == 0:
+            return index + 1
+    return None
+
+
+for path in files:
+    lines = open(path).read().split("\n")
+    text = "\n".join(lines)
+    in_check = in_simulation = False
+    for number, line in enumerate(lines, 1):
+        if line.startswith("`ifndef SYNTHESIS"):
+            in_simulation = True
+        if in_simulation:
+            in_simulation = not line.startswith("`endif")
+            continue
+        if check.search(line):
+            in_check = True
+        if in_check:
+            in_check = not line.rstrip().endswith(";")
+            continue
+        if skip.search(line) or declaration.search(line) or (path, number) in taken:
+            continue
+        kind = "control" if control.search(line) else "datapath"
+        assignment = re.search(r"\s(<=|=)\s", line)
+        for pattern, replacement in operators:
+            # a register or next-state name is only swapped where it is read
+            renames = pattern.endswith(("_r\\b", "_nxt\\b"))
+            start = assignment.end() if assignment and renames else 0
+            match = re.compile(pattern).search(line, start)
+            if not match:
+                continue
+            end = match.end()
+            if replacement == "OFF_BY_ONE":
+                fault = f"{match.group(1)}'d{int(match.group(2)) + 1}"
+            elif replacement.startswith("if ("):
+                end = condition_end(line, match.end())
+                if end is None:
+                    continue
+                fault = replacement
+            else:
+                fault = match.expand(replacement)
+                target = re.match(r"\s*([\w.]+)", line)
+                if re.fullmatch(r"\w+_(r|nxt)", fault) and (
+                        not re.search(r"\b" + fault + r"\b", text) or target and target.group(1) == fault):
+                    continue
+            new = line[:match.start()] + fault + line[end:]
+            print("\t".join([path, str(number), kind, line.strip(), new.strip()]))
+EOF
+
+  # one fault per line, then control rows first up to half of the grown table
+  local rows controls next
+  rows=$(awk -F'\t' '$1 ~ /^m[0-9]+$/' "$table" | wc -l)
+  controls=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ && $4 == "control"' "$table" | wc -l)
+  controls=$(((rows + count + 1) / 2 - controls))
+  ((controls < 0)) && controls=0
+  ((controls > count)) && controls=$count
+  next=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table")
+  shuf "$work.candidates" | awk -F'\t' '!seen[$1 FS $2]++' > "$work.lines"
+  # a short pool is filled up from the other kind
+  {
+    awk -F'\t' '$3 == "control"' "$work.lines" | shuf -n "$controls"
+    awk -F'\t' '$3 == "datapath"' "$work.lines" | shuf -n "$((count - controls))"
+    awk -F'\t' '$3 == "control"' "$work.lines" | tail -n "+$((controls + 1))"
+    awk -F'\t' '$3 == "datapath"' "$work.lines" | tail -n "+$((count - controls + 1))"
+  } | awk -F'\t' '!seen[$1 FS $2]++' | head -n "$count" | while IFS=$'\t' read -r file line kind old new; do
+    printf 'm%03d\t%s\t%s\t%s\t%s\t%s\t%s\tnot run\n' "$next" "$file" "$line" "$kind" "$old" "$new" "$test" >> "$table"
+    next=$((next + 1))
+  done
+  rm -f "$work.candidates" "$work.lines"
+}
+
+# one mutant on its own copy of the tree
+run_one() {
+  local id=$1
+  local row file line old new test
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  IFS=$'\t' read -r _ file line _ old new test _ <<< "$row"
+  local copy=$work/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r rtl dv sw Makefile "$copy"/
+  find "$copy" -name __pycache__ -prune -exec rm -rf {} +
+
+  # the line is found by its text if edits above it have moved it
+  local result status=0
+  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'EOF'; then
+import sys
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+found = [index for index, text in enumerate(lines) if text.strip() == old]
+if number - 1 not in found:
+    if len(found) != 1:
+        sys.exit(1)
+    number = found[0] + 1
+text = lines[number - 1]
+lines[number - 1] = text[: len(text) - len(text.lstrip())] + new
+open(path, "w").write("\n".join(lines))
+EOF
+    result="line gone"
+  # a mutant that does not build is not a kill
+  elif ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --assert \
+    --top-module scp_vpu -f rtl/scp_vpu_sim.f > lint.log 2>&1); then
+    result="no build"
+  else
+    # only a failed check, assertion or cycle watchdog kills, a wall-clock time-out does not
+    (cd "$copy" && unset SCP_TB_BUILD SCP_TB_FILELIST &&
+      timeout "${MUTANT_TIMEOUT:-900}" python3 -m pytest -q -x -p no:cacheprovider "$test" \
+      > test.log 2>&1) || status=$?
+    case $status in
+      0) result="survived" ;;
+      1) result="killed" ;;
+      124) result="time-out" ;;
+      *) result="error $status" ;;
+    esac
+  fi
+  echo "$result" > "$copy/result"
+  echo "$id $file:$line $result"
+}
+
+# every row not waived, MUTANT_JOBS at a time, then the results go back into the table
+run() {
+  local ids
+  ids=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ && $NF !~ /^waived/ { print $1 }' "$table")
+  if [[ $# -gt 0 ]]; then
+    ids=$(printf '%s\n' "$@")
+  fi
+  [[ -n $ids ]] || { echo "no mutants in $table" >&2; exit 1; }
+  echo "$ids" | xargs -P "${MUTANT_JOBS:-3}" -I{} "$script" one {}
+
+  local updated=$work/table.tsv row id
+  : > "$updated"
+  while IFS= read -r row; do
+    id=${row%%$'\t'*}
+    if [[ $id =~ ^m[0-9]+$ ]] && [[ -f $work/$id/result ]] && grep -qx "$id" <<< "$ids"; then
+      printf '%s\t%s\n' "${row%$'\t'*}" "$(cat "$work/$id/result")" >> "$updated"
+    else
+      printf '%s\n' "$row" >> "$updated"
+    fi
+  done < "$table"
+  cp "$updated" "$table"
+
+  # every row run must be killed
+  local missed
+  missed=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ && $NF != "killed" && $NF !~ /^waived/' "$table" |
+    grep -F -w -f <(echo "$ids") || true)
+  if [[ -n $missed ]]; then
+    echo "mutants not killed:" >&2
+    echo "$missed" >&2
+    exit 1
+  fi
+}
+
+mkdir -p "$work"
+case ${1:-} in
+  draw) [[ $# -eq 4 ]] || usage; draw "$2" "$3" "$4" ;;
+  run) shift; run "$@" ;;
+  one) [[ $# -eq 2 ]] || usage; run_one "$2" ;;
+  *) usage ;;
+esac
