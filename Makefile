@@ -1,0 +1,83 @@
+TOP := scp_vpu
+RTL_LIST := rtl/scp_vpu.f
+SIM_LIST := rtl/scp_vpu_sim.f
+MACRO_MODELS := rtl/ram/sim/fakeregfile_64x64.v rtl/ram/sim/fakeregfile_128x64.v
+RTL_FILES := $(sort $(shell find rtl -name '*.sv' -o -name '*.v'))
+BUILD := build
+JOBS ?= 2
+
+export SCP_JOBS := $(JOBS)
+
+# the synthesis build sees the macro models as library cells only, for their pin lists
+SYNTH_VIEW := -DSYNTHESIS -f $(RTL_LIST) $(addprefix -v ,$(MACRO_MODELS))
+SIM_VIEW := -f $(SIM_LIST)
+
+MURPHI_MODELS := $(wildcard dv/murphi/*.m)
+
+ELAB_TOP ?= $(TOP)
+ELAB_SOURCES ?= -f $(RTL_LIST) $(addprefix -v ,$(MACRO_MODELS))
+
+FLOW_WORK := $(CURDIR)/$(BUILD)/syn
+FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(FLOW_WORK)
+
+.PHONY: all lint lint-verilator lint-slang lint-verible lint-format elab test model synth pnr mutants clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang lint-verible lint-format
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt \
+	  rtl/lint/verilator_synthesis.vlt $(SYNTH_VIEW)
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt $(SIM_VIEW)
+
+lint-slang:
+	slang -q --top $(TOP) -f rtl/lint/slang.f -Werror $(SYNTH_VIEW)
+	slang -q --top $(TOP) -f rtl/lint/slang.f -Werror $(SIM_VIEW)
+
+lint-verible:
+	verible-verilog-lint --rules_config=rtl/lint/verible.rules \
+	  --waiver_files=rtl/lint/verible.waiver $(RTL_FILES)
+
+# --inplace only lets --verify take several files, nothing is rewritten
+lint-format:
+	verible-verilog-format --verify --inplace $(RTL_FILES)
+
+# the yosys front end skips slang's data-flow analysis, so slang runs on its own first to
+# report inferred latches, variables never assigned and input ports left open
+elab:
+	mkdir -p $(BUILD)/elab
+	slang -q --top $(ELAB_TOP) -DSYNTHESIS -Werror=inferred-latch -Werror=unassigned-variable \
+	  -Werror=unconnected-input-port $(ELAB_SOURCES)
+	ELAB_TOP=$(ELAB_TOP) ELAB_SOURCES="$(ELAB_SOURCES)" \
+	  yosys -q -l $(BUILD)/elab/$(ELAB_TOP).log -c scripts/elab.tcl \
+	  || { grep -A12 -E '^(ERROR|Warning)|error:' $(BUILD)/elab/$(ELAB_TOP).log; exit 1; }
+
+test:
+	python3 -m pytest -q -o cache_dir=$(BUILD)/pytest_cache dv
+
+# a model that needs more than five minutes must be cut down, so the run is stopped there
+model:
+	$(if $(MURPHI_MODELS),,$(error no Murphi models in dv/murphi))
+	mkdir -p $(BUILD)/model
+	set -e; for model in $(MURPHI_MODELS); do \
+	  name=$$(basename $$model .m); \
+	  rumur --threads $(JOBS) --output $(BUILD)/model/$$name.c $$model; \
+	  cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
+	  timeout 300 $(BUILD)/model/$$name \
+	    || { echo "error: $$name failed or ran past five minutes" >&2; exit 1; }; \
+	done
+
+synth:
+	$(if $(FLOW_HOME),,$(error FLOW_HOME must point to the OpenROAD flow directory))
+	$(FLOW) synth
+
+pnr:
+	$(if $(FLOW_HOME),,$(error FLOW_HOME must point to the OpenROAD flow directory))
+	$(FLOW)
+
+mutants:
+	scripts/mutants.sh run
+
+clean:
+	rm -rf $(BUILD)

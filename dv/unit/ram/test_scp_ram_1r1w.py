@@ -1,0 +1,27 @@
+import os
+import subprocess
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+BUILD = ROOT / "build" / "unit" / "ram"
+SOURCES = [
+    "rtl/ram/scp_ram_1r1w.sv",
+    "rtl/ram/sim/fakeregfile_64x64.v",
+    "rtl/ram/sim/fakeregfile_128x64.v",
+    "dv/unit/ram/tb_scp_ram_1r1w.sv",
+]
+
+
+def test_scp_ram_1r1w():
+    BUILD.mkdir(parents=True, exist_ok=True)
+    build = subprocess.run(
+        ["verilator", "--binary", "--timing", "--assert", "-j", os.environ.get("SCP_JOBS", "2"),
+         "-Mdir", str(BUILD), "--top-module", "tb_scp_ram_1r1w", *SOURCES],
+        cwd=ROOT, capture_output=True, text=True)
+    assert build.returncode == 0, build.stderr[-4000:]
+
+    run = subprocess.run([str(BUILD / "Vtb_scp_ram_1r1w"), "+verilator+seed+1"],
+                         cwd=ROOT, capture_output=True, text=True, timeout=300)
+    print(run.stdout)
+    assert run.returncode == 0, run.stdout[-4000:] + run.stderr[-4000:]
+    assert "PASS" in run.stdout

@@ -1,0 +1,35 @@
+SCP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = scp_vpu
+export DESIGN_NICKNAME = scp_vpu
+
+export VERILOG_FILES = $(addprefix $(SCP_ROOT)/,$(shell cat $(SCP_ROOT)/rtl/scp_vpu.f))
+export SDC_FILE = $(SCP_ROOT)/syn/constraint.sdc
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+# yosys's SAT-based share pass ran for more than 20 minutes on this design without finishing, and
+# the datapaths share their adders by hand, so the pass is skipped
+export SYNTH_ARGS = -noabc -noshare
+export ADDER_MAP_FILE =
+
+# corners, with the macro views added to both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# register-file macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export MACRO_PLACE_HALO = 2 2
+
+# the fake macros have no layout
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
