@@ -866,37 +866,24 @@ module scp_lsu
   end
 
 `ifndef SYNTHESIS
-  // the state is random until the first reset, so the checks start there
-  logic armed;
-  logic unarmed;
-
-  initial armed = 1'b0;
-  assign unarmed = !i_rst_n || !armed;
-
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      armed <= 1'b1;
-    end
-  end
-
   logic owners_unused;
   assign owners_unused = old_owner_unused ^ sd_owner_unused ^ sv_owner_unused;
 
   pointers_in_window :
-  assert property (@(posedge i_clk) disable iff (unarmed)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     chk_r - head_r <= count && ar_r - head_r <= count && fe_r - head_r <= count &&
       dr_r - head_r <= count && st_r - head_r <= count);
 
   checks_in_order :
-  assert property (@(posedge i_clk) disable iff (unarmed)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ar_r - head_r <= chk_r - head_r && fe_r - head_r <= chk_r - head_r &&
       dr_r - head_r <= chk_r - head_r && st_r - head_r <= chk_r - head_r);
 
   report_not_lost :
-  assert property (@(posedge i_clk) disable iff (unarmed) rd_pend_r && ld_done_valid |-> !sd_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_pend_r && ld_done_valid |-> !sd_done);
 
   store_after_commit :
-  assert property (@(posedge i_clk) disable iff (unarmed) o_axi_awvalid |-> count != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_awvalid |-> count != '0);
 `endif
 
 endmodule

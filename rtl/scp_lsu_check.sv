@@ -255,27 +255,14 @@ module scp_lsu_check
   end
 
 `ifndef SYNTHESIS
-  // the state is random until the first reset, so the checks start there
-  logic armed;
-  logic unarmed;
-
-  initial armed = 1'b0;
-  assign unarmed = !i_rst_n || !armed;
-
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      armed <= 1'b1;
-    end
-  end
-
   step_in_range :
-  assert property (@(posedge i_clk) disable iff (unarmed) state_r == CHK_STEP |-> elem_r <= i_evl);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == CHK_STEP |-> elem_r <= i_evl);
 
   idle_between :
-  assert property (@(posedge i_clk) disable iff (unarmed) o_advance |=> state_r == CHK_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_advance |=> state_r == CHK_IDLE);
 
   push_held :
-  assert property (@(posedge i_clk) disable iff (unarmed)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fetch_push && !i_fetch_ready && !killed |=> state_r == CHK_MASK_REQ);
 `endif
 

@@ -295,34 +295,21 @@ module scp_lsu_drain
   assign o_idle = !a_valid_r && wb_count_r == '0;
 
 `ifndef SYNTHESIS
-  // the state is random until the first reset, so the checks start there
-  logic armed;
-  logic unarmed;
-
-  initial armed = 1'b0;
-  assign unarmed = !i_rst_n || !armed;
-
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      armed <= 1'b1;
-    end
-  end
-
   wb_bounded :
-  assert property (@(posedge i_clk) disable iff (unarmed) wb_count_r <= WB_CNT_W'(WB_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_count_r <= WB_CNT_W'(WB_DEPTH));
 
   wb_push_fits :
-  assert property (@(posedge i_clk) disable iff (unarmed)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wb_push |-> wb_count_r - WB_CNT_W'(wb_pop) < WB_CNT_W'(WB_DEPTH));
 
   wreq_stable_tag :
-  assert property (@(posedge i_clk) disable iff (unarmed)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wreq.valid && !i_wgnt && !i_kill.valid |=> o_wreq.valid && $stable(
       o_wreq.tag
   ));
 
   drain_eg_in_group :
-  assert property (@(posedge i_clk) disable iff (unarmed)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dr_advance && dr_emit |-> dr_eg < i_dr_egs);
 `endif
 

@@ -150,30 +150,17 @@ module scp_lsu_fetch
   end
 
 `ifndef SYNTHESIS
-  // the state is random until the first reset, so the checks start there
-  logic armed;
-  logic unarmed;
-
-  initial armed = 1'b0;
-  assign unarmed = !i_rst_n || !armed;
-
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      armed <= 1'b1;
-    end
-  end
-
   data_follows_grant :
-  assert property (@(posedge i_clk) disable iff (unarmed) i_rvalid |-> inflight_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rvalid |-> inflight_r);
 
   count_in_range :
-  assert property (@(posedge i_clk) disable iff (unarmed) count_r <= CNT_W'(DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
 
   pop_only_valid :
-  assert property (@(posedge i_clk) disable iff (unarmed) i_pop |-> o_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_valid);
 
   push_only_ready :
-  assert property (@(posedge i_clk) disable iff (unarmed) i_push |-> o_push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> o_push_ready);
 `endif
 
 endmodule

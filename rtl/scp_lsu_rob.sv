@@ -244,51 +244,38 @@ module scp_lsu_rob
   assign o_idle = busy_r == '0 && !arvalid_r;
 
 `ifndef SYNTHESIS
-  // the state is random until the first reset, so the checks start there
-  logic armed;
-  logic unarmed;
-
-  initial armed = 1'b0;
-  assign unarmed = !i_rst_n || !armed;
-
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      armed <= 1'b1;
-    end
-  end
-
   ar_stable :
-  assert property (@(posedge i_clk) disable iff (unarmed)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
       {o_axi_arid, o_axi_araddr, o_axi_arlen}
   ));
 
   ar_len_limit :
-  assert property (@(posedge i_clk) disable iff (unarmed)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_arvalid |-> o_axi_arlen < 8'(AXI_MAX_BEATS));
 
   ar_no_4k_cross :
-  assert property (@(posedge i_clk) disable iff (unarmed)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_arvalid |-> {1'b0, o_axi_araddr[11:5]} + {1'b0, o_axi_arlen[6:0]} < 8'd128);
 
   ar_id_owned :
-  assert property (@(posedge i_clk) disable iff (unarmed)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_arvalid |-> busy_r[slot_t'(o_axi_arid)]);
 
   r_slot_owned :
-  assert property (@(posedge i_clk) disable iff (unarmed)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     r_beat |-> busy_r[r_slot] && !complete_r[r_slot]);
 
   r_last_at_end :
-  assert property (@(posedge i_clk) disable iff (unarmed)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     r_beat |-> i_axi_rlast == (slot_next_r[r_slot] == slot_end_r[r_slot]));
 
   drain_slot_live :
-  assert property (@(posedge i_clk) disable iff (unarmed)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rd_en |-> o_rd_ready && busy_r[head_slot] && !orphan_r[head_slot]);
 
   order_bounded :
-  assert property (@(posedge i_clk) disable iff (unarmed) order_count_r <= CNT_W'(NSLOTS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_count_r <= CNT_W'(NSLOTS));
 `endif
 
 endmodule

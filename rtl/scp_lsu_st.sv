@@ -383,50 +383,37 @@ module scp_lsu_st
   assign o_idle = !awvalid_r && bq_count_r == '0 && wf_count_r == '0 && !a_valid_r;
 
 `ifndef SYNTHESIS
-  // the state is random until the first reset, so the checks start there
-  logic armed;
-  logic unarmed;
-
-  initial armed = 1'b0;
-  assign unarmed = !i_rst_n || !armed;
-
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      armed <= 1'b1;
-    end
-  end
-
   logic [AXI_ID_W-1:0] bid_unused;
   assign bid_unused = i_axi_bid;
 
   aw_stable :
-  assert property (@(posedge i_clk) disable iff (unarmed)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
       {o_axi_awaddr, o_axi_awlen}
   ));
 
   w_stable :
-  assert property (@(posedge i_clk) disable iff (unarmed)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
       {o_axi_wdata, o_axi_wstrb, o_axi_wlast}
   ));
 
   aw_len_limit :
-  assert property (@(posedge i_clk) disable iff (unarmed)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_awvalid |-> o_axi_awlen < 8'(AXI_MAX_BEATS));
 
   aw_no_4k_cross :
-  assert property (@(posedge i_clk) disable iff (unarmed)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_awvalid |-> {1'b0, o_axi_awaddr[11:5]} + {1'b0, o_axi_awlen[6:0]} < 8'd128);
 
   writes_outstanding :
-  assert property (@(posedge i_clk) disable iff (unarmed) bq_count_r <= BQ_CNT_W'(AXI_MAX_WR));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bq_count_r <= BQ_CNT_W'(AXI_MAX_WR));
 
   b_expected :
-  assert property (@(posedge i_clk) disable iff (unarmed) b_fire |-> bq_count_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> bq_count_r != '0);
 
   b_id_zero :
-  assert property (@(posedge i_clk) disable iff (unarmed) b_fire |-> i_axi_bid == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> i_axi_bid == '0);
 
 `endif
 
