@@ -6,7 +6,8 @@ and the plan. They worked concrete cases through it and reported only faults the
 second review of the revised plan found five more cases. Every finding was fixed in the architecture
 before the affected unit was designed, and the fixes are part of the interface specification or of the
 microarchitecture. The table gives each failing case, its severity, the fix and the test or run that
-covers it. The last column names the cocotb tests.
+covers it. The last column names the top-level tests, each a case of
+``dv/tb/test_top.py::test_case``.
 
 Findings
 --------
@@ -30,13 +31,13 @@ Findings
        owner's data.
      - High
      - The superseded registers of W are released only when W has committed and every instruction up
-       to and including W has made its last register read. An in-order pointer tracks this, and a
-       rollback never moves it back.
+       to and including W has made its last register read. Finding 9 tightened this to release at
+       in-order retirement, which a rollback never moves back.
      - Top-level tests of the sequence, of a store held by W backpressure while its data register is
        superseded, and of a trap that kills a younger reader. Pool ownership assertion. Pipeline model.
-     - ``dv/tb/test_rollback.py::test_release_after_slow_reader``,
-       ``dv/tb/test_rollback.py::test_store_source_superseded``,
-       ``dv/tb/test_rollback.py::test_trap_kills_younger_reader``
+     - ``release_after_readers``,
+       ``release_store_backpressure``,
+       ``release_trap_kills_reader``
    * - 2
      - CSR writes took effect at decode and survived a rollback. A ``scp.vqdot.vx`` with the overflow
        trap enabled overflows at element 40, and a younger ``csrw`` clearing the enable completes
@@ -48,8 +49,9 @@ Findings
        received its response.
      - Top-level tests of a trap followed by a younger trap-enable write, and of a trapping
        ``scp.vrq`` followed by a vxrm write, resumed and compared with the unfused sequence.
-     - ``dv/tb/test_csr.py::test_trap_enable_write_after_trap``,
-       ``dv/tb/test_csr.py::test_vxrm_write_after_vrq_trap``
+     - ``csr_order``,
+       ``dot_overflow_trap``,
+       ``requantize_saturation_trap`` (the last two answer cause 2 until ``scp_mac`` and ``scp_rq`` are built)
    * - 3
      - CSR writes overtook older instructions. A ``vsadd.vv`` at m8 saturates and completes 35 cycles
        later, ``csrwi vxsat, 0`` executes at decode before that, and ``csrr vxsat`` returns 1. A
@@ -59,8 +61,8 @@ Findings
      - As in 2. Reads and writes of vxsat and vcsr also wait until every older instruction has
        completed.
      - Top-level tests of both sequences.
-     - ``dv/tb/test_csr.py::test_vxsat_clear_after_saturation``,
-       ``dv/tb/test_csr.py::test_region_write_after_load``
+     - ``csr_order``,
+       ``vxsat_order``
    * - 4
      - The 3-cycle ALU chaining target was missed. With the reset map, ``vadd.vv v1, v5, v9`` then
        ``vadd.vv v2, v1, v6``: the producer's EG3 reads of v5 and v9 take both read ports of bank 0 in
@@ -75,9 +77,8 @@ Findings
      - Chaining test with a producer on every unit and a dependent ALU instruction, LMUL 1 to 8,
        random register allocation, with and without an independent ALU instruction in between, and a
        three-deep ALU chain.
-     - ``dv/tb/test_chain.py::test_alu_chain_latency``,
-       ``dv/tb/test_chain.py::test_alu_chain_with_independent``,
-       ``dv/tb/test_chain.py::test_alu_chain_three_deep``
+     - ``alu_chain_timing``,
+       ``chain_random`` (both known issues, see the verification document)
    * - 5
      - Reductions and ``vmv.s.x`` wrote only EG0 of a renamed four-EG destination. At e32 m1,
        ``vredsum.vs v4, v8, v12`` then ``vadd.vv v5, v4, v4`` waits forever for EGs 1 to 3, and under
@@ -90,9 +91,7 @@ Findings
        is complete.
      - Top-level tests of a reduction and of ``vmv.s.x`` under tu and ta followed by a consumer, and of
        vl = 0. Assertion that every allocated EG is written before its instruction completes.
-     - ``dv/tb/test_policy.py::test_reduction_then_consumer``,
-       ``dv/tb/test_policy.py::test_vmv_s_x_then_consumer``,
-       ``dv/tb/test_policy.py::test_vl_zero_writes_nothing``
+     - ``reduction_and_vl_zero`` (reductions and ``vmv.s.x`` answer cause 2 until ``scp_perm`` is built)
    * - 6
      - The throughput budget did not hold. With each ``vle32.v`` just before its ``scp.vqdot``, the 44
        to 51 cycles of load lead need four live accumulator versions (12 slots) and two loads (8), 20
@@ -106,7 +105,7 @@ Findings
        of its ``scp.vqdot``. Recounted, the loop needs at most 16 slots, about 8 window entries and
        gives about 64 cycles of lead.
      - The throughput test, with both trap enables clear (target) and set (reported).
-     - ``dv/tb/test_perf.py::test_conv1x1_throughput``
+     - Not built yet (needs ``scp_mac`` and ``scp_rq``)
    * - 7
      - With responses in order, a trap-enabled ``scp.vqdot`` at LMUL 1 behind a ``vle32.v`` at LMUL 8
        checked one beat per cycle responds about 25 cycles after its last EG.
@@ -117,8 +116,8 @@ Findings
        while an older instruction may still trap.
      - Trap-timing test with an older load and an older trap-enabled instruction in flight, measuring
        both bounds.
-     - ``dv/tb/test_trap.py::test_response_bound``,
-       ``dv/tb/test_trap.py::test_handler_accept_bound``
+     - ``trap_timing_older_load``,
+       ``response_bound_window_full``
    * - 8
      - At 400 MHz, ``scp_rq`` stage B as planned (the high 17x17 partial products, a 64-bit
        carry-propagate add and vxrm rounding) needs about 3.2 ns of a 2.5 ns cycle.
@@ -127,7 +126,7 @@ Findings
        compressor and a 64-bit compound adder that picks sum or sum + 1 at bit 31 by vxrm (about
        1.8 ns). The requantize chain then writes in c7 against a target of 9.
      - ``make synth`` timing report for ``scp_rq``, requantize chaining test.
-     - ``dv/tb/test_chain.py::test_vrq_chain_latency``
+     - Not built yet (needs ``scp_rq``)
    * - 9
      - A superseded register was released before its own writer had finished. ``vdivu.vv v1, v2, v3``
        has made its last read but still writes its EGs when ``vmv.v.i v1, 0`` supersedes v1 and
@@ -138,7 +137,7 @@ Findings
        every older instruction have committed, completed and made their last register read.
      - Top-level test of the sequence with a third instruction that takes the freed register.
        Pipeline model (ownership and data).
-     - ``dv/tb/test_rollback.py::test_release_waits_for_old_writer``
+     - ``release_after_readers``
    * - 10
      - Scalar and vector memory accesses were unordered. A ``vse32.v`` responds clear after its address
        check, before its W beats reach AXI, and a younger scalar ``lw`` of the same address reads the
@@ -148,8 +147,8 @@ Findings
        unfinished vector store, and a scalar store that may overlap any unfinished vector access,
        until ``o_idle`` is high. The testbench core waits for ``o_idle`` before every scalar access.
      - Top-level tests of both orders with AXI write latency.
-     - ``dv/tb/test_memory.py::test_store_then_scalar_load``,
-       ``dv/tb/test_memory.py::test_load_then_scalar_store``
+     - ``memory_order_scalar``,
+       ``memory_same_bytes``
    * - 11
      - An instruction offered but not accepted when a trap response is taken stays offered under the
        valid-stability rule. When ``o_issue_ready`` returns, it is accepted as if it were the first
@@ -158,7 +157,8 @@ Findings
      - The core drops ``i_issue_valid`` in the cycle after it takes a trap response, an exception to
        valid stability. ``o_issue_ready`` is low from the trap response through that cycle.
      - Top-level test with an instruction offered in the cycle of the trap handshake. Message model.
-     - ``dv/tb/test_trap.py::test_withdraw_offer_at_trap``
+     - The port checker in every trap test, for example ``trap_first_element``,
+       ``random_stream_traps``
    * - 12
      - Overlaps that break resumption. At e32 m4, ``scp.vrq v9, v8, v16, a0`` with the saturation trap
        enabled traps at element 40 after writing bytes 0 to 39 of v9, which hold vs2 elements 32 to 41.
@@ -168,8 +168,7 @@ Findings
      - ``scp.vrq`` is illegal when vd overlaps vs2 anywhere but the lowest-numbered register of the vs2
        group. Both custom instructions are illegal when masked with vd overlapping v0.
      - Decode tests of every overlap position at each LMUL.
-     - ``dv/tb/test_custom.py::test_vrq_overlap_illegal``,
-       ``dv/tb/test_custom.py::test_masked_custom_v0_overlap_illegal``
+     - ``custom_legality``
    * - 13
      - The fast address check cleared an access whose whole range lay in one region but whose
        elements were misaligned. ``vle32.v`` at base 0x1002 inside region 0 responded clear instead
@@ -180,7 +179,7 @@ Findings
        fault.
      - Top-level tests of misaligned unit-stride accesses inside a permitted region, masked and
        unmasked.
-     - ``dv/tb/test_lsu.py::test_misaligned_in_region``
+     - ``trap_misaligned_masked``
 
 Findings 1 to 8 come from the first review and 9 to 13 from the second. The first review checked the
 8-cycle handler acceptance, the single-stage ALU path (about 1.9 ns), the MAC stages and requantize stage
@@ -261,26 +260,27 @@ writer that supersedes it).
    * - Release at in-order retirement (``RELEASE_AT_RETIRE``)
      - P writes v0 without a merge and reads early, W writes v0 without a merge. Both commit at once,
        both have read, so W releases P's register. P then writes a free register. This is finding 9.
-     - ``dv/tb/test_rollback.py::test_release_waits_for_old_writer``
+     - ``release_after_readers``
    * - No rename in the kill cycle (``NO_RENAME_IN_KILL``)
      - An instruction renamed in the cycle of a trap takes a register from the pool, but the bulk
        restore only returns the registers of instructions already in the window, so the register is
        lost.
-     - ``dv/tb/test_trap.py::test_issue_during_trap_response`` with a pool-count assertion
+     - Assertions ``a_no_rename_on_kill`` and ``a_owner_cover`` of ``scp_shadow`` in every test, and ``dv/unit/shadow``
    * - Ready bit cleared at allocation (``CLEAR_READY_AT_ALLOC``)
      - A register returned to the pool keeps its ready bit, and its next owner's reader reads the
        previous owner's data.
-     - ``dv/tb/test_chain.py::test_reuse_of_released_register``
+     - Assertions ``a_write_once`` of ``scp_seq`` and ``scp_vrf`` in every test, and ``dv/unit/seq``
    * - Core withdraws in t+1 (``CORE_WITHDRAWS``)
      - An instruction offered when the trap response is taken is accepted at t+2, after the trap,
        though it is younger than T. This is finding 11.
-     - ``dv/tb/test_trap.py::test_withdraw_offer_at_trap``
+     - The port checker in every trap test, for example ``trap_first_element``,
+       ``random_stream_traps``
    * - Ready low from the trap response (``READY_LOW_AT_TRAP``)
      - An instruction accepted in the trap handshake cycle is younger than T but not discarded.
-     - ``dv/tb/test_trap.py::test_no_accept_during_trap_response``
+     - The port checker in every trap test
    * - Unit discards younger instructions (``UNIT_DISCARDS``)
      - The unit answers an instruction that the core has already discarded.
-     - ``dv/tb/test_trap.py::test_trap_discards_younger``
+     - The kill check in every trap test, for example ``random_stream_traps``
 
 Decisions taken while writing the models:
 

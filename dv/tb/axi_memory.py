@@ -1,0 +1,215 @@
+import random
+from dataclasses import dataclass
+
+import cocotb
+from cocotb.triggers import RisingEdge
+from cocotbext.axi.axi_channels import (
+    AxiARBus,
+    AxiARSink,
+    AxiAWBus,
+    AxiAWSink,
+    AxiBBus,
+    AxiBSource,
+    AxiBTransaction,
+    AxiRBus,
+    AxiRSource,
+    AxiRTransaction,
+    AxiWBus,
+    AxiWSink,
+)
+
+RESP_OKAY = 0
+RESP_SLVERR = 2
+RESP_DECERR = 3
+BEAT_BYTES = 32
+
+
+@dataclass
+class MemoryProfile:
+    latency: int = 0
+    jitter: int = 0
+    reorder: bool = True
+    ar_pause: float = 0.0
+    r_pause: float = 0.0
+    aw_pause: float = 0.0
+    w_pause: float = 0.0
+    b_pause: float = 0.0
+
+
+PROFILES = {
+    "fast": MemoryProfile(),
+    "lat40": MemoryProfile(latency=40, jitter=4),
+    "lat100": MemoryProfile(latency=100, jitter=8),
+    "busy": MemoryProfile(latency=12, jitter=10, ar_pause=0.3, r_pause=0.3, aw_pause=0.3, w_pause=0.3, b_pause=0.3),
+    "busy40": MemoryProfile(latency=40, jitter=6, ar_pause=0.2, r_pause=0.2, aw_pause=0.2, w_pause=0.25, b_pause=0.2),
+    "busy0": MemoryProfile(latency=0, jitter=3, ar_pause=0.3, r_pause=0.3, aw_pause=0.3, w_pause=0.3, b_pause=0.3),
+    "busy100": MemoryProfile(latency=100, jitter=20, ar_pause=0.2, r_pause=0.2, aw_pause=0.2, w_pause=0.2, b_pause=0.2),
+    "steady40": MemoryProfile(latency=40),
+    "ordered": MemoryProfile(latency=10, reorder=False),
+}
+
+
+def pause_pattern(rng, probability):
+    while True:
+        yield rng.random() < probability
+
+
+@dataclass
+class Burst:
+    ident: int
+    address: int
+    length: int
+    size: int
+    due: int
+
+
+class AxiMemory:
+    def __init__(self, dut, memory, cycle, profile=None, seed=1):
+        self.dut = dut
+        self.memory = memory
+        self.cycle = cycle
+        self.profile = profile or MemoryProfile()
+        self.random = random.Random(seed)
+        self.errors = []
+        self.reads = []
+        self.writes = []
+        self.read_beats = 0
+        self.write_beats = 0
+        self.error_responses = []
+        self.error_hook = None
+        clock, reset = dut.clk, dut.rst_n
+        self.ar = AxiARSink(AxiARBus.from_prefix(dut, "axi"), clock, reset, reset_active_level=False)
+        self.r = AxiRSource(AxiRBus.from_prefix(dut, "axi"), clock, reset, reset_active_level=False)
+        self.aw = AxiAWSink(AxiAWBus.from_prefix(dut, "axi"), clock, reset, reset_active_level=False)
+        self.w = AxiWSink(AxiWBus.from_prefix(dut, "axi"), clock, reset, reset_active_level=False)
+        self.b = AxiBSource(AxiBBus.from_prefix(dut, "axi"), clock, reset, reset_active_level=False)
+        self.r.queue_occupancy_limit = 2
+        self.b.queue_occupancy_limit = 2
+        self.apply_profile(self.profile)
+        self.pending_b = []
+        self.tasks = []
+        self._start()
+
+    def _start(self):
+        self.tasks = [
+            cocotb.start_soon(self._read_requests()),
+            cocotb.start_soon(self._read_data()),
+            cocotb.start_soon(self._writes()),
+            cocotb.start_soon(self._write_responses()),
+        ]
+
+    def apply_profile(self, profile):
+        self.profile = profile
+        rng = random.Random(self.random.random())
+        for channel, probability in (
+            (self.ar, profile.ar_pause),
+            (self.r, profile.r_pause),
+            (self.aw, profile.aw_pause),
+            (self.w, profile.w_pause),
+            (self.b, profile.b_pause),
+        ):
+            if probability:
+                channel.set_pause_generator(pause_pattern(random.Random(rng.random()), probability))
+            else:
+                channel.clear_pause_generator()
+                channel.pause = False
+
+    def inject_error(self, first, last, resp=RESP_SLVERR, on_read=True, on_write=True):
+        self.errors.append((first, last, resp, on_read, on_write))
+
+    def _error_for(self, first, last, is_write):
+        for low, high, resp, on_read, on_write in self.errors:
+            if (on_write if is_write else on_read) and first <= high and last >= low:
+                return resp
+        return RESP_OKAY
+
+    def reset(self):
+        """Abandon every transaction, as the interconnect does when reset with the unit."""
+        for task in self.tasks:
+            task.cancel()
+        for channel in (self.ar, self.r, self.aw, self.w, self.b):
+            channel.clear()
+        self.reads.clear()
+        self.pending_b.clear()
+        self._start()
+
+    def _due(self):
+        jitter = self.random.randint(0, self.profile.jitter) if self.profile.jitter else 0
+        return self.cycle() + self.profile.latency + jitter
+
+    async def _read_requests(self):
+        while True:
+            request = await self.ar.recv()
+            self.reads.append(
+                Burst(int(request.arid), int(request.araddr), int(request.arlen), int(request.arsize), self._due())
+            )
+
+    def _pick_read(self):
+        now = self.cycle()
+        ready = [burst for burst in self.reads if burst.due <= now]
+        if not ready:
+            return None
+        # keep order within an id, reorder across ids
+        heads = {}
+        for burst in self.reads:
+            heads.setdefault(burst.ident, burst)
+        candidates = [burst for burst in ready if heads[burst.ident] is burst]
+        if not candidates:
+            return None
+        choice = self.random.choice(candidates) if self.profile.reorder else candidates[0]
+        self.reads.remove(choice)
+        return choice
+
+    async def _read_data(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            burst = self._pick_read()
+            if burst is None:
+                continue
+            step = 1 << burst.size
+            for beat in range(burst.length + 1):
+                address = burst.address if beat == 0 else (burst.address & ~(step - 1)) + beat * step
+                aligned = address & ~(BEAT_BYTES - 1)
+                resp = self._error_for(address, address + step - 1, is_write=False)
+                if resp:
+                    beat_address = (burst.address + 32 * beat) & 0xFFFFFFFF
+                    self.error_responses.append(("R", beat_address, resp))
+                    if self.error_hook is not None:
+                        self.error_hook(False, resp, beat_address)
+                data = int.from_bytes(self.memory.read(aligned, BEAT_BYTES), "little")
+                self.read_beats += 1
+                await self.r.send(
+                    AxiRTransaction(rid=burst.ident, rdata=data, rresp=resp, rlast=int(beat == burst.length))
+                )
+
+    async def _writes(self):
+        while True:
+            request = await self.aw.recv()
+            address, length, size = int(request.awaddr), int(request.awlen), int(request.awsize)
+            step = 1 << size
+            resp = RESP_OKAY
+            for beat in range(length + 1):
+                data = await self.w.recv()
+                beat_address = address if beat == 0 else (address & ~(step - 1)) + beat * step
+                aligned = beat_address & ~(BEAT_BYTES - 1)
+                strobe = int(data.wstrb)
+                payload = int(data.wdata).to_bytes(BEAT_BYTES, "little")
+                for lane in range(BEAT_BYTES):
+                    if strobe >> lane & 1:
+                        self.memory.write(aligned + lane, payload[lane : lane + 1])
+                resp = resp or self._error_for(beat_address, beat_address + step - 1, is_write=True)
+                self.write_beats += 1
+                if int(data.wlast) != int(beat == length):
+                    raise AssertionError(f"W beat {beat} of burst at {address:#x} len {length}: wlast {int(data.wlast)}")
+            if resp:
+                self.error_responses.append(("B", address, resp))
+                if self.error_hook is not None:
+                    self.error_hook(True, resp, address)
+            self.pending_b.append((self._due(), int(request.awid), resp))
+
+    async def _write_responses(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            if self.pending_b and self.pending_b[0][0] <= self.cycle():
+                _, ident, resp = self.pending_b.pop(0)
+                await self.b.send(AxiBTransaction(bid=ident, bresp=resp))

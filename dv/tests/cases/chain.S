@@ -1,0 +1,51 @@
+#include "case.h"
+
+  .text
+  .globl _start
+_start:
+  init_vregs
+
+  vsetvli t0, x0, e32, m1, ta, ma
+chain_m1_producer:
+  vadd.vv v1, v5, v9
+chain_m1_consumer:
+  vadd.vv v2, v1, v6
+chain_m1_third:
+  vsub.vv v3, v2, v1
+
+  vsetvli t0, x0, e16, m2, tu, mu
+chain_m2_producer:
+  vxor.vv v10, v12, v14
+  vadd.vv v16, v18, v20
+chain_m2_consumer:
+  vand.vv v22, v10, v18
+
+  vsetvli t0, x0, e8, m4, ta, ma
+chain_m4_producer:
+  vsll.vi v4, v8, 2
+chain_m4_consumer:
+  vsaddu.vv v12, v4, v24
+
+  vsetvli t0, x0, e32, m8, ta, ma
+chain_m8_producer:
+  vmax.vv v16, v24, v8
+chain_m8_consumer:
+  vadd.vi v0, v16, -3
+
+  vsetvli t0, x0, e16, m1, tu, mu
+chain_narrow_producer:
+  vadd.vv v8, v10, v11
+chain_narrow_consumer:
+  vnsrl.wi v12, v8, 3
+
+  # a load as the producer
+  la s1, pattern
+  vsetvli t0, x0, e32, m2, ta, ma
+chain_load_producer:
+  vle32.v v20, (s1)
+chain_load_consumer:
+  vadd.vv v22, v20, v26
+
+  dump_and_exit
+
+  case_data

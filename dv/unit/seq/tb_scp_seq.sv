@@ -1,0 +1,629 @@
+module tb_scp_seq;
+  import scp_pkg::*;
+
+  localparam int RANDOM_CYCLES = 8000;
+  localparam int NEG = NPHYS * EG_PER_REG;
+
+  logic                                         clk;
+  logic                                         rst_n;
+  logic                                         ren_valid;
+  ruop_t                                        ren_uop;
+  logic                                         ren_ready;
+  tag_t                                         ren_tag;
+  logic                                         cand_valid;
+  ruop_t                                        cand_uop;
+  logic                                         cand_st_valid;
+  logic                                         cand_st_trap;
+  logic      [         CAUSE_W-1:0]             cand_st_cause;
+  vlen_t                                        cand_st_elem;
+  logic      [            XLEN-1:0]             cand_st_data;
+  logic                                         cand_st_vl_valid;
+  vlen_t                                        cand_st_vl;
+  logic                                         cmt_fire;
+  logic                                         cmt_kill;
+  logic                                         ret_valid;
+  logic                                         ret_release;
+  logic      [                 3:0]             ret_nreg;
+  logic      [         MAX_GRP-1:0][PREG_W-1:0] ret_pvd_old;
+  logic                                         ret_vxsat;
+  logic                                         seq_unresp;
+  logic                                         seq_busy;
+  logic      [           NUNIT-1:0]             disp_valid;
+  logic      [           NUNIT-1:0]             disp_ready;
+  ruop_t     [           NUNIT-1:0]             disp_uop;
+  unit_rpt_t [           NUNIT-1:0]             rpt;
+  vrf_wr_t   [           NBANK-1:0]             wbus;
+  logic      [NPHYS*EG_PER_REG-1:0]             eg_ready;
+  kill_t                                        kill;
+  tag_t                                         cmt_tag;
+
+  scp_seq u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_ren_valid       (ren_valid),
+      .i_ren_uop         (ren_uop),
+      .o_ren_ready       (ren_ready),
+      .o_ren_tag         (ren_tag),
+      .o_cand_valid      (cand_valid),
+      .o_cand_uop        (cand_uop),
+      .o_cand_st_valid   (cand_st_valid),
+      .o_cand_st_trap    (cand_st_trap),
+      .o_cand_st_cause   (cand_st_cause),
+      .o_cand_st_elem    (cand_st_elem),
+      .o_cand_st_data    (cand_st_data),
+      .o_cand_st_vl_valid(cand_st_vl_valid),
+      .o_cand_st_vl      (cand_st_vl),
+      .i_cmt_fire        (cmt_fire),
+      .i_cmt_kill        (cmt_kill),
+      .o_ret_valid       (ret_valid),
+      .o_ret_release     (ret_release),
+      .o_ret_nreg        (ret_nreg),
+      .o_ret_pvd_old     (ret_pvd_old),
+      .o_ret_vxsat       (ret_vxsat),
+      .o_seq_unresp      (seq_unresp),
+      .o_seq_busy        (seq_busy),
+      .o_disp_valid      (disp_valid),
+      .i_disp_ready      (disp_ready),
+      .o_disp_uop        (disp_uop),
+      .i_rpt             (rpt),
+      .i_wbus            (wbus),
+      .o_eg_ready        (eg_ready),
+      .o_kill            (kill),
+      .o_cmt_tag         (cmt_tag)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // instruction in flight, as the rest of the unit would see it
+  typedef struct {
+    int                 id;
+    ruop_t              r;
+    bit                 dispatched;
+    bit                 committed;
+    bit                 rdone;
+    bit                 done;
+    bit                 status_sent;
+    int                 egs_written;
+    int                 rdone_delay;
+    int                 status_delay;
+    int                 eg_delay;
+    bit                 trap;
+    logic [CAUSE_W-1:0] cause;
+    vlen_t              elem;
+    logic [XLEN-1:0]    data;
+    bit                 vxsat;
+  } entry_t;
+
+  entry_t window           [    $];
+  preg_t  spec_map         [NARCH];
+  preg_t  commit_map       [NARCH];
+  bit     owned            [NPHYS];
+  bit     written          [  NEG];
+  bit     tracked          [  NEG];
+  tag_t   next_tag;
+  int     next_id;
+
+  // knobs
+  bit     random_offers;
+  bit     allow_traps;
+  bit     hold_dispatch;
+  int     ready_percent;
+
+  // what was driven this cycle
+  bit     offer_valid;
+  bit     fire_now;
+  bit     kill_now;
+  int     kill_id;
+  int     reported_rdone   [NUNIT];
+  int     reported_done    [NUNIT];
+  int     reported_status  [NUNIT];
+  int     written_id       [NBANK];
+
+  int     errors;
+  int     accepted;
+  int     dispatched_count;
+  int     committed_count;
+  int     traps;
+  int     retired;
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= 20) $display("ERROR at %0t: %s", $time, message);
+  endtask
+
+  function automatic bit chance(input int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  function automatic int find(input int id);
+    foreach (window[index]) if (window[index].id == id) return index;
+    return -1;
+  endfunction
+
+  function automatic int first_uncommitted();
+    foreach (window[index]) if (!window[index].committed) return index;
+    return -1;
+  endfunction
+
+  function automatic bit needs_status(input uop_t uop);
+    return uop.unit != UNIT_NONE && (uop.trappable || uop.result);
+  endfunction
+
+  function automatic int eg_count(input ruop_t r);
+    return r.u.wr_vd ? int'(r.u.nreg_vd) * EG_PER_REG : 0;
+  endfunction
+
+  function automatic bit status_matches(input entry_t entry);
+    if (cand_st_trap != entry.trap || cand_st_data != entry.data) return 1'b0;
+    return !cand_st_trap || (cand_st_cause == entry.cause && cand_st_elem == entry.elem);
+  endfunction
+
+  function automatic bit reported_now(input int id);
+    foreach (reported_status[unit]) if (reported_status[unit] == id) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic reset_reference();
+    foreach (spec_map[reg_index]) begin
+      spec_map[reg_index]   = preg_t'(reg_index);
+      commit_map[reg_index] = preg_t'(reg_index);
+    end
+    foreach (owned[preg]) owned[preg] = preg < NARCH;
+    foreach (written[index]) begin
+      written[index] = index < NARCH * EG_PER_REG;
+      tracked[index] = index < NARCH * EG_PER_REG;
+    end
+    window.delete();
+    next_tag = '0;
+  endtask
+
+  function automatic int free_count();
+    int count;
+    count = 0;
+    foreach (owned[preg]) if (!owned[preg]) count++;
+    return count;
+  endfunction
+
+  // a renamed uop with fresh registers from the reference pool
+  function automatic ruop_t random_ruop();
+    ruop_t r;
+    uop_t  uop;
+    int    size;
+    int    kind;
+    int    found;
+    r = '0;
+    uop = '0;
+    uop.vtype = '{vill: 1'b0, vma: 1'b1, vta: 1'b1, vsew: SEW32, vlmul: 3'd0};
+    uop.vl = vlen_t'($urandom_range(1, 32));
+    uop.evl = uop.vl;
+    uop.vm = 1'b1;
+    kind = $urandom_range(99);
+    size = 1 << $urandom_range(3);
+    if (kind < 10) begin
+      uop.unit  = UNIT_NONE;
+      uop.ltrap = 1'(allow_traps && chance(20));
+      uop.ldata = $urandom;
+    end else begin
+      uop.unit = unit_e'($urandom_range(NUNIT - 1));
+      uop.wr_vd = 1'(kind < 75);
+      uop.result = 1'(kind >= 75 && kind < 85);
+      uop.rd_vs3 = 1'(kind >= 85);
+      uop.trappable = 1'(uop.unit == UNIT_LSU || chance(10));
+      if (uop.wr_vd && free_count() < size) size = 1;
+      if (uop.wr_vd && free_count() < size) uop.wr_vd = 1'b0;
+      uop.nreg_vd = 4'(size);
+      uop.vd = AREG_W'($urandom_range(NARCH / size - 1) * size);
+    end
+    r.u = uop;
+    for (int k = 0; k < size; k++) r.pvd_old[k] = spec_map[int'(uop.vd)+k];
+    if (uop.wr_vd) begin
+      for (int k = 0; k < size; k++) begin
+        found = -1;
+        for (int preg = $urandom_range(NPHYS - 1), step = 0; step < NPHYS; step++) begin
+          if (!owned[(preg+step)%NPHYS]) begin
+            found = (preg + step) % NPHYS;
+            break;
+          end
+        end
+        r.pvd[k] = preg_t'(found);
+        owned[found] = 1'b1;
+      end
+      for (int k = 0; k < size; k++) owned[r.pvd[k]] = 1'b0;
+    end
+    return r;
+  endfunction
+
+  ruop_t offer;
+  bit    offering;
+
+  task automatic drive();
+    int head;
+    bit bank_busy[NBANK];
+    int bank;
+    int eg_index;
+    int preg;
+
+    // commit decision for the oldest instruction without a response
+    fire_now = 1'b0;
+    kill_now = 1'b0;
+    kill_id  = -1;
+    head     = first_uncommitted();
+    if (head >= 0 && cand_valid && chance(ready_percent)) begin
+      if (window[head].r.u.unit == UNIT_NONE) begin
+        fire_now = 1'b1;
+        kill_now = window[head].r.u.ltrap;
+      end else if (!needs_status(window[head].r.u)) begin
+        fire_now = 1'b1;
+      end else if (cand_st_valid) begin
+        fire_now = 1'b1;
+        kill_now = cand_st_trap;
+      end
+    end
+    if (kill_now) kill_id = window[head].id;
+    cmt_fire = fire_now;
+    cmt_kill = kill_now;
+
+    // renamed instruction towards the window
+    if (!offering && random_offers) begin
+      offer = random_ruop();
+      offering = 1'b1;
+    end
+    if (offering) offer.tag = next_tag;
+    // scp_seq asserts that no rename is offered to a full window or in a kill cycle, so the offer
+    // waits for ren_ready instead of being held valid against it
+    offer_valid = offering && ren_ready && !kill_now && chance(ready_percent);
+    ren_valid = offer_valid;
+    ren_uop = offer_valid ? offer : '0;
+
+    // units: reports and element-group writes, none for an instruction killed this cycle
+    foreach (disp_ready[unit]) disp_ready[unit] = !hold_dispatch && chance(ready_percent);
+    rpt  = '0;
+    wbus = '0;
+    foreach (reported_rdone[unit]) begin
+      reported_rdone[unit]  = -1;
+      reported_done[unit]   = -1;
+      reported_status[unit] = -1;
+    end
+    foreach (written_id[bank_index]) begin
+      written_id[bank_index] = -1;
+      bank_busy[bank_index]  = 1'b0;
+    end
+    foreach (window[index]) begin
+      automatic int unit = int'(window[index].r.u.unit);
+      if (!window[index].dispatched) continue;
+      if (kill_now && window[index].id > kill_id) continue;
+      if (!window[index].rdone && window[index].rdone_delay == 0 && reported_rdone[unit] < 0) begin
+        rpt[unit].rdone_valid = 1'b1;
+        rpt[unit].rdone_tag   = window[index].r.tag;
+        reported_rdone[unit]  = window[index].id;
+      end
+      if (needs_status(
+              window[index].r.u
+          ) && !window[index].status_sent && window[index].status_delay == 0 &&
+              reported_status[unit] < 0) begin
+        rpt[unit].st_valid = 1'b1;
+        rpt[unit].st_tag = window[index].r.tag;
+        rpt[unit].st_trap = window[index].trap;
+        rpt[unit].st_cause = window[index].cause;
+        rpt[unit].st_elem = window[index].elem;
+        rpt[unit].st_data = window[index].data;
+        reported_status[unit] = window[index].id;
+      end
+      if (window[index].egs_written < eg_count(
+              window[index].r
+          ) && window[index].eg_delay == 0) begin
+        eg_index = window[index].egs_written;
+        preg = int'(window[index].r.pvd[eg_index/EG_PER_REG]);
+        bank = int'(vrf_bank(preg_t'(preg), EG_W'(eg_index % EG_PER_REG)));
+        if (!bank_busy[bank]) begin
+          bank_busy[bank] = 1'b1;
+          wbus[bank].valid = 1'b1;
+          wbus[bank].preg = preg_t'(preg);
+          wbus[bank].eg = EG_W'(eg_index % EG_PER_REG);
+          wbus[bank].tag = window[index].r.tag;
+          wbus[bank].data = {8{$urandom}};
+          written_id[bank] = window[index].id;
+        end
+      end
+      if (!window[index].done && window[index].rdone && window[index].egs_written == eg_count(
+              window[index].r
+          ) && (window[index].status_sent || !needs_status(
+              window[index].r.u
+          )) && reported_done[unit] < 0) begin
+        rpt[unit].done_valid = 1'b1;
+        rpt[unit].done_tag   = window[index].r.tag;
+        rpt[unit].done_vxsat = window[index].vxsat;
+        reported_done[unit]  = window[index].id;
+      end
+    end
+  endtask
+
+  task automatic check_outputs();
+    int head;
+
+    // candidate and its status
+    head = first_uncommitted();
+    if (head >= 0 && cand_valid) begin
+      if (cand_uop != window[head].r)
+        fail($sformatf("candidate is not the oldest unresponded instruction %0d", head));
+      if (cand_st_valid && !(window[head].status_sent || reported_now(window[head].id)))
+        fail("candidate status before the unit reported it");
+      if (cand_st_valid && !status_matches(window[head]))
+        fail("candidate status differs from the unit report");
+    end
+    if (head < 0 && cand_valid) fail("candidate with nothing unresponded");
+
+    if (cmt_tag != (head >= 0 ? window[head].r.tag : next_tag))
+      fail($sformatf("cmt_tag %0d, expected %0d", cmt_tag, head >= 0 ? window[head].r.tag : next_tag
+           ));
+
+    // kill follows the trap commit in the same cycle
+    if (kill.valid != kill_now)
+      fail($sformatf("kill valid %0b, trap commit %0b", kill.valid, kill_now));
+    if (kill_now && kill.tag != window[head].r.tag) fail("kill carries the wrong tag");
+
+    if (first_uncommitted() >= 0 && !seq_unresp)
+      fail("seq_unresp low with an unresponded instruction");
+    if (window.size() != 0 && !seq_busy) fail("seq_busy low with an unretired instruction");
+
+    // scoreboard of every element group still tracked
+    foreach (tracked[index])
+      if (tracked[index] && eg_ready[index] != written[index])
+        fail($sformatf(
+             "eg_ready of p%0d eg %0d is %0b, expected %0b",
+             index / EG_PER_REG,
+             index % EG_PER_REG,
+             eg_ready[index],
+             written[index]
+             ));
+  endtask
+
+  task automatic check_dispatch();
+    int index;
+    int expected;
+    foreach (disp_valid[unit]) begin
+      if (!(disp_valid[unit] && disp_ready[unit])) continue;
+      expected = -1;
+      foreach (window[slot]) begin
+        if (!window[slot].dispatched && int'(window[slot].r.u.unit) == unit) begin
+          expected = slot;
+          break;
+        end
+      end
+      if (expected < 0) begin
+        fail($sformatf("unit %0d dispatched with nothing waiting", unit));
+        continue;
+      end
+      if (disp_uop[unit] != window[expected].r)
+        fail($sformatf("unit %0d dispatched out of program order", unit));
+      if (kill_now && window[expected].id > kill_id) fail("a killed instruction was dispatched");
+      window[expected].dispatched = 1'b1;
+      dispatched_count++;
+    end
+  endtask
+
+  task automatic apply_reports();
+    int index;
+    foreach (reported_rdone[unit]) begin
+      index = find(reported_rdone[unit]);
+      if (index >= 0) window[index].rdone = 1'b1;
+      index = find(reported_status[unit]);
+      if (index >= 0) window[index].status_sent = 1'b1;
+      index = find(reported_done[unit]);
+      if (index >= 0) window[index].done = 1'b1;
+    end
+    foreach (written_id[bank]) begin
+      index = find(written_id[bank]);
+      if (index < 0) continue;
+      written[int'(wbus[bank].preg)*EG_PER_REG+int'(wbus[bank].eg)] = 1'b1;
+      window[index].egs_written++;
+    end
+  endtask
+
+  task automatic check_retire();
+    entry_t entry;
+    if (!ret_valid) return;
+    if (window.size() == 0) begin
+      fail("retirement with an empty window");
+      return;
+    end
+    entry = window[0];
+    if (!entry.committed && !(fire_now && first_uncommitted() == 0))
+      fail("retired before its commit");
+    if (entry.r.u.unit != UNIT_NONE && !(entry.rdone && entry.done))
+      fail("retired before rdone and done");
+    if (ret_release != entry.r.u.wr_vd || (entry.r.u.wr_vd && ret_nreg != entry.r.u.nreg_vd))
+      fail("retirement release or register count wrong");
+    if (entry.r.u.wr_vd)
+      for (int k = 0; k < int'(entry.r.u.nreg_vd); k++) begin
+        if (ret_pvd_old[k] != entry.r.pvd_old[k]) fail($sformatf("ret_pvd_old[%0d] wrong", k));
+        owned[entry.r.pvd_old[k]] = 1'b0;
+        for (int eg = 0; eg < EG_PER_REG; eg++)
+        tracked[int'(entry.r.pvd_old[k])*EG_PER_REG+eg] = 1'b0;
+      end
+    if (entry.r.u.unit != UNIT_NONE && ret_vxsat != entry.vxsat)
+      fail("ret_vxsat differs from done_vxsat");
+    void'(window.pop_front());
+    retired++;
+  endtask
+
+  task automatic accept_rename();
+    entry_t entry;
+    if (!(offer_valid && ren_ready)) return;
+    offer_valid = 1'b0;
+    if (window.size() >= WIN) fail("rename accepted into a full window");
+    if (ren_tag != next_tag) fail($sformatf("ren_tag %0d, expected %0d", ren_tag, next_tag));
+    entry = '{default: 0};
+    entry.id = next_id++;
+    entry.r = offer;
+    entry.rdone_delay = $urandom_range(4);
+    entry.status_delay = $urandom_range(8);
+    entry.eg_delay = $urandom_range(3);
+    entry.trap = offer.u.trappable && allow_traps && chance(8);
+    entry.cause = entry.trap ? CAUSE_LD_ACCESS : '0;
+    entry.elem = entry.trap ? vlen_t'($urandom_range(int'(offer.u.vl) - 1)) : '0;
+    entry.data = $urandom;
+    entry.vxsat = 1'(chance(20));
+    if (offer.u.wr_vd)
+      for (int k = 0; k < int'(offer.u.nreg_vd); k++) begin
+        owned[offer.pvd[k]] = 1'b1;
+        spec_map[int'(offer.u.vd)+k] = offer.pvd[k];
+        for (int eg = 0; eg < EG_PER_REG; eg++) begin
+          written[int'(offer.pvd[k])*EG_PER_REG+eg] = 1'b0;
+          tracked[int'(offer.pvd[k])*EG_PER_REG+eg] = 1'b1;
+        end
+      end
+    window.push_back(entry);
+    next_tag++;
+    offering = 1'b0;
+    accepted++;
+  endtask
+
+  task automatic apply_commit();
+    int     head;
+    entry_t entry;
+    if (!fire_now) return;
+    head = first_uncommitted();
+    window[head].committed = 1'b1;
+    committed_count++;
+    if (window[head].r.u.wr_vd)
+      for (int k = 0; k < int'(window[head].r.u.nreg_vd); k++)
+        commit_map[int'(window[head].r.u.vd)+k] = window[head].r.pvd[k];
+    if (!kill_now) return;
+
+    // discard everything younger, renames of this very cycle included
+    traps++;
+    while (window.size() > head + 1) begin
+      entry = window.pop_back();
+      if (entry.r.u.wr_vd)
+        for (int k = 0; k < int'(entry.r.u.nreg_vd); k++) begin
+          owned[entry.r.pvd[k]] = 1'b0;
+          for (int eg = 0; eg < EG_PER_REG; eg++)
+          tracked[int'(entry.r.pvd[k])*EG_PER_REG+eg] = 1'b0;
+        end
+    end
+    foreach (spec_map[reg_index]) spec_map[reg_index] = commit_map[reg_index];
+    next_tag = window[head].r.tag + 1'b1;
+    offering = 1'b0;
+    offer_valid = 1'b0;
+  endtask
+
+  task automatic sample ();
+    check_outputs();
+    check_dispatch();
+    apply_reports();
+    check_retire();
+    accept_rename();
+    apply_commit();
+    foreach (window[index]) begin
+      if (!window[index].dispatched) continue;
+      if (window[index].rdone_delay > 0) window[index].rdone_delay--;
+      if (window[index].status_delay > 0) window[index].status_delay--;
+      if (window[index].eg_delay > 0) window[index].eg_delay--;
+    end
+  endtask
+
+  task automatic cycle();
+    @(negedge clk);
+    drive();
+    #4;
+    sample ();
+  endtask
+
+  task automatic run(input int cycles);
+    repeat (cycles) cycle();
+  endtask
+
+  task automatic drain();
+    int guard;
+    random_offers = 1'b0;
+    guard = 0;
+    while ((offering || window.size() != 0) && guard < 3000) begin
+      cycle();
+      guard++;
+    end
+    if (guard == 3000) fail($sformatf("window did not drain, %0d left", window.size()));
+    run(4);
+    if (seq_unresp || seq_busy || cand_valid) fail("window status still set after draining");
+  endtask
+
+  task automatic apply_reset();
+    ren_valid = 1'b0;
+    ren_uop = '0;
+    cmt_fire = 1'b0;
+    cmt_kill = 1'b0;
+    disp_ready = '0;
+    rpt = '0;
+    wbus = '0;
+    offering = 1'b0;
+    offer_valid = 1'b0;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    reset_reference();
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    errors = 0;
+    accepted = 0;
+    dispatched_count = 0;
+    committed_count = 0;
+    traps = 0;
+    retired = 0;
+    next_id = 0;
+    kill_now = 1'b0;
+    random_offers = 1'b0;
+    allow_traps = 1'b0;
+    hold_dispatch = 1'b0;
+    ready_percent = 100;
+    apply_reset();
+    run(2);
+    for (int index = 0; index < NARCH * EG_PER_REG; index++)
+    if (!eg_ready[index]) fail($sformatf("architectural EG %0d not ready after reset", index));
+
+    random_offers = 1'b1;
+    ready_percent = 85;
+    run(RANDOM_CYCLES / 2);
+    allow_traps   = 1'b1;
+    random_offers = 1'b1;
+    run(RANDOM_CYCLES);
+    drain();
+
+    // full window: no rename is accepted past 16 entries
+    random_offers = 1'b1;
+    allow_traps   = 1'b0;
+    ready_percent = 100;
+    hold_dispatch = 1'b1;
+    run(200);
+    if (window.size() != WIN)
+      fail($sformatf("window holds %0d entries with dispatch held", window.size()));
+    hold_dispatch = 1'b0;
+    drain();
+
+    // reset in mid traffic
+    random_offers = 1'b1;
+    allow_traps   = 1'b1;
+    ready_percent = 85;
+    run(600);
+    apply_reset();
+    run(2);
+    for (int index = 0; index < NARCH * EG_PER_REG; index++)
+    if (!eg_ready[index])
+      fail($sformatf("architectural EG %0d not ready after reset in traffic", index));
+    random_offers = 1'b1;
+    run(1500);
+    drain();
+
+    if (traps == 0 || committed_count < 1000)
+      fail($sformatf("too little traffic: %0d commits, %0d traps", committed_count, traps));
+    $display("accepted %0d dispatched %0d committed %0d traps %0d retired %0d", accepted,
+             dispatched_count, committed_count, traps, retired);
+    if (errors == 0) $display("PASS");
+    else $display("FAIL with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
