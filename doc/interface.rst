@@ -772,9 +772,10 @@ Side effects and ordering:
 * A write to ``scpbuserr`` with W[0] = 1 clears the whole register. A write with W[0] = 0 has no
   effect. ``scpbusaddr`` keeps its value until the next error is captured.
 * ``vxsat`` is set when an instruction that saturated (with ``scptrap.RQSAT`` clear for ``scp.vrq``) has
-  both completed and received its response. A discarded instruction never sets it.
-* A CSR write waits until every older instruction has received its response. Older instructions
-  therefore use the old value, and the write can never be undone by a trap.
+  both completed and had its response decided. A discarded instruction never sets it.
+* A CSR write waits until the response of every older instruction has been decided. Older
+  instructions therefore use the old value, and the write can never be undone by a trap. A response is
+  decided when it enters the unit's response queue, which may be before the core takes it.
 * A read or write of ``vxsat`` or ``vcsr`` waits until every older instruction has completed, so a read
   includes every older saturation.
 * Reads of the other CSRs return the value in program order, so vl, vtype and vstart read as the older
@@ -867,7 +868,8 @@ A load reads only beats that hold a byte of one of its body elements, and never 
 that holds its first faulting element. Reads may include inactive elements, which are discarded, and
 loads may read before older instructions have received their responses.
 
-A store sends nothing on AW or W until every older instruction has received its response. ``o_axi_wstrb``
+A store sends nothing on AW or W until the response of every older instruction has been decided
+(see `CSRs`_ for the term), so no older instruction can still trap. ``o_axi_wstrb``
 is set for exactly the bytes of active body elements below the fault, so a beat inside a burst can carry no
 strobe at all. The data on unstrobed byte lanes is unspecified.
 
