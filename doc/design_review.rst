@@ -188,10 +188,10 @@ S (about 2.3 ns) and found no fault in them.
 Model checking
 --------------
 
-The trap, commit, release and rollback protocol was model-checked in Murphi with Rumur before the RTL
-of ``scp_shadow`` and ``scp_seq`` was written. Both models are cycle by cycle. The pipeline model picks
-the register-file grants and trap verdict of a cycle in one step and runs the cycle in the next, and
-``make model`` runs them. Each model has constants that switch off one rule of the architecture, and
+The trap, commit, release and rollback protocol and the load-store ordering are model-checked in
+Murphi with Rumur, and ``make model`` runs the three models. The message model and the pipeline model
+are cycle by cycle. The pipeline model picks the register-file grants and trap verdict of a cycle in one
+step and runs the cycle in the next. Each model has constants that switch off one rule of the architecture, and
 every such switch reproduces a counterexample.
 
 .. list-table:: Models
@@ -220,6 +220,18 @@ every such switch reproduces a counterexample.
        value of its program-order producer, and no element group is read before it is written.
        Responses are in program order. A drained machine holds the committed program state. The
        window always drains again.
+   * - ``dv/murphi/scp_lsu_order.m``
+     - The instruction table of ``scp_lsu`` with 3 loads and stores to 2 addresses, the address check,
+       in-order responses, traps of an entry or of an instruction outside the unit at any time, reads
+       on 2 IDs with one reorder slot each, the AR register, one outstanding write, and an AXI slave
+       that reads, writes and responds in any order across IDs, with one bus error.
+     - A load that is not killed returns the value of the youngest older store to its address in
+       program order. A read samples memory after every older overlapping store and before every
+       younger one has reached it, and a store reaches memory only after every older overlapping load
+       has read memory and every older store has written. No ARID is sent while a read with that ID is
+       outstanding, and a read response for a free or filled slot is an error. No killed load writes
+       a register, and every bus error is recorded. A machine that takes no new work drains, and memory
+       then holds the youngest surviving store to each address.
 
 .. list-table:: Results
    :header-rows: 1
@@ -244,6 +256,11 @@ every such switch reproduces a counterexample.
      - 7,009,920
      - 577 s
      - No error, run once and not part of ``make model``
+   * - ``scp_lsu_order``
+     - 2 addresses, 3 table entries, 2 read IDs, 1 write outstanding
+     - 3,426,540
+     - 66 s
+     - No error
 
 The times were measured with two threads on a shared machine. The three-register run exceeds five
 minutes, so ``make model`` runs the pipeline model with two architectural registers. Two registers are
@@ -281,6 +298,21 @@ writer that supersedes it).
    * - Unit discards younger instructions (``UNIT_DISCARDS``)
      - The unit answers an instruction that the core has already discarded.
      - The kill check in every trap test, for example ``random_stream_traps``
+   * - Load waits for older overlapping stores (``LOAD_WAITS_FOR_STORE``)
+     - A store and a younger load of the same address are both checked. The store still waits for its
+       response, the load sends its AR at once, and the slave returns the old value.
+     - ``memory_same_bytes``
+   * - Store waits for older overlapping loads (``STORE_WAITS_FOR_LOAD``)
+     - A load is checked and responds but has not yet sent its AR. A younger store to the same address
+       responds, is sent and reaches memory before the load reads it.
+     - ``memory_same_bytes``
+   * - Killed load keeps its slot (``KILLED_LOAD_KEEPS_SLOT``)
+     - A load sends its AR and is then killed by an older trap. Its slot is freed at once, and the read
+       response of the killed burst arrives for a free slot. When the response for a free slot is
+       ignored instead, a younger load takes the slot and sends the same ARID while the killed burst is
+       still outstanding.
+     - Assertions ``r_slot_owned`` and ``drain_slot_live`` of ``scp_lsu_rob`` in every test, and
+       ``random_stream_traps``
 
 Decisions taken while writing the models:
 
@@ -303,6 +335,40 @@ What the models leave out:
 * Bank conflicts and more than one read or write per cycle, which change timing but not ownership.
 * The functional units' own pipelines. A killed instruction leaves every unit in the kill cycle, which
   the model assumes.
-* vl, vtype and vstart restore, CSR ordering, fault-only-first, AXI and the load-store ordering of the
-  LSU.
+* vl, vtype and vstart restore, CSR ordering, fault-only-first, and AXI, which the load-store ordering
+  model below covers in part.
 * The response and handler bounds of the RTL. The message model checks only the protocol's own bound.
+
+Load-store ordering model
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The load-store ordering model is a message model. Each rule is one step of the unit or one transfer on
+AXI, so the steps of different entries and IDs interleave in every order. The slave reads memory at any
+point between the AR handshake and the read response, and writes it at any point between the write and
+the B response. In the ``quiet`` state the model takes no new instruction, fault or outside trap. Every
+step it can take moves an entry or a transaction forward, so the model has no cycle in that state and the
+Rumur deadlock check proves that it drains.
+
+Decisions taken while writing the model:
+
+* A load that is younger than a faulted entry is left out of the data check. The trap of that entry
+  kills it, and its register write goes to a shadow copy that the rollback discards.
+* A store starts only after its own response. The unit may start it one response earlier, when it is
+  the oldest instruction without a response, and nothing can kill it then.
+* An entry leaves the table once it is done and has responded. The unit retires a written load without
+  waiting for its response, which frees the entry sooner and changes no order, because a written load
+  holds back nothing.
+* A faulted load or store is empty and trapped. A store removed by a trap takes its data out of the
+  program-order memory again.
+* Data values are only compared, so they are renumbered in order of appearance after every step.
+
+What the load-store model leaves out:
+
+* Bursts of more than one beat, faults inside an access, partly overlapping byte ranges and ranges
+  that wrap. Every access is one beat at one of 2 addresses, and the interleaving of beats within R
+  responses is not modelled.
+* More than one write outstanding, W beats apart from AW, and the order of B responses. With one
+  write outstanding, two stores cannot reach memory out of order.
+* Cycles, the old-value fetch, the v0 reads, the drain write buffer and register-file port conflicts.
+* The 128-row reorder buffer. Each ID has one slot.
+* Fault-only-first loads, scalar accesses and reset.
