@@ -221,9 +221,11 @@ Drain
   value and v0 through ``scp_mask_elem`` and writes it from a four-entry write buffer. Old values are read
   only for EGs that are not entirely new.
 Stores
-  ``scp_lsu_st`` starts a store once every older instruction has responded (``cmt_tag``). It reads the
-  store data and v0 EG by EG, rotates them into beats with byte strobes for the active body elements
-  below the fault, and sends the bursts on AWID 0. W beats of a burst follow its AW handshake.
+  ``scp_lsu_st`` starts a store once the response of every older instruction has been decided
+  (``cmt_tag``). It reads the store data and v0 EG by EG, rotates them into beats with byte strobes for
+  the active body elements below the fault, and sends the bursts on AWID 0. W beats are sent as soon as
+  they are formed, before or with their AW, in AW order. The limit of eight outstanding writes counts AW
+  against B.
 
 .. list-table::
    :header-rows: 1
@@ -247,6 +249,7 @@ store.
 
 On a kill, younger entries leave the table in the same cycle. A burst of a killed load that is still
 outstanding keeps its slot, which is freed when the last beat arrives, so the ID is never reused while a
-response for it can still come. The AR channel completes a handshake that is already offered. A store starts only after it has
-responded, so it is never killed afterwards, and its entry ignores kills from then on. This matters
-because the window may hand its tag to a new instruction before the store's last B response returns.
+response for it can still come. The AR channel completes a handshake that is already offered. An entry
+whose instruction has responded ignores kills from then on. This matters because a store or a finished
+load can stay in the table, behind an older store's B response, after the window has handed its tag to
+a new instruction.

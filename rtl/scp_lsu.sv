@@ -117,6 +117,7 @@ module scp_lsu
   logic   [DEPTH-1:0] st_done_r;
   logic   [DEPTH-1:0] b_done_r;
   logic   [DEPTH-1:0] st_go_r;
+  logic   [DEPTH-1:0] responded_r;
 
   ptr_t               head_r;
   ptr_t               tail_r;
@@ -177,8 +178,9 @@ module scp_lsu
     for (int j = 0; j < DEPTH; j++) begin
       entry_rel[j] = ptr_t'(idx_t'(idx_t'(j) - idx_t'(head_r)));
       entry_live[j] = entry_rel[j] < count;
-      // a started store has responded, and its tag may be stale by the time its B returns
-      entry_killed[j] = entry_live[j] && !st_go_r[j] && i_kill.valid &&
+      // Compare tags only while the entry has not responded. A responded load can wait here
+      // behind an older store's B long after its window entry retired and its tag was reused.
+      entry_killed[j] = entry_live[j] && !responded_r[j] && !st_go_r[j] && i_kill.valid &&
           tag_older(i_kill.tag, entry_r[j].tag);
       if (entry_live[j] && !entry_killed[j]) begin
         keep = keep + 1'b1;
@@ -739,6 +741,7 @@ module scp_lsu
       st_done_r <= '0;
       b_done_r <= '0;
       st_go_r <= '0;
+      responded_r <= '0;
     end else begin
       head_r <= head_r + ptr_t'(head_retire);
       tail_r <= head_r + keep + ptr_t'(disp_take);
@@ -747,6 +750,13 @@ module scp_lsu
       fe_r   <= clamp(fe_r, fe_move, head_r, keep, i_kill.valid);
       dr_r   <= clamp(dr_r, dr_move, head_r, keep, i_kill.valid);
       st_r   <= clamp(st_r, st_move, head_r, keep, i_kill.valid);
+
+      // responded, sampled while the tag is still live
+      for (int j = 0; j < DEPTH; j++) begin
+        if (entry_live[j] && tag_older(entry_r[j].tag, i_cmt_tag)) begin
+          responded_r[j] <= 1'b1;
+        end
+      end
 
       // completion flags
       if (res_valid) begin
@@ -771,8 +781,9 @@ module scp_lsu
         checked_r[disp_idx] <= 1'b0;
         ld_done_r[disp_idx] <= 1'b0;
         st_done_r[disp_idx] <= 1'b0;
-        b_done_r[disp_idx]  <= 1'b0;
-        st_go_r[disp_idx]   <= 1'b0;
+        b_done_r[disp_idx] <= 1'b0;
+        st_go_r[disp_idx] <= 1'b0;
+        responded_r[disp_idx] <= 1'b0;
       end
     end
   end
@@ -884,6 +895,28 @@ module scp_lsu
 
   store_after_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_awvalid |-> count != '0);
+
+  // kill scope
+  logic [DEPTH-1:0] kept_but_killed;
+  logic [DEPTH-1:0] killed_but_kept;
+  logic [DEPTH-1:0] tag_out_of_window;
+
+  always_comb begin
+    for (int j = 0; j < DEPTH; j++) begin
+      kept_but_killed[j] = entry_live[j] && entry_rel[j] < keep && entry_killed[j];
+      killed_but_kept[j] = entry_live[j] && entry_rel[j] >= keep && !entry_killed[j];
+      tag_out_of_window[j] = entry_live[j] && !responded_r[j] && !tag_older(
+          entry_r[j].tag, i_cmt_tag) && tag_t'(entry_r[j].tag - i_kill.tag) >= tag_t'(WIN);
+    end
+  end
+
+  kill_removes_suffix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_kill.valid |-> kept_but_killed == '0 && killed_but_kept == '0);
+
+  kill_compares_live_tags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_kill.valid |-> tag_out_of_window == '0);
 `endif
 
 endmodule

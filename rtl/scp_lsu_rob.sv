@@ -121,7 +121,11 @@ module scp_lsu_rob
   end
 
   always_ff @(posedge i_clk) begin
-    if (ar_load) begin
+    if (!i_rst_n) begin
+      o_axi_arid   <= '0;
+      o_axi_araddr <= '0;
+      o_axi_arlen  <= '0;
+    end else if (ar_load) begin
       o_axi_arid   <= AXI_ID_W'(free_slot);
       o_axi_araddr <= {burst_first, 5'd0};
       o_axi_arlen  <= 8'(burst_end[BEAT_W-1:0] - burst_first[BEAT_W-1:0]);

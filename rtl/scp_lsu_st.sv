@@ -101,7 +101,6 @@ module scp_lsu_st
   logic [IDX_W-1:0] bq_idx_r[BQ_DEPTH];
   logic [AXI_ADDR_W-1:0] bq_addr_r[BQ_DEPTH];
   logic b_fire;
-  logic [BQ_CNT_W-1:0] aw_ahead_r;
 
   assign aw_first = aw_started_r ? aw_cur_r : i_beat_first;
   assign aw_final = aw_first[GRAN_W-1:BEAT_W] == i_beat_last[GRAN_W-1:BEAT_W];
@@ -138,12 +137,20 @@ module scp_lsu_st
   end
 
   always_ff @(posedge i_clk) begin
-    if (aw_load) begin
+    if (!i_rst_n) begin
+      o_axi_awaddr <= '0;
+      o_axi_awlen  <= '0;
+    end else if (aw_load) begin
       o_axi_awaddr <= {aw_first, 5'd0};
-      o_axi_awlen <= 8'(aw_end[BEAT_W-1:0] - aw_first[BEAT_W-1:0]);
+      o_axi_awlen  <= 8'(aw_end[BEAT_W-1:0] - aw_first[BEAT_W-1:0]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_load) begin
       bq_final_r[bq_idx_t'(bq_head_r+bq_idx_t'(bq_count_r))] <= aw_final;
-      bq_idx_r[bq_idx_t'(bq_head_r+bq_idx_t'(bq_count_r))] <= i_idx;
-      bq_addr_r[bq_idx_t'(bq_head_r+bq_idx_t'(bq_count_r))] <= {aw_first, 5'd0};
+      bq_idx_r[bq_idx_t'(bq_head_r+bq_idx_t'(bq_count_r))]   <= i_idx;
+      bq_addr_r[bq_idx_t'(bq_head_r+bq_idx_t'(bq_count_r))]  <= {aw_first, 5'd0};
     end
   end
 
@@ -339,7 +346,9 @@ module scp_lsu_st
     end
   end
 
-  // write data queue
+  // Write data queue. W beats leave as soon as they are formed, ahead of or with their AW,
+  // because a slave may hold AWREADY until it sees WVALID. Both channels walk the bursts of
+  // one store in the same order, and the limit of outstanding writes counts AWs only.
   eg_data_t wf_data_r[WF_DEPTH];
   logic [AXI_STRB_W-1:0] wf_strb_r[WF_DEPTH];
   logic [WF_DEPTH-1:0] wf_last_r;
@@ -348,7 +357,7 @@ module scp_lsu_st
   logic w_fire;
 
   assign wf_push = a_valid_r && a_real_r;
-  assign o_axi_wvalid = wf_count_r != '0 && aw_ahead_r != '0 && i_rst_n;
+  assign o_axi_wvalid = wf_count_r != '0 && i_rst_n;
   assign o_axi_wdata = wf_data_r[wf_head_r];
   assign o_axi_wstrb = wf_strb_r[wf_head_r];
   assign o_axi_wlast = wf_last_r[wf_head_r];
@@ -358,18 +367,23 @@ module scp_lsu_st
     if (!i_rst_n) begin
       wf_head_r  <= '0;
       wf_count_r <= '0;
-      aw_ahead_r <= '0;
     end else begin
       if (w_fire) begin
         wf_head_r <= wf_head_r + 1'b1;
       end
       wf_count_r <= wf_count_r + WF_CNT_W'(wf_push) - WF_CNT_W'(w_fire);
-      aw_ahead_r <= aw_ahead_r + BQ_CNT_W'(aw_fire) - BQ_CNT_W'(w_fire && o_axi_wlast);
     end
   end
 
+  // reset so that the W payload is known from the first cycle after reset
   always_ff @(posedge i_clk) begin
-    if (wf_push) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < WF_DEPTH; i++) begin
+        wf_data_r[i] <= '0;
+        wf_strb_r[i] <= '0;
+      end
+      wf_last_r <= '0;
+    end else if (wf_push) begin
       wf_data_r[wf_idx_t'(wf_head_r+wf_idx_t'(wf_count_r))] <= beat_data;
       wf_strb_r[wf_idx_t'(wf_head_r+wf_idx_t'(wf_count_r))] <= beat_strb;
       wf_last_r[wf_idx_t'(wf_head_r+wf_idx_t'(wf_count_r))] <= a_wlast_r;
@@ -414,6 +428,64 @@ module scp_lsu_st
 
   b_id_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> i_axi_bid == '0);
+
+  w_never_waits_for_aw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wf_count_r != '0 |-> o_axi_wvalid);
+
+  // burst lengths on AW and W, matched in order whichever channel runs ahead
+  localparam int unsigned LOG_DEPTH = 16;
+  typedef logic [$clog2(LOG_DEPTH)-1:0] log_idx_t;
+
+  logic [7:0] aw_len_log_r[LOG_DEPTH];
+  logic [7:0] w_len_log_r[LOG_DEPTH];
+  log_idx_t aw_bursts_r;
+  log_idx_t w_bursts_r;
+  logic [7:0] w_beats_r;
+  logic [7:0] aw_len_now;
+  log_idx_t w_lead;
+  logic aw_behind;
+  logic w_behind;
+
+  assign aw_len_now = 8'(aw_end[BEAT_W-1:0] - aw_first[BEAT_W-1:0]);
+  assign w_lead = w_bursts_r - aw_bursts_r;
+  assign aw_behind = w_lead != '0 && !w_lead[$bits(log_idx_t)-1];
+  assign w_behind = w_lead[$bits(log_idx_t)-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_bursts_r <= '0;
+      w_bursts_r  <= '0;
+      w_beats_r   <= '0;
+    end else begin
+      if (aw_load) begin
+        aw_len_log_r[aw_bursts_r] <= aw_len_now;
+        aw_bursts_r <= aw_bursts_r + 1'b1;
+      end
+      if (w_fire) begin
+        w_beats_r <= o_axi_wlast ? '0 : w_beats_r + 1'b1;
+      end
+      if (w_fire && o_axi_wlast) begin
+        w_len_log_r[w_bursts_r] <= w_beats_r;
+        w_bursts_r <= w_bursts_r + 1'b1;
+      end
+    end
+  end
+
+  aw_matches_earlier_w :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aw_load && aw_behind |-> aw_len_now == w_len_log_r[aw_bursts_r]);
+
+  w_matches_earlier_aw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    w_fire && o_axi_wlast && w_behind |-> w_beats_r == aw_len_log_r[w_bursts_r]);
+
+  aw_matches_same_cycle_w :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aw_load && w_fire && o_axi_wlast && w_lead == '0 |-> aw_len_now == w_beats_r);
+
+  w_burst_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    w_fire |-> w_beats_r < 8'(AXI_MAX_BEATS));
 
 `endif
 
