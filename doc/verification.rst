@@ -107,6 +107,17 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - ``custom_legality``, ``dot_overflow_trap``, ``requantize_saturation_trap``
      - pass, with cause 2 until ``scp_mac`` and ``scp_rq`` are built
 
+The test plan's cover points are SVA ``cover property`` statements in ``dv/tb/tb_top.sv`` on the
+ports and the two documented probes: a trap response of each cause, a trap while another instruction is
+offered, a trap handshake after ``i_resp_ready`` was low, an issue stall with a full queue, an acceptance
+in the first cycle after reset, a kill in the cycle of a register-file write, four banks written in one
+cycle, read bursts of 8 beats, read and write bursts ending at a 4 KB boundary, 16 reads and 8 writes
+outstanding, each AXI error response, read data out of ID order, reset with a read outstanding,
+``o_irq_buserr`` rising, and ``o_idle`` falling and rising. The top-level build collects them with
+Verilator user coverage, and ``dv/tb/test_top_cover.py`` merges the files of the session and prints the
+hit count of each. It fails when a coverage file is missing or cannot be read, not when a point has no
+hits.
+
 The known failing tests stay in the suite, marked as expected failures with their reason, so that
 ``make test`` stays green while they fail and turns red when one starts to pass.
 
@@ -242,6 +253,9 @@ This is the one list of failing tests, missed targets, features not yet built an
      - They need ``scp_mac`` and ``scp_rq``.
    * - Timing at 400 MHz is not closed and ``make pnr`` has not been run.
      - TIMING_NOTE
+   * - The cover points for four banks written in one cycle and for 16 reads outstanding are not hit.
+     - Only the ALU and the LSU write the register file, one EG per cycle each. Sixteen reads would
+       need more loads in flight than the shadow slots allow (see the load stream rate above).
    * - Line and branch coverage, the formal proofs and the full set of 30 mutants are not run yet.
      - They join CI once every unit runs at the top level.
    * - QEMU stands in for Spike and departs from the specification in three places.

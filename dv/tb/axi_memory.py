@@ -34,6 +34,7 @@ class MemoryProfile:
     aw_pause: float = 0.0
     w_pause: float = 0.0
     b_pause: float = 0.0
+    aw_waits_w: float = 0.0
 
 
 PROFILES = {
@@ -46,12 +47,30 @@ PROFILES = {
     "busy100": MemoryProfile(latency=100, jitter=20, ar_pause=0.2, r_pause=0.2, aw_pause=0.2, w_pause=0.2, b_pause=0.2),
     "steady40": MemoryProfile(latency=40),
     "ordered": MemoryProfile(latency=10, reorder=False),
+    "aw_after_w": MemoryProfile(latency=4, aw_waits_w=1.0),
+    "aw_after_w_some": MemoryProfile(latency=12, jitter=8, aw_waits_w=0.5, aw_pause=0.2, w_pause=0.3, b_pause=0.2),
 }
 
 
 def pause_pattern(rng, probability):
     while True:
         yield rng.random() < probability
+
+
+class GatedAwSink(AxiAWSink):
+    """AW sink whose AWREADY can be held low by a gate, besides the usual pause."""
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.gate = None
+
+    def full(self):
+        # the sink calls full() once after every edge it samples, before it drives AWREADY, so the
+        # gate sees the handshake of that edge and never lets a second burst through on a stale decision
+        handshake = str(self.valid.value) == "1" and str(self.ready.value) == "1"
+        if self.gate is not None and self.gate(handshake):
+            return True
+        return super().full()
 
 
 @dataclass
@@ -80,11 +99,19 @@ class AxiMemory:
         clock, reset = dut.clk, dut.rst_n
         self.ar = AxiARSink(AxiARBus.from_prefix(dut, "axi"), clock, reset, reset_active_level=False)
         self.r = AxiRSource(AxiRBus.from_prefix(dut, "axi"), clock, reset, reset_active_level=False)
-        self.aw = AxiAWSink(AxiAWBus.from_prefix(dut, "axi"), clock, reset, reset_active_level=False)
+        self.aw = GatedAwSink(AxiAWBus.from_prefix(dut, "axi"), clock, reset, reset_active_level=False)
         self.w = AxiWSink(AxiWBus.from_prefix(dut, "axi"), clock, reset, reset_active_level=False)
         self.b = AxiBSource(AxiBBus.from_prefix(dut, "axi"), clock, reset, reset_active_level=False)
         self.r.queue_occupancy_limit = 2
         self.b.queue_occupancy_limit = 2
+        self.gate_random = random.Random(seed ^ 0xA3)
+        self.aw_accepted = 0
+        self.w_seen = 0
+        self.aw_waits = {}
+        self.aw_wait_cycles = 0
+        self.aw.gate = self._aw_gate
+        self.b_holds = []
+        self.held_b = []
         self.apply_profile(self.profile)
         self.pending_b = []
         self.tasks = []
@@ -96,6 +123,7 @@ class AxiMemory:
             cocotb.start_soon(self._read_data()),
             cocotb.start_soon(self._writes()),
             cocotb.start_soon(self._write_responses()),
+            cocotb.start_soon(self._watch_w()),
         ]
 
     def apply_profile(self, profile):
@@ -117,6 +145,39 @@ class AxiMemory:
     def inject_error(self, first, last, resp=RESP_SLVERR, on_read=True, on_write=True):
         self.errors.append((first, last, resp, on_read, on_write))
 
+    def hold_b(self, first, last, cycles):
+        """Hold the B response of every write burst whose AWADDR lies in [first, last] for extra cycles."""
+        self.b_holds.append((first, last, cycles))
+
+    def _aw_gate(self, handshake):
+        """True while AWREADY must stay low because WVALID of the burst at the AW head has not been seen."""
+        if handshake:
+            self.aw_accepted += 1
+        if not self.profile.aw_waits_w:
+            return False
+        burst = self.aw_accepted
+        if burst not in self.aw_waits:
+            self.aw_waits[burst] = self.gate_random.random() < self.profile.aw_waits_w
+        return self.aw_waits[burst] and self.w_seen <= burst
+
+    async def _watch_w(self):
+        """Count the write bursts whose WVALID has been seen, accepted or not."""
+        bus = self.w.bus
+        started = False
+        while True:
+            await RisingEdge(self.dut.clk)
+            burst = self.aw_accepted
+            if str(self.aw.valid.value) == "1" and self.aw_waits.get(burst) and self.w_seen <= burst:
+                self.aw_wait_cycles += 1
+            if str(bus.wvalid.value) != "1":
+                continue
+            if not started:
+                started = True
+                self.w_seen += 1
+                self.aw.wake_event.set()
+            if str(bus.wready.value) == "1" and str(bus.wlast.value) == "1":
+                started = False
+
     def _error_for(self, first, last, is_write):
         for low, high, resp, on_read, on_write in self.errors:
             if (on_write if is_write else on_read) and first <= high and last >= low:
@@ -131,6 +192,9 @@ class AxiMemory:
             channel.clear()
         self.reads.clear()
         self.pending_b.clear()
+        self.aw_accepted = 0
+        self.w_seen = 0
+        self.aw_waits.clear()
         self._start()
 
     def _due(self):
@@ -205,7 +269,13 @@ class AxiMemory:
                 self.error_responses.append(("B", address, resp))
                 if self.error_hook is not None:
                     self.error_hook(True, resp, address)
-            self.pending_b.append((self._due(), int(request.awid), resp))
+            due = self._due()
+            hold = sum(cycles for low, high, cycles in self.b_holds if low <= address <= high)
+            if hold:
+                # later responses queue behind a held one, because every write uses AWID 0
+                due += hold
+                self.held_b.append((address, due))
+            self.pending_b.append((due, int(request.awid), resp))
 
     async def _write_responses(self):
         while True:

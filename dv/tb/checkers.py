@@ -56,6 +56,7 @@ class PortChecker:
         self.writes_outstanding = 0
         self.write_bursts = []
         self.write_beats = 0
+        self.early_w_bursts = []
         self.reset_cycles = 0
         self.trap_cycle = None
         self.max_reads = 0
@@ -88,6 +89,7 @@ class PortChecker:
         self.writes_outstanding = 0
         self.write_bursts.clear()
         self.write_beats = 0
+        self.early_w_bursts.clear()
         self.trap_cycle = None
         # outputs are gated by reset itself, and idle and the interrupt settle after the first edge
         for name in ("axi_arvalid", "axi_awvalid", "axi_wvalid", "axi_rready", "axi_bready", "issue_ready", "resp_valid"):
@@ -138,7 +140,13 @@ class PortChecker:
             self._burst(cycle, "AW", payload)
             if payload[0] != 0:
                 self._fail(f"cycle {cycle}: AWID {payload[0]}, writes must use ID 0")
-            self.write_bursts.append(payload[2] + 1)
+            # a burst whose W beats all went ahead of its AW is matched here
+            if self.early_w_bursts:
+                beats = self.early_w_bursts.pop(0)
+                if beats != payload[2] + 1:
+                    self._fail(f"cycle {cycle}: AW of {payload[2] + 1} beats after a W burst of {beats} beats")
+            else:
+                self.write_bursts.append(payload[2] + 1)
             self.writes_outstanding += 1
             self.max_writes = max(self.max_writes, self.writes_outstanding)
             if self.writes_outstanding > MAX_WRITES:
@@ -151,6 +159,8 @@ class PortChecker:
                     self._fail(f"cycle {cycle}: WLAST on beat {self.write_beats} of a {self.write_bursts[0]}-beat burst")
                 if self.write_bursts:
                     self.write_bursts.pop(0)
+                else:
+                    self.early_w_bursts.append(self.write_beats)
                 self.write_beats = 0
             elif self.write_bursts and self.write_beats >= self.write_bursts[0]:
                 self._fail(f"cycle {cycle}: no WLAST on beat {self.write_beats} of a {self.write_bursts[0]}-beat burst")

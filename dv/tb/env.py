@@ -184,7 +184,15 @@ class Env:
             if self.failure is not None:
                 continue
             if self.cycle - self.progress_cycle > self.watchdog_limit:
-                self.failure = CheckFailure(f"watchdog: no response for {self.watchdog_limit} cycles at cycle {self.cycle}")
+                waiting = ""
+                if self.core is not None and self.core.pending:
+                    oldest = self.core.pending[0]
+                    where = "preamble" if oldest.pc is None else f"pc {oldest.pc:#x}"
+                    waiting = f", oldest unanswered {oldest.decoded.insn:#010x} at {where} (tag {oldest.tag}) of {len(self.core.pending)}"
+                self.failure = CheckFailure(
+                    f"watchdog: no response for {self.watchdog_limit} cycles at cycle {self.cycle}{waiting}, o_idle "
+                    f"{int(self.dut.idle.value)}, {self.checker.reads_outstanding} reads and {self.checker.writes_outstanding} writes outstanding"
+                )
                 self.log.error("%s", self.failure)
 
     def measure(self, name, value, bound=None, note=""):

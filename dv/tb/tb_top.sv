@@ -75,7 +75,7 @@ module tb_top
 
   initial reset_seen = 1'b0;
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (!rst_n) reset_seen <= 1'b1;
   end
 
@@ -145,5 +145,157 @@ module tb_top
       .o_irq_buserr (irq_buserr),
       .o_idle       (idle)
   );
+
+  // cover points of the test plan, on the ports and probes only
+  localparam int unsigned NREAD_ID = 1 << AXI_ID_W;
+
+  logic issue_fire;
+  logic resp_fire;
+  logic trap_fire;
+  logic ar_fire;
+  logic r_fire;
+  logic r_last_fire;
+  logic aw_fire;
+  logic b_fire;
+
+  assign issue_fire  = issue_valid && issue_ready;
+  assign resp_fire   = resp_valid && resp_ready;
+  assign trap_fire   = resp_fire && resp_trap;
+  assign ar_fire     = axi_arvalid && axi_arready;
+  assign r_fire      = axi_rvalid && axi_rready;
+  assign r_last_fire = r_fire && axi_rlast;
+  assign aw_fire     = axi_awvalid && axi_awready;
+  assign b_fire      = axi_bvalid && axi_bready;
+
+  // the counters are random until the first reset edge, so covers that sample them in reset also
+  // require reset_seen
+  logic in_reset_r;
+
+  always_ff @(posedge clk) in_reset_r <= !unit_rst_n;
+
+  // outstanding transactions and instructions
+  logic [  $clog2(AXI_MAX_RD+2)-1:0] reads_outstanding;
+  logic [  $clog2(AXI_MAX_WR+2)-1:0] writes_outstanding;
+  logic [$clog2(WIN+IQ_DEPTH+2)-1:0] insns_in_unit;
+
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) begin
+      reads_outstanding  <= '0;
+      writes_outstanding <= '0;
+      insns_in_unit      <= '0;
+    end else begin
+      reads_outstanding  <= reads_outstanding + ar_fire - r_last_fire;
+      writes_outstanding <= writes_outstanding + aw_fire - b_fire;
+      if (trap_fire) insns_in_unit <= '0;
+      else insns_in_unit <= insns_in_unit + issue_fire - resp_fire;
+    end
+  end
+
+  // read age order by id
+  logic [NREAD_ID-1:0]               read_pending;
+  logic [NREAD_ID-1:0][NREAD_ID-1:0] read_older;
+  logic                              read_out_of_order;
+
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) begin
+      read_pending <= '0;
+      read_older   <= '0;
+    end else begin
+      if (r_last_fire) read_pending[axi_rid] <= 1'b0;
+      // a new burst is younger than every pending one, so its id leaves the older sets of the others
+      if (ar_fire) begin
+        for (int id = 0; id < NREAD_ID; id++) read_older[id][axi_arid] <= 1'b0;
+        read_pending[axi_arid] <= 1'b1;
+        read_older[axi_arid]   <= read_pending;
+      end
+    end
+  end
+
+  assign read_out_of_order = r_fire && |(read_older[axi_rid] & read_pending);
+
+  // end address of each burst
+  logic [11:0] ar_end;
+  logic [11:0] aw_end;
+
+  assign ar_end = 12'((axi_araddr & ~((32'd1 << axi_arsize) - 32'd1)) + ((32'(axi_arlen) + 32'd1) << axi_arsize));
+  assign aw_end = 12'((axi_awaddr & ~((32'd1 << axi_awsize) - 32'd1)) + ((32'(axi_awlen) + 32'd1) << axi_awsize));
+
+  // a stall with the unit holding a full issue queue that ends in acceptance, so not in a trap, because
+  // a trap always ends the stall with a withdrawal
+  logic stall_full_r;
+
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n || !issue_valid || issue_ready || trap_fire) stall_full_r <= 1'b0;
+    else if (!(resp_valid && resp_trap) && 32'(insns_in_unit) >= IQ_DEPTH) stall_full_r <= 1'b1;
+  end
+
+  // delayed port values
+  logic trap_held_r;
+  logic irq_buserr_r;
+  logic idle_r;
+
+  always_ff @(posedge clk) begin
+    trap_held_r  <= resp_valid && resp_trap && !resp_ready;
+    irq_buserr_r <= irq_buserr;
+    idle_r       <= idle;
+  end
+
+  // responses
+  cover_trap_cause_illegal :
+  cover property (@(posedge clk) trap_fire && resp_cause == CAUSE_ILLEGAL);
+  cover_trap_cause_load_misaligned :
+  cover property (@(posedge clk) trap_fire && resp_cause == CAUSE_LD_MISALIGN);
+  cover_trap_cause_load_access :
+  cover property (@(posedge clk) trap_fire && resp_cause == CAUSE_LD_ACCESS);
+  cover_trap_cause_store_misaligned :
+  cover property (@(posedge clk) trap_fire && resp_cause == CAUSE_ST_MISALIGN);
+  cover_trap_cause_store_access :
+  cover property (@(posedge clk) trap_fire && resp_cause == CAUSE_ST_ACCESS);
+  cover_trap_with_issue_offered :
+  cover property (@(posedge clk) trap_fire && issue_valid);
+  cover_trap_after_response_held :
+  cover property (@(posedge clk) trap_fire && trap_held_r);
+
+  // issue port
+  cover_issue_stall_queue_full :
+  cover property (@(posedge clk) issue_fire && stall_full_r);
+  cover_issue_first_cycle_after_reset :
+  cover property (@(posedge clk) reset_seen && in_reset_r && issue_fire);
+
+  // register file and kill
+  cover_kill_with_write :
+  cover property (@(posedge clk) unit_rst_n && probe_kill_valid && |probe_write_valid);
+  cover_write_all_banks :
+  cover property (@(posedge clk) unit_rst_n && &probe_write_valid);
+
+  // axi
+  cover_read_burst_8_beats :
+  cover property (@(posedge clk) ar_fire && axi_arlen == 8'(AXI_MAX_BEATS - 1));
+  cover_read_burst_ends_at_4k :
+  cover property (@(posedge clk) ar_fire && ar_end == 12'd0);
+  cover_write_burst_ends_at_4k :
+  cover property (@(posedge clk) aw_fire && aw_end == 12'd0);
+  cover_reads_outstanding_16 :
+  cover property (@(posedge clk) unit_rst_n && 32'(reads_outstanding) == AXI_MAX_RD);
+  cover_writes_outstanding_8 :
+  cover property (@(posedge clk) unit_rst_n && 32'(writes_outstanding) == AXI_MAX_WR);
+  cover_read_slverr :
+  cover property (@(posedge clk) r_fire && axi_rresp == 2'b10);
+  cover_read_decerr :
+  cover property (@(posedge clk) r_fire && axi_rresp == 2'b11);
+  cover_write_response_error :
+  cover property (@(posedge clk) b_fire && axi_bresp[1]);
+  cover_read_out_of_order :
+  cover property (@(posedge clk) unit_rst_n && read_out_of_order);
+
+  // reset and status
+  cover_reset_with_read_outstanding :
+  cover property (@(posedge clk) reset_seen && !unit_rst_n && reads_outstanding != 0);
+  cover_irq_buserr_rise :
+  cover property (@(posedge clk) unit_rst_n && !in_reset_r && irq_buserr && !irq_buserr_r);
+  cover_idle_fall :
+  cover property (@(posedge clk) unit_rst_n && !in_reset_r && !idle && idle_r);
+  cover_idle_rise :
+  cover property (@(posedge clk) unit_rst_n && !in_reset_r && idle && !idle_r);
 
 endmodule

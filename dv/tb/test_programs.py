@@ -13,7 +13,7 @@ import env  # noqa: E402
 import program  # noqa: E402
 import streams  # noqa: E402
 
-STANDARD = ["alu_basic", "mem_basic", "mem_order", "chain", "release", "slots_full", "slots_full_load", "window_full", "mem_same_bytes"]
+STANDARD = ["alu_basic", "mem_basic", "mem_order", "chain", "release", "slots_full", "slots_full_load", "window_full", "mem_same_bytes", "aw_after_w"]
 STREAM_SEEDS = [0x51A0_0001, 0x51A0_0002, 0x3E30_0001, 0x3E30_0002]
 
 

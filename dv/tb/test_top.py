@@ -62,6 +62,8 @@ CASES = [
     "reset_then_load",
     "load_stream_rate",
     "chain_random",
+    "axi_aw_after_w",
+    "store_b_delay_tag_wrap",
 ]
 
 
@@ -91,7 +93,7 @@ def simulator():
         cwd=ROOT,
         hdl_toplevel="tb_top",
         build_dir=BUILD / "sim",
-        build_args=["-f", str(FILELIST), "--assert", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"],
+        build_args=["-f", str(FILELIST), "--assert", "--coverage-user", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"],
         timescale=("1ns", "1ps"),
         always=False,
     )

@@ -645,3 +645,58 @@ async def chain_random(dut):
             failures.append(f"{name} {distance} (seed {seed:#x}, {label})")
     if failures:
         raise CheckFailure(f"chaining over {CHAIN_BOUND} cycles: " + "; ".join(failures))
+
+
+@cocotb.test()
+async def axi_aw_after_w(dut):
+    env = await start(dut, "axi_aw_after_w", profile="aw_after_w")
+    env.watchdog_limit = 3000
+    elf = program.build("aw_after_w")
+    for profile in ("aw_after_w", "aw_after_w_some"):
+        env.axi.apply_profile(PROFILES[profile])
+        wait_cycles = env.axi.aw_wait_cycles
+        await env.run_program(elf, qemu=True)
+        bursts = env.axi.aw_accepted
+        waited = sum(1 for burst, waits in env.axi.aw_waits.items() if waits and burst < bursts)
+        env.log.info(
+            "profile %s: %d AW bursts, %d of them held for WVALID, AWVALID waited %d cycles",
+            profile, bursts, waited, env.axi.aw_wait_cycles - wait_cycles,
+        )
+        if not waited or waited == bursts and profile == "aw_after_w_some":
+            raise CheckFailure(f"profile {profile}: {waited} of {bursts} AW bursts waited for WVALID")
+        await env.reset()
+
+
+@cocotb.test()
+async def store_b_delay_tag_wrap(dut):
+    env = await start(dut, "store_b_delay_tag_wrap")
+    env.watchdog_limit = 3000
+    elf = program.build("store_b_delay")
+    buffer = elf.symbols["buffer"]
+    env.axi.hold_b(buffer, buffer + 127, 200)
+    responses = []
+
+    async def watch_b():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.axi_bvalid.value) and int(dut.axi_bready.value):
+                responses.append(env.cycle)
+
+    cocotb.start_soon(watch_b())
+    core = await env.run_program(elf)
+    expect_traps(env, elf, [("illegal", 2, None, None)])
+
+    # v3 reads back what v1 stored
+    dump = elf.symbols["dump"]
+    stored, loaded = env.bus_memory.read(dump + 1 * 128, 128), env.bus_memory.read(dump + 3 * 128, 128)
+    if loaded != stored:
+        first = next(i for i in range(128) if loaded[i] != stored[i])
+        raise CheckFailure(f"v3 differs from the stored v1 from byte {first} ({loaded[first]:#04x}, stored {stored[first]:#04x})")
+
+    # the overlapping load met the held B with the tags wrapped past the store
+    by_pc = {entry.pc: entry for entry in core.history}
+    store, load = by_pc[elf.symbols["held_store"]], by_pc[elf.symbols["overlap_load"]]
+    distance = (load.tag - store.tag) % 64
+    env.log.info("store tag %d, load tag %d, load accepted at cycle %d, first B at cycle %s", store.tag, load.tag, load.accepted, responses[:1])
+    if not responses or load.accepted >= responses[0] or distance <= 32:
+        raise CheckFailure(f"case not reached: load accepted at cycle {load.accepted}, B at {responses[:1]}, tag distance {distance}")
