@@ -53,6 +53,7 @@ class PortChecker:
         self.response = Channel(dut, "response", "resp_valid", "resp_ready", ["resp_trap", "resp_cause", "resp_data"])
         self.issue = Channel(dut, "issue", "issue_valid", "issue_ready", ["issue_insn", "issue_opa", "issue_opb"])
         self.reads_outstanding = 0
+        self.read_ids = set()
         self.writes_outstanding = 0
         self.write_bursts = []
         self.write_beats = 0
@@ -86,6 +87,7 @@ class PortChecker:
         for channel in (self.ar, self.aw, self.w, self.response, self.issue):
             channel.clear()
         self.reads_outstanding = 0
+        self.read_ids = set()
         self.writes_outstanding = 0
         self.write_bursts.clear()
         self.write_beats = 0
@@ -123,17 +125,22 @@ class PortChecker:
                     f"cycle {cycle}: o_idle high with {', '.join(busy) or 'no valid'} and "
                     f"{self.reads_outstanding} reads, {self.writes_outstanding} writes outstanding"
                 )
+        # a last beat retires its ID before an address of the same cycle is counted
+        if int(dut.axi_rvalid.value) and int(dut.axi_rready.value) and int(dut.axi_rlast.value):
+            self.read_ids.discard(int(dut.axi_rid.value))
+            self.reads_outstanding -= 1
+            if self.reads_outstanding < 0:
+                self._fail(f"cycle {cycle}: R last beat with no read outstanding")
         fired, payload = self.ar.step(cycle)
         if fired:
             self._burst(cycle, "AR", payload)
+            if payload[0] in self.read_ids:
+                self._fail(f"cycle {cycle}: ARID {payload[0]} reused while a read with it is outstanding")
+            self.read_ids.add(payload[0])
             self.reads_outstanding += 1
             self.max_reads = max(self.max_reads, self.reads_outstanding)
             if self.reads_outstanding > MAX_READS:
                 self._fail(f"cycle {cycle}: {self.reads_outstanding} reads outstanding")
-        if int(dut.axi_rvalid.value) and int(dut.axi_rready.value) and int(dut.axi_rlast.value):
-            self.reads_outstanding -= 1
-            if self.reads_outstanding < 0:
-                self._fail(f"cycle {cycle}: R last beat with no read outstanding")
 
         fired, payload = self.aw.step(cycle)
         if fired:
