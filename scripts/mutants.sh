@@ -127,6 +127,36 @@ EOF
   rm -f "$work.candidates" "$work.lines"
 }
 
+# equivalence of the mutant with the unchanged tree under one module, synthesis view: either
+# every other module is a black box and nets match by name, or with "ports" only ports match
+prove() {
+  local copy=$1 top=$2 mode=$3 mutated=$4 side root module blackboxes
+  blackboxes="fakeregfile_64x64 fakeregfile_128x64"
+  if [[ $mode != ports ]]; then
+    for module in $(grep -v '_pkg\.sv$' rtl/scp_vpu.f | xargs -n 1 basename | sed 's/\.sv$//'); do
+      [[ $module == "$top" || $module == "$mutated" ]] || blackboxes+=" $module"
+    done
+  fi
+  {
+    for side in gold gate; do
+      root=$PWD
+      [[ $side == gate ]] && root=$copy
+      echo "[$side]"
+      echo "read_slang -D SYNTHESIS --ignore-assertions --top $top" \
+        "$(printf -- '--blackboxed-module %s ' $blackboxes)" \
+        "$(sed -e "s|^|$root/|" -e "s|^$root/rtl/ram/sim/|-v $root/rtl/ram/sim/|" rtl/scp_vpu_sim.f | tr '\n' ' ')"
+      echo "prep -top $top"
+      echo "memory_map"
+      echo
+    done
+    if [[ $mode == ports ]]; then
+      printf '[match %s]\ngold-match i_*\ngold-match o_*\ngold-nomatch *\ngate-nomatch *\n\n' "$top"
+    fi
+    printf '[strategy sat]\nuse sat\ndepth 5\n'
+  } > "$copy/proof.eqy"
+  eqy -f -j "${SCP_JOBS:-2}" -d "$copy/proof" "$copy/proof.eqy"
+}
+
 # one mutant on its own copy of the tree
 run_one() {
   local id=$1
@@ -139,17 +169,16 @@ run_one() {
   cp -r rtl dv sw Makefile "$copy"/
   find "$copy" -name __pycache__ -prune -exec rm -rf {} +
 
-  # the line is found by its text if edits above it have moved it
+  # edits elsewhere can move the line, so the nearest line with its text is taken
   local result status=0
   if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'EOF'; then
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
-found = [index for index, text in enumerate(lines) if text.strip() == old]
-if number - 1 not in found:
-    if len(found) != 1:
-        sys.exit(1)
-    number = found[0] + 1
+found = [index + 1 for index, text in enumerate(lines) if text.strip() == old]
+if not found:
+    sys.exit(1)
+number = min(found, key=lambda index: abs(index - number))
 text = lines[number - 1]
 lines[number - 1] = text[: len(text) - len(text.lstrip())] + new
 open(path, "w").write("\n".join(lines))
@@ -159,6 +188,11 @@ EOF
   elif ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --assert \
     --top-module scp_vpu -f rtl/scp_vpu_sim.f > lint.log 2>&1); then
     result="no build"
+  elif [[ $test == eqy\ * ]]; then
+    local top mode
+    read -r _ top mode <<< "$test"
+    prove "$copy" "$top" "$mode" "$(basename "$file" .sv)" > "$copy/proof.log" 2>&1 &&
+      result="equivalent" || result="not proved"
   else
     # only a failed check, assertion or cycle watchdog kills, a wall-clock time-out does not
     (cd "$copy" && unset SCP_TB_BUILD SCP_TB_FILELIST &&
@@ -166,7 +200,11 @@ EOF
       > test.log 2>&1) || status=$?
     case $status in
       0) result="survived" ;;
-      1) result="killed" ;;
+      1)
+        # an error outside the test body, such as a testbench that does not build, is no kill
+        result="killed"
+        tail -n 1 "$copy/test.log" | grep -q ' error' && result="error 1"
+        ;;
       124) result="time-out" ;;
       *) result="error $status" ;;
     esac
@@ -178,12 +216,29 @@ EOF
 # every row not waived, MUTANT_JOBS at a time, then the results go back into the table
 run() {
   local ids
-  ids=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ && $NF !~ /^waived/ { print $1 }' "$table")
+  # proofs take longest, so they start first
+  ids=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ && $NF !~ /^waived/ { print ($7 ~ /^eqy /) ? 0 : 1, $1 }' "$table" |
+    sort -s -k 1,1 | cut -d ' ' -f 2)
   if [[ $# -gt 0 ]]; then
     ids=$(printf '%s\n' "$@")
   fi
   [[ -n $ids ]] || { echo "no mutants in $table" >&2; exit 1; }
+
+  # a kill counts only if the same tests pass on the unchanged tree
+  local tests clean=$work/clean
+  tests=$(awk -F'\t' -v ids="$(echo $ids)" 'BEGIN { split(ids, list, " "); for (i in list) want[list[i]] = 1 }
+    $1 in want && $7 !~ /^eqy / { print $7 }' "$table" | sort -u)
+  rm -rf "$clean"
+  mkdir -p "$clean"
+  cp -r rtl dv sw Makefile "$clean"/
+  echo 0 > "$clean/status"
+  if [[ -n $tests ]]; then
+    (cd "$clean" && unset SCP_TB_BUILD SCP_TB_FILELIST &&
+      python3 -m pytest -q -p no:cacheprovider $tests > test.log 2>&1 || echo 1 > status) &
+  fi
+
   echo "$ids" | xargs -P "${MUTANT_JOBS:-3}" -I{} "$script" one {}
+  wait
 
   local updated=$work/table.tsv row id
   : > "$updated"
@@ -197,9 +252,14 @@ run() {
   done < "$table"
   cp "$updated" "$table"
 
+  if [[ $(cat "$clean/status") != 0 ]]; then
+    echo "the tests fail on the unchanged tree, see $clean/test.log" >&2
+    exit 1
+  fi
+
   # every row run must be killed
   local missed
-  missed=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ && $NF != "killed" && $NF !~ /^waived/' "$table" |
+  missed=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ && $NF !~ /^(killed|equivalent|waived)/' "$table" |
     grep -F -w -f <(echo "$ids") || true)
   if [[ -n $missed ]]; then
     echo "mutants not killed:" >&2

@@ -20,6 +20,7 @@ CASES = [
     "alu_smoke",
     "alu_smoke_response_backpressure",
     "alu_chain_timing",
+    "alu_logic",
     "memory_latency_0",
     "memory_latency_40",
     "memory_latency_100",

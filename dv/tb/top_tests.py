@@ -78,6 +78,12 @@ async def alu_smoke_response_backpressure(dut):
 
 
 @cocotb.test()
+async def alu_logic(dut):
+    env = await start(dut, "alu_logic")
+    await env.run_program(program.build("alu_logic"), qemu=True)
+
+
+@cocotb.test()
 async def alu_chain_timing(dut):
     env = await start(dut, "alu_chain_timing")
     elf = program.build("chain")

@@ -11,8 +11,6 @@ _start:
   vadd.vv v1, v2, v3
   vsub.vv v4, v1, v5
   vand.vv v6, v4, v7
-  # v6 is overwritten by the narrowing shift below, so the dump keeps a copy
-  vmv1r.v v31, v6
   vor.vi v7, v6, 9
   vxor.vx v9, v7, t1
   vsll.vi v10, v9, 3
