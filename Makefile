@@ -20,7 +20,7 @@ ELAB_SOURCES ?= -f $(RTL_LIST) $(addprefix -v ,$(MACRO_MODELS))
 FLOW_WORK := $(CURDIR)/$(BUILD)/syn
 FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(FLOW_WORK)
 
-.PHONY: all lint lint-verilator lint-slang lint-verible lint-format elab test model synth pnr mutants clean
+.PHONY: all lint lint-verilator lint-slang lint-verible lint-format elab test model synth sta pnr mutants clean
 
 all: lint test elab
 
@@ -71,6 +71,12 @@ model:
 synth:
 	$(if $(FLOW_HOME),,$(error FLOW_HOME must point to the OpenROAD flow directory))
 	$(FLOW) synth
+
+# slow-corner setup timing of the netlist that synth leaves
+sta:
+	$(if $(FLOW_HOME),,$(error FLOW_HOME must point to the OpenROAD flow directory))
+	NETLIST=$(FLOW_WORK)/results/asap7/scp_vpu/base/1_2_yosys.v SDC=syn/constraint.sdc \
+	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 sta -no_init -exit scripts/sta.tcl
 
 pnr:
 	$(if $(FLOW_HOME),,$(error FLOW_HOME must point to the OpenROAD flow directory))
