@@ -40,10 +40,12 @@ responses. Simulations start from random initial state with assertions enabled.
      - The Murphi models in ``dv/murphi`` with Rumur, each stopped after five minutes.
      - outside CI
    * - ``mutants``
-     - Every row of ``dv/mutants.tsv`` applied to its own copy of the RTL and run against its test.
-     - not yet in CI
-   * - ``synth``, ``pnr``
-     - The OpenROAD flow for ASAP7 from ``syn/config.mk`` and ``syn/constraint.sdc``.
+     - Every row of ``dv/mutants.tsv`` applied to its own copy of the RTL and run against its test,
+       or proved equivalent with eqy.
+     - CI
+   * - ``synth``, ``sta``, ``pnr``
+     - The OpenROAD flow for ASAP7 from ``syn/config.mk`` and ``syn/constraint.sdc``, synthesized unit by
+       unit, and OpenSTA on the synthesized netlist at the slow corner.
      - outside CI
 
 Test plan
@@ -212,7 +214,29 @@ Mutants
 ``scripts/mutants.sh draw UNIT COUNT [TEST]`` draws lines of logic from the unit's RTL with ``shuf``
 and picks one fault per line from a fixed list of operators. ``scripts/mutants.sh run`` applies each row
 of ``dv/mutants.tsv`` to a copy of the tree under ``build/mutants`` and runs its test. A mutant that does
-not build counts as no build, not as killed. A failing test (assertion, check or watchdog) kills it.
+not build counts as no build, not as killed. A failing test (assertion, check or watchdog) kills it, and
+the same test must pass on an unchanged copy first. A row whose test is ``eqy`` is run as an equivalence
+proof of the named module with the other modules as black boxes.
+
+The table holds three rows for each unit with its own passing tests: ``scp_issue``, ``scp_shadow``,
+``scp_seq``, ``scp_vrf``, ``scp_alu``, ``scp_lsu`` and the element-policy file of ``scp_mask``. The rows
+are deliberate test bugs, never part of the design. Of the 21, 14 are in control logic and 7 in
+datapath.
+
+.. list-table:: Mutant results (``make mutants``)
+   :header-rows: 1
+
+   * - Result
+     - Rows
+   * - Killed by a test
+     - 16
+   * - Proved equivalent with eqy
+     - 3 (m002: the instruction stays illegal while ``scp_mac`` is not built; m017: the changed input is
+       never read; m020: the changed output only feeds an assertion)
+   * - Waived
+     - 2 (m001 and m012, each with its reason in the table)
+   * - Survived
+     - 0
 
 Known issues
 ------------
@@ -251,12 +275,22 @@ This is the one list of failing tests, missed targets, features not yet built an
        at most two LMUL-8 loads, which cannot cover 40 cycles of latency.
    * - The requantize chaining, convolution throughput and requantize accuracy targets are not measured.
      - They need ``scp_mac`` and ``scp_rq``.
-   * - Timing at 400 MHz is not closed and ``make pnr`` has not been run.
-     - TIMING_NOTE
+   * - Timing at 400 MHz is not closed: the worst setup slack at the slow corner is -1,981 ps
+       (``make synth``, then ``make sta``), on paths that all end in ``scp_alu``. The other units have
+       positive slack. ``make pnr`` has not been run.
+     - The ALU's single stage runs issue select, operand muxing, the scaling shifter, the split adder,
+       saturation and the merge in one cycle, and its inputs include the kill broadcast, which comes from
+       the commit decision through the window. A register between issue select and execute, and a
+       registered kill, are the planned fixes. The ALU's four instruction slots also make it 272,598 of
+       the block's 487,909 cells, too large for layout in one piece.
+   * - ``scp.vrq`` at LMUL 8 with vd equal to vs2 is illegal.
+     - The rule that vd may overlap only the lowest register of the vs2 group is applied literally, although
+       the narrowing rule of the vector specification would allow this overlap.
    * - The cover points for four banks written in one cycle and for 16 reads outstanding are not hit.
      - Only the ALU and the LSU write the register file, one EG per cycle each. Sixteen reads would
        need more loads in flight than the shadow slots allow (see the load stream rate above).
-   * - Line and branch coverage, the formal proofs and the full set of 30 mutants are not run yet.
+   * - Line and branch coverage, the formal proofs and the nine mutants of the units not built are not
+       run yet.
      - They join CI once every unit runs at the top level.
    * - QEMU stands in for Spike and departs from the specification in three places.
      - Masked instructions that also read v0 as data are legal in RVV 1.0 but rejected by QEMU,
