@@ -1,11 +1,11 @@
 Scarp-VPU design review
 =======================
 
-The architecture was reviewed before any RTL was written, by reviewers who had only the requirements
-and the plan. They worked concrete cases through it and reported only faults they could demonstrate. A
-second review of the revised plan found five more cases. Every finding was fixed in the architecture
-before the affected unit was designed, and the fixes are part of the interface specification or of the
-microarchitecture. The table gives each failing case, its severity, the fix and the test or run that
+The architecture plan was reviewed before any RTL was written, from the requirements and the plan
+alone. Concrete cases were worked through it, and only faults that a case could demonstrate were
+reported. A second review of the revised plan found five more cases. Each finding was fixed in the
+architecture before the affected unit was designed, and the fixes are part of the interface
+specification or of the microarchitecture. The table gives each failing case, its severity, the fix and the test or run that
 covers it. The last column names the top-level tests, each a case of
 ``dv/tb/test_top.py::test_case``.
 
