@@ -275,14 +275,14 @@ This is the one list of failing tests, missed targets, features not yet built an
        at most two LMUL-8 loads, which cannot cover 40 cycles of latency.
    * - The requantize chaining, convolution throughput and requantize accuracy targets are not measured.
      - They need ``scp_mac`` and ``scp_rq``.
-   * - Timing at 400 MHz is not closed: the worst setup slack at the slow corner is -1,981 ps
+   * - Timing at 400 MHz is not closed: the worst setup slack at the slow corner is -1,665 ps
        (``make synth``, then ``make sta``), on paths that all end in ``scp_alu``. The other units have
        positive slack. ``make pnr`` has not been run.
      - The ALU's single stage runs issue select, operand muxing, the scaling shifter, the split adder,
        saturation and the merge in one cycle, and its inputs include the kill broadcast, which comes from
        the commit decision through the window. A register between issue select and execute, and a
-       registered kill, are the planned fixes. The ALU's four instruction slots also make it 272,598 of
-       the block's 487,909 cells, too large for layout in one piece.
+       registered kill, are the planned fixes. The ALU's four instruction slots also make it 270,049 of
+       the block's 485,712 cells, too large for layout in one piece.
    * - ``scp.vrq`` at LMUL 8 with vd equal to vs2 is illegal.
      - The rule that vd may overlap only the lowest register of the vs2 group is applied literally, although
        the narrowing rule of the vector specification would allow this overlap.
