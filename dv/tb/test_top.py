@@ -1,4 +1,5 @@
 import os
+import re
 import sys
 import zlib
 from xml.etree import ElementTree
@@ -16,56 +17,10 @@ for path in (ROOT / "dv" / "model", TB):
     if str(path) not in sys.path:
         sys.path.insert(0, str(path))
 
-CASES = [
-    "alu_smoke",
-    "alu_smoke_response_backpressure",
-    "alu_chain_timing",
-    "alu_logic",
-    "memory_latency_0",
-    "memory_latency_40",
-    "memory_latency_100",
-    "memory_backpressure",
-    "memory_order_scalar",
-    "bus_error",
-    "reset_mid_traffic",
-    "release_after_readers",
-    "release_store_backpressure",
-    "release_trap_kills_reader",
-    "csr_order",
-    "reduction_and_vl_zero",
-    "trap_timing_older_load",
-    "trap_first_element",
-    "trap_last_element",
-    "trap_resume_mid_group",
-    "trap_store_mid_group",
-    "trap_consumer_shadowed",
-    "trap_misaligned_masked",
-    "slots_full_widening",
-    "custom_legality",
-    "dot_overflow_trap",
-    "requantize_saturation_trap",
-    "random_stream_alu",
-    "random_stream_memory",
-    "random_stream_traps",
-    "alu_cover_e8",
-    "alu_cover_e16",
-    "alu_cover_e32",
-    "alu_cover_mixed",
-    "response_bound_window_full",
-    "vxsat_order",
-    "lsu_cover_latency_0",
-    "lsu_cover_latency_40",
-    "lsu_cover_latency_100",
-    "memory_same_bytes",
-    "lsu_fault_only_first",
-    "bus_error_data",
-    "slots_full_load",
-    "reset_then_load",
-    "load_stream_rate",
-    "chain_random",
-    "axi_aw_after_w",
-    "store_b_delay_tag_wrap",
-]
+# every cocotb test of the top-level modules is one case, run in its own simulation
+TEST_MODULES = sorted(path.stem for path in TB.glob("top_tests*.py"))
+TEST_FUNCTION = re.compile(r"^@cocotb\.test\(\)\s*\nasync def (\w+)", re.MULTILINE)
+CASES = [(module, case) for module in TEST_MODULES for case in TEST_FUNCTION.findall((TB / f"{module}.py").read_text())]
 
 
 # failing tests kept in the suite, each a line of the known-issues list in doc/verification.rst
@@ -102,15 +57,15 @@ def simulator():
 
 
 @pytest.mark.parametrize(
-    "case",
+    "module, case",
     [
-        pytest.param(case, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[case]))
+        pytest.param(module, case, id=case, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[case]))
         if case in KNOWN_ISSUES
-        else case
-        for case in CASES
+        else pytest.param(module, case, id=case)
+        for module, case in CASES
     ],
 )
-def test_case(simulator, case):
+def test_case(simulator, module, case):
     from cocotb_tools.runner import get_results
 
     seed = zlib.crc32(case.encode()) & 0x7FFFFFFF
@@ -120,7 +75,7 @@ def test_case(simulator, case):
     try:
         simulator.test(
             hdl_toplevel="tb_top",
-            test_module="top_tests",
+            test_module=module,
             testcase=case,
             seed=seed,
             build_dir=BUILD / "sim",
