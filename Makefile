@@ -1,4 +1,6 @@
 TOP := scp_vpu
+# make synth and make sta take one unit alone with UNIT=scp_<unit>
+UNIT ?= $(TOP)
 RTL_LIST := rtl/scp_vpu.f
 SIM_LIST := rtl/scp_vpu_sim.f
 MACRO_MODELS := rtl/ram/sim/fakeregfile_64x64.v rtl/ram/sim/fakeregfile_128x64.v
@@ -18,7 +20,8 @@ ELAB_TOP ?= $(TOP)
 ELAB_SOURCES ?= -f $(RTL_LIST) $(addprefix -v ,$(MACRO_MODELS))
 
 FLOW_WORK := $(CURDIR)/$(BUILD)/syn
-FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(FLOW_WORK)
+FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(FLOW_WORK) \
+  DESIGN_NAME=$(UNIT) DESIGN_NICKNAME=$(UNIT)
 
 .PHONY: all lint lint-verilator lint-slang lint-verible lint-format elab test model synth sta pnr mutants clean
 
@@ -75,7 +78,7 @@ synth:
 # slow-corner setup timing of the netlist that synth leaves
 sta:
 	$(if $(FLOW_HOME),,$(error FLOW_HOME must point to the OpenROAD flow directory))
-	NETLIST=$(FLOW_WORK)/results/asap7/scp_vpu/base/1_2_yosys.v SDC=syn/constraint.sdc \
+	NETLIST=$(FLOW_WORK)/results/asap7/$(UNIT)/base/1_2_yosys.v SDC=syn/constraint.sdc TOP=$(UNIT) \
 	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 sta -no_init -exit scripts/sta.tcl
 
 pnr:

@@ -5,7 +5,7 @@ foreach lib [concat [glob $lib_dir/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_
   read_liberty $lib
 }
 read_verilog $::env(NETLIST)
-link_design scp_vpu
+link_design $::env(TOP)
 read_sdc $::env(SDC)
 
 # the reset is not buffered until placement, so only data pins are timed here

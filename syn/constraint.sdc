@@ -1,5 +1,3 @@
-current_design scp_vpu
-
 # ASAP7 libraries are in picoseconds
 set clock_period 2500
 set input_delay_max [expr {0.30 * $clock_period}]
