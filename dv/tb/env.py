@@ -33,11 +33,30 @@ def region_preamble(regions):
 WHOLE_MEMORY = [(0, 0x00000000, 0xFFFFFFE0, PERM_R | PERM_W)]
 
 
-def unbuilt_groups():
-    """Instruction groups this build answers with an illegal-instruction trap."""
-    from scpmodel import isa
+# build flags of rtl/scp_pkg.sv and the instruction groups each one enables
+BUILD_FLAGS = {
+    "MAC_BUILT": ("mac",),
+    "RQ_BUILT": ("rq",),
+    "PERM_BUILT": ("perm",),
+    "MASK_BUILT": ("mask",),
+    "LSU_FULL_BUILT": ("strided", "indexed", "segment"),
+}
+PACKAGE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl", "scp_pkg.sv")
 
-    return {isa.GROUP_MAC, isa.GROUP_RQ, isa.GROUP_PERM, isa.GROUP_MASK, isa.GROUP_STRIDED, isa.GROUP_INDEXED, isa.GROUP_SEGMENT}
+
+def unbuilt_groups():
+    """Instruction groups this build answers with an illegal-instruction trap, from the package's build flags."""
+    import re
+
+    text = open(PACKAGE).read()
+    groups = set()
+    for flag, names in BUILD_FLAGS.items():
+        match = re.search(rf"localparam bit {flag} = 1'b([01]);", text)
+        if not match:
+            raise RuntimeError(f"{flag} is not set in {PACKAGE}")
+        if match.group(1) == "0":
+            groups.update(names)
+    return groups
 
 
 def make_model(memory):
