@@ -3,6 +3,8 @@ import struct
 import subprocess
 from pathlib import Path
 
+from scpmodel.memory import SparseMemory
+
 ROOT = Path(__file__).resolve().parents[2]
 CASES = ROOT / "dv" / "tests" / "cases"
 INCLUDE = ROOT / "sw" / "include"
@@ -18,61 +20,6 @@ QEMU = [
 
 PT_LOAD = 1
 SHT_SYMTAB = 2
-
-
-class SparseMemory:
-    """Byte-addressed memory in 4 KB pages, where unwritten bytes read as zero."""
-
-    PAGE = 4096
-
-    def __init__(self):
-        self.pages = {}
-
-    def _page(self, number):
-        page = self.pages.get(number)
-        if page is None:
-            page = self.pages[number] = bytearray(self.PAGE)
-        return page
-
-    def read(self, address, length):
-        out = bytearray()
-        while length > 0:
-            offset = address % self.PAGE
-            chunk = min(length, self.PAGE - offset)
-            page = self.pages.get(address // self.PAGE)
-            out += page[offset : offset + chunk] if page is not None else bytes(chunk)
-            address += chunk
-            length -= chunk
-        return bytes(out)
-
-    def write(self, address, data):
-        data = bytes(data)
-        position = 0
-        while position < len(data):
-            offset = address % self.PAGE
-            chunk = min(len(data) - position, self.PAGE - offset)
-            self._page(address // self.PAGE)[offset : offset + chunk] = data[position : position + chunk]
-            address += chunk
-            position += chunk
-
-    def copy(self):
-        other = SparseMemory()
-        other.pages = {number: bytearray(page) for number, page in self.pages.items()}
-        return other
-
-    def differences(self, other, limit=8):
-        found = []
-        for number in sorted(set(self.pages) | set(other.pages)):
-            mine = self.read(number * self.PAGE, self.PAGE)
-            theirs = other.read(number * self.PAGE, self.PAGE)
-            if mine == theirs:
-                continue
-            for offset in range(self.PAGE):
-                if mine[offset] != theirs[offset]:
-                    found.append((number * self.PAGE + offset, mine[offset], theirs[offset]))
-                    if len(found) >= limit:
-                        return found
-        return found
 
 
 class Elf:

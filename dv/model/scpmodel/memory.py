@@ -38,3 +38,22 @@ class SparseMemory:
             self._page(addr // self.PAGE)[offset : offset + take] = data[:take]
             addr += take
             data = data[take:]
+
+    def copy(self):
+        other = SparseMemory()
+        other.pages = {number: bytearray(page) for number, page in self.pages.items()}
+        return other
+
+    def differences(self, other, limit=8):
+        found = []
+        for number in sorted(set(self.pages) | set(other.pages)):
+            mine = self.read(number * self.PAGE, self.PAGE)
+            theirs = other.read(number * self.PAGE, self.PAGE)
+            if mine == theirs:
+                continue
+            for offset in range(self.PAGE):
+                if mine[offset] != theirs[offset]:
+                    found.append((number * self.PAGE + offset, mine[offset], theirs[offset]))
+                    if len(found) >= limit:
+                        return found
+        return found
