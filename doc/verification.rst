@@ -249,8 +249,8 @@ This is the one list of failing tests, missed targets, features not yet built an
 
    * - Issue
      - Reason
-   * - ``scp_mac``, ``scp_rq`` and ``scp_perm`` are not built.
-     - Their instructions, including both custom instructions, answer with an illegal-instruction trap.
+   * - ``scp_rq`` and ``scp_perm`` are not built.
+     - Their instructions, including ``scp.vrq``, answer with an illegal-instruction trap.
    * - Only the element-policy logic of ``scp_mask`` is built.
      - The other mask instructions answer with an illegal-instruction trap.
    * - Strided, indexed and segment accesses are not built.
@@ -266,9 +266,6 @@ This is the one list of failing tests, missed targets, features not yet built an
      - These instructions take a window entry to keep responses in order, and the window may be full
        of older non-trappable instructions behind a divide. Other tests measure this bound without
        enforcing it.
-   * - ``trap_consumer_shadowed`` fails.
-     - A faulting load traps before it writes any EG, so no younger consumer can have written shadow
-       copies. The dot-product form of the case needs ``scp_mac``.
    * - The unit-stride load stream reaches 0.868 beats per cycle at LMUL 4 and 0.668 at LMUL 8, against
        one beat per cycle (``load_stream_rate``).
      - Each load renames its whole destination group, so the 16 shadow slots hold the destinations of

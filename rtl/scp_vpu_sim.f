@@ -1,5 +1,6 @@
 rtl/scp_pkg.sv
 rtl/scp_alu_pkg.sv
+rtl/scp_mac_pkg.sv
 rtl/scp_issue_pkg.sv
 rtl/ram/scp_ram_1r1w.sv
 rtl/scp_alu.sv
@@ -20,6 +21,9 @@ rtl/scp_lsu_fetch.sv
 rtl/scp_lsu_region.sv
 rtl/scp_lsu_rob.sv
 rtl/scp_lsu_st.sv
+rtl/scp_mac.sv
+rtl/scp_mac_mul.sv
+rtl/scp_mac_sum.sv
 rtl/scp_mask_elem.sv
 rtl/scp_seq.sv
 rtl/scp_shadow.sv

@@ -29,8 +29,6 @@ KNOWN_ISSUES = {
     "load or divide at the window head can leave a dependent instruction waiting in rename",
     "chain_random": "as alu_chain_timing; at LMUL 8 an instruction between producer and consumer makes "
     "24 registers needed against 16 shadow slots",
-    "trap_consumer_shadowed": "a faulting load traps before it writes, so no younger consumer can have "
-    "written shadow copies; the dot-product form of the case needs scp_mac",
     "response_bound_window_full": "vset{i}vl{i} and CSR accesses need a window entry, so behind a full window "
     "their response comes later than 12 cycles after acceptance",
 }

@@ -1,0 +1,735 @@
+module scp_mac
+  import scp_pkg::*;
+  import scp_mac_pkg::*;
+(
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_disp_valid,
+    output logic                             o_disp_ready,
+    input  ruop_t                            i_disp_uop,
+    output vrf_rreq_t [             NRP-1:0] o_rreq,
+    input  logic      [             NRP-1:0] i_rgnt,
+    input  logic      [             NRP-1:0] i_rvalid,
+    input  eg_data_t  [             NRP-1:0] i_rdata,
+    output vrf_wr_t                          o_wreq,
+    input  logic                             i_wgnt,
+    input  vrf_wr_t   [           NBANK-1:0] i_wbus,
+    input  logic      [NPHYS*EG_PER_REG-1:0] i_eg_ready,
+    input  kill_t                            i_kill,
+    output unit_rpt_t                        o_rpt
+);
+
+  typedef logic [INSN_W-1:0] insn_idx_t;
+  typedef logic [QUEUE_W-1:0] queue_idx_t;
+  typedef logic [WB_W-1:0] wb_idx_t;
+
+  typedef struct packed {
+    insn_idx_t        insn;
+    logic [GEG_W-1:0] dest;
+    logic             body;
+    logic             last;
+  } entry_t;
+
+  typedef struct packed {
+    insn_idx_t        insn;
+    logic [GEG_W-1:0] dest;
+    logic             first;
+    logic             final_pass;
+    logic             last;
+  } stage_t;
+
+  typedef struct packed {
+    preg_t           preg;
+    logic [EG_W-1:0] eg;
+    tag_t            tag;
+    eg_data_t        data;
+    logic            last;
+    logic            vxsat;
+  } wb_entry_t;
+
+  // instructions
+  logic           [   MAC_INSNS-1:0]                     insn_valid_r;
+  mac_insn_t      [   MAC_INSNS-1:0]                     insn_r;
+  logic           [   MAC_INSNS-1:0]                     insn_fetched_r;
+  logic           [   MAC_INSNS-1:0]                     insn_rdone_r;
+  logic           [   MAC_INSNS-1:0]                     insn_vxsat_r;
+  logic           [   MAC_INSNS-1:0]                     insn_cut_r;
+  logic           [   MAC_INSNS-1:0]                     insn_killed;
+  insn_idx_t                                             insn_head_r;
+  insn_idx_t                                             insn_tail_r;
+  logic                                                  dispatch;
+  logic                                                  retire;
+  logic           [        INSN_W:0]                     insn_survivors;
+
+  // fetch
+  logic                                                  fetch_valid;
+  insn_idx_t                                             fetch_insn;
+  logic           [       GEG_W-1:0]                     fetch_dest_r;
+  mac_insn_t                                             fetch_info;
+  mac_step_t                                             fetch_step;
+  preg_t          [         NRP-1:0]                     fetch_preg;
+  logic           [         NRP-1:0][EG_W-1:0]           fetch_eg;
+  logic                                                  fetch_last;
+  logic                                                  push;
+
+  // operand queue
+  logic           [ QUEUE_DEPTH-1:0]                     queue_valid_r;
+  logic           [ QUEUE_DEPTH-1:0]                     queue_valid_nxt;
+  entry_t         [ QUEUE_DEPTH-1:0]                     queue_r;
+  entry_t         [ QUEUE_DEPTH-1:0]                     queue_nxt;
+  operand_state_e [ QUEUE_DEPTH-1:0][ NRP-1:0]           state_r;
+  operand_state_e [ QUEUE_DEPTH-1:0][ NRP-1:0]           state_nxt;
+  preg_t          [ QUEUE_DEPTH-1:0][ NRP-1:0]           preg_r;
+  preg_t          [ QUEUE_DEPTH-1:0][ NRP-1:0]           preg_nxt;
+  logic           [ QUEUE_DEPTH-1:0][ NRP-1:0][EG_W-1:0] eg_r;
+  logic           [ QUEUE_DEPTH-1:0][ NRP-1:0][EG_W-1:0] eg_nxt;
+  eg_data_t       [ QUEUE_DEPTH-1:0][ NRP-1:0]           data_r;
+  eg_data_t       [ QUEUE_DEPTH-1:0][ NRP-1:0]           data_nxt;
+  queue_idx_t                                            queue_head_r;
+  queue_idx_t                                            queue_tail;
+  logic           [ QUEUE_DEPTH-1:0]                     queue_killed;
+  logic                                                  queue_full;
+
+  // read requests
+  vrf_rreq_t      [         NRP-1:0]                     rreq_r;
+  vrf_rreq_t      [         NRP-1:0]                     rreq_nxt;
+  queue_idx_t     [         NRP-1:0]                     rreq_entry_r;
+  queue_idx_t     [         NRP-1:0]                     rreq_entry_nxt;
+
+  // issue
+  entry_t                                                head;
+  // issue and the sum stage look at a few fields of the instruction
+  /* verilator lint_off UNUSEDSIGNAL */
+  mac_insn_t                                             head_info;
+  mac_insn_t                                             pipe;
+  logic                                                  policy_active;
+  /* verilator lint_on UNUSEDSIGNAL */
+  eg_data_t       [         NRP-1:0]                     head_data;
+  logic                                                  head_ready;
+  logic           [             1:0]                     pass_r;
+  logic           [             1:0]                     pass_last;
+  logic                                                  issue;
+  logic                                                  pop;
+  logic           [          WB_W:0]                     wb_commitments;
+  eg_data_t                                              operand_b;
+  wide_data_t                                            mul_sum;
+  wide_data_t                                            mul_carry;
+  eg_data_t                                              policy_new;
+  eg_data_t                                              policy_ones;
+
+  // multiply stage register
+  logic                                                  stage_valid_r;
+  stage_t                                                stage_r;
+  wide_data_t                                            stage_sum_r;
+  wide_data_t                                            stage_carry_r;
+  eg_data_t                                              stage_new_r;
+  eg_data_t                                              stage_ones_r;
+  eg_data_t                                              stage_old_r;
+  eg_data_t                                              stage_addend_r;
+
+  // sum stage
+  logic                                                  stage_live;
+  logic                                                  stage_write;
+  wide_data_t                                            partial_r;
+  wide_data_t                                            partial_in;
+  wide_data_t                                            total;
+  eg_data_t                                              result;
+  logic           [MAX_EG_ELEMS-1:0]                     sat;
+  logic           [MAX_EG_ELEMS-1:0]                     overflow;
+  logic           [MAX_EG_ELEMS-1:0]                     active;
+  logic           [MAX_EG_ELEMS-1:0]                     offending;
+  logic           [MAX_EG_ELEMS-1:0]                     before_offender;
+  logic           [        VL_W-1:0]                     offender;
+  logic                                                  trap_now;
+  logic                                                  sat_any;
+  eg_data_t                                              keep_new;
+  eg_data_t                                              merge_new;
+  eg_data_t                                              merge_ones;
+  eg_data_t                                              write_data;
+
+  // write buffer
+  logic           [    WB_DEPTH-1:0]                     wb_valid_r;
+  wb_entry_t      [    WB_DEPTH-1:0]                     wb_r;
+  wb_idx_t                                               wb_head_r;
+  wb_idx_t                                               wb_tail;
+  logic           [          WB_W:0]                     wb_count;
+  logic           [          WB_W:0]                     wb_end;
+  logic           [    WB_DEPTH-1:0]                     wb_killed;
+  logic                                                  wb_push;
+  logic                                                  wb_pop;
+  wb_entry_t                                             wb_new;
+
+  // reports
+  logic                                                  rdone_found;
+  insn_idx_t                                             rdone_insn;
+  logic                                                  rdone_ok;
+  unit_rpt_t                                             rpt_nxt;
+  unit_rpt_t                                             rpt_r;
+
+  function automatic logic killed(tag_t tag);
+    return i_kill.valid && tag_older(i_kill.tag, tag);
+  endfunction
+
+  function automatic eg_data_t replicate(logic [XLEN-1:0] value, sew_e sew);
+    eg_data_t out;
+    case (sew)
+      SEW8: out = {(DLEN / 8) {value[7:0]}};
+      SEW16: out = {(DLEN / 16) {value[15:0]}};
+      default: out = {(DLEN / 32) {value}};
+    endcase
+    return out;
+  endfunction
+
+  // one flag per element to one per bit
+  function automatic eg_data_t spread_flags(logic [MAX_EG_ELEMS-1:0] flags, sew_e sew);
+    eg_data_t out;
+    for (int b = 0; b < DLEN_B; b++) begin
+      case (sew)
+        SEW8: out[8*b+:8] = {8{flags[b]}};
+        SEW16: out[8*b+:8] = {8{flags[b/2]}};
+        default: out[8*b+:8] = {8{flags[b/4]}};
+      endcase
+    end
+    return out;
+  endfunction
+
+  function automatic logic on_bus(preg_t preg, logic [EG_W-1:0] eg);
+    logic [1:0] bank;
+    bank = vrf_bank(preg, eg);
+    return i_wbus[bank].valid && i_wbus[bank].preg == preg && i_wbus[bank].eg == eg;
+  endfunction
+
+  // instruction slots, allocated in order
+  assign o_disp_ready = !insn_valid_r[insn_tail_r];
+  assign dispatch = i_disp_valid && o_disp_ready;
+
+  always_comb begin
+    insn_survivors = '0;
+    for (int i = 0; i < MAC_INSNS; i++) begin
+      insn_killed[i] = insn_valid_r[i] && killed(insn_r[i].tag);
+      if (insn_valid_r[i] && !insn_killed[i]) insn_survivors = insn_survivors + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      insn_valid_r <= '0;
+      insn_fetched_r <= '0;
+      insn_rdone_r <= '0;
+      insn_vxsat_r <= '0;
+      insn_cut_r <= '0;
+      insn_head_r <= '0;
+      insn_tail_r <= '0;
+    end else begin
+      if (push && fetch_last) insn_fetched_r[fetch_insn] <= 1'b1;
+      if (rdone_ok) insn_rdone_r[rdone_insn] <= 1'b1;
+      if (stage_write) insn_vxsat_r[stage_r.insn] <= insn_vxsat_r[stage_r.insn] || sat_any;
+      if (trap_now) insn_cut_r[stage_r.insn] <= 1'b1;
+      if (retire) begin
+        insn_valid_r[insn_head_r] <= 1'b0;
+        insn_head_r <= insn_head_r + 1'b1;
+      end
+      for (int i = 0; i < MAC_INSNS; i++) begin
+        if (insn_killed[i]) insn_valid_r[i] <= 1'b0;
+      end
+      if (i_kill.valid) insn_tail_r <= insn_head_r + INSN_W'(insn_survivors);
+      if (dispatch) begin
+        insn_valid_r[insn_tail_r] <= 1'b1;
+        insn_fetched_r[insn_tail_r] <= 1'b0;
+        insn_rdone_r[insn_tail_r] <= 1'b0;
+        insn_vxsat_r[insn_tail_r] <= 1'b0;
+        insn_cut_r[insn_tail_r] <= 1'b0;
+        insn_tail_r <= insn_tail_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dispatch) insn_r[insn_tail_r] <= insn_of(i_disp_uop);
+  end
+
+  // fetch walks the destination egs of the oldest instruction not yet fetched
+  always_comb begin
+    fetch_valid = 1'b0;
+    fetch_insn  = insn_head_r;
+    for (int i = MAC_INSNS - 1; i >= 0; i--) begin
+      insn_idx_t slot;
+      slot = insn_head_r + INSN_W'(i);
+      if (insn_valid_r[slot] && !insn_fetched_r[slot]) begin
+        fetch_valid = 1'b1;
+        fetch_insn  = slot;
+      end
+    end
+    fetch_info = insn_r[fetch_insn];
+    fetch_step = plan(fetch_info, fetch_dest_r);
+    fetch_last = fetch_dest_r == fetch_info.last_dest;
+    fetch_preg[SRC_A] = fetch_info.swap ? fetch_info.pvd_old[fetch_step.index[SRC_A][GEG_W-1:EG_W]]
+        : fetch_info.pvs2[fetch_step.index[SRC_A][GEG_W-1:EG_W]];
+    fetch_preg[SRC_B] = fetch_info.pvs1[fetch_step.index[SRC_B][GEG_W-1:EG_W]];
+    fetch_preg[SRC_C] = fetch_info.swap ? fetch_info.pvs2[fetch_step.index[SRC_C][GEG_W-1:EG_W]]
+        : fetch_info.pvd_old[fetch_step.index[SRC_C][GEG_W-1:EG_W]];
+    fetch_preg[SRC_V0] = fetch_info.pv0;
+    for (int p = 0; p < NRP; p++) begin
+      fetch_eg[p] = fetch_step.index[p][EG_W-1:0];
+    end
+  end
+
+  assign queue_full = &queue_valid_r;
+  assign push = fetch_valid && !i_kill.valid && (!queue_full || pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_dest_r <= '0;
+    end else if (i_kill.valid && fetch_valid && insn_killed[fetch_insn]) begin
+      fetch_dest_r <= '0;
+    end else if (push) begin
+      fetch_dest_r <= fetch_last ? '0 : fetch_dest_r + 1'b1;
+    end
+  end
+
+  // operand queue
+  always_comb begin
+    queue_tail = queue_head_r;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      if (queue_valid_r[e]) queue_tail = queue_tail + 1'b1;
+      queue_killed[e] = queue_valid_r[e] && killed(insn_r[queue_r[e].insn].tag);
+    end
+  end
+
+  always_comb begin
+    queue_valid_nxt = queue_valid_r & ~queue_killed;
+    queue_nxt = queue_r;
+    state_nxt = state_r;
+    preg_nxt = preg_r;
+    eg_nxt = eg_r;
+    data_nxt = data_r;
+
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      for (int p = 0; p < NRP; p++) begin
+        case (state_r[e][p])
+          OPERAND_WAIT: begin
+            if (on_bus(preg_r[e][p], eg_r[e][p])) begin
+              state_nxt[e][p] = OPERAND_FULL;
+              data_nxt[e][p]  = i_wbus[vrf_bank(preg_r[e][p], eg_r[e][p])].data;
+            end
+          end
+          OPERAND_REQ: begin
+            if (rreq_r[p].valid && i_rgnt[p] && rreq_entry_r[p] == QUEUE_W'(e))
+              state_nxt[e][p] = OPERAND_INFLIGHT;
+          end
+          OPERAND_INFLIGHT: begin
+            state_nxt[e][p] = OPERAND_FULL;
+            data_nxt[e][p]  = i_rdata[p];
+          end
+          default: ;
+        endcase
+      end
+    end
+
+    if (pop) queue_valid_nxt[queue_head_r] = 1'b0;
+
+    if (push) begin
+      queue_valid_nxt[queue_tail] = 1'b1;
+      queue_nxt[queue_tail].insn  = fetch_insn;
+      queue_nxt[queue_tail].dest  = fetch_dest_r;
+      queue_nxt[queue_tail].body  = fetch_step.body;
+      queue_nxt[queue_tail].last  = fetch_last;
+      for (int p = 0; p < NRP; p++) begin
+        preg_nxt[queue_tail][p] = fetch_preg[p];
+        eg_nxt[queue_tail][p]   = fetch_eg[p];
+        if (!fetch_step.need[p]) begin
+          state_nxt[queue_tail][p] = OPERAND_FULL;
+        end else if (i_eg_ready[{fetch_preg[p], fetch_eg[p]}]) begin
+          state_nxt[queue_tail][p] = OPERAND_REQ;
+        end else if (on_bus(fetch_preg[p], fetch_eg[p])) begin
+          state_nxt[queue_tail][p] = OPERAND_FULL;
+          data_nxt[queue_tail][p]  = i_wbus[vrf_bank(fetch_preg[p], fetch_eg[p])].data;
+        end else begin
+          state_nxt[queue_tail][p] = OPERAND_WAIT;
+        end
+      end
+    end
+
+    // a dropped entry asks for nothing
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      if (!queue_valid_nxt[e]) state_nxt[e] = {NRP{OPERAND_FULL}};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_valid_r <= '0;
+      queue_head_r <= '0;
+      state_r <= {(QUEUE_DEPTH * NRP) {OPERAND_FULL}};
+    end else begin
+      queue_valid_r <= queue_valid_nxt;
+      queue_head_r <= queue_head_r + QUEUE_W'(pop);
+      state_r <= state_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    queue_r <= queue_nxt;
+    preg_r  <= preg_nxt;
+    eg_r    <= eg_nxt;
+    data_r  <= data_nxt;
+  end
+
+  // read requests, oldest entry first on each port
+  always_comb begin
+    for (int p = 0; p < NRP; p++) begin
+      rreq_nxt[p] = '0;
+      rreq_entry_nxt[p] = '0;
+      for (int i = QUEUE_DEPTH - 1; i >= 0; i--) begin
+        queue_idx_t e;
+        e = queue_head_r + QUEUE_W'(pop) + QUEUE_W'(i);
+        if (queue_valid_nxt[e] && state_nxt[e][p] == OPERAND_REQ) begin
+          rreq_nxt[p].valid = 1'b1;
+          rreq_nxt[p].preg = preg_nxt[e][p];
+          rreq_nxt[p].eg = eg_nxt[e][p];
+          rreq_nxt[p].tag = insn_r[queue_nxt[e].insn].tag;
+          rreq_entry_nxt[p] = e;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rreq_r <= '0;
+      rreq_entry_r <= '0;
+    end else begin
+      rreq_r <= rreq_nxt;
+      rreq_entry_r <= rreq_entry_nxt;
+    end
+  end
+
+  assign o_rreq = rreq_r;
+
+  // issue the head entry once per pass
+  always_comb begin
+    head = queue_r[queue_head_r];
+    head_info = insn_r[head.insn];
+    head_ready = queue_valid_r[queue_head_r] && !queue_killed[queue_head_r];
+    for (int p = 0; p < NRP; p++) begin
+      head_ready = head_ready && (state_r[queue_head_r][p] == OPERAND_FULL ||
+          state_r[queue_head_r][p] == OPERAND_INFLIGHT);
+      head_data[p] = state_r[queue_head_r][p] == OPERAND_INFLIGHT ? i_rdata[p] :
+          data_r[queue_head_r][p];
+    end
+    if (head.body && !head_info.dot) begin
+      case (head_info.sew)
+        SEW8: pass_last = 2'd0;
+        SEW16: pass_last = 2'd1;
+        default: pass_last = 2'd3;
+      endcase
+    end else begin
+      pass_last = 2'd0;
+    end
+  end
+
+  // the write buffer must hold every final pass already issued, with no grant counted
+  always_comb begin
+    wb_count = '0;
+    for (int i = 0; i < WB_DEPTH; i++) begin
+      wb_count = wb_count + (WB_W + 1)'(wb_valid_r[i]);
+    end
+    wb_commitments = wb_count + (WB_W + 1)'(stage_valid_r && stage_r.final_pass);
+  end
+
+  assign issue = head_ready && (wb_commitments < (WB_W + 1)'(WB_DEPTH));
+  assign pop   = issue && pass_r == pass_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass_r <= '0;
+    end else if (pop || queue_killed[queue_head_r]) begin
+      pass_r <= '0;
+    end else if (issue) begin
+      pass_r <= pass_r + 1'b1;
+    end
+  end
+
+  assign operand_b = head_info.src1_scalar ? replicate(
+      head_info.scalar, head_info.sew
+  ) : head_data[SRC_B];
+
+  scp_mac_mul u_mul (
+      .i_a       (head_data[SRC_A]),
+      .i_b       (operand_b),
+      .i_sew     (head_info.sew),
+      .i_eew     (head_info.eew_vd),
+      .i_wide    (head_info.wide),
+      .i_half    (head.dest[0]),
+      .i_dot     (head_info.dot),
+      .i_a_signed(head_info.a_signed),
+      .i_b_signed(head_info.b_signed),
+      .i_pass    (pass_r),
+      .o_sum     (mul_sum),
+      .o_carry   (mul_carry)
+  );
+
+  scp_mask_elem u_policy (
+      .i_eew      (head_info.eew_vd),
+      .i_vd_mask  (1'b0),
+      .i_eg       (head.dest),
+      .i_evl      (head_info.evl),
+      .i_vstart   (head_info.vstart),
+      .i_cut_valid(1'b0),
+      .i_cut      ('0),
+      .i_vm       (head_info.vm),
+      .i_v0       (head_data[SRC_V0]),
+      .i_vta      (head_info.vta),
+      .i_vma      (head_info.vma),
+      .o_new      (policy_new),
+      .o_ones     (policy_ones),
+      .o_active   (policy_active)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= 1'b0;
+    end else begin
+      stage_valid_r <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      stage_r.insn <= head.insn;
+      stage_r.dest <= head.dest;
+      stage_r.first <= pass_r == '0;
+      stage_r.final_pass <= pass_r == pass_last;
+      stage_r.last <= head.last && pass_r == pass_last;
+      stage_sum_r <= mul_sum;
+      stage_carry_r <= mul_carry;
+      stage_new_r <= policy_new;
+      stage_ones_r <= policy_ones;
+      stage_old_r <= head_info.swap ? head_data[SRC_A] : head_data[SRC_C];
+      stage_addend_r <= head_data[SRC_C];
+    end
+  end
+
+  // sum stage
+  assign pipe = insn_r[stage_r.insn];
+  assign stage_live = stage_valid_r && !killed(pipe.tag);
+  assign stage_write = stage_live && stage_r.final_pass;
+  assign partial_in = stage_r.first ? '0 : partial_r;
+
+  scp_mac_sum u_sum (
+      .i_sum        (stage_sum_r),
+      .i_carry      (stage_carry_r),
+      .i_partial    (partial_in),
+      .i_addend     (stage_addend_r),
+      .i_addend_kind(pipe.addend),
+      .i_first      (stage_r.first),
+      .i_eew        (pipe.eew_vd),
+      .i_vxrm       (pipe.vxrm),
+      .i_result_kind(pipe.result),
+      .o_total      (total),
+      .o_result     (result),
+      .o_sat        (sat),
+      .o_overflow   (overflow)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (stage_valid_r) partial_r <= total;
+  end
+
+  // active elements, and the first one to overflow
+  always_comb begin
+    logic seen;
+    for (int e = 0; e < MAX_EG_ELEMS; e++) begin
+      case (pipe.eew_vd)
+        SEW8: active[e] = stage_new_r[8*e];
+        SEW16: active[e] = e < DLEN / 16 && stage_new_r[16*e];
+        default: active[e] = e < DLEN / 32 && stage_new_r[32*e];
+      endcase
+    end
+    offending = overflow & active & {MAX_EG_ELEMS{pipe.trap_en}};
+    seen = 1'b0;
+    for (int e = 0; e < MAX_EG_ELEMS; e++) begin
+      before_offender[e] = !seen;
+      seen = seen || offending[e];
+    end
+    offender = '0;
+    for (int e = DLEN / 32 - 1; e >= 0; e--) begin
+      if (offending[e]) offender = VL_W'(e);
+    end
+    offender = offender + (vlen_t'(stage_r.dest) << elems_log2(pipe.eew_vd));
+    trap_now = stage_write && !insn_cut_r[stage_r.insn] && |offending;
+    sat_any  = |(sat & active);
+  end
+
+  // merge; past a trap every element keeps its old value
+  always_comb begin
+    keep_new = spread_flags(before_offender & ~offending, pipe.eew_vd);
+    if (insn_cut_r[stage_r.insn]) keep_new = '0;
+    merge_new  = stage_new_r & keep_new;
+    merge_ones = stage_ones_r & keep_new;
+    write_data = (result & merge_new) | (stage_old_r & ~merge_new & ~merge_ones) | merge_ones;
+  end
+
+  // write buffer
+  always_comb begin
+    wb_new.preg = pipe.pvd[stage_r.dest[GEG_W-1:EG_W]];
+    wb_new.eg = stage_r.dest[EG_W-1:0];
+    wb_new.tag = pipe.tag;
+    wb_new.data = write_data;
+    wb_new.last = stage_r.last;
+    wb_new.vxsat = insn_vxsat_r[stage_r.insn] || sat_any;
+    wb_push = stage_write;
+    wb_pop = wb_valid_r[wb_head_r] && i_wgnt;
+    for (int i = 0; i < WB_DEPTH; i++) begin
+      wb_killed[i] = wb_valid_r[i] && killed(wb_r[i].tag);
+    end
+    wb_end = (WB_W + 1)'(wb_head_r) + wb_count;
+    if (wb_end >= (WB_W + 1)'(WB_DEPTH)) wb_end = wb_end - (WB_W + 1)'(WB_DEPTH);
+    wb_tail = wb_idx_t'(wb_end);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_valid_r <= '0;
+      wb_head_r  <= '0;
+    end else begin
+      for (int i = 0; i < WB_DEPTH; i++) begin
+        if (wb_killed[i]) wb_valid_r[i] <= 1'b0;
+      end
+      if (wb_pop) begin
+        wb_valid_r[wb_head_r] <= 1'b0;
+        wb_head_r <= wb_head_r == wb_idx_t'(WB_DEPTH - 1) ? '0 : wb_head_r + 1'b1;
+      end
+      if (wb_push) wb_valid_r[wb_tail] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wb_push) wb_r[wb_tail] <= wb_new;
+  end
+
+  assign o_wreq.valid = wb_valid_r[wb_head_r];
+  assign o_wreq.preg = wb_r[wb_head_r].preg;
+  assign o_wreq.eg = wb_r[wb_head_r].eg;
+  assign o_wreq.tag = wb_r[wb_head_r].tag;
+  assign o_wreq.data = wb_r[wb_head_r].data;
+
+  assign retire = wb_pop && wb_r[wb_head_r].last;
+
+  // last read: every eg fetched and no operand still waiting for a read grant
+  always_comb begin
+    rdone_found = 1'b0;
+    rdone_insn  = insn_head_r;
+    for (int i = MAC_INSNS - 1; i >= 0; i--) begin
+      insn_idx_t slot;
+      slot = insn_head_r + INSN_W'(i);
+      if (insn_valid_r[slot] && !insn_rdone_r[slot]) begin
+        rdone_found = 1'b1;
+        rdone_insn  = slot;
+      end
+    end
+    rdone_ok = rdone_found && !insn_killed[rdone_insn] &&
+        (insn_fetched_r[rdone_insn] || push && fetch_last && fetch_insn == rdone_insn);
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      for (int p = 0; p < NRP; p++) begin
+        if (queue_valid_nxt[e] && queue_nxt[e].insn == rdone_insn && state_nxt[e][p] == OPERAND_REQ)
+          rdone_ok = 1'b0;
+      end
+    end
+  end
+
+  // reports, registered to keep the grants off the path to the window
+  always_comb begin
+    rpt_nxt = '0;
+    if (rdone_ok) begin
+      rpt_nxt.rdone_valid = 1'b1;
+      rpt_nxt.rdone_tag   = insn_r[rdone_insn].tag;
+    end
+    if (retire) begin
+      rpt_nxt.done_valid = 1'b1;
+      rpt_nxt.done_tag   = wb_r[wb_head_r].tag;
+      rpt_nxt.done_vxsat = wb_r[wb_head_r].vxsat;
+    end
+    if (trap_now) begin
+      rpt_nxt.st_valid = 1'b1;
+      rpt_nxt.st_tag   = pipe.tag;
+      rpt_nxt.st_trap  = 1'b1;
+      rpt_nxt.st_cause = CAUSE_DOT_OVF;
+      rpt_nxt.st_elem  = offender;
+    end else if (stage_write && stage_r.last && pipe.trap_en && !insn_cut_r[stage_r.insn]) begin
+      rpt_nxt.st_valid = 1'b1;
+      rpt_nxt.st_tag   = pipe.tag;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rpt_r <= '0;
+    end else begin
+      rpt_r <= rpt_nxt;
+    end
+  end
+
+  assign o_rpt = rpt_r;
+
+`ifndef SYNTHESIS
+  logic [MAC_INSNS-1:0][GEG_W:0] written_r;
+
+  always_ff @(posedge i_clk) begin
+    if (dispatch) written_r[insn_tail_r] <= '0;
+    if (wb_push) written_r[stage_r.insn] <= written_r[stage_r.insn] + 1'b1;
+  end
+
+  a_disp_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_disp_valid && o_disp_ready |->
+      mac_op_e'(i_disp_uop.u.op) inside {[MAC_MUL:MAC_QDOTU]});
+  a_disp_not_killed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dispatch |-> insn_killed == '0);
+  a_write_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_push |->
+      written_r[stage_r.insn] == (GEG_W + 1)'(stage_r.dest));
+  a_write_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_push && stage_r.last |->
+      stage_r.dest == pipe.last_dest);
+  a_wb_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_push |->
+      wb_count < (WB_W + 1)'(WB_DEPTH) || wb_pop);
+  a_retire_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |->
+      insn_r[insn_head_r].tag == wb_r[wb_head_r].tag &&
+      insn_rdone_r[insn_head_r]);
+  for (genvar p = 0; p < NRP; p++) begin : g_read_check
+    a_request_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rreq_r[p].valid && !killed(
+        rreq_r[p].tag
+    ) |-> i_eg_ready[{
+      rreq_r[p].preg, rreq_r[p].eg
+    }]);
+    a_read_return :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rreq_r[p].valid && i_rgnt[p] |=>
+        i_rvalid[p]);
+  end
+  for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_entry_check
+    for (genvar p = 0; p < NRP; p++) begin : g_operand_check
+      // a waiting operand whose eg became ready has missed its capture and would never fill
+      a_wait_not_ready :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_valid_r[e] &&
+          state_r[e][p] == OPERAND_WAIT |-> !i_eg_ready[{
+        preg_r[e][p], eg_r[e][p]
+      }]);
+    end
+  end
+  a_wreq_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wreq.valid && !i_wgnt && !killed(
+      o_wreq.tag
+  ) |=> o_wreq.valid && $stable(
+      {o_wreq.tag, o_wreq.preg, o_wreq.eg}
+  ));
+  a_queue_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !queue_valid_r[queue_tail] ||
+      pop && queue_tail == queue_head_r);
+  a_issue_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !killed(head_info.tag));
+`endif
+
+endmodule
