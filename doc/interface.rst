@@ -396,8 +396,7 @@ The following groups are specified here but not built yet. Each of their instruc
 legal, receives an illegal-instruction trap (cause 2, tval the instruction word), and the project's
 known-issues list carries them:
 
-* integer multiply (11.10, 11.12 to 11.14) and ``vsmul`` (12.3),
-* ``scp.vqdot``, ``scp.vqdotus``, ``scp.vqdotu`` and ``scp.vrq``,
+* ``scp.vrq``,
 * reductions (14.1, 14.2), ``vmv.s.x``, slides, gathers and ``vcompress`` (16.1, 16.3 to 16.5),
 * mask-register logical instructions, ``vcpop.m``, ``vfirst.m``, ``vmsbf.m``, ``vmsif.m``,
   ``vmsof.m``, ``viota.m`` and ``vid.v`` (15.1 to 15.6, 15.8, 15.9),
@@ -652,7 +651,9 @@ where op is vs1[i] for ``.vv`` and x[rs1] for every i for ``.vx``. The byte type
 vd, vs2 and vs1 have EEW 32 and EMUL LMUL and may overlap each other. The sum is taken exactly and vd[i]
 is signed in all three forms. An element overflows when the exact sum lies outside -2^31 to 2^31-1. With
 ``scptrap.DOTOVF`` clear the result wraps to 32 bits and nothing else happens (vxsat is not set). With it
-set, the instruction traps with cause 25 and tval 0 at its first overflowing active element.
+set, the instruction traps with cause 25 and tval 0 at its first overflowing active element. Inactive,
+prestart and tail elements never overflow, and an instruction with no overflowing active element
+responds clear.
 
 Requantize
 ~~~~~~~~~~
@@ -980,3 +981,8 @@ These targets are measured by the top-level tests on the register-file write bus
      - at most 12 cycles
    * - First handler instruction after a trap response taken in cycle t
      - accepted by t+8
+
+The multiply unit writes one destination EG per cycle at SEW 8 and for ``scp.vqdot*``, one per two
+cycles at SEW 16 and one per four cycles at SEW 32, including the widening forms (counted at their
+source SEW), with consecutive multiply instructions following each other without a gap. A multiply
+source read in cycle c is written to the destination no earlier than c+3.

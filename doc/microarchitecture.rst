@@ -187,6 +187,136 @@ Testbench probes
 The top-level tests observe two internal nets of ``scp_vpu`` to measure timing, and nothing else:
 ``vrf_wbus`` (``vrf_wr_t [NBANK]``, the write bus of each bank) and ``seq_kill`` (``kill_t``).
 
+Multiply unit
+-------------
+
+``scp_mac`` executes the integer multiplies, multiply-adds, ``vsmul`` and the three dot products on 32
+signed 9 x 9 multipliers, eight per 64-bit lane. It takes one instruction per dispatch into a table of
+four, in program order, and works on one destination EG at a time. A fetch pointer walks the destination
+EGs of the oldest instruction not yet fetched and places each in a four-entry operand queue, which
+requests the EG's operands on the unit's four read ports and captures any operand that is not yet
+written from the write bus, as the ALU slots do. The queue head is issued once per pass into the
+multiply stage, then the sum stage forms the result, merges it with the old destination value and places
+it in a three-entry write buffer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Operand
+   * - ``rreq[0]``
+     - a: vs2, or the old vd for ``vmadd`` and ``vnmsub``
+   * - ``rreq[1]``
+     - b: vs1 (not read for ``.vx`` forms, whose scalar is replicated at SEW)
+   * - ``rreq[2]``
+     - c: the old vd (accumulator and merge value), or vs2 for ``vmadd`` and ``vnmsub``
+   * - ``rreq[3]``
+     - v0
+
+Each port requests for the oldest queue entry that still needs a read. An operand is read only for
+EGs that hold a body element, except the old destination value, which is read whenever decode asks for
+it (``rd_vd``) because tail, prestart and inactive elements may keep it.
+
+Multiply array
+~~~~~~~~~~~~~~
+
+Every operand byte is widened to 9 bits, with its sign bit taken from the top byte of a signed element and
+zero otherwise, so one 9 x 9 signed multiplier serves signed and unsigned bytes alike. Multiplier m sits
+under byte m of the EG. In pass p it multiplies byte m of the a operand by byte p of the b element that
+contains byte m, so one pass forms the product of every a element with one byte of its b element. A wide
+product is the sum of these partial products, each shifted by its byte weight, in the way a wide
+multiplier is built from narrow DSP products in *Implementasi FFT Integer FPGA*, section "Implementasi
+pengganda lebar". The dot products use the same array with byte m of a multiplied by byte m of b and no
+shift.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Passes per destination EG
+     - Multipliers used
+   * - SEW 8, and every dot product
+     - 1
+     - 32
+   * - SEW 16
+     - 2
+     - 32
+   * - SEW 32
+     - 4
+     - 32
+   * - Widening at SEW 8
+     - 1
+     - 16
+   * - Widening at SEW 16
+     - 2
+     - 16
+
+A destination EG with no body element takes one pass. Consecutive instructions follow each other without
+a gap, so the unit writes one EG per cycle at SEW 8 and for the dot products, one per two cycles at SEW
+16 and one per four cycles at SEW 32.
+
+Between the multipliers and the final add every element is held at twice its destination width, which
+covers the full product of ``vmulh``. The multiply stage places the 32 products in four rows of this
+layout and reduces them with two carry-save levels to a sum and a carry row. The sum stage adds these two
+rows, the running sum of the earlier passes and one addend in a second pair of carry-save levels, then
+in one split carry-propagate adder per 64 bits with a gap bit below every 16 bits. Carries into the
+lowest bit of an element are dropped at every level, so the elements never disturb each other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instructions
+     - Addend (first pass)
+     - Result bits of the double-width sum
+   * - ``vmul``, ``vwmul*``
+     - none
+     - low half
+   * - ``vmulh``, ``vmulhu``, ``vmulhsu``
+     - none
+     - high half
+   * - ``vmacc``, ``vmadd``, ``vwmacc*``, ``scp.vqdot*``
+     - c
+     - low half
+   * - ``vnmsac``, ``vnmsub``
+     - inverted c
+     - low half, inverted
+   * - ``vsmul``
+     - 2^(SEW-2) under rnu and rne
+     - bits 2 x SEW - 2 to SEW - 1
+
+The subtracting forms use c - x = ~(~c + x), so no carry-in is needed. ``vsmul`` clears the result's
+lowest bit under rne when the discarded bits of the sum are all zero (a tie), and sets it under rod when
+they are not. The two top bits of the sum differ only for the most negative value squared, which
+saturates to the largest positive value and sets vxsat if the element is active.
+
+Dot-product overflow
+~~~~~~~~~~~~~~~~~~~~
+
+By the bit-growth rule of *Implementasi FFT Integer FPGA*, section "Kedalaman sampel input sedikit",
+each addition can add one bit. A product of two 9-bit values needs 17 bits, the sum of four such products
+19, and the accumulator plus that sum at most 33 bits, so the 64-bit element sum is exact and an element
+overflows exactly when its bits 32 and 31 differ. This holds for the most negative byte times itself in
+every form. With ``dotovf_en`` clear the low 32 bits are written and nothing else happens.
+
+With ``dotovf_en`` set the instruction is ``trappable``. The sum stage looks only at active elements
+(``scp_mask_elem`` output, so prestart, tail and inactive elements never overflow). The first EG with an
+overflowing active element is written with its new values below that element and old values from it on,
+including tail elements, and the ``st`` report carries cause 25, tval 0 and the element index. Every
+later EG of the instruction is written with its old value. If no element overflows, the ``st`` report is
+clear. Either report leaves the unit in the cycle after the sum stage of its EG, which is the earliest
+cycle in which that EG can be written.
+
+Timing and reports
+~~~~~~~~~~~~~~~~~~
+
+All operands of an EG are requested together. With the reads granted in cycle c the data arrives in c+1
+and is multiplied, the sum stage runs in c+2 and the write request leaves the buffer in c+3. The issue
+of a pass waits until the write buffer can hold every final pass in flight, so the pipe never stalls
+after issue. ``rdone`` is reported once every EG of the instruction is in the queue and none of its
+operands still waits for a read grant. ``done`` follows the grant of the last EG write. In a kill cycle the
+unit drops younger instructions from the table, the queue, the multiply stage and the write buffer, and
+pushes nothing into the queue.
+
 Load-store unit
 ---------------
 

@@ -24,7 +24,8 @@ one response per instruction, in program order. Memory is reached through one 25
 | scp_alu | built: every integer ALU instruction at SEW 8, 16 and 32 on SIMD-split adders, fixed-point with all vxrm modes, iterative divider |
 | scp_lsu | built: unit-stride, mask, whole-register and fault-only-first loads and stores, region checks, precise faults, 16 read bursts in a 128-beat reorder buffer, 8 writes outstanding |
 | scp_mask | element-policy logic only |
-| scp_mac, scp_rq, scp_perm | not built; their instructions, including scp.vqdot and scp.vrq, answer with an illegal-instruction trap |
+| scp_mac | built: 32 signed 9x9 multipliers with a carry-save tree, one EG per cycle at SEW 8 and for scp.vqdot, dot-product overflow trap |
+| scp_rq, scp_perm | not built; their instructions, including scp.vrq, answer with an illegal-instruction trap |
 | strided, indexed and segment accesses | not built; illegal-instruction trap |
 
 ## Documents
