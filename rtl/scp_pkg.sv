@@ -60,7 +60,7 @@ package scp_pkg;
   // units present in this build; instructions of the others decode as illegal
   localparam bit ALU_BUILT = 1'b1;
   localparam bit MAC_BUILT = 1'b0;
-  localparam bit RQ_BUILT = 1'b0;
+  localparam bit RQ_BUILT = 1'b1;
   localparam bit PERM_BUILT = 1'b0;
   localparam bit MASK_BUILT = 1'b0;
   localparam bit LSU_BUILT = 1'b1;

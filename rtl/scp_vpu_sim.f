@@ -1,6 +1,7 @@
 rtl/scp_pkg.sv
 rtl/scp_alu_pkg.sv
 rtl/scp_issue_pkg.sv
+rtl/scp_rq_pkg.sv
 rtl/ram/scp_ram_1r1w.sv
 rtl/scp_alu.sv
 rtl/scp_alu_adder.sv
@@ -21,6 +22,11 @@ rtl/scp_lsu_region.sv
 rtl/scp_lsu_rob.sv
 rtl/scp_lsu_st.sv
 rtl/scp_mask_elem.sv
+rtl/scp_rq.sv
+rtl/scp_rq_clip.sv
+rtl/scp_rq_mul.sv
+rtl/scp_rq_queue.sv
+rtl/scp_rq_sum.sv
 rtl/scp_seq.sv
 rtl/scp_shadow.sv
 rtl/scp_vrf.sv

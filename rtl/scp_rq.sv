@@ -1,0 +1,507 @@
+module scp_rq
+  import scp_pkg::*;
+  import scp_rq_pkg::*;
+(
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_disp_valid,
+    output logic                             o_disp_ready,
+    input  ruop_t                            i_disp_uop,
+    output vrf_rreq_t [             NRP-1:0] o_rreq,
+    input  logic      [             NRP-1:0] i_rgnt,
+    input  logic      [             NRP-1:0] i_rvalid,
+    input  eg_data_t  [             NRP-1:0] i_rdata,
+    output vrf_wr_t                          o_wreq,
+    input  logic                             i_wgnt,
+    input  vrf_wr_t   [           NBANK-1:0] i_wbus,
+    input  logic      [NPHYS*EG_PER_REG-1:0] i_eg_ready,
+    input  kill_t                            i_kill,
+    output unit_rpt_t                        o_rpt
+);
+
+  localparam int unsigned WB_DEPTH = 2;
+
+  typedef struct packed {
+    preg_t           preg;
+    logic [EG_W-1:0] eg;
+    tag_t            tag;
+    eg_data_t        data;
+    logic            slot;
+    logic            last;
+  } wb_entry_t;
+
+  // slots
+  logic        [        RQ_SLOTS-1:0]                slot_valid_r;
+  rq_slot_t    [        RQ_SLOTS-1:0]                slot_r;
+  eg_data_t    [        RQ_SLOTS-1:0]                slot_v0_r;
+  logic        [        RQ_SLOTS-1:0]                slot_trap_r;
+  vlen_t       [        RQ_SLOTS-1:0]                slot_trap_elem_r;
+  logic        [        RQ_SLOTS-1:0]                slot_vxsat_r;
+  logic        [        RQ_SLOTS-1:0]                slot_killed;
+  tag_t        [        RQ_SLOTS-1:0]                slot_tag;
+  logic                                              head_r;
+  logic                                              alloc;
+  logic                                              load;
+  rq_slot_t                                          load_info;
+
+  // fetch
+  logic        [        RQ_SLOTS-1:0][    GEG_W-1:0] fetch_index_r;
+  logic        [        RQ_SLOTS-1:0]                fetch_mask_r;
+  logic        [        RQ_SLOTS-1:0]                fetch_done_r;
+  logic                                              fetch_slot;
+  logic                                              fetch_active;
+  // fetch and stage s each use a few fields of the slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  rq_slot_t                                          fetch_info;
+  rq_slot_t                                          s_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [           GEG_W-1:0]                fetch_index;
+  logic        [        OUT_EG_W-1:0]                fetch_out;
+  logic        [        OUT_EG_W-1:0]                fetch_next_out;
+  logic        [           GEG_W-1:0]                fetch_next_index;
+  logic                                              fetch_body;
+  rq_step_t                                          fetch_step;
+  logic        [             NRP-1:0]                fetch_need;
+  preg_t       [             NRP-1:0]                fetch_preg;
+  logic        [             NRP-1:0][     EG_W-1:0] fetch_eg;
+  logic                                              push;
+
+  // operand queue
+  logic                                              queue_full;
+  logic                                              head_ready;
+  rq_step_t                                          head_step;
+  eg_data_t    [             NRP-1:0]                head_data;
+  logic                                              pop;
+
+  // pipeline
+  logic                                              pipe_go;
+  logic                                              a_valid_r;
+  rq_stage_a_t                                       a_r;
+  rq_stage_a_t                                       a_nxt;
+  logic                                              b_valid_r;
+  rq_stage_b_t                                       b_r;
+  rq_stage_b_t                                       b_nxt;
+
+  // stage s
+  logic                                              s_fire;
+  logic        [        OUT_EG_W-1:0]                s_out;
+  logic        [                 1:0]                s_lane;
+  logic        [        RQ_ELEMS-1:0][          7:0] s_result;
+  logic        [        RQ_ELEMS-1:0]                s_sat;
+  logic        [        RQ_ELEMS-1:0]                s_active;
+  logic        [        RQ_ELEMS-1:0]                s_hit;
+  logic                                              s_trap;
+  logic        [$clog2(RQ_ELEMS)-1:0]                s_first;
+  vlen_t                                             s_trap_elem;
+  eg_data_t                                          s_cut;
+  eg_data_t                                          s_assembled;
+  eg_data_t                                          policy_new;
+  eg_data_t                                          policy_ones;
+  eg_data_t                                          keep_new;
+  eg_data_t                                          keep_ones;
+  eg_data_t                                          write_data;
+  logic                                              policy_active;
+  logic        [        RQ_LANES-1:0][RQ_LANE_W-1:0] out_r;
+
+  // write buffer
+  logic        [        WB_DEPTH-1:0]                wb_valid_r;
+  wb_entry_t   [        WB_DEPTH-1:0]                wb_r;
+  logic        [        WB_DEPTH-1:0]                wb_valid_nxt;
+  wb_entry_t   [        WB_DEPTH-1:0]                wb_nxt;
+  logic                                              wb_room;
+  logic                                              wb_push;
+  wb_entry_t                                         wb_new;
+  logic                                              wb_pop;
+  logic        [        WB_DEPTH-1:0]                wb_killed;
+  logic                                              retire;
+
+  // reports
+  unit_rpt_t                                         rpt_nxt;
+  unit_rpt_t                                         rpt_r;
+
+  function automatic logic killed(tag_t tag);
+    return i_kill.valid && tag_older(i_kill.tag, tag);
+  endfunction
+
+  // slot allocation in age order
+  always_comb begin
+    for (int s = 0; s < RQ_SLOTS; s++) begin
+      slot_tag[s] = slot_r[s].tag;
+      slot_killed[s] = slot_valid_r[s] && killed(slot_r[s].tag);
+    end
+  end
+
+  assign alloc = slot_valid_r[head_r] ? !head_r : head_r;
+  assign o_disp_ready = !slot_valid_r[alloc];
+  assign load = i_disp_valid && o_disp_ready && !killed(i_disp_uop.tag);
+  assign load_info = slot_of(i_disp_uop);
+
+  // next step of the oldest slot still fetching
+  always_comb begin
+    fetch_slot = (slot_valid_r[head_r] && !fetch_done_r[head_r]) ? head_r : !head_r;
+    fetch_active = slot_valid_r[fetch_slot] && !fetch_done_r[fetch_slot] &&
+        !slot_killed[fetch_slot];
+    fetch_info = slot_r[fetch_slot];
+    fetch_index = fetch_index_r[fetch_slot];
+    fetch_out = fetch_index[GEG_W-1:EG_W];
+    fetch_body = fetch_out >= fetch_info.first_eg[GEG_W-1:EG_W] &&
+        fetch_out <= fetch_info.last_eg[GEG_W-1:EG_W];
+
+    fetch_step.slot = fetch_slot;
+    fetch_step.index = fetch_index;
+    fetch_step.mask = fetch_mask_r[fetch_slot];
+    fetch_step.compute = !fetch_step.mask && fetch_body;
+    fetch_step.writes = !fetch_step.mask && (!fetch_body || fetch_index == fetch_info.last_eg ||
+        fetch_index[EG_W-1:0] == 2'd3);
+    fetch_step.last = fetch_step.writes && fetch_out == fetch_info.last_out;
+
+    // sources are no longer read once the instruction has trapped
+    fetch_need[SRC_ACC] = fetch_step.compute && !slot_trap_r[fetch_slot];
+    fetch_need[SRC_MUL] = fetch_need[SRC_ACC];
+    fetch_need[SRC_SHIFT] = fetch_need[SRC_ACC];
+    fetch_need[SRC_OLD] = fetch_step.mask || fetch_step.writes && fetch_info.rd_vd;
+
+    fetch_preg[SRC_ACC] = fetch_info.pvs2[fetch_out];
+    fetch_preg[SRC_MUL] = fetch_info.pvs1[fetch_out];
+    fetch_preg[SRC_SHIFT] = fetch_info.pvs3[fetch_out];
+    fetch_preg[SRC_OLD] = fetch_step.mask ? fetch_info.pv0 : fetch_info.pvd_old[fetch_out[2]];
+    for (int p = 0; p < NRP; p++) begin
+      fetch_eg[p] = fetch_index[EG_W-1:0];
+    end
+    fetch_eg[SRC_OLD] = fetch_step.mask ? '0 : fetch_out[EG_W-1:0];
+
+    // the next output eg starts at vstart or at its first input eg
+    fetch_next_out = fetch_out + 1'b1;
+    if (!fetch_step.writes) begin
+      fetch_next_index = fetch_index + 1'b1;
+    end else if (fetch_next_out == fetch_info.first_eg[GEG_W-1:EG_W]) begin
+      fetch_next_index = fetch_info.first_eg;
+    end else begin
+      fetch_next_index = {fetch_next_out, 2'b00};
+    end
+  end
+
+  assign push = fetch_active && (!queue_full || pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r <= '0;
+      head_r <= 1'b0;
+      fetch_done_r <= '0;
+      fetch_mask_r <= '0;
+      fetch_index_r <= '0;
+      slot_trap_r <= '0;
+      slot_vxsat_r <= '0;
+    end else begin
+      if (push) begin
+        if (fetch_step.mask) fetch_mask_r[fetch_slot] <= 1'b0;
+        else if (fetch_step.last) fetch_done_r[fetch_slot] <= 1'b1;
+        else fetch_index_r[fetch_slot] <= fetch_next_index;
+      end
+      if (s_fire) begin
+        if (s_trap) slot_trap_r[b_r.step.slot] <= 1'b1;
+        if (!s_info.trappable && |s_hit) slot_vxsat_r[b_r.step.slot] <= 1'b1;
+      end
+      if (retire) begin
+        slot_valid_r[wb_r[0].slot] <= 1'b0;
+        head_r <= !head_r;
+      end
+      for (int s = 0; s < RQ_SLOTS; s++) begin
+        if (slot_killed[s]) slot_valid_r[s] <= 1'b0;
+      end
+      if (load) begin
+        slot_valid_r[alloc]  <= 1'b1;
+        fetch_done_r[alloc]  <= 1'b0;
+        fetch_mask_r[alloc]  <= !i_disp_uop.u.vm;
+        fetch_index_r[alloc] <= (load_info.first_eg[GEG_W-1:EG_W] == '0) ? load_info.first_eg : '0;
+        slot_trap_r[alloc]   <= 1'b0;
+        slot_vxsat_r[alloc]  <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) slot_r[alloc] <= load_info;
+    if (pop && head_step.mask) slot_v0_r[head_step.slot] <= head_data[SRC_OLD];
+    if (s_fire && s_trap) slot_trap_elem_r[b_r.step.slot] <= s_trap_elem;
+  end
+
+  scp_rq_queue u_queue (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push       (push),
+      .i_push_step  (fetch_step),
+      .i_push_need  (fetch_need),
+      .i_push_preg  (fetch_preg),
+      .i_push_eg    (fetch_eg),
+      .i_pop        (pop),
+      .i_slot_killed(slot_killed),
+      .i_slot_tag   (slot_tag),
+      .i_wbus       (i_wbus),
+      .i_eg_ready   (i_eg_ready),
+      .o_rreq       (o_rreq),
+      .i_rgnt       (i_rgnt),
+      .i_rdata      (i_rdata),
+      .o_full       (queue_full),
+      .o_head_ready (head_ready),
+      .o_head_step  (head_step),
+      .o_head_data  (head_data)
+  );
+
+  // the pipe holds only while a write waits for a full write buffer
+  assign wb_room = !wb_valid_r[1];
+  assign pipe_go = !(b_valid_r && b_r.step.writes && !wb_room);
+  assign pop = head_ready && (head_step.mask || pipe_go);
+
+  // stage a: partial products
+  for (genvar e = 0; e < RQ_ELEMS; e++) begin : g_mul
+    scp_rq_mul u_mul (
+        .i_acc     (head_data[SRC_ACC][XLEN*e+:XLEN]),
+        .i_mul     (head_data[SRC_MUL][XLEN*e+:XLEN]),
+        .o_partial (a_nxt.partial[e]),
+        .o_both_min(a_nxt.both_min[e])
+    );
+    assign a_nxt.shift[e] = head_data[SRC_SHIFT][XLEN*e+:SHIFT_W];
+  end
+
+  assign a_nxt.step = head_step;
+  assign a_nxt.old  = head_data[SRC_OLD];
+
+  // stage b: rounded q31 product
+  for (genvar e = 0; e < RQ_ELEMS; e++) begin : g_sum
+    scp_rq_sum u_sum (
+        .i_partial (a_r.partial[e]),
+        .i_both_min(a_r.both_min[e]),
+        .i_vxrm    (slot_r[a_r.step.slot].vxrm),
+        .o_product (b_nxt.scaled[e])
+    );
+  end
+
+  assign b_nxt.step = a_r.step;
+  assign b_nxt.mul_sat = a_r.both_min;
+  assign b_nxt.shift = a_r.shift;
+  assign b_nxt.old = a_r.old;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_valid_r <= 1'b0;
+      b_valid_r <= 1'b0;
+    end else if (pipe_go) begin
+      a_valid_r <= pop && !head_step.mask;
+      b_valid_r <= a_valid_r && !slot_killed[a_r.step.slot];
+    end else begin
+      a_valid_r <= a_valid_r && !slot_killed[a_r.step.slot];
+      b_valid_r <= b_valid_r && !slot_killed[b_r.step.slot];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pipe_go) begin
+      a_r <= a_nxt;
+      b_r <= b_nxt;
+    end
+  end
+
+  // stage s: shift, zero point, narrowing
+  assign s_info = slot_r[b_r.step.slot];
+  assign s_fire = b_valid_r && pipe_go && !slot_killed[b_r.step.slot];
+  assign s_out  = b_r.step.index[GEG_W-1:EG_W];
+  assign s_lane = b_r.step.index[EG_W-1:0];
+
+  for (genvar e = 0; e < RQ_ELEMS; e++) begin : g_clip
+    scp_rq_clip u_clip (
+        .i_product   (b_r.scaled[e]),
+        .i_mul_sat   (b_r.mul_sat[e]),
+        .i_shift     (b_r.shift[e]),
+        .i_zero_point(s_info.zero_point),
+        .i_vxrm      (s_info.vxrm),
+        .o_result    (s_result[e]),
+        .o_sat       (s_sat[e])
+    );
+  end
+
+  // element policy of the output eg; a trap found earlier cuts every element from it on
+  scp_mask_elem u_policy (
+      .i_eew      (SEW8),
+      .i_vd_mask  (1'b0),
+      .i_eg       (GEG_W'(s_out)),
+      .i_evl      (s_info.evl),
+      .i_vstart   (s_info.vstart),
+      .i_cut_valid(slot_trap_r[b_r.step.slot]),
+      .i_cut      (slot_trap_elem_r[b_r.step.slot]),
+      .i_vm       (s_info.vm),
+      .i_v0       (slot_v0_r[b_r.step.slot]),
+      .i_vta      (s_info.vta),
+      .i_vma      (s_info.vma),
+      .o_new      (policy_new),
+      .o_ones     (policy_ones),
+      .o_active   (policy_active)
+  );
+
+  // first saturating active element
+  always_comb begin
+    for (int e = 0; e < RQ_ELEMS; e++) begin
+      s_active[e] = b_r.step.compute && policy_new[RQ_LANE_W*s_lane+8*e];
+      s_hit[e] = s_sat[e] && s_active[e];
+    end
+    s_trap  = s_info.trappable && |s_hit;
+    s_first = '0;
+    for (int e = RQ_ELEMS - 1; e >= 0; e--) begin
+      if (s_hit[e]) s_first = ($clog2(RQ_ELEMS))'(e);
+    end
+    s_trap_elem = vlen_t'({b_r.step.index, s_first});
+  end
+
+  // cut from the trapping element to the end of the output eg
+  always_comb begin
+    s_cut = '0;
+    for (int l = 0; l < RQ_LANES; l++) begin
+      for (int e = 0; e < RQ_ELEMS; e++) begin
+        if (s_trap && (l > int'(s_lane) || l == int'(s_lane) && e >= int'(s_first))) begin
+          s_cut[RQ_LANE_W*l+8*e+:8] = 8'hFF;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    s_assembled = out_r;
+    s_assembled[RQ_LANE_W*s_lane+:RQ_LANE_W] = s_result;
+    keep_new = policy_new & ~s_cut;
+    keep_ones = policy_ones & ~s_cut;
+    write_data = (s_assembled & keep_new) | (b_r.old & ~keep_new & ~keep_ones) | keep_ones;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s_fire && b_r.step.compute) out_r[s_lane] <= s_result;
+  end
+
+  // write buffer
+  always_comb begin
+    wb_new.preg = s_info.pvd[s_out[2]];
+    wb_new.eg = s_out[EG_W-1:0];
+    wb_new.tag = s_info.tag;
+    wb_new.data = write_data;
+    wb_new.slot = b_r.step.slot;
+    wb_new.last = b_r.step.last;
+    wb_push = s_fire && b_r.step.writes;
+
+    wb_pop = wb_valid_r[0] && i_wgnt;
+    for (int i = 0; i < WB_DEPTH; i++) begin
+      wb_killed[i] = wb_valid_r[i] && killed(wb_r[i].tag);
+    end
+
+    wb_valid_nxt = '0;
+    wb_nxt = wb_r;
+    if (wb_valid_r[0] && !wb_pop && !wb_killed[0]) begin
+      wb_valid_nxt[0] = 1'b1;
+      if (wb_valid_r[1] && !wb_killed[1]) begin
+        wb_valid_nxt[1] = 1'b1;
+      end else if (wb_push) begin
+        wb_valid_nxt[1] = 1'b1;
+        wb_nxt[1] = wb_new;
+      end
+    end else if (wb_valid_r[1] && !wb_killed[1]) begin
+      wb_valid_nxt[0] = 1'b1;
+      wb_nxt[0] = wb_r[1];
+      if (wb_push) begin
+        wb_valid_nxt[1] = 1'b1;
+        wb_nxt[1] = wb_new;
+      end
+    end else if (wb_push) begin
+      wb_valid_nxt[0] = 1'b1;
+      wb_nxt[0] = wb_new;
+    end
+  end
+
+  assign retire = wb_pop && wb_r[0].last && !wb_killed[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_valid_r <= '0;
+    end else begin
+      wb_valid_r <= wb_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wb_r <= wb_nxt;
+  end
+
+  assign o_wreq.valid = wb_valid_r[0];
+  assign o_wreq.preg = wb_r[0].preg;
+  assign o_wreq.eg = wb_r[0].eg;
+  assign o_wreq.tag = wb_r[0].tag;
+  assign o_wreq.data = wb_r[0].data;
+
+  // reports
+  always_comb begin
+    rpt_nxt = '0;
+    if (pop && head_step.last) begin
+      rpt_nxt.rdone_valid = 1'b1;
+      rpt_nxt.rdone_tag   = slot_r[head_step.slot].tag;
+    end
+    if (retire) begin
+      rpt_nxt.done_valid = 1'b1;
+      rpt_nxt.done_tag   = wb_r[0].tag;
+      rpt_nxt.done_vxsat = slot_vxsat_r[wb_r[0].slot];
+    end
+    if (s_fire && s_info.trappable && (s_trap || b_r.step.last && !slot_trap_r[b_r.step.slot]))
+    begin
+      rpt_nxt.st_valid = 1'b1;
+      rpt_nxt.st_tag   = s_info.tag;
+      rpt_nxt.st_trap  = s_trap;
+      rpt_nxt.st_cause = s_trap ? CAUSE_RQ_SAT : '0;
+      rpt_nxt.st_elem  = s_trap ? s_trap_elem : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rpt_r <= '0;
+    end else begin
+      rpt_r <= rpt_nxt;
+    end
+  end
+
+  assign o_rpt = rpt_r;
+
+`ifndef SYNTHESIS
+  a_disp_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_disp_valid && o_disp_ready |->
+      rq_op_e'(i_disp_uop.u.op) == RQ_REQUANT && i_disp_uop.u.unit == UNIT_RQ);
+  a_wb_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_valid_r[1] |-> wb_valid_r[0]);
+  a_wb_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_push |->
+      !(wb_valid_r[1] && !wb_killed[1] && wb_valid_r[0] && !wb_pop && !wb_killed[0]));
+  a_retire_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |->
+      wb_r[0].slot == head_r && slot_valid_r[head_r]);
+  a_fire_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r |->
+      slot_valid_r[b_r.step.slot]);
+  a_wgnt_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wgnt |-> o_wreq.valid);
+  a_active_policy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s_fire && |s_active |-> policy_active);
+  a_cut_no_new :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s_fire && slot_trap_r[b_r.step.slot]
+      |-> !s_trap);
+  logic wreq_waiting;
+  logic [TAG_W+PREG_W+EG_W-1:0] wreq_target;
+  assign wreq_waiting = o_wreq.valid && !i_wgnt && !killed(o_wreq.tag);
+  assign wreq_target  = {o_wreq.tag, o_wreq.preg, o_wreq.eg};
+
+  a_wreq_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wreq_waiting |=> o_wreq.valid && $stable(
+      wreq_target
+  ));
+  for (genvar p = 0; p < NRP; p++) begin : g_read_return
+    a_read_return :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rreq[p].valid && i_rgnt[p] |=>
+        i_rvalid[p]);
+  end
+`endif
+
+endmodule
