@@ -397,7 +397,7 @@ legal, receives an illegal-instruction trap (cause 2, tval the instruction word)
 known-issues list carries them:
 
 * integer multiply (11.10, 11.12 to 11.14) and ``vsmul`` (12.3),
-* ``scp.vqdot``, ``scp.vqdotus``, ``scp.vqdotu`` and ``scp.vrq``,
+* ``scp.vqdot``, ``scp.vqdotus`` and ``scp.vqdotu``,
 * reductions (14.1, 14.2), ``vmv.s.x``, slides, gathers and ``vcompress`` (16.1, 16.3 to 16.5),
 * mask-register logical instructions, ``vcpop.m``, ``vfirst.m``, ``vmsbf.m``, ``vmsif.m``,
   ``vmsof.m``, ``viota.m`` and ``vid.v`` (15.1 to 15.6, 15.8, 15.9),

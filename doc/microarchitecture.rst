@@ -253,3 +253,94 @@ response for it can still come. The AR channel completes a handshake that is alr
 whose instruction has responded ignores kills from then on. This matters because a store or a finished
 load can stay in the table, behind an older store's B response, after the window has handed its tag to
 a new instruction.
+
+Requantize unit
+---------------
+
+``scp_rq`` executes ``scp.vrq`` in one pass over its register groups. It reads one input EG per
+cycle from each of the accumulator group (vs2), the multiplier group (vs1) and the shift group
+(``pvs3``), and turns the eight int32 elements of the EG into eight int8 results. Four input EGs fill
+one output EG, which is merged with the old destination value and written from a two-entry write
+buffer. Two instructions can be in the unit at once, one still fetching and one draining the pipe, so
+back-to-back instructions keep the rate of one input EG per cycle.
+
+Fetch
+  The oldest instruction that has not fetched all its steps sends one step per cycle into a
+  two-entry operand queue. A step is either an input EG with body elements (input EGs wholly below
+  vstart or at or past vl are skipped), an output EG without body elements, or a read of v0 EG 0 that
+  a masked instruction makes before its first step. Each queue entry holds its operands on four
+  ports, read from the register file or captured from the write bus as in the ALU. An operand that is
+  not ready when its step enters the queue waits for its EG on the write bus.
+Stage A
+  All four 17 x 17 partial products of each element. The accumulator and the multiplier are split
+  into a signed high half and a low half with a zero sign bit, the wide multiplier of *Implementasi
+  FFT Integer FPGA*, section "Implementasi pengganda lebar". The operand pair -2^31 x -2^31 is
+  flagged here.
+Stage B
+  A 4:2 compressor and a compound adder. The result keeps product bits 62 to 31, as in section
+  "Pemotongan kedalaman bit dari atas" and "Pemotongan bit dari bawah" of the same article. Bit 63
+  differs from bit 62 only for -2^31 x -2^31, which the article avoids by never using the most
+  negative coefficient. Here that pair is allowed and is saturated to 2^31 - 1 from the stage A flag.
+  The low 31 bits give the carry into bit 31 and the vxrm rounding bit, and these pick the sum, the
+  sum + 1 or the sum + 2 of the high bits.
+Stage S
+  The arithmetic shift by the low five bits of the shift element, with its rounding bit as the
+  carry-in of a 34-bit add of the zero point. The sum cannot overflow, so the vsadd saturation and both
+  vnclip steps reduce to one clamp of the sum to -128..127. Operand ranges are not limited in advance,
+  unlike the fixed-point FFT of *FFT Algoritmalarının FPGA Üzerinde Gerçeklenmesi*, section 4.2.2, so
+  the adder is wide enough for any zero point. The stage then applies the element policy through
+  ``scp_mask_elem``, finds the first saturating active element, merges the result bytes with the old
+  destination EG and pushes the output EG into the write buffer.
+
+.. list-table:: Pipeline, counted from a source EG on the write bus in cycle c
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - c
+     - The operand queue captures the EG.
+   * - c+1
+     - Stage A.
+   * - c+2
+     - Stage B.
+   * - c+3
+     - Stage S, the output EG enters the write buffer.
+   * - c+4
+     - Write request, granted in the same cycle when the bank is free.
+
+A source EG read from the register file is granted one cycle earlier than it would be captured, so
+the latency from read grant to write grant is 4 cycles. Behind a producer that writes one accumulator
+EG per cycle from c0, the first output EG is written in c7. The pipe stops only while stage S holds
+an output EG and the write buffer is full.
+
+.. list-table:: Read ports
+   :header-rows: 1
+
+   * - Port
+     - Use
+   * - ``rreq[0]``
+     - accumulator EGs (vs2)
+   * - ``rreq[1]``
+     - multiplier EGs (vs1)
+   * - ``rreq[2]``
+     - shift EGs (``pvs3``)
+   * - ``rreq[3]``
+     - v0 EG 0, then the old destination EG of each output EG when ``rd_vd`` is set
+
+Saturation and traps
+  An element saturates when the multiply, the zero-point add or either narrowing saturates. Only
+  active elements count. With ``rqsat_en`` clear, saturation sets ``done_vxsat``. With it set, the
+  first saturating active element is reported on ``st`` with cause 24, tval 0 and its index in
+  ``st_elem``, and the instruction reports ``done_vxsat`` clear. Elements from the trapping element
+  on are cut and keep their old values, including the rest of the output EG being assembled. The unit
+  goes on writing every remaining output EG as a copy of the old destination EG and then reports
+  ``done``. Steps fetched after the trap read no sources. An instruction with ``rqsat_en`` set that
+  does not saturate reports a clear ``st`` when its last step leaves stage S.
+Reports
+  ``rdone`` is reported when the last step leaves the operand queue. Every read of the instruction,
+  including the old destination EGs that cut elements need, is made by then, because decode sets
+  ``rd_vd`` for every trappable instruction. ``done`` follows the write grant of the last output EG.
+Kill
+  In the kill cycle, instructions younger than the kill tag leave their slots, and their steps leave
+  the operand queue, stages A and B, and the write buffer. No report of a killed instruction is
+  registered from that cycle on.

@@ -470,6 +470,10 @@ module scp_rq
   a_disp_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_disp_valid && o_disp_ready |->
       rq_op_e'(i_disp_uop.u.op) == RQ_REQUANT && i_disp_uop.u.unit == UNIT_RQ);
+  // cut elements are merged from the old destination, so a trappable instruction must read it
+  a_trap_reads_old :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_disp_valid && o_disp_ready &&
+      i_disp_uop.u.trappable |-> i_disp_uop.u.rd_vd);
   a_wb_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_valid_r[1] |-> wb_valid_r[0]);
   a_wb_room :

@@ -81,6 +81,8 @@ module tb_scp_rq;
   int                   kill_delay;
   int                   kill_tag;
   int                   trap_kill_delay;
+  int                   reset_delay;
+  bit                   after_reset;
   int                   kill_at;
   tag_t                 kill_pending_tag;
   bit                   kill_pending;
@@ -190,9 +192,10 @@ module tb_scp_rq;
       end
       case (word)
         "batch": begin
-          code = $fscanf(fd, "%d %d %d %d %d %d %d", write_percent, read_percent, produce_percent,
-                         produce_delay, kill_delay, kill_tag, trap_kill_delay);
-          if (code != 7) $fatal(1, "bad batch line");
+          code = $fscanf(fd, "%d %d %d %d %d %d %d %d", write_percent, read_percent,
+                         produce_percent, produce_delay, kill_delay, kill_tag, trap_kill_delay,
+                         reset_delay);
+          if (code != 8) $fatal(1, "bad batch line");
         end
         "reg": begin
           code = $fscanf(fd, "%d %d", preg, ready_bits);
@@ -310,6 +313,8 @@ module tb_scp_rq;
     disp_valid = 1'b0;
     disp_uop = '0;
 
+    if (after_reset && !disp_ready) fail("dispatch not ready in the first cycle after reset");
+    after_reset = 1'b0;
     check_reports();
     check_requests();
     if (idle_check && (|{rreq[0].valid, rreq[1].valid, rreq[2].valid, rreq[3].valid} ||
@@ -400,6 +405,26 @@ module tb_scp_rq;
     cycle++;
   endtask
 
+  // reset in mid-batch abandons every instruction, and the next batch starts in the first cycle after
+  task automatic reset_unit();
+    @(negedge clk);
+    rst_n = 1'b0;
+    disp_valid = 1'b0;
+    rgnt = '0;
+    rvalid = '0;
+    wgnt = 1'b0;
+    wbus = '0;
+    kill = '0;
+    grant_prev = '0;
+    repeat (2) @(posedge clk);
+    #1 rst_n = 1'b1;
+    cycle += 2;
+    kill_cycle = cycle - 1;
+    kill_pending = 1'b0;
+    for (int i = 0; i < insn_count; i++) insns[i].killed = 1'b1;
+    after_reset = 1'b1;
+  endtask
+
   task automatic run_batch();
     int start;
     start = cycle;
@@ -411,10 +436,14 @@ module tb_scp_rq;
       kill_at = cycle + kill_delay;
     end
     produce_delay += cycle;
-    while (!batch_complete()) begin
+    while (!batch_complete() || reset_delay >= 0) begin
       if (cycle - start > BATCH_LIMIT) begin
         fail("batch did not complete");
         break;
+      end
+      if (reset_delay >= 0 && cycle - start == reset_delay) begin
+        reset_unit();
+        return;
       end
       step(1'b0);
     end
@@ -444,6 +473,7 @@ module tb_scp_rq;
     errors = 0;
     batches = 0;
     cycle = 0;
+    after_reset = 1'b0;
     grant_prev = '0;
     grant_data = '0;
     rvalid = '0;

@@ -47,6 +47,7 @@ class Batch:
         self.kill_delay = knobs.get("kill_delay", -1)
         self.kill_tag = knobs.get("kill_tag", 0)
         self.trap_kill_delay = knobs.get("trap_kill_delay", 1)
+        self.reset_delay = knobs.get("reset_delay", -1)
         self.regs = {}
         self.ready = {}
         self.insns = []
@@ -118,7 +119,7 @@ class Batch:
     def stimulus(self):
         lines = [f"batch {self.write_percent} {self.read_percent} {self.produce_percent} "
                  f"{self.produce_delay} {self.kill_delay} {self.kill_tag % TAGS} "
-                 f"{self.trap_kill_delay}"]
+                 f"{self.trap_kill_delay} {self.reset_delay}"]
         for reg, data in self.regs.items():
             egs = " ".join(int.from_bytes(data[k * EG_BYTES:(k + 1) * EG_BYTES], "little")
                            .to_bytes(EG_BYTES, "big").hex() for k in range(4))
@@ -144,6 +145,8 @@ class Batch:
         for insn in self.insns:
             killed = trapped_tag is not None and tag_older(trapped_tag, insn["tag"])
             if self.kill_delay >= 0 and tag_older(self.kill_tag % TAGS, insn["tag"]):
+                killed = True
+            if self.reset_delay >= 0:
                 killed = True
             dest, vxsat, trap = run_vrq(insn, self.regs)
             if not killed and trap is not None and trapped_tag is None:
@@ -271,6 +274,16 @@ def directed(rng):
     b.add(lmul=1)
     b.kill_tag = first["tag"] - 1
     batches.append(b)
+
+    # reset in mid-traffic, then an instruction offered in the first cycle after it
+    b = Batch(rng, "reset_mid", reset_delay=15, write_percent=50, produce_delay=3)
+    first = b.add(lmul=8)
+    b.hold(first["vs2"])
+    b.add(lmul=2)
+    batches.append(b)
+    b = Batch(rng, "after_reset")
+    b.add(lmul=4, vm=0, vta=0, vma=0, vstart=5)
+    batches.append(b)
     return batches
 
 
@@ -284,6 +297,8 @@ def random_batches(rng):
         count = rng.choice([1, 1, 2, 2, 3])
         trapping = rng.random() < 0.35
         explicit_kill = not trapping and rng.random() < 0.2
+        if rng.random() < 0.05:
+            b.reset_delay = rng.randrange(2, 40)
         for k in range(count):
             lmul = rng.choice([1, 2, 4, 4, 8] if count == 1 else [1, 2, 4])
             vl = 32 * lmul if rng.random() < 0.5 else rng.randint(1, 32 * lmul)
