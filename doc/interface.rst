@@ -396,7 +396,6 @@ The following groups are specified here but not built yet. Each of their instruc
 legal, receives an illegal-instruction trap (cause 2, tval the instruction word), and the project's
 known-issues list carries them:
 
-* ``scp.vrq``,
 * reductions (14.1, 14.2), ``vmv.s.x``, slides, gathers and ``vcompress`` (16.1, 16.3 to 16.5),
 * mask-register logical instructions, ``vcpop.m``, ``vfirst.m``, ``vmsbf.m``, ``vmsif.m``,
   ``vmsof.m``, ``viota.m`` and ``vid.v`` (15.1 to 15.6, 15.8, 15.9),
