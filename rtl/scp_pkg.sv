@@ -62,7 +62,7 @@ package scp_pkg;
   localparam bit MAC_BUILT = 1'b0;
   localparam bit RQ_BUILT = 1'b0;
   localparam bit PERM_BUILT = 1'b0;
-  localparam bit MASK_BUILT = 1'b0;
+  localparam bit MASK_BUILT = 1'b1;
   localparam bit LSU_BUILT = 1'b1;
   localparam logic [NUNIT-1:0] UNIT_BUILT = {
     LSU_BUILT, MASK_BUILT, PERM_BUILT, RQ_BUILT, MAC_BUILT, ALU_BUILT

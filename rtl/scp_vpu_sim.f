@@ -20,7 +20,10 @@ rtl/scp_lsu_fetch.sv
 rtl/scp_lsu_region.sv
 rtl/scp_lsu_rob.sv
 rtl/scp_lsu_st.sv
+rtl/scp_mask.sv
 rtl/scp_mask_elem.sv
+rtl/scp_perm_fetch.sv
+rtl/scp_perm_wbuf.sv
 rtl/scp_seq.sv
 rtl/scp_shadow.sv
 rtl/scp_vrf.sv
