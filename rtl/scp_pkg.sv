@@ -61,7 +61,7 @@ package scp_pkg;
   localparam bit ALU_BUILT = 1'b1;
   localparam bit MAC_BUILT = 1'b0;
   localparam bit RQ_BUILT = 1'b0;
-  localparam bit PERM_BUILT = 1'b0;
+  localparam bit PERM_BUILT = 1'b1;
   localparam bit MASK_BUILT = 1'b1;
   localparam bit LSU_BUILT = 1'b1;
   localparam logic [NUNIT-1:0] UNIT_BUILT = {

@@ -1,6 +1,7 @@
 rtl/scp_pkg.sv
 rtl/scp_alu_pkg.sv
 rtl/scp_issue_pkg.sv
+rtl/scp_perm_pkg.sv
 rtl/ram/scp_ram_1r1w.sv
 rtl/scp_alu.sv
 rtl/scp_alu_adder.sv
@@ -22,7 +23,10 @@ rtl/scp_lsu_rob.sv
 rtl/scp_lsu_st.sv
 rtl/scp_mask.sv
 rtl/scp_mask_elem.sv
+rtl/scp_perm.sv
+rtl/scp_perm_exec.sv
 rtl/scp_perm_fetch.sv
+rtl/scp_perm_reduce.sv
 rtl/scp_perm_wbuf.sv
 rtl/scp_seq.sv
 rtl/scp_shadow.sv
