@@ -1,7 +1,8 @@
 rtl/scp_pkg.sv
 rtl/scp_alu_pkg.sv
-rtl/scp_mac_pkg.sv
 rtl/scp_issue_pkg.sv
+rtl/scp_mac_pkg.sv
+rtl/scp_perm_pkg.sv
 rtl/scp_rq_pkg.sv
 rtl/ram/scp_ram_1r1w.sv
 rtl/scp_alu.sv
@@ -25,7 +26,13 @@ rtl/scp_lsu_st.sv
 rtl/scp_mac.sv
 rtl/scp_mac_mul.sv
 rtl/scp_mac_sum.sv
+rtl/scp_mask.sv
 rtl/scp_mask_elem.sv
+rtl/scp_perm.sv
+rtl/scp_perm_exec.sv
+rtl/scp_perm_fetch.sv
+rtl/scp_perm_reduce.sv
+rtl/scp_perm_wbuf.sv
 rtl/scp_rq.sv
 rtl/scp_rq_clip.sv
 rtl/scp_rq_mul.sv
@@ -33,5 +40,5 @@ rtl/scp_rq_queue.sv
 rtl/scp_rq_sum.sv
 rtl/scp_seq.sv
 rtl/scp_shadow.sv
-rtl/scp_vrf.sv
 rtl/scp_vpu.sv
+rtl/scp_vrf.sv
