@@ -32,10 +32,17 @@ module scp_mac
 
   typedef struct packed {
     insn_idx_t        insn;
+    tag_t             tag;
+    preg_t            preg;
     logic [GEG_W-1:0] dest;
     logic             first;
     logic             final_pass;
     logic             last;
+    sew_e             eew;
+    addend_e          addend;
+    result_e          result;
+    vxrm_e            vxrm;
+    logic             trap_en;
   } stage_t;
 
   typedef struct packed {
@@ -101,7 +108,6 @@ module scp_mac
   // issue and the sum stage look at a few fields of the instruction
   /* verilator lint_off UNUSEDSIGNAL */
   mac_insn_t                                             head_info;
-  mac_insn_t                                             pipe;
   logic                                                  policy_active;
   /* verilator lint_on UNUSEDSIGNAL */
   eg_data_t       [         NRP-1:0]                     head_data;
@@ -497,6 +503,13 @@ module scp_mac
   always_ff @(posedge i_clk) begin
     if (issue) begin
       stage_r.insn <= head.insn;
+      stage_r.tag <= head_info.tag;
+      stage_r.preg <= head_info.pvd[head.dest[GEG_W-1:EG_W]];
+      stage_r.eew <= head_info.eew_vd;
+      stage_r.addend <= head_info.addend;
+      stage_r.result <= head_info.result;
+      stage_r.vxrm <= head_info.vxrm;
+      stage_r.trap_en <= head_info.trap_en;
       stage_r.dest <= head.dest;
       stage_r.first <= pass_r == '0;
       stage_r.final_pass <= pass_r == pass_last;
@@ -511,21 +524,20 @@ module scp_mac
   end
 
   // sum stage
-  assign pipe = insn_r[stage_r.insn];
-  assign stage_live = stage_valid_r && !killed(pipe.tag);
+  assign stage_live  = stage_valid_r && !killed(stage_r.tag);
   assign stage_write = stage_live && stage_r.final_pass;
-  assign partial_in = stage_r.first ? '0 : partial_r;
+  assign partial_in  = stage_r.first ? '0 : partial_r;
 
   scp_mac_sum u_sum (
       .i_sum        (stage_sum_r),
       .i_carry      (stage_carry_r),
       .i_partial    (partial_in),
       .i_addend     (stage_addend_r),
-      .i_addend_kind(pipe.addend),
+      .i_addend_kind(stage_r.addend),
       .i_first      (stage_r.first),
-      .i_eew        (pipe.eew_vd),
-      .i_vxrm       (pipe.vxrm),
-      .i_result_kind(pipe.result),
+      .i_eew        (stage_r.eew),
+      .i_vxrm       (stage_r.vxrm),
+      .i_result_kind(stage_r.result),
       .o_total      (total),
       .o_result     (result),
       .o_sat        (sat),
@@ -540,13 +552,13 @@ module scp_mac
   always_comb begin
     logic seen;
     for (int e = 0; e < MAX_EG_ELEMS; e++) begin
-      case (pipe.eew_vd)
+      case (stage_r.eew)
         SEW8: active[e] = stage_new_r[8*e];
         SEW16: active[e] = e < DLEN / 16 && stage_new_r[16*e];
         default: active[e] = e < DLEN / 32 && stage_new_r[32*e];
       endcase
     end
-    offending = overflow & active & {MAX_EG_ELEMS{pipe.trap_en}};
+    offending = overflow & active & {MAX_EG_ELEMS{stage_r.trap_en}};
     seen = 1'b0;
     for (int e = 0; e < MAX_EG_ELEMS; e++) begin
       before_offender[e] = !seen;
@@ -556,14 +568,14 @@ module scp_mac
     for (int e = DLEN / 32 - 1; e >= 0; e--) begin
       if (offending[e]) offender = VL_W'(e);
     end
-    offender = offender + (vlen_t'(stage_r.dest) << elems_log2(pipe.eew_vd));
+    offender = offender + (vlen_t'(stage_r.dest) << elems_log2(stage_r.eew));
     trap_now = stage_write && !insn_cut_r[stage_r.insn] && |offending;
     sat_any  = |(sat & active);
   end
 
   // merge; past a trap every element keeps its old value
   always_comb begin
-    keep_new = spread_flags(before_offender & ~offending, pipe.eew_vd);
+    keep_new = spread_flags(before_offender & ~offending, stage_r.eew);
     if (insn_cut_r[stage_r.insn]) keep_new = '0;
     merge_new  = stage_new_r & keep_new;
     merge_ones = stage_ones_r & keep_new;
@@ -572,9 +584,9 @@ module scp_mac
 
   // write buffer
   always_comb begin
-    wb_new.preg = pipe.pvd[stage_r.dest[GEG_W-1:EG_W]];
+    wb_new.preg = stage_r.preg;
     wb_new.eg = stage_r.dest[EG_W-1:0];
-    wb_new.tag = pipe.tag;
+    wb_new.tag = stage_r.tag;
     wb_new.data = write_data;
     wb_new.last = stage_r.last;
     wb_new.vxsat = insn_vxsat_r[stage_r.insn] || sat_any;
@@ -652,13 +664,13 @@ module scp_mac
     end
     if (trap_now) begin
       rpt_nxt.st_valid = 1'b1;
-      rpt_nxt.st_tag   = pipe.tag;
+      rpt_nxt.st_tag   = stage_r.tag;
       rpt_nxt.st_trap  = 1'b1;
       rpt_nxt.st_cause = CAUSE_DOT_OVF;
       rpt_nxt.st_elem  = offender;
-    end else if (stage_write && stage_r.last && pipe.trap_en && !insn_cut_r[stage_r.insn]) begin
+    end else if (stage_write && stage_r.last && stage_r.trap_en && !insn_cut_r[stage_r.insn]) begin
       rpt_nxt.st_valid = 1'b1;
-      rpt_nxt.st_tag   = pipe.tag;
+      rpt_nxt.st_tag   = stage_r.tag;
     end
   end
 
@@ -690,7 +702,7 @@ module scp_mac
       written_r[stage_r.insn] == (GEG_W + 1)'(stage_r.dest));
   a_write_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_push && stage_r.last |->
-      stage_r.dest == pipe.last_dest);
+      stage_r.dest == insn_r[stage_r.insn].last_dest);
   a_wb_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_push |->
       wb_count < (WB_W + 1)'(WB_DEPTH) || wb_pop);
