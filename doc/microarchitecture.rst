@@ -310,8 +310,14 @@ Stage S
 
 A source EG read from the register file is granted one cycle earlier than it would be captured, so
 the latency from read grant to write grant is 4 cycles. Behind a producer that writes one accumulator
-EG per cycle from c0, the first output EG is written in c7. The pipe stops only while stage S holds
-an output EG and the write buffer is full.
+EG per cycle from c0, the first output EG is written in c7 (``make test``, unit testbench batches
+``chain_lmul1``, ``chain_lmul4`` and ``chain_lmul8``). The pipe stops only while stage S holds an
+output EG and the write buffer is full. Two LMUL 4 instructions dispatched back to back, 32 input EGs
+in all, finish 38 cycles after the first dispatch (batch ``throughput``).
+
+``make synth UNIT=scp_rq`` followed by ``make sta UNIT=scp_rq`` gives 117,635 cells and a worst setup
+slack of +426 ps at the slow corner, on the path from ``i_rdata`` through the stage A multipliers. The
+eight multiplier blocks are 42% of the unit's area and the operand queue 26%.
 
 .. list-table:: Read ports
    :header-rows: 1

@@ -479,6 +479,8 @@ module scp_rq
   a_wb_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_push |->
       !(wb_valid_r[1] && !wb_killed[1] && wb_valid_r[0] && !wb_pop && !wb_killed[0]));
+  a_head_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |slot_valid_r |-> slot_valid_r[head_r]);
   a_retire_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |->
       wb_r[0].slot == head_r && slot_valid_r[head_r]);

@@ -197,6 +197,21 @@ def directed(rng):
         b.add(lmul=8, vxrm=vxrm, shift=lambda i: i % 32 | (rng.getrandbits(27) << 5),
               acc=value_mix(rng, ["acc", "wide"]), mul=value_mix(rng, ["mul", "edge_mul"]))
         batches.append(b)
+    # exact halves, in the multiply (odd accumulator times 2^30) and in the shift
+    for vxrm in (RNU, RNE, RDN, ROD):
+        shifts = [rng.randint(0, 31) for _ in range(128)]
+
+        def tie(i, shifts=shifts):
+            if i % 2:
+                return rng.randrange(-300, 300) | 1
+            shift = shifts[i]
+            half = 1 << (shift - 1) if shift else 0
+            return 2 * (rng.randint(-40, 40) * (1 << shift) + half) if shift < 24 else half * 2
+
+        b = Batch(rng, f"ties_{vxrm}")
+        b.add(lmul=4, vxrm=vxrm, acc=tie, mul=lambda i: 1 << 30, shift=lambda i: shifts[i] if i % 2
+              == 0 else 0, zero_point=rng.randint(-20, 20))
+        batches.append(b)
     for zero_point in ZERO_POINTS:
         b = Batch(rng, f"zero_point_{zero_point}")
         b.add(lmul=2, zero_point=zero_point, vxrm=rng.randrange(4))
