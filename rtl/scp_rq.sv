@@ -53,7 +53,7 @@ module scp_rq
   // fetch and stage s each use a few fields of the slot
   /* verilator lint_off UNUSEDSIGNAL */
   rq_slot_t                                          fetch_info;
-  rq_slot_t                                          s_info;
+  rq_slot_t                                          stage_s_info;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [           GEG_W-1:0]                fetch_index;
   logic        [        OUT_EG_W-1:0]                fetch_out;
@@ -75,33 +75,33 @@ module scp_rq
 
   // pipeline
   logic                                              pipe_go;
-  logic                                              a_valid_r;
-  rq_stage_a_t                                       a_r;
-  rq_stage_a_t                                       a_nxt;
-  logic                                              b_valid_r;
-  rq_stage_b_t                                       b_r;
-  rq_stage_b_t                                       b_nxt;
+  logic                                              stage_a_valid_r;
+  rq_stage_a_t                                       stage_a_r;
+  rq_stage_a_t                                       stage_a_nxt;
+  logic                                              stage_b_valid_r;
+  rq_stage_b_t                                       stage_b_r;
+  rq_stage_b_t                                       stage_b_nxt;
 
   // stage s
-  logic                                              s_fire;
-  logic        [        OUT_EG_W-1:0]                s_out;
-  logic        [                 1:0]                s_lane;
-  logic        [        RQ_ELEMS-1:0][          7:0] s_result;
-  logic        [        RQ_ELEMS-1:0]                s_sat;
-  logic        [        RQ_ELEMS-1:0]                s_active;
-  logic        [        RQ_ELEMS-1:0]                s_hit;
-  logic                                              s_trap;
-  logic        [$clog2(RQ_ELEMS)-1:0]                s_first;
-  vlen_t                                             s_trap_elem;
-  eg_data_t                                          s_cut;
-  eg_data_t                                          s_assembled;
+  logic                                              stage_s_fire;
+  logic        [        OUT_EG_W-1:0]                stage_s_out;
+  logic        [                 1:0]                stage_s_lane;
+  logic        [        RQ_ELEMS-1:0][          7:0] stage_s_result;
+  logic        [        RQ_ELEMS-1:0]                stage_s_sat;
+  logic        [        RQ_ELEMS-1:0]                stage_s_active;
+  logic        [        RQ_ELEMS-1:0]                stage_s_hit;
+  logic                                              stage_s_trap;
+  logic        [$clog2(RQ_ELEMS)-1:0]                stage_s_first;
+  vlen_t                                             stage_s_trap_elem;
+  eg_data_t                                          stage_s_cut;
+  eg_data_t                                          stage_s_assembled;
   eg_data_t                                          policy_new;
   eg_data_t                                          policy_ones;
   eg_data_t                                          keep_new;
   eg_data_t                                          keep_ones;
   eg_data_t                                          write_data;
   logic                                              policy_active;
-  logic        [        RQ_LANES-1:0][RQ_LANE_W-1:0] out_r;
+  logic        [        RQ_LANES-1:0][RQ_LANE_W-1:0] assembly_r;
 
   // write buffer
   logic        [        WB_DEPTH-1:0]                wb_valid_r;
@@ -198,9 +198,9 @@ module scp_rq
         else if (fetch_step.last) fetch_done_r[fetch_slot] <= 1'b1;
         else fetch_index_r[fetch_slot] <= fetch_next_index;
       end
-      if (s_fire) begin
-        if (s_trap) slot_trap_r[b_r.step.slot] <= 1'b1;
-        if (!s_info.trappable && |s_hit) slot_vxsat_r[b_r.step.slot] <= 1'b1;
+      if (stage_s_fire) begin
+        if (stage_s_trap) slot_trap_r[stage_b_r.step.slot] <= 1'b1;
+        if (!stage_s_info.trappable && |stage_s_hit) slot_vxsat_r[stage_b_r.step.slot] <= 1'b1;
       end
       if (retire) begin
         slot_valid_r[wb_r[0].slot] <= 1'b0;
@@ -223,7 +223,7 @@ module scp_rq
   always_ff @(posedge i_clk) begin
     if (load) slot_r[alloc] <= load_info;
     if (pop && head_step.mask) slot_v0_r[head_step.slot] <= head_data[SRC_OLD];
-    if (s_fire && s_trap) slot_trap_elem_r[b_r.step.slot] <= s_trap_elem;
+    if (stage_s_fire && stage_s_trap) slot_trap_elem_r[stage_b_r.step.slot] <= stage_s_trap_elem;
   end
 
   scp_rq_queue u_queue (
@@ -250,7 +250,7 @@ module scp_rq
 
   // the pipe holds only while a write waits for a full write buffer
   assign wb_room = !wb_valid_r[1];
-  assign pipe_go = !(b_valid_r && b_r.step.writes && !wb_room);
+  assign pipe_go = !(stage_b_valid_r && stage_b_r.step.writes && !wb_room);
   assign pop = head_ready && (head_step.mask || pipe_go);
 
   // stage a: partial products
@@ -258,65 +258,65 @@ module scp_rq
     scp_rq_mul u_mul (
         .i_acc     (head_data[SRC_ACC][XLEN*e+:XLEN]),
         .i_mul     (head_data[SRC_MUL][XLEN*e+:XLEN]),
-        .o_partial (a_nxt.partial[e]),
-        .o_both_min(a_nxt.both_min[e])
+        .o_partial (stage_a_nxt.partial[e]),
+        .o_both_min(stage_a_nxt.both_min[e])
     );
-    assign a_nxt.shift[e] = head_data[SRC_SHIFT][XLEN*e+:SHIFT_W];
+    assign stage_a_nxt.shift[e] = head_data[SRC_SHIFT][XLEN*e+:SHIFT_W];
   end
 
-  assign a_nxt.step = head_step;
-  assign a_nxt.old  = head_data[SRC_OLD];
+  assign stage_a_nxt.step = head_step;
+  assign stage_a_nxt.old  = head_data[SRC_OLD];
 
   // stage b: rounded q31 product
   for (genvar e = 0; e < RQ_ELEMS; e++) begin : g_sum
     scp_rq_sum u_sum (
-        .i_partial (a_r.partial[e]),
-        .i_both_min(a_r.both_min[e]),
-        .i_vxrm    (slot_r[a_r.step.slot].vxrm),
-        .o_product (b_nxt.scaled[e])
+        .i_partial (stage_a_r.partial[e]),
+        .i_both_min(stage_a_r.both_min[e]),
+        .i_vxrm    (slot_r[stage_a_r.step.slot].vxrm),
+        .o_product (stage_b_nxt.scaled[e])
     );
   end
 
-  assign b_nxt.step = a_r.step;
-  assign b_nxt.mul_sat = a_r.both_min;
-  assign b_nxt.shift = a_r.shift;
-  assign b_nxt.old = a_r.old;
+  assign stage_b_nxt.step = stage_a_r.step;
+  assign stage_b_nxt.mul_sat = stage_a_r.both_min;
+  assign stage_b_nxt.shift = stage_a_r.shift;
+  assign stage_b_nxt.old = stage_a_r.old;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      a_valid_r <= 1'b0;
-      b_valid_r <= 1'b0;
+      stage_a_valid_r <= 1'b0;
+      stage_b_valid_r <= 1'b0;
     end else if (pipe_go) begin
-      a_valid_r <= pop && !head_step.mask;
-      b_valid_r <= a_valid_r && !slot_killed[a_r.step.slot];
+      stage_a_valid_r <= pop && !head_step.mask;
+      stage_b_valid_r <= stage_a_valid_r && !slot_killed[stage_a_r.step.slot];
     end else begin
-      a_valid_r <= a_valid_r && !slot_killed[a_r.step.slot];
-      b_valid_r <= b_valid_r && !slot_killed[b_r.step.slot];
+      stage_a_valid_r <= stage_a_valid_r && !slot_killed[stage_a_r.step.slot];
+      stage_b_valid_r <= stage_b_valid_r && !slot_killed[stage_b_r.step.slot];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (pipe_go) begin
-      a_r <= a_nxt;
-      b_r <= b_nxt;
+      stage_a_r <= stage_a_nxt;
+      stage_b_r <= stage_b_nxt;
     end
   end
 
   // stage s: shift, zero point, narrowing
-  assign s_info = slot_r[b_r.step.slot];
-  assign s_fire = b_valid_r && pipe_go && !slot_killed[b_r.step.slot];
-  assign s_out  = b_r.step.index[GEG_W-1:EG_W];
-  assign s_lane = b_r.step.index[EG_W-1:0];
+  assign stage_s_info = slot_r[stage_b_r.step.slot];
+  assign stage_s_fire = stage_b_valid_r && pipe_go && !slot_killed[stage_b_r.step.slot];
+  assign stage_s_out  = stage_b_r.step.index[GEG_W-1:EG_W];
+  assign stage_s_lane = stage_b_r.step.index[EG_W-1:0];
 
   for (genvar e = 0; e < RQ_ELEMS; e++) begin : g_clip
     scp_rq_clip u_clip (
-        .i_product   (b_r.scaled[e]),
-        .i_mul_sat   (b_r.mul_sat[e]),
-        .i_shift     (b_r.shift[e]),
-        .i_zero_point(s_info.zero_point),
-        .i_vxrm      (s_info.vxrm),
-        .o_result    (s_result[e]),
-        .o_sat       (s_sat[e])
+        .i_product   (stage_b_r.scaled[e]),
+        .i_mul_sat   (stage_b_r.mul_sat[e]),
+        .i_shift     (stage_b_r.shift[e]),
+        .i_zero_point(stage_s_info.zero_point),
+        .i_vxrm      (stage_s_info.vxrm),
+        .o_result    (stage_s_result[e]),
+        .o_sat       (stage_s_sat[e])
     );
   end
 
@@ -324,15 +324,15 @@ module scp_rq
   scp_mask_elem u_policy (
       .i_eew      (SEW8),
       .i_vd_mask  (1'b0),
-      .i_eg       (GEG_W'(s_out)),
-      .i_evl      (s_info.evl),
-      .i_vstart   (s_info.vstart),
-      .i_cut_valid(slot_trap_r[b_r.step.slot]),
-      .i_cut      (slot_trap_elem_r[b_r.step.slot]),
-      .i_vm       (s_info.vm),
-      .i_v0       (slot_v0_r[b_r.step.slot]),
-      .i_vta      (s_info.vta),
-      .i_vma      (s_info.vma),
+      .i_eg       (GEG_W'(stage_s_out)),
+      .i_evl      (stage_s_info.evl),
+      .i_vstart   (stage_s_info.vstart),
+      .i_cut_valid(slot_trap_r[stage_b_r.step.slot]),
+      .i_cut      (slot_trap_elem_r[stage_b_r.step.slot]),
+      .i_vm       (stage_s_info.vm),
+      .i_v0       (slot_v0_r[stage_b_r.step.slot]),
+      .i_vta      (stage_s_info.vta),
+      .i_vma      (stage_s_info.vma),
       .o_new      (policy_new),
       .o_ones     (policy_ones),
       .o_active   (policy_active)
@@ -341,50 +341,51 @@ module scp_rq
   // first saturating active element
   always_comb begin
     for (int e = 0; e < RQ_ELEMS; e++) begin
-      s_active[e] = b_r.step.compute && policy_new[RQ_LANE_W*s_lane+8*e];
-      s_hit[e] = s_sat[e] && s_active[e];
+      stage_s_active[e] = stage_b_r.step.compute && policy_new[RQ_LANE_W*stage_s_lane+8*e];
+      stage_s_hit[e] = stage_s_sat[e] && stage_s_active[e];
     end
-    s_trap  = s_info.trappable && |s_hit;
-    s_first = '0;
+    stage_s_trap  = stage_s_info.trappable && |stage_s_hit;
+    stage_s_first = '0;
     for (int e = RQ_ELEMS - 1; e >= 0; e--) begin
-      if (s_hit[e]) s_first = ($clog2(RQ_ELEMS))'(e);
+      if (stage_s_hit[e]) stage_s_first = ($clog2(RQ_ELEMS))'(e);
     end
-    s_trap_elem = vlen_t'({b_r.step.index, s_first});
+    stage_s_trap_elem = vlen_t'({stage_b_r.step.index, stage_s_first});
   end
 
   // cut from the trapping element to the end of the output eg
   always_comb begin
-    s_cut = '0;
+    stage_s_cut = '0;
     for (int l = 0; l < RQ_LANES; l++) begin
       for (int e = 0; e < RQ_ELEMS; e++) begin
-        if (s_trap && (l > int'(s_lane) || l == int'(s_lane) && e >= int'(s_first))) begin
-          s_cut[RQ_LANE_W*l+8*e+:8] = 8'hFF;
-        end
+        logic later;
+        later = l > int'(stage_s_lane) || l == int'(stage_s_lane) && e >= int'(stage_s_first);
+        if (stage_s_trap && later) stage_s_cut[RQ_LANE_W*l+8*e+:8] = 8'hFF;
       end
     end
   end
 
   always_comb begin
-    s_assembled = out_r;
-    s_assembled[RQ_LANE_W*s_lane+:RQ_LANE_W] = s_result;
-    keep_new = policy_new & ~s_cut;
-    keep_ones = policy_ones & ~s_cut;
-    write_data = (s_assembled & keep_new) | (b_r.old & ~keep_new & ~keep_ones) | keep_ones;
+    stage_s_assembled = assembly_r;
+    stage_s_assembled[RQ_LANE_W*stage_s_lane+:RQ_LANE_W] = stage_s_result;
+    keep_new = policy_new & ~stage_s_cut;
+    keep_ones = policy_ones & ~stage_s_cut;
+    write_data = (stage_s_assembled & keep_new) | (stage_b_r.old & ~keep_new & ~keep_ones) |
+        keep_ones;
   end
 
   always_ff @(posedge i_clk) begin
-    if (s_fire && b_r.step.compute) out_r[s_lane] <= s_result;
+    if (stage_s_fire && stage_b_r.step.compute) assembly_r[stage_s_lane] <= stage_s_result;
   end
 
   // write buffer
   always_comb begin
-    wb_new.preg = s_info.pvd[s_out[2]];
-    wb_new.eg = s_out[EG_W-1:0];
-    wb_new.tag = s_info.tag;
+    wb_new.preg = stage_s_info.pvd[stage_s_out[2]];
+    wb_new.eg = stage_s_out[EG_W-1:0];
+    wb_new.tag = stage_s_info.tag;
     wb_new.data = write_data;
-    wb_new.slot = b_r.step.slot;
-    wb_new.last = b_r.step.last;
-    wb_push = s_fire && b_r.step.writes;
+    wb_new.slot = stage_b_r.step.slot;
+    wb_new.last = stage_b_r.step.last;
+    wb_push = stage_s_fire && stage_b_r.step.writes;
 
     wb_pop = wb_valid_r[0] && i_wgnt;
     for (int i = 0; i < WB_DEPTH; i++) begin
@@ -446,13 +447,13 @@ module scp_rq
       rpt_nxt.done_tag   = wb_r[0].tag;
       rpt_nxt.done_vxsat = slot_vxsat_r[wb_r[0].slot];
     end
-    if (s_fire && s_info.trappable && (s_trap || b_r.step.last && !slot_trap_r[b_r.step.slot]))
-    begin
+    if (stage_s_fire && stage_s_info.trappable &&
+        (stage_s_trap || stage_b_r.step.last && !slot_trap_r[stage_b_r.step.slot])) begin
       rpt_nxt.st_valid = 1'b1;
-      rpt_nxt.st_tag   = s_info.tag;
-      rpt_nxt.st_trap  = s_trap;
-      rpt_nxt.st_cause = s_trap ? CAUSE_RQ_SAT : '0;
-      rpt_nxt.st_elem  = s_trap ? s_trap_elem : '0;
+      rpt_nxt.st_tag   = stage_s_info.tag;
+      rpt_nxt.st_trap  = stage_s_trap;
+      rpt_nxt.st_cause = stage_s_trap ? CAUSE_RQ_SAT : '0;
+      rpt_nxt.st_elem  = stage_s_trap ? stage_s_trap_elem : '0;
     end
   end
 
@@ -485,15 +486,16 @@ module scp_rq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |->
       wb_r[0].slot == head_r && slot_valid_r[head_r]);
   a_fire_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r |->
-      slot_valid_r[b_r.step.slot]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_b_valid_r |->
+      slot_valid_r[stage_b_r.step.slot]);
   a_wgnt_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wgnt |-> o_wreq.valid);
   a_active_policy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s_fire && |s_active |-> policy_active);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_s_fire && |stage_s_active |->
+      policy_active);
   a_cut_no_new :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s_fire && slot_trap_r[b_r.step.slot]
-      |-> !s_trap);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_s_fire &&
+      slot_trap_r[stage_b_r.step.slot] |-> !stage_s_trap);
   logic wreq_waiting;
   logic [TAG_W+PREG_W+EG_W-1:0] wreq_target;
   assign wreq_waiting = o_wreq.valid && !i_wgnt && !killed(o_wreq.tag);

@@ -45,7 +45,7 @@ module scp_rq_clip
   // zero point, with the rounding bit as carry-in
   assign sum = SUM_W'($signed(shifted)) + SUM_W'($signed(i_zero_point)) + SUM_W'(round);
 
-  // both narrowings together: the sum saturated to 32 and then 16 bits fits int8 exactly when it does
+  // the sum saturated to 32 and then 16 bits fits int8 exactly when the sum itself does
   assign fits = (sum[SUM_W-1:7] == '0) || (sum[SUM_W-1:7] == '1);
   assign o_result = fits ? sum[7:0] : (sum[SUM_W-1] ? 8'h80 : 8'h7F);
   assign o_sat = i_mul_sat || !fits;

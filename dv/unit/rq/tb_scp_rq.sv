@@ -5,21 +5,21 @@ module tb_scp_rq;
   localparam int BATCH_LIMIT = 3000;
   localparam int IDLE_CHECK = 6;
 
-  logic                                        clk;
-  logic                                        rst_n;
-  logic                                        disp_valid;
-  logic                                        disp_ready;
-  ruop_t                                       disp_uop;
-  vrf_rreq_t [             NRP-1:0]            rreq;
-  logic      [             NRP-1:0]            rgnt;
-  logic      [             NRP-1:0]            rvalid;
-  eg_data_t  [             NRP-1:0]            rdata;
-  vrf_wr_t                                     wreq;
-  logic                                        wgnt;
-  vrf_wr_t   [           NBANK-1:0]            wbus;
-  logic      [NPHYS*EG_PER_REG-1:0]            eg_ready;
-  kill_t                                       kill;
-  unit_rpt_t                                   rpt;
+  logic                             clk;
+  logic                             rst_n;
+  logic                             disp_valid;
+  logic                             disp_ready;
+  ruop_t                            disp_uop;
+  vrf_rreq_t [             NRP-1:0] rreq;
+  logic      [             NRP-1:0] rgnt;
+  logic      [             NRP-1:0] rvalid;
+  eg_data_t  [             NRP-1:0] rdata;
+  vrf_wr_t                          wreq;
+  logic                             wgnt;
+  vrf_wr_t   [           NBANK-1:0] wbus;
+  logic      [NPHYS*EG_PER_REG-1:0] eg_ready;
+  kill_t                            kill;
+  unit_rpt_t                        rpt;
 
   scp_rq u_dut (
       .i_clk       (clk),
@@ -64,36 +64,36 @@ module tb_scp_rq;
   } insn_t;
 
   // register file model
-  eg_data_t             vrf              [NPHYS*EG_PER_REG];
-  insn_t                insns            [       MAX_INSNS];
-  int                   insn_count;
-  int                   produce_index    [              $];
-  int                   cycle;
-  int                   errors;
-  int                   batches;
-  int                   fd;
+  eg_data_t           vrf              [NPHYS*EG_PER_REG];
+  insn_t              insns            [       MAX_INSNS];
+  int                 insn_count;
+  int                 produce_index    [               $];
+  int                 cycle;
+  int                 errors;
+  int                 batches;
+  int                 fd;
 
   // batch knobs
-  int                   write_percent;
-  int                   read_percent;
-  int                   produce_percent;
-  int                   produce_delay;
-  int                   kill_delay;
-  int                   kill_tag;
-  int                   trap_kill_delay;
-  int                   reset_delay;
-  bit                   after_reset;
-  int                   kill_at;
-  tag_t                 kill_pending_tag;
-  bit                   kill_pending;
-  int                   kill_cycle;
+  int                 write_percent;
+  int                 read_percent;
+  int                 produce_percent;
+  int                 produce_delay;
+  int                 kill_delay;
+  int                 kill_tag;
+  int                 trap_kill_delay;
+  int                 reset_delay;
+  bit                 after_reset;
+  int                 kill_at;
+  tag_t               kill_pending_tag;
+  bit                 kill_pending;
+  int                 kill_cycle;
 
   // reads granted in the previous cycle
-  logic [NRP-1:0]       grant_prev;
-  eg_data_t [NRP-1:0]   grant_data;
+  logic     [NRP-1:0] grant_prev;
+  eg_data_t [NRP-1:0] grant_data;
   // writes of the current cycle, applied at its end
-  int                   write_index      [$];
-  eg_data_t             write_data       [$];
+  int                 write_index      [               $];
+  eg_data_t           write_data       [               $];
 
   task automatic fail(input string message);
     errors++;
@@ -126,8 +126,24 @@ module tb_scp_rq;
     logic [XLEN-1:0] zero_point;
     int numbers[2+2+3*MAX_GRP];
     ruop_t r;
-    code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %h %d", tag, delay, evl, vstart,
-                   nreg_src, nreg_vd, vm, vta, vma, vxrm, trappable, rd_vd, zero_point, pv0);
+    code = $fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d %d %d %d %h %d",
+        tag,
+        delay,
+        evl,
+        vstart,
+        nreg_src,
+        nreg_vd,
+        vm,
+        vta,
+        vma,
+        vxrm,
+        trappable,
+        rd_vd,
+        zero_point,
+        pv0
+    );
     if (code != 14) $fatal(1, "bad insn line");
     foreach (numbers[k]) begin
       code = $fscanf(fd, "%d", numbers[k]);
@@ -170,9 +186,17 @@ module tb_scp_rq;
       r.pvs2[k] = PREG_W'(numbers[4+MAX_GRP+k]);
       r.pvs3[k] = PREG_W'(numbers[4+2*MAX_GRP+k]);
     end
-    insns[insn_count] = '{r: r, delay: delay, st_elem: -1, rdone_cycle: -1,
-                          first_write_cycle: -1, done_cycle: -1, chain_cycle: -1,
-                          dispatch_cycle: -1, default: '0};
+    insns[insn_count] = '{
+        r: r,
+        delay: delay,
+        st_elem: -1,
+        rdone_cycle: -1,
+        first_write_cycle: -1,
+        done_cycle: -1,
+        chain_cycle: -1,
+        dispatch_cycle: -1,
+        default: '0
+    };
     insn_count++;
   endtask
 
@@ -180,7 +204,7 @@ module tb_scp_rq;
     string word;
     int code, preg, ready_bits, eg;
     eg_data_t data;
-    finished = 1'b0;
+    finished   = 1'b0;
     insn_count = 0;
     produce_index.delete();
     eg_ready = '1;
@@ -192,9 +216,18 @@ module tb_scp_rq;
       end
       case (word)
         "batch": begin
-          code = $fscanf(fd, "%d %d %d %d %d %d %d %d", write_percent, read_percent,
-                         produce_percent, produce_delay, kill_delay, kill_tag, trap_kill_delay,
-                         reset_delay);
+          code = $fscanf(
+              fd,
+              "%d %d %d %d %d %d %d %d",
+              write_percent,
+              read_percent,
+              produce_percent,
+              produce_delay,
+              kill_delay,
+              kill_tag,
+              trap_kill_delay,
+              reset_delay
+          );
           if (code != 8) $fatal(1, "bad batch line");
         end
         "reg": begin
@@ -205,12 +238,12 @@ module tb_scp_rq;
             eg_ready[preg*EG_PER_REG+k] = ready_bits[k];
           end
         end
-        "insn": read_insn();
+        "insn":  read_insn();
         "produce": begin
           code = $fscanf(fd, "%d %d", preg, eg);
           produce_index.push_back(preg * EG_PER_REG + eg);
         end
-        "run": return;
+        "run":   return;
         default: $fatal(1, "unknown stimulus word %s", word);
       endcase
     end
@@ -291,7 +324,7 @@ module tb_scp_rq;
 
   task automatic apply_kill(input tag_t tag);
     kill.valid = 1'b1;
-    kill.tag = tag;
+    kill.tag   = tag;
     kill_cycle = cycle;
     for (int i = 0; i < insn_count; i++) begin
       if (tag_older(tag, insns[i].r.tag)) insns[i].killed = 1'b1;
@@ -331,8 +364,13 @@ module tb_scp_rq;
     if (produce_index.size() != 0 && cycle >= produce_delay && chance(produce_percent)) begin
       next = produce_index.pop_front();
       producer_bank = int'(vrf_bank(preg_t'(next / EG_PER_REG), (EG_W)'(next % EG_PER_REG)));
-      wbus[producer_bank] = '{valid: 1'b1, preg: preg_t'(next / EG_PER_REG),
-                              eg: (EG_W)'(next % EG_PER_REG), tag: '0, data: vrf[next]};
+      wbus[producer_bank] = '{
+          valid: 1'b1,
+          preg: preg_t'(next / EG_PER_REG),
+          eg: (EG_W)'(next % EG_PER_REG),
+          tag: '0,
+          data: vrf[next]
+      };
       write_index.push_back(next);
       write_data.push_back(vrf[next]);
       for (int k = 0; k < insn_count; k++) begin
@@ -341,8 +379,13 @@ module tb_scp_rq;
     end
 
     // unit write port
-    if (wreq.valid && !(kill.valid && tag_older(kill.tag, wreq.tag)) &&
-        int'(vrf_bank(wreq.preg, wreq.eg)) != producer_bank && chance(write_percent)) begin
+    if (wreq.valid && !(kill.valid && tag_older(
+            kill.tag, wreq.tag
+        )) && int'(vrf_bank(
+            wreq.preg, wreq.eg
+        )) != producer_bank && chance(
+            write_percent
+        )) begin
       wgnt = 1'b1;
       wbus[vrf_bank(wreq.preg, wreq.eg)] = wreq;
       i = find(wreq.tag);
@@ -387,7 +430,7 @@ module tb_scp_rq;
       if (previous < 0) previous = cycle;
       if (cycle >= previous + insns[next].delay) begin
         disp_valid = 1'b1;
-        disp_uop = insns[next].r;
+        disp_uop   = insns[next].r;
         if (disp_ready) begin
           insns[next].dispatched = 1'b1;
           insns[next].dispatch_cycle = cycle;
@@ -419,7 +462,7 @@ module tb_scp_rq;
     repeat (2) @(posedge clk);
     #1 rst_n = 1'b1;
     cycle += 2;
-    kill_cycle = cycle - 1;
+    kill_cycle   = cycle - 1;
     kill_pending = 1'b0;
     for (int i = 0; i < insn_count; i++) insns[i].killed = 1'b1;
     after_reset = 1'b1;
