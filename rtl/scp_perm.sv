@@ -59,6 +59,8 @@ module scp_perm
   perm_inst_t inst_new;
   logic accept;
   logic inst_killed;
+  eg_count_t emitted_r;
+  logic sweep_done_r;
 
   assign o_disp_ready = !inst_valid_r;
   assign accept = i_disp_valid && o_disp_ready;
@@ -146,7 +148,7 @@ module scp_perm
   logic [NRP-1:0][EG_W-1:0] read_eg;
 
   assign inst_killed = inst_valid_r && killed(inst_r.tag);
-  assign push = inst_valid_r && !inst_killed && fetch_room;
+  assign push = inst_valid_r && !inst_killed && fetch_room && phase_r != PHASE_WAIT;
 
   always_comb begin
     logic [GEG_W-1:0] d;
@@ -240,7 +242,7 @@ module scp_perm
         end
         sweep_nxt = sweep_r + 1'b1;
         if (plan.sweep_last) begin
-          phase_nxt = is_reduction(inst_r.op) ? PHASE_HEAD : PHASE_DEST;
+          phase_nxt = is_reduction(inst_r.op) ? PHASE_HEAD : PHASE_WAIT;
           sweep_nxt = '0;
         end
       end
@@ -325,6 +327,19 @@ module scp_perm
           read_eg[PORT_OLD] = second_index_eg[EG_W-1:0];
           dest_nxt = dest_r;
           sweep_nxt = sweep_r + 1'b1;
+
+          // the last sweep also writes, except where the second index eg takes the old-value port
+          if (sweep_r == inst_r.sweep_egs - 1'b1 &&
+              !(inst_r.op == PERM_RGATHEREI16 && inst_r.sew == SEW8)) begin
+            plan.write = 1'b1;
+            plan.last = dest_r == inst_r.dest_egs - 1'b1;
+            need[PORT_OLD] = inst_r.rd_vd;
+            need[PORT_V0] = !inst_r.vm;
+            read_preg[PORT_OLD] = inst_r.pvd_old[d[GEG_W-1:EG_W]];
+            read_eg[PORT_OLD] = d[EG_W-1:0];
+            dest_nxt = dest_r + 1'b1;
+            sweep_nxt = '0;
+          end
         end else begin
           plan.kind = KIND_GWRITE;
           sweep_nxt = '0;
@@ -355,6 +370,10 @@ module scp_perm
         end
       end else if (inst_killed || push && plan.last) begin
         inst_valid_r <= 1'b0;
+      end else if (phase_r == PHASE_WAIT && sweep_done_r) begin
+        // compress resumes at the first destination eg the sweep has not written
+        phase_r <= PHASE_DEST;
+        dest_r  <= emitted_r < inst_r.dest_egs ? emitted_r : inst_r.dest_egs - 1'b1;
       end else if (push) begin
         phase_r <= phase_nxt;
         dest_r  <= dest_nxt;
@@ -537,7 +556,6 @@ module scp_perm
   // second stage: compress packing
   eg_data_t packed_r;
   elem_idx_t fill_r;
-  eg_count_t emitted_r;
   eg_data_t packed_nxt;
   elem_idx_t fill_nxt;
   eg_count_t emitted_nxt;
@@ -581,6 +599,16 @@ module scp_perm
     if (b_fire && b_step_r.kind == KIND_CSRC) packed_r <= packed_nxt;
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_done_r <= 1'b0;
+    end else if (b_fire && b_step_r.kind == KIND_CSRC && b_step_r.sweep_last) begin
+      sweep_done_r <= 1'b1;
+    end else if (accept || phase_r == PHASE_WAIT) begin
+      sweep_done_r <= 1'b0;
+    end
+  end
+
   // second stage: merge and write
   logic wb_push;
   logic wb_write;
@@ -603,6 +631,7 @@ module scp_perm
 
     case (b_step_r.kind)
       KIND_GWRITE: fresh = gather_r;
+      KIND_SWEEP: fresh = gather_nxt;
       KIND_CSRC: begin
         wb_write = emit;
         wb_preg = b_step_r.pvd[emit_index[GEG_W-1:EG_W]];

@@ -26,9 +26,10 @@ package scp_perm_pkg;
     KIND_CDEST
   } step_kind_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PHASE_TAIL,
     PHASE_SRC,
+    PHASE_WAIT,
     PHASE_HEAD,
     PHASE_DEST
   } phase_e;
