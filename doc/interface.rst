@@ -398,9 +398,6 @@ known-issues list carries them:
 
 * integer multiply (11.10, 11.12 to 11.14) and ``vsmul`` (12.3),
 * ``scp.vqdot``, ``scp.vqdotus``, ``scp.vqdotu`` and ``scp.vrq``,
-* reductions (14.1, 14.2), ``vmv.s.x``, slides, gathers and ``vcompress`` (16.1, 16.3 to 16.5),
-* mask-register logical instructions, ``vcpop.m``, ``vfirst.m``, ``vmsbf.m``, ``vmsif.m``,
-  ``vmsof.m``, ``viota.m`` and ``vid.v`` (15.1 to 15.6, 15.8, 15.9),
 * strided, indexed and segment loads and stores (7.5, 7.6, 7.8).
 
 vtype and vl
@@ -980,3 +977,38 @@ These targets are measured by the top-level tests on the register-file write bus
      - at most 12 cycles
    * - First handler instruction after a trap response taken in cycle t
      - accepted by t+8
+
+Permutation and mask rates
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The permutation and mask units each work on one instruction at a time and take the next one a cycle
+after they have issued the last step of the previous one. Within an instruction the rates below hold when
+every source EG is ready and no register-file port is lost to an older instruction. E is the number of
+elements in an EG (256 / SEW), G the number of destination EGs (four per destination register, and four
+for fractional LMUL), B the number of EGs that hold body elements (vl / E rounded up) and S the number of
+source EGs that a gather sweeps (VLMAX / E, at least 1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instructions
+     - Rate
+   * - ``vslideup``, ``vslidedown``, ``vslide1up``, ``vslide1down``, ``vrgather.vx``, ``vrgather.vi``
+     - One destination EG per cycle, G cycles
+   * - ``vrgather.vv``, ``vrgatherei16.vv``
+     - S cycles for each destination EG that holds a body element (S + 1 for ``vrgatherei16.vv`` at
+       SEW 8, which reads two index EGs), one cycle for every other destination EG
+   * - ``vcompress.vm``
+     - One source EG per cycle over B EGs, then the destination EGs that the packed elements have not
+       filled at one per cycle, after a pause of about four cycles
+   * - Reductions, ``vwredsumu``, ``vwredsum``
+     - Destination EGs 1 to 3 in three cycles, then one source EG per cycle over B EGs. EG 0 is written
+       about eight cycles after the last source EG is read.
+   * - ``vmv.s.x``
+     - Four cycles, EGs 1 to 3 and then EG 0
+   * - Mask-register logical instructions, ``vmsbf.m``, ``vmsif.m``, ``vmsof.m``
+     - Four cycles
+   * - ``vcpop.m``, ``vfirst.m``
+     - One mask EG per cycle, vl / 256 rounded up
+   * - ``viota.m``, ``vid.v``
+     - One destination EG per cycle, G cycles

@@ -253,3 +253,122 @@ response for it can still come. The AR channel completes a handshake that is alr
 whose instruction has responded ignores kills from then on. This matters because a store or a finished
 load can stay in the table, behind an older store's B response, after the window has handed its tag to
 a new instruction.
+
+Permutation unit
+----------------
+
+``scp_perm`` takes one instruction at a time from its dispatch port. A step planner turns the
+instruction into steps, one per cycle. A step names up to four EG reads and at most one destination EG,
+and waits in a four-entry fetch queue (``scp_perm_fetch``) until its reads have returned. Each read port
+sends one request per cycle from a register, for the oldest step that still needs that port. A request
+waits in the register-file arbiter until its EG is ready, so the unit never captures from the write bus.
+A step leaves the queue when all its operands are held, passes a datapath stage (``scp_perm_exec`` and
+the element policy of ``scp_mask_elem``) and a merge stage, and reaches a two-entry write buffer
+(``scp_perm_wbuf``). The queue, both stages and the write buffer advance together whenever the write
+buffer has room. Dispatch is accepted again in the cycle after the last step of the previous instruction
+has been planned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Use
+   * - ``rreq[0]``
+     - vs2 EGs: reduction sources, the lower EG of a slide pair, gather and compress sources
+   * - ``rreq[1]``
+     - vs1 EG 0 of a reduction, the upper EG of a slide pair, gather indices, the compress selector
+   * - ``rreq[2]``
+     - old destination EGs, and the second index EG of ``vrgatherei16.vv`` at SEW 8
+   * - ``rreq[3]``
+     - v0
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instructions
+     - Steps
+   * - Reductions, ``vmv.s.x``
+     - Destination EGs 1 to 3 (tail), then for a reduction one step per source EG below vl, then EG 0
+   * - Slides
+     - One step per destination EG, reading the two source EGs that its elements come from
+   * - ``vrgather.vx``, ``vrgather.vi``
+     - One step per destination EG, reading the single source EG that the index selects
+   * - ``vrgather.vv``, ``vrgatherei16.vv``
+     - For each destination EG with a body element, one step per source EG, the last of which also writes
+   * - ``vcompress.vm``
+     - One step per source EG below vl, then one per destination EG not yet written
+
+Reductions
+~~~~~~~~~~
+
+Every element of a source EG is widened to 32 bits, sign-extended for ``vredmin``, ``vredmax`` and
+``vwredsum`` and zero-extended otherwise, and inactive or tail elements are replaced by the identity of the
+operation. ``scp_perm_reduce`` combines the 32 values in a tree with one level per pipeline stage and
+then folds the tree result into an accumulator that starts from vs1[0]. The result is truncated to the
+destination width. The EG 0 step waits at the head of the fetch queue until the result is valid, and the
+next instruction's steps wait behind it, so the reduction pipeline holds one instruction at a time.
+
+Slides
+~~~~~~
+
+An offset of r elements within an EG and q whole EGs is split at dispatch. Destination EG d takes source
+EGs d - q - 1 and d - q for a slide up (d + q and d + q + 1 for a slide down) through a 64-byte funnel. A
+source EG outside the vs2 group is not read and counts as zero. Offsets at or above VLMAX are detected on
+the full 32-bit value: ``vslideup`` then writes no body element, and ``vslidedown`` writes zeros.
+``vslideup`` keeps the old value of every element below its offset by raising the policy vstart to
+min(max(vstart, offset), vl). ``vslidedown`` zeroes the elements whose source index reaches VLMAX.
+``vslide1up`` and ``vslide1down`` are slides by one with x[rs1] placed in element 0 or element vl - 1.
+
+Gathers and compress
+~~~~~~~~~~~~~~~~~~~~
+
+A ``vrgather.vv`` step compares every index of destination EG d with the source EG being swept and keeps
+the matching elements in an accumulator of the merge stage. An index at or above VLMAX matches no source
+EG, so its element stays zero. ``vrgather.vx`` and ``vrgather.vi`` read only the source EG that holds the
+selected element, or none when the index is out of range. No step searches for an index.
+
+A ``vcompress.vm`` step packs the selected elements of one source EG to the bottom of an EG and counts
+them. The merge stage appends them to a carry register, and whenever the carry reaches a full EG that EG
+is written. Once the last source step has passed the merge stage, the planner resumes at the first
+destination EG that has not been written and writes the partly filled EG and the tail.
+
+Reports and kills
+~~~~~~~~~~~~~~~~~
+
+``rdone`` is reported when the last step of an instruction leaves the fetch queue, since every read of
+the instruction belongs to one of its steps. ``done`` is reported when the last entry of the instruction
+leaves the write buffer. Every step that writes or is the last of its instruction enters the write buffer,
+so an instruction whose last destination EG was written by an earlier step still reports ``done`` in
+order. The unit reports no status. On a kill, the planned instruction, queue entries, stage registers,
+reduction pipeline entries and write-buffer entries with younger tags are dropped in the kill cycle.
+
+Mask unit
+---------
+
+``scp_mask`` uses the same step planner structure, fetch queue and write buffer as ``scp_perm``, with a
+single compute stage between them. Mask-register destinations (logical instructions, ``vmsbf.m``,
+``vmsif.m``, ``vmsof.m``) take four steps, one per EG of the destination register, and their tail bits are
+written as ones. ``viota.m`` and ``vid.v`` take one step per destination EG. ``vcpop.m`` and ``vfirst.m``
+take one step per mask EG below vl and write nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Use
+   * - ``rreq[0]``
+     - vs2 EG
+   * - ``rreq[1]``
+     - vs1 EG of a logical instruction
+   * - ``rreq[2]``
+     - old destination EG
+   * - ``rreq[3]``
+     - v0
+
+The count of ``vcpop.m`` and ``viota.m`` and the found flag of ``vfirst.m`` and the set-first
+instructions run across steps in registers of the compute stage, cleared by the first step of each
+instruction. A step adds the population count of its active bits, or for ``viota.m`` the prefix counts of
+its E mask bits, to the running count. ``vmsbf.m``, ``vmsif.m`` and ``vmsof.m`` find the first set bit of
+an EG with a prefix OR. ``vcpop.m`` and ``vfirst.m`` report their result through ``st`` with
+``st_data`` from the last step, and then ``done`` from the write buffer. ``rdone`` and kills are handled
+as in the permutation unit.
