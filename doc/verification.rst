@@ -84,6 +84,27 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        ``memory_order_scalar``, ``lsu_fault_only_first``, ``bus_error``, ``bus_error_data``,
        ``random_stream_memory``, ``load_stream_rate``
      - pass
+   * - Strided, indexed and segment accesses
+     - ``lsu_strided``, ``lsu_indexed``, ``lsu_segment`` (every EEW and index EEW against every SEW,
+       strides of 0, negative and not a multiple of the element size, indices made by an ALU instruction
+       just ahead, unordered stores to distinct addresses, nf 2 to 8 in unit-stride, strided, indexed and
+       fault-only-first form, masks, vstart, both policies, with backpressure and reordered responses),
+       ``lsu_fault_forms`` (faults at the first and last element, inside a segment, misaligned base,
+       stride and index, a strided address that wraps past the top of the address space, fault-only-first
+       segment loads, each resumed from vstart), ``lsu_bus_error_strided``, ``lsu_reset_strided``,
+       ``lsu_reads_outstanding``, ``random_stream_memory_forms``
+     - fail, known issue
+   * - Unit-stride load stream against one beat per cycle
+     - ``load_stream_rate_target`` (LMUL 4 and 8 at 40-cycle latency)
+     - fail, known issue
+   * - Permutation and mask instructions
+     - ``perm_cover_e8``, ``perm_cover_e16``, ``perm_cover_e32`` (every instruction of ``scp_perm`` and
+       ``scp_mask`` at every LMUL, masks, vstart where legal, both policies, vl = 0, slide amounts past
+       VLMAX, gather indices out of range), ``perm_legality`` (the register-overlap rules and the vstart
+       rule, each with its instruction word as tval), ``perm_chain`` (behind ALU instructions and loads,
+       and a load trapping while a reduction is in flight), ``perm_rate``, ``random_stream_perm``,
+       ``random_stream_perm_traps``
+     - fail, known issue
    * - Traps and rollback
      - ``trap_first_element``, ``trap_last_element``, ``trap_resume_mid_group``,
        ``trap_store_mid_group``, ``trap_misaligned_masked``, ``trap_timing_older_load``,
@@ -134,6 +155,12 @@ The known failing tests stay in the suite, marked as expected failures with thei
      - ``dv/model``: every standard mnemonic against QEMU, fixed-seed streams at every SEW and policy,
        the encoder against the GNU assembler, ``scp.vqdot`` against NumPy, ``scp.vrq`` against the
        unfused sequence run on QEMU, legality, traps, regions and CSRs
+     - pass
+   * - Programs of the memory forms and of ``scp_perm`` and ``scp_mask``
+     - ``dv/tb/test_programs_forms.py``: the generated strided, indexed, segment, permutation and mask
+       programs and streams against QEMU on the model with every group built, the fault and legality
+       programs against their expected trap lists, and model streams of permutations chained behind
+       ALU instructions and loads
      - pass
    * - ``scp_shadow``
      - ``dv/unit/shadow``: random rename, commit, retirement and rollback against a Python model,
@@ -270,9 +297,20 @@ This is the one list of failing tests, missed targets, features not yet built an
      - A faulting load traps before it writes any EG, so no younger consumer can have written shadow
        copies. The dot-product form of the case needs ``scp_mac``.
    * - The unit-stride load stream reaches 0.868 beats per cycle at LMUL 4 and 0.668 at LMUL 8, against
-       one beat per cycle (``load_stream_rate``).
+       one beat per cycle (``load_stream_rate``). ``load_stream_rate_target`` checks the target and fails
+       with 0.892 and 0.729, measured with LMUL 4 first.
      - Each load renames its whole destination group, so the 16 shadow slots hold the destinations of
        at most two LMUL-8 loads, which cannot cover 40 cycles of latency.
+   * - The cases of strided, indexed and segment accesses and of ``scp_perm`` and ``scp_mask`` fail
+       (``lsu_strided``, ``lsu_indexed``, ``lsu_segment``, ``lsu_fault_forms``, ``lsu_bus_error_strided``,
+       ``lsu_reset_strided``, ``lsu_reads_outstanding``, ``random_stream_memory_forms``, ``perm_cover_e8``,
+       ``perm_cover_e16``, ``perm_cover_e32``, ``perm_legality``, ``perm_chain``, ``perm_rate``,
+       ``random_stream_perm``, ``random_stream_perm_traps``).
+     - Their groups are not built. Each case stops at its first check while the build flag of a group it
+       needs is clear, and ``dv/tb/test_top.py`` marks it as an expected failure only in that
+       configuration.
+   * - The rates of the permutation and mask instructions are logged by ``perm_rate`` but not checked.
+     - The specification states no rate for them.
    * - The requantize chaining, convolution throughput and requantize accuracy targets are not measured.
      - They need ``scp_mac`` and ``scp_rq``.
    * - Timing at 400 MHz is not closed: the worst setup slack at the slow corner is -1,665 ps
@@ -287,8 +325,10 @@ This is the one list of failing tests, missed targets, features not yet built an
      - The rule that vd may overlap only the lowest register of the vs2 group is applied literally, although
        the narrowing rule of the vector specification would allow this overlap.
    * - The cover points for four banks written in one cycle and for 16 reads outstanding are not hit.
-     - Only the ALU and the LSU write the register file, one EG per cycle each. Sixteen reads would
-       need more loads in flight than the shadow slots allow (see the load stream rate above).
+     - Only the ALU and the LSU write the register file, one EG per cycle each. Sixteen unit-stride reads
+       would need more loads in flight than the shadow slots allow (see the load stream rate above).
+       ``lsu_reads_outstanding`` reaches 16 with strided loads, whose elements are single transfers, once
+       strided accesses are built.
    * - Line and branch coverage, the formal proofs and the nine mutants of the units not built are not
        run yet.
      - They join CI once every unit runs at the top level.

@@ -564,3 +564,452 @@ def load_stream(count=8, lmul=8):
             writer.label("stream_start")
         writer.emit(f"vle32.v v{lmul * (index % (32 // lmul))}, (a1)")
     return writer.write()
+
+
+LSU_FORM_SEEDS = {"strided": 0x5F0E_0001, "indexed": 0x5F0E_0002, "segment": 0x5F0E_0003}
+SCRATCH_POINTER = "s4"
+SOURCE_POINTER = "s5"
+INDEX_TABLE = "index_table"
+DISTINCT_TABLE = "distinct_table"
+MASK_TABLE = "mask_table"
+
+
+def fits_emul(emul):
+    return EMUL_LIMITS[0] <= emul <= EMUL_LIMITS[1]
+
+
+class LsuForms(CoverWriter):
+    """Strided, indexed and segment accesses at every EEW, loads from the guard page and stores to scratch.
+
+    The scratch area is printed with the results, so QEMU sees every store as well as every load.
+    """
+
+    SOURCE_BYTES = 5120
+    SCRATCH_BYTES = 8192
+
+    def __init__(self, seed, name):
+        super().__init__(seed, name)
+        rng = self.random
+        self.data.append((INDEX_TABLE, bytes(rng.getrandbits(8) for _ in range(1024))))
+        self.data.append((MASK_TABLE, bytes(rng.getrandbits(8) for _ in range(128))))
+        self.distinct = {}
+        self.vtype = (32, "m1")
+
+    def prologue(self):
+        self.emit(f"la {SCRATCH_POINTER}, scratch")
+        self.emit(f"la {SOURCE_POINTER}, guard")
+
+    def fields(self, group, nf, avoid=()):
+        """A segment destination: nf groups of group registers, aligned to group and inside v1 to v31."""
+        for _ in range(200):
+            base = self.random.randrange(group, 32 - nf * group + 1, group)
+            span = set(range(base, base + nf * group))
+            if not any(span & set(range(other, other + size)) for other, size in avoid):
+                return base
+        raise NoRoom(f"no {nf} fields of {group} registers")
+
+    def distinct_table(self, index_eew, count, step):
+        """count distinct offsets, multiples of step, so that unordered stores never meet on one address."""
+        key = (index_eew, count, step)
+        if key not in self.distinct:
+            order = list(range(count))
+            self.random.shuffle(order)
+            label = f"{DISTINCT_TABLE}_{index_eew}_{count}_{step}"
+            self.data.append((label, b"".join((value * step).to_bytes(index_eew // 8, "little") for value in order)))
+            self.distinct[key] = label
+        return self.distinct[key]
+
+    def configure(self, sew, lmul, avl=None):
+        rng = self.random
+        vlmax = int(1024 * LMUL_VALUES[lmul]) // sew
+        if avl is None:
+            avl = rng.choice([vlmax, rng.randint(1, vlmax), rng.randint(1, 12), 0 if rng.random() < 0.1 else vlmax])
+        self.emit("")
+        self.vsetvli(sew, lmul, avl, ta=rng.random() < 0.5, ma=rng.random() < 0.5)
+        self.vtype = (sew, lmul)
+
+    def mask(self):
+        """v0 from the random mask table, loaded at the current vtype."""
+        self.emit(f"la t3, {MASK_TABLE}")
+        self.emit(f"addi t3, t3, {self.random.randrange(0, 96)}")
+        self.emit("vlm.v v0, (t3)")
+
+    def vstart(self, limit):
+        if self.vl > 2 and self.random.random() < 0.2:
+            self.emit(f"li a7, {self.random.randrange(1, min(self.vl, limit))}")
+            self.emit("csrw vstart, a7")
+
+    def base(self, register, low, high, size, area, area_bytes):
+        """Base in register such that every address lies inside the area, low and high relative to the base."""
+        first = -low
+        last = area_bytes - high - size
+        if last < first:
+            raise NoRoom("range does not fit")
+        offset = self.random.randrange(first, last + 1)
+        offset -= offset % size
+        if offset < first:
+            offset += size
+        self.emit(f"li t2, {offset}")
+        self.emit(f"add {register}, {area}, t2")
+
+    def strided(self, store, eew, nf=1):
+        rng = self.random
+        sew, lmul = self.vtype
+        emul = LMUL_VALUES[lmul] * eew / sew
+        if not fits_emul(emul) or nf * max(1, emul) > 8:
+            return
+        size = eew // 8
+        count = max(1, self.vl)
+        if eew == 8:
+            strides = [0, 1, 3, -5, 7, 33, -1, 4096 // count]
+        else:
+            strides = [0, size, -size, 3 * size, -7 * size, nf * size, 33 * size, -(4096 // count // size) * size]
+        stride = rng.choice(strides)
+        span = (count - 1) * stride
+        low, high = min(0, span), max(0, span) + (nf - 1) * size
+        area, area_bytes = (SCRATCH_POINTER, self.SCRATCH_BYTES) if store else (SOURCE_POINTER, self.SOURCE_BYTES)
+        self.base("a1", low, high, size, area, area_bytes)
+        if stride == 0 and rng.random() < 0.5:
+            stride_register = 0
+        else:
+            self.emit(f"li a2, {stride}")
+            stride_register = 12
+        group = max(1, int(emul))
+        register = self.fields(group, nf)
+        masked = rng.random() < 0.35
+        if masked:
+            self.mask()
+        self.vstart(count)
+        prefix = "vs" if store else "vl"
+        mnemonic = f"{prefix}se{eew}.v" if nf == 1 else f"{prefix}sseg{nf}e{eew}.v"
+        self.emit(asm.mem_text(mnemonic, register, 11, stride_register, vm=0 if masked else 1))
+
+    def indexed(self, store, index_eew, ordered, nf=1):
+        rng = self.random
+        sew, lmul = self.vtype
+        data_emul = LMUL_VALUES[lmul]
+        index_emul = data_emul * index_eew / sew
+        if not fits_emul(index_emul) or nf * max(1, data_emul) > 8:
+            return
+        size = sew // 8
+        count = max(1, self.vl)
+        area, area_bytes = (SCRATCH_POINTER, self.SCRATCH_BYTES) if store else (SOURCE_POINTER, self.SOURCE_BYTES)
+        reach = min(1 << index_eew, 4096)
+        distinct = store and not ordered
+        step = size * nf
+        top = (count - 1) * step + (nf - 1) * size
+        if distinct and top + size > reach:
+            return
+        data_group = max(1, int(data_emul))
+        index_group = max(1, int(index_emul))
+        register = self.fields(data_group, nf)
+        index = self.group(index_group, avoid=[(register, data_group * nf)])
+        table = self.group(index_group, avoid=[(register, data_group * nf), (index, index_group)])
+        index_lmul = next(name for name, value in LMUL_VALUES.items() if value == index_emul)
+
+        # indices made by an ALU instruction just ahead of the access
+        self.emit(f"vsetvli t0, a6, e{index_eew}, {index_lmul}, ta, ma")
+        if distinct:
+            shift = rng.randrange(0, (reach - top - size) // size + 1) * size
+            self.emit(f"la t3, {self.distinct_table(index_eew, count, step)}")
+            self.emit(f"vle{index_eew}.v v{table}, (t3)")
+            self.emit(f"li t4, {shift}")
+            self.emit(f"vadd.vx v{index}, v{table}, t4")
+            high = top + shift
+        else:
+            self.emit(f"la t3, {INDEX_TABLE}")
+            self.emit(f"addi t3, t3, {rng.randrange(0, 64) * 4}")
+            self.emit(f"vle{index_eew}.v v{table}, (t3)")
+            limit = min(reach, 2048)
+            self.emit(f"li t4, {(limit - 1) & ~(size - 1)}")
+            self.emit(f"vand.vx v{index}, v{table}, t4")
+            high = limit - 1 + (nf - 1) * size
+        self.emit(f"vsetvli t0, a6, e{sew}, {lmul}, {'ta' if rng.random() < 0.5 else 'tu'}, {'ma' if rng.random() < 0.5 else 'mu'}")
+        self.base("a1", 0, high, size, area, area_bytes)
+        masked = rng.random() < 0.35
+        if masked:
+            self.mask()
+        self.vstart(count)
+        prefix = "vs" if store else "vl"
+        kind = "o" if ordered else "u"
+        mnemonic = f"{prefix}{kind}xei{index_eew}.v" if nf == 1 else f"{prefix}{kind}xseg{nf}ei{index_eew}.v"
+        self.emit(asm.mem_text(mnemonic, register, 11, index, vm=0 if masked else 1))
+
+    def unit_segment(self, store, eew, nf, fault_first=False):
+        rng = self.random
+        sew, lmul = self.vtype
+        emul = LMUL_VALUES[lmul] * eew / sew
+        if not fits_emul(emul) or nf * max(1, emul) > 8:
+            return
+        size = eew // 8
+        area, area_bytes = (SCRATCH_POINTER, self.SCRATCH_BYTES) if store else (SOURCE_POINTER, self.SOURCE_BYTES)
+        self.base("a1", 0, max(1, self.vl) * nf * size - size, size, area, area_bytes)
+        register = self.fields(max(1, int(emul)), nf)
+        masked = rng.random() < 0.35
+        if masked:
+            self.mask()
+        if not fault_first:
+            self.vstart(self.vl)
+        prefix = "vs" if store else "vl"
+        mnemonic = f"{prefix}seg{nf}e{eew}{'ff' if fault_first else ''}.v"
+        self.emit(asm.mem_text(mnemonic, register, 11, vm=0 if masked else 1))
+
+    def source(self):
+        text = super().source()
+        dump = [
+            "  # scratch ahead of the results",
+            "  li a0, 1",
+            f"  mv a1, {SCRATCH_POINTER}",
+            f"  li a2, {self.SCRATCH_BYTES}",
+            "  li a7, 64",
+            "  ecall",
+            "",
+            "  # scalar results ahead of the register dump",
+        ]
+        text = text.replace("  # scalar results ahead of the register dump", "\n".join(dump), 1)
+        return text + "  .bss\n  .balign 4096\nscratch:\n  .space 8192\n"
+
+
+def lsu_forms_stream(kind, seed, rounds=2):
+    """Every EEW (and index EEW, or field count) of one access kind, loads and stores, over random vtypes."""
+    writer = LsuForms(seed, f"lsu_{kind}_{seed:08x}")
+    writer.prologue()
+    rng = writer.random
+    for _ in range(rounds):
+        for sew in (8, 16, 32):
+            for eew in (8, 16, 32):
+                for _ in range(8):
+                    lmul = rng.choice(LMULS_FOR_SEW[sew])
+                    emul = LMUL_VALUES[lmul] * eew / sew
+                    if fits_emul(emul) and (kind != "segment" or emul <= 2):
+                        break
+                writer.configure(sew, lmul)
+                for store in (False, True):
+                    try:
+                        if kind == "strided":
+                            writer.strided(store, eew)
+                        elif kind == "indexed":
+                            writer.indexed(store, eew, ordered=rng.random() < 0.5)
+                            writer.indexed(store, eew, ordered=store)
+                        else:
+                            writer.unit_segment(store, eew, rng.randint(2, 8))
+                            writer.strided(store, eew, nf=rng.randint(2, 8))
+                            if sew == eew:
+                                writer.indexed(store, rng.choice([8, 16, 32]), ordered=rng.random() < 0.5, nf=rng.randint(2, 8))
+                            if not store:
+                                writer.unit_segment(False, eew, rng.randint(2, 8), fault_first=True)
+                    except NoRoom:
+                        continue
+    return writer.write(), writer.results
+
+
+def strided_load_stream(count=4, elements=256):
+    """Long strided loads, one single transfer per element, so that the AR channel can fill every ID."""
+    writer = CoverWriter(0, f"strided_loads_{count}_{elements}")
+    writer.emit(f"li a6, {elements}")
+    writer.emit("vsetvli t0, a6, e32, m8, ta, ma")
+    writer.emit("li a2, 20")
+    for index in range(count):
+        writer.emit(f"li t2, {4 * index}")
+        writer.emit("add a1, s0, t2")
+        if index == 0:
+            writer.label("stream_start")
+        writer.emit(f"vlse32.v v{8 * (index % 4)}, (a1), a2")
+    return writer.write()
+
+
+PERM_COVER_SEEDS = {8: 0x9E4A_0008, 16: 0x9E4A_0016, 32: 0x9E4A_0032}
+SLIDE_AMOUNTS = [0, 1, 3, 7, 8, 31, 33, 100, 255, 1023, 1024, 5000, 0xFFFFFFFF]
+
+
+def perm_entries(sew, form_filter=None):
+    entries = []
+    for entry in isa.ENTRIES:
+        if entry.group not in (isa.GROUP_PERM, isa.GROUP_MASK):
+            continue
+        if entry.form == "wreduce" and sew == 32:
+            continue
+        if form_filter and entry.form not in form_filter:
+            continue
+        entries.append(entry)
+    return entries
+
+
+class PermCover(CoverWriter):
+    """Permutation and mask instructions over rotating LMUL, with random masks, policies and vl.
+
+    vmv.s.x runs only under tu and with vstart 0, where QEMU follows the specification.
+    """
+
+    def __init__(self, seed, sew):
+        super().__init__(seed, f"perm_cover_e{sew}_{seed:08x}")
+        self.cover_sew = sew
+        self.data.append((MASK_TABLE, bytes(self.random.getrandbits(8) for _ in range(256))))
+        self.data.append((INDEX_TABLE, bytes(self.random.getrandbits(8) for _ in range(1024))))
+        self.ta = True
+
+    def segment(self, index, entries, lmul):
+        rng = self.random
+        sew = self.cover_sew
+        vlmax = int(1024 * LMUL_VALUES[lmul]) // sew
+        roll = rng.random()
+        if index % 9 == 4:
+            avl = 0
+        elif roll < 0.45:
+            avl = vlmax
+        elif roll < 0.85:
+            avl = rng.randint(1, vlmax)
+        else:
+            avl = rng.randint(1, 9)
+        self.ta = rng.random() < 0.5
+        self.emit("")
+        self.emit(f"# segment {index}: e{sew} {lmul} vl {min(avl, vlmax)}")
+        self.vsetvli(sew, lmul, avl, self.ta, rng.random() < 0.5)
+        self.emit(f"la t3, {MASK_TABLE}")
+        self.emit(f"addi t3, t3, {rng.randrange(0, 128)}")
+        self.emit("vlm.v v0, (t3)")
+        for register, value in zip(SCALAR_REGISTERS, [rng.choice(SLIDE_AMOUNTS) for _ in SCALAR_REGISTERS]):
+            self.emit(f"li x{register}, {value}")
+        for entry in entries:
+            for _ in range(20):
+                try:
+                    self.instruction(entry)
+                    break
+                except NoRoom:
+                    continue
+
+    def vstart(self):
+        if self.vl > 2 and self.random.random() < 0.25:
+            self.emit(f"li a7, {self.random.randrange(1, self.vl)}")
+            self.emit("csrw vstart, a7")
+
+    def instruction(self, entry):
+        rng = self.random
+        form = entry.form
+        single = max(1, self.lmul)
+        masked = entry.vm is None and rng.random() < 0.4
+        vm = 0 if masked else 1
+        if form in ("reduce", "wreduce"):
+            vs2 = self.group(single)
+            vs1 = self.group(1, avoid=[(vs2, single)])
+            vd = self.group(1, avoid=[(vs2, single)] if form == "wreduce" else [])
+            self.emit(asm.text(entry.mnemonic, vd, vs2, vs1, vm=vm))
+        elif form in ("slideup", "slidedown", "slide1up", "slide1down"):
+            vs2 = self.group(single)
+            vd = self.group(single, avoid=[(vs2, single)] if form in ("slideup", "slide1up") else [])
+            self.vstart()
+            if entry.mnemonic.endswith(".vi"):
+                amount = rng.choice([0, 1, 5, 8, 9, 17, 31])
+                self.emit(f"{entry.mnemonic} v{vd}, v{vs2}, {amount}{', v0.t' if masked else ''}")
+            else:
+                self.emit(f"{entry.mnemonic} v{vd}, v{vs2}, x{rng.choice(SCALAR_REGISTERS)}{', v0.t' if masked else ''}")
+        elif form in ("gather", "gather16"):
+            index_emul = 16 / self.sew * self.lmul if form == "gather16" else self.lmul
+            if form == "gather16" and not fits_emul(index_emul):
+                return
+            index_group = max(1, int(index_emul))
+            vs2 = self.group(single)
+            if entry.mnemonic.endswith(".vv"):
+                # indices up to twice VLMAX, so about half of them are out of range
+                index_sew = 16 if form == "gather16" else self.sew
+                vlmax = int(1024 * self.lmul) // self.sew
+                table = self.group(index_group, avoid=[(vs2, single)])
+                vs1 = self.group(index_group, avoid=[(vs2, single), (table, index_group)])
+                index_lmul = next(name for name, value in LMUL_VALUES.items() if value == index_emul)
+                vtype = f"e{self.sew}, {next(n for n, v in LMUL_VALUES.items() if v == self.lmul)}, {'ta' if self.ta else 'tu'}, mu"
+                self.emit(f"vsetvli t0, a6, e{index_sew}, {index_lmul}, ta, ma")
+                self.emit(f"la t3, {INDEX_TABLE}")
+                self.emit(f"vle{index_sew}.v v{table}, (t3)")
+                self.emit(f"li t4, {min(2 * vlmax, 1 << index_sew) - 1}")
+                self.emit(f"vand.vx v{vs1}, v{table}, t4")
+                self.emit(f"vsetvli t0, a6, {vtype}")
+                vd = self.group(single, avoid=[(vs2, single), (vs1, index_group)])
+                self.vstart()
+                self.emit(asm.text(entry.mnemonic, vd, vs2, vs1, vm=vm))
+            else:
+                vd = self.group(single, avoid=[(vs2, single)])
+                self.vstart()
+                if entry.mnemonic.endswith(".vi"):
+                    self.emit(f"{entry.mnemonic} v{vd}, v{vs2}, {rng.choice([0, 1, 7, 30, 31])}{', v0.t' if masked else ''}")
+                else:
+                    self.emit(f"{entry.mnemonic} v{vd}, v{vs2}, x{rng.choice(SCALAR_REGISTERS)}{', v0.t' if masked else ''}")
+        elif form == "compress":
+            vs2 = self.group(single)
+            vs1 = self.group(1, avoid=[(vs2, single)])
+            vd = self.group(single, avoid=[(vs2, single), (vs1, 1)])
+            self.emit(f"vcompress.vm v{vd}, v{vs2}, v{vs1}")
+        elif form == "mv_s_x":
+            if self.ta:
+                return
+            vd = self.group(1)
+            self.emit(f"vmv.s.x v{vd}, x{rng.choice(SCALAR_REGISTERS)}")
+        elif form == "mask_logic":
+            vs2, vs1, vd = self.group(1), self.group(1), self.group(1)
+            self.vstart()
+            self.emit(asm.text(entry.mnemonic, vd, vs2, vs1))
+        elif form in ("cpop", "first"):
+            vs2 = self.group(1)
+            self.emit(f"{entry.mnemonic} a5, v{vs2}{', v0.t' if masked else ''}")
+            self.store_result("a5")
+        elif form == "set_first":
+            vs2 = self.group(1)
+            vd = self.group(1, avoid=[(vs2, 1)])
+            self.emit(f"{entry.mnemonic} v{vd}, v{vs2}{', v0.t' if masked else ''}")
+        elif form == "iota":
+            vs2 = self.group(1)
+            vd = self.group(single, avoid=[(vs2, 1)])
+            self.emit(f"viota.m v{vd}, v{vs2}{', v0.t' if masked else ''}")
+        elif form == "id":
+            vd = self.group(single)
+            self.vstart()
+            self.emit(f"vid.v v{vd}{', v0.t' if masked else ''}")
+
+
+def perm_cover_stream(sew, seed, per_segment=5):
+    """Every permutation and mask instruction at this SEW and every LMUL."""
+    writer = PermCover(seed, sew)
+    index = 0
+    for lmul in LMULS_FOR_SEW[sew]:
+        batch = perm_entries(sew)
+        writer.random.shuffle(batch)
+        for first in range(0, len(batch), per_segment):
+            writer.segment(index, batch[first : first + per_segment], lmul)
+            index += 1
+    return writer.write(), writer.results
+
+
+PERM_RATE_FORMS = [
+    ("vredsum", "e32, m8", "vredsum.vs v1, v8, v2"),
+    ("vwredsum", "e16, m8", "vwredsum.vs v1, v8, v2"),
+    ("vslideup", "e32, m8", "vslideup.vi v16, v8, 5"),
+    ("vslidedown", "e32, m8", "vslidedown.vx v16, v8, a1"),
+    ("vslide1up", "e32, m8", "vslide1up.vx v16, v8, a1"),
+    ("vslide1down", "e32, m8", "vslide1down.vx v16, v8, a1"),
+    ("vrgather.vv", "e32, m4", "vrgather.vv v16, v8, v24"),
+    ("vrgather.vx", "e32, m8", "vrgather.vx v16, v8, a1"),
+    ("vrgatherei16", "e32, m4", "vrgatherei16.vv v16, v8, v24"),
+    ("vcompress", "e32, m8", "vcompress.vm v16, v8, v3"),
+    ("vmv.s.x", "e32, m8", "vmv.s.x v16, a1"),
+    ("vmand", "e8, m8", "vmand.mm v16, v3, v4"),
+    ("vcpop", "e8, m8", "vcpop.m a5, v3"),
+    ("vfirst", "e8, m8", "vfirst.m a5, v3"),
+    ("vmsbf", "e8, m8", "vmsbf.m v16, v3"),
+    ("viota", "e32, m8", "viota.m v16, v3"),
+    ("vid", "e32, m8", "vid.v v16"),
+]
+
+
+def perm_rate_stream():
+    """Each permutation and mask form alone at its largest group, behind a barrier, for its rate on the write bus."""
+    writer = CoverWriter(0, "perm_rate")
+    writer.emit("li a1, 5")
+    writer.emit("vsetvli t0, x0, e16, m4, tu, mu")
+    writer.emit("vand.vi v24, v24, 15")
+    for number, (_, vtype, line) in enumerate(PERM_RATE_FORMS):
+        writer.emit("csrr a4, vxsat")
+        writer.emit(f"vsetvli t0, x0, {vtype}, tu, mu")
+        writer.label(f"rate_{number}")
+        writer.emit(line)
+        if line.split()[0] in ("vcpop.m", "vfirst.m"):
+            writer.store_result("a5")
+    return writer.write(), writer.results

@@ -190,3 +190,196 @@ def trap_stream(seed, length=40):
         else:
             writer.alu()
     return writer.write(handler=True)
+
+
+PERM_FORMS = ("reduce", "wreduce", "slideup", "slidedown", "slide1up", "slide1down", "gather", "gather16", "compress",
+              "mv_s_x", "mask_logic", "cpop", "first", "set_first", "iota", "id")
+CHAIN_PRODUCERS = ("vadd.vv", "vxor.vv", "vminu.vv", "vsub.vx", "vsll.vi")
+
+
+class PermStreamWriter(StreamWriter):
+    """Adds permutation, mask, strided, indexed and segment instructions to the random streams.
+
+    A permutation often reads the destination of the instruction just ahead of it, so that it chains
+    behind an ALU instruction or a load. vmv.s.x is kept to tu, where QEMU follows the specification.
+    """
+
+    def __init__(self, seed, name):
+        super().__init__(seed, name)
+        self.tail_agnostic = True
+        self.perm = {}
+        for entry in isa.ENTRIES:
+            if entry.group in (isa.GROUP_PERM, isa.GROUP_MASK) and entry.form in PERM_FORMS:
+                self.perm.setdefault(entry.form, []).append(entry)
+
+    def vsetvli(self, lmuls=tuple(LMULS)):
+        super().vsetvli(lmuls)
+        self.tail_agnostic = self.lines[-1].split(",")[-2].strip() == "ta"
+
+    def producer(self):
+        """An ALU instruction or a load that writes a fresh group, whose number is returned."""
+        rng = self.random
+        single = max(1, self.lmul)
+        vd = self.register(single)
+        if rng.random() < 0.4:
+            self.emit(f"li t2, {rng.randrange(0, 4096, 4)}")
+            self.emit("add t2, s1, t2")
+            self.emit(f"vle{self.sew}.v v{vd}, (t2)")
+        else:
+            mnemonic = rng.choice(CHAIN_PRODUCERS)
+            first, second = self.register(single), self.register(single)
+            if mnemonic.endswith(".vv"):
+                self.emit(f"{mnemonic} v{vd}, v{first}, v{second}")
+            elif mnemonic.endswith(".vx"):
+                self.emit(f"{mnemonic} v{vd}, v{first}, x{rng.choice(SCALAR_SOURCES)}")
+            else:
+                self.emit(f"{mnemonic} v{vd}, v{first}, {rng.randint(0, 7)}")
+        return vd
+
+    def permutation(self, source=None):
+        rng = self.random
+        sew, lmul = self.sew, self.lmul
+        single = max(1, lmul)
+        forms = list(PERM_FORMS)
+        if sew == 32:
+            forms.remove("wreduce")
+        if 16 / sew * lmul > 8 or 16 / sew * lmul < 0.125:
+            forms.remove("gather16")
+        if self.tail_agnostic:
+            forms.remove("mv_s_x")
+        form = rng.choice(forms)
+        entry = rng.choice(self.perm[form])
+        masked = entry.vm is None and rng.random() < 0.3
+        suffix = ", v0.t" if masked else ""
+        data = source if source is not None else self.register(single)
+        if form in ("reduce", "wreduce"):
+            scalar = self.register(1, avoid=[(data, single)])
+            vd = self.register(1, avoid=[(data, single)] if form == "wreduce" else [])
+            self.emit(f"{entry.mnemonic} v{vd}, v{data}, v{scalar}{suffix}")
+        elif form in ("slideup", "slidedown", "slide1up", "slide1down"):
+            vd = self.register(single, avoid=[(data, single)])
+            if entry.mnemonic.endswith(".vi"):
+                self.emit(f"{entry.mnemonic} v{vd}, v{data}, {rng.randint(0, 31)}{suffix}")
+            else:
+                self.emit(f"{entry.mnemonic} v{vd}, v{data}, x{rng.choice(SCALAR_SOURCES)}{suffix}")
+        elif form in ("gather", "gather16"):
+            vd = self.register(single, avoid=[(data, single)])
+            if entry.mnemonic.endswith(".vv"):
+                index_width = max(1, int(16 / sew * lmul)) if form == "gather16" else single
+                index = self.register(index_width, avoid=[(data, single), (vd, single)])
+                self.emit(f"{entry.mnemonic} v{vd}, v{data}, v{index}{suffix}")
+            elif entry.mnemonic.endswith(".vi"):
+                self.emit(f"{entry.mnemonic} v{vd}, v{data}, {rng.randint(0, 31)}{suffix}")
+            else:
+                self.emit(f"{entry.mnemonic} v{vd}, v{data}, x{rng.choice(SCALAR_SOURCES)}{suffix}")
+        elif form == "compress":
+            selector = self.register(1, avoid=[(data, single)])
+            vd = self.register(single, avoid=[(data, single), (selector, 1)])
+            self.emit(f"vcompress.vm v{vd}, v{data}, v{selector}")
+        elif form == "mv_s_x":
+            self.emit(f"vmv.s.x v{self.register(1)}, x{rng.choice(SCALAR_SOURCES)}")
+        elif form == "mask_logic":
+            self.emit(f"{entry.mnemonic} v{self.register(1)}, v{data}, v{self.register(1)}")
+        elif form in ("cpop", "first"):
+            self.emit(f"{entry.mnemonic} t3, v{data}{suffix}")
+        elif form == "set_first":
+            self.emit(f"{entry.mnemonic} v{self.register(1, avoid=[(data, 1)])}, v{data}{suffix}")
+        elif form == "iota":
+            self.emit(f"viota.m v{self.register(single, avoid=[(data, 1)])}, v{data}{suffix}")
+        else:
+            self.emit(f"vid.v v{self.register(single)}{suffix}")
+
+    def memory_form(self):
+        """A strided, indexed or segment access inside the 8 KB buffer."""
+        rng = self.random
+        sew, lmul = self.sew, self.lmul
+        size = sew // 8
+        single = max(1, lmul)
+        masked = rng.random() < 0.25
+        suffix = ", v0.t" if masked else ""
+        store = rng.random() < 0.4
+        kind = rng.choice(["strided", "indexed", "segment"])
+        nf = rng.randint(2, max(2, min(8, int(8 // single)))) if kind == "segment" else 1
+        if nf * single > 8:
+            return self.memory()
+        while True:
+            vd = self.register(single)
+            if vd + nf * single <= 32:
+                break
+        if kind == "strided":
+            stride = rng.choice([0, size, -size, 3 * size, 16 + size])
+            self.emit(f"li t2, {4096}")
+            self.emit("add t2, s1, t2")
+            self.emit(f"li t4, {stride}")
+            self.emit(f"{'vsse' if store else 'vlse'}{sew}.v v{vd}, (t2), t4{suffix}")
+            return
+        if kind == "segment":
+            self.emit(f"li t2, {rng.randrange(0, 2048, size)}")
+            self.emit("add t2, s1, t2")
+            self.emit(f"{'vsseg' if store else 'vlseg'}{nf}e{sew}.v v{vd}, (t2){suffix}")
+            return
+
+        # offsets made by an ALU instruction right ahead of the access
+        index = self.register(single, avoid=[(vd, single)])
+        self.emit(f"li t4, {min(2047, (1 << sew) - 1) & ~(size - 1)}")
+        self.emit(f"vand.vx v{index}, v{self.register(single)}, t4")
+        self.emit("mv t2, s1")
+        mnemonic = rng.choice(["vsoxei"]) if store else rng.choice(["vluxei", "vloxei"])
+        self.emit(f"{mnemonic}{sew}.v v{vd}, (t2), v{index}{suffix}")
+
+
+PERM_STREAM_SEEDS = [0x9E45_0001, 0x9E45_0002]
+FORMS_STREAM_SEEDS = [0x3E35_0001, 0x3E35_0002]
+PERM_TRAP_SEEDS = [0x7A95_0001]
+
+
+def perm_stream(seed, length=50):
+    writer = PermStreamWriter(seed, f"perm_{seed:08x}")
+    writer.scalars()
+    for index in range(length):
+        if index % 10 == 0:
+            writer.vsetvli()
+        roll = writer.random.random()
+        if roll < 0.45:
+            writer.permutation(writer.producer())
+        elif roll < 0.7:
+            writer.permutation()
+        else:
+            writer.alu()
+    return writer.write()
+
+
+def memory_forms_stream(seed, length=40):
+    writer = PermStreamWriter(seed, f"memory_forms_{seed:08x}")
+    writer.scalars()
+    for index in range(length):
+        if index % 8 == 0:
+            writer.vsetvli()
+        roll = writer.random.random()
+        if roll < 0.5:
+            writer.memory_form()
+        elif roll < 0.65:
+            writer.memory()
+        else:
+            writer.alu()
+    return writer.write()
+
+
+def perm_trap_stream(seed, length=36):
+    """Guard-page loads with permutations behind them, so a trap meets reductions in flight."""
+    writer = PermStreamWriter(seed, f"perm_trap_{seed:08x}")
+    writer.scalars()
+    for index in range(length):
+        if index % 8 == 0:
+            writer.vsetvli(("m1", "m2", "m4"))
+        roll = writer.random.random()
+        if roll < 0.25:
+            writer.memory(guard=True)
+            writer.permutation()
+            writer.permutation()
+            writer.emit("csrw SCP_CSR_SCPRPERM(2), x0")
+        elif roll < 0.6:
+            writer.permutation(writer.producer())
+        else:
+            writer.alu()
+    return writer.write(handler=True)

@@ -36,6 +36,10 @@ def standard_memory(max_fields=4):
     return names
 
 
+def permutation_and_mask():
+    return [entry.mnemonic for entry in isa.ENTRIES if entry.group in (isa.GROUP_PERM, isa.GROUP_MASK)]
+
+
 class StreamGenerator:
     """Random legal instruction streams, run on the model as they are made.
 
@@ -82,6 +86,7 @@ class StreamGenerator:
 
         self.arithmetic = standard_arithmetic()
         self.memory_ops = standard_memory()
+        self.permutations = permutation_and_mask()
 
     def _scalar_value(self):
         if self.random.random() < 0.4:
@@ -241,7 +246,52 @@ class StreamGenerator:
                 return True
         return False
 
-    def generate(self, count, memory_share=0.2):
+    def chained_permutation(self):
+        """A producer (vadd.vv or a unit-stride load) and a permutation or mask instruction that reads its destination."""
+        if self.model.vill:
+            return False
+        produced = self._register()
+        if self.random.random() < 0.5:
+            operands = (produced, self._register(), self._register())
+            if not self._emit(asm.encode("vadd.vv", *operands), asm.text("vadd.vv", *operands), label="vadd.vv"):
+                return False
+        else:
+            base = self.random.choice(BASE_REGS)
+            mnemonic = f"vle{self.model.sew}.v"
+            word = asm.mem(mnemonic, produced, base)
+            if not self._emit(word, asm.mem_text(mnemonic, produced, base), opa=self.scalars[base], label=mnemonic):
+                return False
+        mnemonic = self.random.choice(self.permutations)
+        entry = isa.BY_MNEMONIC[mnemonic]
+        if entry.form == "mv_s_x" and (self.model.vta or self.model.vstart):
+            return False
+        source = "vs2" if "vs2" in entry.syntax else "vd"
+        for _ in range(40):
+            operands = []
+            opa = 0
+            for name in entry.syntax:
+                if name == source:
+                    operands.append(produced)
+                elif name in ("vd", "vs1", "vs2"):
+                    operands.append(self._register())
+                elif name == "rs1":
+                    reg = self.random.choice(OPERAND_REGS)
+                    operands.append(reg)
+                    opa = self.scalars[reg]
+                elif name == "rd":
+                    operands.append(qemu.SCRATCH)
+                else:
+                    operands.append(self.random.randrange(32))
+            vm = 0 if entry.vm is None and self.random.random() < 0.4 else 1
+            if self._mixed_widths(entry, operands, vm):
+                continue
+            word = asm.encode(mnemonic, *operands, vm=vm)
+            line = asm.text(mnemonic, *operands, vm=vm)
+            if self._emit(word, line, opa=opa, result="rd" in entry.syntax, label=mnemonic):
+                return True
+        return False
+
+    def generate(self, count, memory_share=0.2, permutation_share=0.0):
         self.vset()
         while len(self.words) < count:
             roll = self.random.random()
@@ -251,6 +301,8 @@ class StreamGenerator:
                 self.csr()
             elif roll < 0.14 + memory_share:
                 self.memory_op()
+            elif roll < 0.14 + memory_share + permutation_share:
+                self.chained_permutation()
             else:
                 self.arithmetic_op()
         return self.program

@@ -1,0 +1,95 @@
+import sys
+from pathlib import Path
+
+import pytest
+
+TB = Path(__file__).resolve().parent
+for path in (TB.parent / "model", TB):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+import cover_streams  # noqa: E402
+import env  # noqa: E402
+import program  # noqa: E402
+import streams  # noqa: E402
+from core import ReferenceRun  # noqa: E402
+from program import SparseMemory  # noqa: E402
+
+
+def full_reference(elf, regions=env.WHOLE_MEMORY):
+    """The model with every instruction group built, whatever the package's build flags say."""
+    from scpmodel import VectorModel
+
+    memory = SparseMemory()
+    elf.load(memory)
+    run = ReferenceRun(elf, VectorModel(memory=memory), memory, env.region_preamble(regions))
+    return run.run(), run
+
+
+def matches_qemu(elf, traps_allowed=False):
+    iss, run = full_reference(elf)
+    code, output = program.run_qemu(elf)
+    assert iss.exit_code == 0 and code == 0
+    assert bytes(iss.stdout) == output, env.first_difference(output, bytes(iss.stdout))
+    if not traps_allowed:
+        trapped = [(hex(pc), hex(insn), str(response)) for pc, insn, response in run.responses if response.trap]
+        assert not trapped, f"the program is meant to be trap-free: {trapped[:4]}"
+    return run
+
+
+@pytest.mark.parametrize("kind", sorted(cover_streams.LSU_FORM_SEEDS))
+def test_lsu_forms_match_qemu(kind):
+    path, _ = cover_streams.lsu_forms_stream(kind, cover_streams.LSU_FORM_SEEDS[kind])
+    matches_qemu(program.build(str(path)))
+
+
+@pytest.mark.parametrize("sew", [8, 16, 32])
+def test_perm_cover_matches_qemu(sew):
+    path, _ = cover_streams.perm_cover_stream(sew, cover_streams.PERM_COVER_SEEDS[sew])
+    matches_qemu(program.build(str(path)))
+
+
+def traps_of(elf, regions=env.WHOLE_MEMORY):
+    iss, _ = full_reference(elf, regions)
+    return [(pc, cause, tval) for pc, cause, tval in iss.traps]
+
+
+@pytest.mark.parametrize("seed", streams.PERM_STREAM_SEEDS + streams.FORMS_STREAM_SEEDS)
+def test_perm_and_forms_streams_match_qemu(seed):
+    maker = streams.perm_stream if seed in streams.PERM_STREAM_SEEDS else streams.memory_forms_stream
+    matches_qemu(program.build(str(maker(seed))))
+
+
+def test_perm_rate_program_matches_qemu():
+    path, _ = cover_streams.perm_rate_stream()
+    matches_qemu(program.build(str(path)))
+
+
+def test_perm_programs_trap_as_specified():
+    for defines in ((), ("VSTART_RULE",)):
+        elf = program.build("perm_legality", defines)
+        labels = [name for name in sorted(elf.symbols, key=elf.symbols.get) if name.startswith("illegal_")]
+        assert [(pc, cause) for pc, cause, _ in traps_of(elf)] == [(elf.symbols[name], 2) for name in labels]
+        assert 0 < len(labels) <= 16
+    elf = program.build("perm_chain")
+    guard, after = elf.symbols["guard"], elf.symbols["after_guard"]
+    regions = [(0, 0, guard - 32, 3), (1, after, 0xFFFFFFE0, 3)]
+    assert traps_of(elf, regions) == [(elf.symbols["trap_load"], 5, guard)]
+
+
+@pytest.mark.parametrize("name", ["perm-chain-larch", "perm-chain-maple"])
+def test_model_permutation_chains_match_qemu(name):
+    import zlib
+
+    from scpmodel import qemu, randgen
+
+    vtypes = [(sew, lmul, ta, ma) for sew in (8, 16, 32) for lmul in randgen.LMULS_FOR_SEW[sew] for ta in (False, True) for ma in (False, True)]
+    generator = randgen.StreamGenerator(zlib.crc32(name.encode()), vtypes)
+    outcome = qemu.run(generator.generate(100, memory_share=0.2, permutation_share=0.4))
+    model = generator.model
+    assert not model.compare_vregs(outcome.registers)
+    assert (outcome.vl, outcome.vtype, outcome.vstart) == (model.vl, model.vtype, model.vstart)
+    assert outcome.results == [value & 0xFFFFFFFF for value in generator.expected_results]
+    assert model.memory.read(qemu.MEMORY, qemu.MEMORY_SIZE) == outcome.memory
+    permutations = set(randgen.permutation_and_mask())
+    assert sum(count for label, count in generator.accepted.items() if label in permutations) >= 15

@@ -1,0 +1,185 @@
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+
+import cover_streams
+import program
+import streams
+from axi_memory import RESP_DECERR, RESP_SLVERR
+from core import CheckFailure
+from env import PERM_R, PERM_W, WHOLE_MEMORY, unbuilt_groups
+from top_tests import expect_traps, expect_words, guarded, start
+
+RW = PERM_R | PERM_W
+FORMS = ("strided", "indexed", "segment")
+
+
+def require(*groups):
+    """Fail at once, before any simulation time is spent, when a group the case needs is not built."""
+    missing = sorted(set(groups) & unbuilt_groups())
+    if missing:
+        raise CheckFailure(f"{', '.join(missing)} accesses are not built in this configuration")
+
+
+async def forms_cover(dut, name, kind, profile):
+    require(kind)
+    env = await start(dut, name, profile=profile, resp_ready_pause=0.2)
+    path, _ = cover_streams.lsu_forms_stream(kind, cover_streams.LSU_FORM_SEEDS[kind])
+    await env.run_program(program.build(str(path)), qemu=True)
+    env.log.info("outstanding at most %d reads, %d writes", env.checker.max_reads, env.checker.max_writes)
+
+
+@cocotb.test()
+async def lsu_strided(dut):
+    await forms_cover(dut, "lsu_strided", "strided", "busy40")
+
+
+@cocotb.test()
+async def lsu_indexed(dut):
+    await forms_cover(dut, "lsu_indexed", "indexed", "busy")
+
+
+@cocotb.test()
+async def lsu_segment(dut):
+    await forms_cover(dut, "lsu_segment", "segment", "busy0")
+
+
+@cocotb.test()
+async def lsu_fault_forms(dut):
+    require(*FORMS)
+    env = await start(dut, "lsu_fault_forms", profile="lat40")
+    elf = program.build("lsu_fault_forms")
+    symbols = elf.symbols
+    guard, after, buffer = symbols["guard"], symbols["after_guard"], symbols["buffer"]
+
+    # no region covers the lowest page, so an address that wraps past 2^32 faults
+    regions = [(0, symbols["_start"] & ~0xFFF, guard - 32, RW), (1, after, 0xFFFFFFE0, RW)]
+    await env.run_program(elf, regions=regions)
+    expect_traps(
+        env,
+        elf,
+        [
+            ("strided_first", 5, guard, 0),
+            ("strided_last", 5, guard, 15),
+            ("strided_store", 7, after - 4, 2),
+            ("segment_mid", 5, guard, 3),
+            ("segment_store_mid", 7, guard, 5),
+            ("indexed_misaligned", 4, buffer + 86, 5),
+            ("indexed_store", 7, guard + 4, 6),
+            ("indexed_segment", 5, guard, 3),
+            ("strided_misaligned_base", 4, buffer + 2, 0),
+            ("strided_misaligned_stride", 4, buffer + 6, 1),
+            ("strided_store_misaligned", 6, buffer + 3, 1),
+            ("strided_wrap", 5, 0, 2),
+            ("ff_segment_first", 5, guard, 0),
+        ],
+    )
+
+    # vl after segment loads trimmed at segment 5 and 4, and after the trap at segment 0
+    expect_words(env, elf, "buffer", [5, 4, 16], "vl after fault-only-first segment loads")
+
+
+@cocotb.test()
+async def lsu_bus_error_strided(dut):
+    require("strided")
+    env = await start(dut, "lsu_bus_error_strided", profile="lat40")
+    elf = program.build("lsu_bus_error_strided")
+    buffer = elf.symbols["buffer"]
+    env.axi.inject_error(buffer + 128, buffer + 131, RESP_SLVERR, on_read=False)
+    env.axi.inject_error(buffer + 4261, buffer + 4261, RESP_DECERR, on_read=False)
+    env.axi.inject_error(buffer + 4251, buffer + 4251, RESP_SLVERR, on_read=False)
+    await env.run_program(elf)
+    slverr_write = 1 | 2 | (RESP_SLVERR << 2)
+    decerr_write = 1 | 2 | (RESP_DECERR << 2)
+    expected = [slverr_write, buffer + 128, decerr_write, buffer + 4261]
+    expect_words(env, elf, "results", expected, "scpbuserr and scpbusaddr after strided stores")
+    if not int(dut.irq_buserr.value):
+        raise CheckFailure("o_irq_buserr is low while scpbuserr.ERR is set")
+
+
+@cocotb.test()
+async def lsu_reset_strided(dut):
+    require(*FORMS)
+    env = await start(dut, "lsu_reset_strided", profile="busy100")
+    path, _ = cover_streams.lsu_forms_stream("indexed", cover_streams.LSU_FORM_SEEDS["indexed"])
+    task = cocotb.start_soon(env.run_program(program.build(str(path))))
+    for _ in range(4000):
+        await RisingEdge(dut.clk)
+        if env.checker.reads_outstanding >= 4:
+            break
+    if task.done() or not env.checker.reads_outstanding:
+        raise CheckFailure("no read was outstanding when reset was asserted")
+    env.log.info(
+        "reset at cycle %d with %d reads and %d writes outstanding",
+        env.cycle, env.checker.reads_outstanding, env.checker.writes_outstanding,
+    )
+    env.core.stop()
+    task.cancel()
+    dut.rst_n.value = 0
+    dut.issue_valid.value = 0
+    await ClockCycles(dut.clk, 5)
+    env.axi.reset()
+    env.bus_memory.pages.clear()
+    env.model_memory.pages.clear()
+    env.failure = None
+
+    # vsetivli in the first cycle after reset and the strided load in the next, every region disabled
+    elf = program.build("lsu_reset_strided")
+    dut.rst_n.value = 1
+    released = env.cycle
+    env.early_offer = True
+    core = await env.run_program(elf, regions=[])
+    load = next(entry for entry in core.history if entry.pc == elf.symbols["first_load"])
+    if core.history[0].accepted != released + 1 or load.accepted != released + 2:
+        raise CheckFailure(f"first instructions after reset accepted at cycles {core.history[0].accepted} and {load.accepted}, released after {released}")
+    expect_traps(env, elf, [("first_load", 5, elf.symbols["guard"], 0)])
+
+
+@cocotb.test()
+async def lsu_reads_outstanding(dut):
+    require("strided")
+    env = await start(dut, "lsu_reads_outstanding", profile="steady40")
+    elf = program.build(str(cover_streams.strided_load_stream()))
+    await env.run_program(elf, qemu=True)
+    env.log.info("outstanding at most %d reads", env.checker.max_reads)
+    if env.checker.max_reads != 16:
+        raise CheckFailure(f"at most {env.checker.max_reads} reads were outstanding during strided loads at latency 40, expected 16")
+
+
+@cocotb.test()
+async def load_stream_rate_target(dut):
+    env = await start(dut, "load_stream_rate_target", profile="steady40")
+    beats = []
+
+    async def watch_r():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.axi_rvalid.value) and int(dut.axi_rready.value):
+                beats.append(env.cycle)
+
+    cocotb.start_soon(watch_r())
+    failures = []
+    for lmul, count in ((4, 16), (8, 8)):
+        elf = program.build(str(cover_streams.load_stream(count, lmul)))
+        beats.clear()
+        core = await env.run_program(elf, qemu=True)
+        first_load = next(entry for entry in core.history if entry.pc == elf.symbols["stream_start"]).accepted
+        stream = [cycle for cycle in beats if cycle > first_load]
+        if len(stream) != count * 4 * lmul:
+            raise CheckFailure(f"{len(stream)} R beats for {count} loads of {4 * lmul} beats")
+        rate = len(stream) / (stream[-1] - stream[0] + 1)
+        env.log.info("measure unit-stride vle32 m%d stream at latency 40: %.3f beats per cycle (target 1.0)", lmul, rate)
+        if rate < 1.0:
+            failures.append(f"m{lmul} {rate:.3f}")
+        await env.reset()
+    if failures:
+        raise CheckFailure(f"unit-stride load stream below one beat per cycle: {', '.join(failures)}")
+
+
+@cocotb.test()
+async def random_stream_memory_forms(dut):
+    require(*FORMS)
+    env = await start(dut, "random_stream_memory_forms", profile="busy40", resp_ready_pause=0.3)
+    for seed in streams.FORMS_STREAM_SEEDS:
+        env.log.info("stream memory forms seed %#x", seed)
+        await env.run_program(program.build(str(streams.memory_forms_stream(seed))), regions=WHOLE_MEMORY, qemu=True)
+        await env.reset()

@@ -1,0 +1,124 @@
+import cocotb
+
+import cover_streams
+import program
+import streams
+from core import CheckFailure
+from env import WHOLE_MEMORY, unbuilt_groups
+from top_tests import expect_traps, guarded, start
+
+PERM_GROUPS = ("perm", "mask")
+
+
+def require(*groups):
+    """Fail at once, before any simulation time is spent, when a group the case needs is not built."""
+    missing = sorted(set(groups) & unbuilt_groups())
+    if missing:
+        raise CheckFailure(f"{', '.join(missing)} instructions are not built in this configuration")
+
+
+async def perm_cover(dut, sew):
+    require(*PERM_GROUPS)
+    env = await start(dut, f"perm_cover_e{sew}", resp_ready_pause=0.1)
+    path, _ = cover_streams.perm_cover_stream(sew, cover_streams.PERM_COVER_SEEDS[sew])
+    await env.run_program(program.build(str(path)), qemu=True)
+
+
+@cocotb.test()
+async def perm_cover_e8(dut):
+    await perm_cover(dut, 8)
+
+
+@cocotb.test()
+async def perm_cover_e16(dut):
+    await perm_cover(dut, 16)
+
+
+@cocotb.test()
+async def perm_cover_e32(dut):
+    await perm_cover(dut, 32)
+
+
+@cocotb.test()
+async def perm_legality(dut):
+    require(*PERM_GROUPS)
+    env = await start(dut, "perm_legality")
+
+    # overlap rules, then the vstart rule, each build within the trap log's 16 entries
+    for defines in ((), ("VSTART_RULE",)):
+        elf = program.build("perm_legality", defines)
+        await env.run_program(elf)
+
+        # every illegal case traps with its own word as tval and leaves vstart as it was
+        labels = sorted((name for name in elf.symbols if name.startswith("illegal_")), key=elf.symbols.get)
+        expected = []
+        for label in labels:
+            word = int.from_bytes(env.bus_memory.read(elf.symbols[label], 4), "little")
+            expected.append((label, 2, word, 5 if label.endswith("_vstart") else 0))
+        expect_traps(env, elf, expected)
+        await env.reset()
+
+
+@cocotb.test()
+async def perm_chain(dut):
+    require(*PERM_GROUPS)
+    env = await start(dut, "perm_chain", profile="lat40")
+    elf = program.build("perm_chain")
+    core = await env.run_program(elf, regions=guarded(elf))
+    expect_traps(env, elf, [("trap_load", 5, elf.symbols["guard"], 250)])
+
+    # the reduction behind the trapping load was taken before the trap and discarded by it
+    trap_cycle = core.trap_cycles[0]
+    reduction = [entry for entry in core.discarded if entry.pc == elf.symbols["reduce_in_flight"]]
+    if not reduction or reduction[0].accepted >= trap_cycle:
+        raise CheckFailure("the reduction behind the trapping load was not in flight when the load trapped")
+    env.log.info("discarded reduction wrote %d EGs before the trap", len([w for w in reduction[0].writes if w[0] < trap_cycle]))
+
+    # chaining behind an ALU instruction or a load is logged, since no bound is stated for it
+    order = {id(entry): index for index, entry in enumerate(core.history)}
+    for label in sorted(name for name in elf.symbols if name.startswith("chain_")):
+        consumer = next(entry for entry in core.history if entry.pc == elf.symbols[label])
+        producer = core.history[order[id(consumer)] - 1]
+        if not producer.writes:
+            raise CheckFailure(f"{label}: the producer wrote nothing on the probes")
+        end = min(w[0] for w in consumer.writes) if consumer.writes else consumer.rose
+        env.log.info("measure %s: %d cycles from the producer's first EG write", label, end - min(w[0] for w in producer.writes))
+
+
+@cocotb.test()
+async def perm_rate(dut):
+    require(*PERM_GROUPS)
+    env = await start(dut, "perm_rate")
+    path, _ = cover_streams.perm_rate_stream()
+    elf = program.build(str(path))
+    core = await env.run_program(elf, qemu=True)
+    by_pc = {entry.pc: entry for entry in core.history}
+    for number, (name, vtype, _) in enumerate(cover_streams.PERM_RATE_FORMS):
+        entry = by_pc[elf.symbols[f"rate_{number}"]]
+        lmul = int(vtype.split("m")[-1])
+        end = max(w[0] for w in entry.writes) if entry.writes else entry.rose
+        span = end - entry.accepted
+        env.log.info(
+            "measure perm rate %s (%s): %d EGs written, %d cycles from acceptance to the last write or response, %.2f cycles per source EG",
+            name, vtype, len(entry.writes), span, span / (4 * lmul),
+        )
+
+
+async def perm_streams(dut, name, seeds, maker, profile, qemu, regions=None):
+    require(*PERM_GROUPS)
+    env = await start(dut, name, profile=profile, resp_ready_pause=0.2)
+    for seed in seeds:
+        elf = program.build(str(maker(seed)))
+        env.log.info("stream %s seed %#x", name, seed)
+        await env.run_program(elf, regions=regions(elf) if regions else WHOLE_MEMORY, qemu=qemu)
+        await env.reset()
+
+
+@cocotb.test()
+async def random_stream_perm(dut):
+    await perm_streams(dut, "random_stream_perm", streams.PERM_STREAM_SEEDS, streams.perm_stream, "busy40", qemu=True)
+
+
+@cocotb.test()
+async def random_stream_perm_traps(dut):
+    await perm_streams(dut, "random_stream_perm_traps", streams.PERM_TRAP_SEEDS, streams.perm_trap_stream, "lat40", qemu=False, regions=guarded)
