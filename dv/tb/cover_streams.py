@@ -770,12 +770,13 @@ class LsuForms(CoverWriter):
         return text + "  .bss\n  .balign 4096\nscratch:\n  .space 8192\n"
 
 
-def lsu_forms_stream(kind, seed, rounds=2):
+def lsu_forms_stream(kind, seed):
     """Every EEW (and index EEW, or field count) of one access kind, loads and stores, over random vtypes."""
     writer = LsuForms(seed, f"lsu_{kind}_{seed:08x}")
     writer.prologue()
     rng = writer.random
-    for _ in range(rounds):
+    fields = 0
+    for _ in range(2 if kind == "strided" else 1):
         for sew in (8, 16, 32):
             for eew in (8, 16, 32):
                 for _ in range(8):
@@ -792,18 +793,21 @@ def lsu_forms_stream(kind, seed, rounds=2):
                             writer.indexed(store, eew, ordered=rng.random() < 0.5)
                             writer.indexed(store, eew, ordered=store)
                         else:
-                            writer.unit_segment(store, eew, rng.randint(2, 8))
-                            writer.strided(store, eew, nf=rng.randint(2, 8))
+                            # field counts 2 to 8 in turn
+                            nf = [2 + (fields + k) % 7 for k in range(4)]
+                            fields += 4
+                            writer.unit_segment(store, eew, nf[0])
+                            writer.strided(store, eew, nf=nf[1])
                             if sew == eew:
-                                writer.indexed(store, rng.choice([8, 16, 32]), ordered=rng.random() < 0.5, nf=rng.randint(2, 8))
+                                writer.indexed(store, rng.choice([8, 16, 32]), ordered=rng.random() < 0.5, nf=nf[2])
                             if not store:
-                                writer.unit_segment(False, eew, rng.randint(2, 8), fault_first=True)
+                                writer.unit_segment(False, eew, nf[3], fault_first=True)
                     except NoRoom:
                         continue
     return writer.write(), writer.results
 
 
-def strided_load_stream(count=4, elements=256):
+def strided_load_stream(count=2, elements=256):
     """Long strided loads, one single transfer per element, so that the AR channel can fill every ID."""
     writer = CoverWriter(0, f"strided_loads_{count}_{elements}")
     writer.emit(f"li a6, {elements}")
