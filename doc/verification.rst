@@ -91,7 +91,8 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        fault-only-first form, masks, vstart, both policies, with backpressure and reordered responses),
        ``lsu_fault_forms`` (faults at the first and last element, inside a segment, misaligned base,
        stride and index, a strided address that wraps past the top of the address space, fault-only-first
-       segment loads, each resumed from vstart), ``lsu_bus_error_strided``, ``lsu_reset_strided``,
+       segment loads, each resumed from vstart), ``lsu_legality`` (register-overlap, EMUL, field-count and
+       alignment rules), ``lsu_bus_error_strided``, ``lsu_reset_strided``,
        ``lsu_reads_outstanding``, ``random_stream_memory_forms``
      - fail, known issue
    * - Unit-stride load stream against one beat per cycle
@@ -302,7 +303,8 @@ This is the one list of failing tests, missed targets, features not yet built an
      - Each load renames its whole destination group, so the 16 shadow slots hold the destinations of
        at most two LMUL-8 loads, which cannot cover 40 cycles of latency.
    * - The cases of strided, indexed and segment accesses and of ``scp_perm`` and ``scp_mask`` fail
-       (``lsu_strided``, ``lsu_indexed``, ``lsu_segment``, ``lsu_fault_forms``, ``lsu_bus_error_strided``,
+       (``lsu_strided``, ``lsu_indexed``, ``lsu_segment``, ``lsu_fault_forms``, ``lsu_legality``,
+       ``lsu_bus_error_strided``,
        ``lsu_reset_strided``, ``lsu_reads_outstanding``, ``random_stream_memory_forms``, ``perm_cover_e8``,
        ``perm_cover_e16``, ``perm_cover_e32``, ``perm_legality``, ``perm_chain``, ``perm_rate``,
        ``random_stream_perm``, ``random_stream_perm_traps``).

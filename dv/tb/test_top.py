@@ -45,6 +45,7 @@ NEEDS_GROUPS = {
     "lsu_indexed": ("indexed",),
     "lsu_segment": ("segment",),
     "lsu_fault_forms": ("strided", "indexed", "segment"),
+    "lsu_legality": ("strided", "indexed", "segment"),
     "lsu_bus_error_strided": ("strided",),
     "lsu_reset_strided": ("strided", "indexed", "segment"),
     "lsu_reads_outstanding": ("strided",),

@@ -79,6 +79,19 @@ async def lsu_fault_forms(dut):
 
 
 @cocotb.test()
+async def lsu_legality(dut):
+    require(*FORMS)
+    env = await start(dut, "lsu_legality")
+    elf = program.build("lsu_legality")
+    await env.run_program(elf)
+
+    # each illegal access traps with its word as tval, and the legal one after it runs
+    labels = sorted((name for name in elf.symbols if name.startswith("illegal_")), key=elf.symbols.get)
+    words = {label: int.from_bytes(env.bus_memory.read(elf.symbols[label], 4), "little") for label in labels}
+    expect_traps(env, elf, [(label, 2, words[label], 0) for label in labels])
+
+
+@cocotb.test()
 async def lsu_bus_error_strided(dut):
     require("strided")
     env = await start(dut, "lsu_bus_error_strided", profile="lat40")
@@ -87,11 +100,13 @@ async def lsu_bus_error_strided(dut):
     env.axi.inject_error(buffer + 128, buffer + 131, RESP_SLVERR, on_read=False)
     env.axi.inject_error(buffer + 4261, buffer + 4261, RESP_DECERR, on_read=False)
     env.axi.inject_error(buffer + 4251, buffer + 4251, RESP_SLVERR, on_read=False)
+    env.axi.inject_error(buffer + 192, buffer + 195, RESP_SLVERR, on_write=False)
     await env.run_program(elf)
     slverr_write = 1 | 2 | (RESP_SLVERR << 2)
     decerr_write = 1 | 2 | (RESP_DECERR << 2)
-    expected = [slverr_write, buffer + 128, decerr_write, buffer + 4261]
-    expect_words(env, elf, "results", expected, "scpbuserr and scpbusaddr after strided stores")
+    slverr_read = 1 | (RESP_SLVERR << 2)
+    expected = [slverr_write, buffer + 128, decerr_write, buffer + 4261, slverr_read, buffer + 192]
+    expect_words(env, elf, "results", expected, "scpbuserr and scpbusaddr after strided stores and a strided load")
     if not int(dut.irq_buserr.value):
         raise CheckFailure("o_irq_buserr is low while scpbuserr.ERR is set")
 

@@ -35,12 +35,26 @@ _start:
   csrr t2, SCP_CSR_SCPBUSADDR
   sw t1, 8(s2)
   sw t2, 12(s2)
+  li t0, SCP_SCPBUSERR_ERR
+  csrw SCP_CSR_SCPBUSERR, t0
+
+  # element 3 of a strided load gets SLVERR on R, and its data is used as received
+  li t1, 16
+  vsetvli t0, t1, e32, m1, ta, ma
+  li a2, 64
+  vlse32.v v10, (s1), a2
+  vadd.vv v11, v10, v10
+  csrr t0, vxsat
+  csrr t1, SCP_CSR_SCPBUSERR
+  csrr t2, SCP_CSR_SCPBUSADDR
+  sw t1, 16(s2)
+  sw t2, 20(s2)
 
   dump_and_exit
 
   .data
   .balign 64
 results:
-  .space 16
+  .space 24
 
   case_data
