@@ -68,7 +68,8 @@ async def perm_chain(dut):
     expect_traps(env, elf, [("trap_load", 5, elf.symbols["guard"], 250)])
 
     # the reduction behind the trapping load was taken before the trap and discarded by it
-    trap_cycle = core.trap_cycles[0]
+    load = next(entry for entry in core.history if entry.pc == elf.symbols["trap_load"] and entry.seen.trap)
+    trap_cycle = load.responded
     reduction = [entry for entry in core.discarded if entry.pc == elf.symbols["reduce_in_flight"]]
     if not reduction or reduction[0].accepted >= trap_cycle:
         raise CheckFailure("the reduction behind the trapping load was not in flight when the load trapped")

@@ -155,6 +155,8 @@ ff_segment_first:
 handler:
   log_trap
   csrr t0, mcause
+  li t1, 2
+  beq t0, t1, 1f
   li t1, 4
   beq t0, t1, 1f
   li t1, 6

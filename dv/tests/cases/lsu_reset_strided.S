@@ -23,11 +23,17 @@ first_load:
 
 handler:
   log_trap
+  csrr t0, mcause
+  li t1, 2
+  beq t0, t1, 1f
   csrw SCP_CSR_SCPRBASE(2), x0
   li t0, -32
   csrw SCP_CSR_SCPRLIMIT(2), t0
   li t0, SCP_SCPRPERM_R | SCP_SCPRPERM_W
   csrw SCP_CSR_SCPRPERM(2), t0
+  mret
+1:
+  skip_trapped
   mret
 
   case_data

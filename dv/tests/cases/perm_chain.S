@@ -66,7 +66,13 @@ reduce_in_flight:
 
 handler:
   log_trap
+  csrr t0, mcause
+  li t1, 2
+  beq t0, t1, 1f
   open_guard
+  mret
+1:
+  skip_trapped
   mret
 
   case_data
