@@ -82,7 +82,8 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        ``lsu_cover_latency_0``, ``lsu_cover_latency_40``, ``lsu_cover_latency_100`` (every built access
        at each EEW, unaligned bases, bursts across 4 KB, reordered responses), ``memory_same_bytes``,
        ``memory_order_scalar``, ``lsu_fault_only_first``, ``bus_error``, ``bus_error_data``,
-       ``random_stream_memory``, ``load_stream_rate``
+       ``random_stream_memory``, ``load_stream_rate``, ``lsu_reads_outstanding_split`` (16 reads
+       outstanding from single-register loads that cross 4 KB, two bursts each)
      - pass
    * - Strided, indexed and segment accesses
      - ``lsu_strided``, ``lsu_indexed``, ``lsu_segment`` (every EEW and index EEW against every SEW,
@@ -326,11 +327,8 @@ This is the one list of failing tests, missed targets, features not yet built an
    * - ``scp.vrq`` at LMUL 8 with vd equal to vs2 is illegal.
      - The rule that vd may overlap only the lowest register of the vs2 group is applied literally, although
        the narrowing rule of the vector specification would allow this overlap.
-   * - The cover points for four banks written in one cycle and for 16 reads outstanding are not hit.
-     - Only the ALU and the LSU write the register file, one EG per cycle each. Sixteen unit-stride reads
-       would need more loads in flight than the shadow slots allow (see the load stream rate above).
-       ``lsu_reads_outstanding`` reaches 16 with strided loads, whose elements are single transfers, once
-       strided accesses are built.
+   * - The cover point for four banks written in one cycle is not hit.
+     - Only the ALU and the LSU write the register file, one EG per cycle each.
    * - Line and branch coverage, the formal proofs and the nine mutants of the units not built are not
        run yet.
      - They join CI once every unit runs at the top level.

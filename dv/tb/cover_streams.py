@@ -1017,3 +1017,19 @@ def perm_rate_stream():
         if line.split()[0] in ("vcpop.m", "vfirst.m"):
             writer.store_result("a5")
     return writer.write(), writer.results
+
+
+def split_load_stream(count=24):
+    """Single-register loads across a 4 KB boundary, two bursts each, so that the eight loads the LSU
+    table holds keep 16 reads outstanding."""
+    writer = CoverWriter(0, f"split_loads_{count}")
+    writer.emit("li a6, 32")
+    writer.emit("vsetvli t0, a6, e32, m1, ta, ma")
+    writer.emit("csrr a4, vxsat")
+    writer.emit("li t2, 4096 - 64")
+    writer.emit("add a1, s0, t2")
+    for index in range(count):
+        if index == 0:
+            writer.label("stream_start")
+        writer.emit(f"vle32.v v{1 + index % 31}, (a1)")
+    return writer.write()

@@ -161,6 +161,16 @@ async def lsu_reads_outstanding(dut):
 
 
 @cocotb.test()
+async def lsu_reads_outstanding_split(dut):
+    env = await start(dut, "lsu_reads_outstanding_split", profile="steady40")
+    elf = program.build(str(cover_streams.split_load_stream()))
+    await env.run_program(elf, qemu=True)
+    env.log.info("outstanding at most %d reads", env.checker.max_reads)
+    if env.checker.max_reads != 16:
+        raise CheckFailure(f"at most {env.checker.max_reads} reads were outstanding during loads split at 4 KB at latency 40, expected 16")
+
+
+@cocotb.test()
 async def load_stream_rate_target(dut):
     env = await start(dut, "load_stream_rate_target", profile="steady40")
     beats = []
