@@ -60,9 +60,11 @@ def test_perm_and_forms_streams_match_qemu(seed):
     matches_qemu(program.build(str(maker(seed))))
 
 
-def test_perm_rate_program_matches_qemu():
+def test_rate_programs_match_qemu():
     path, _ = cover_streams.perm_rate_stream()
     matches_qemu(program.build(str(path)))
+    matches_qemu(program.build(str(cover_streams.strided_load_stream())))
+    matches_qemu(program.build(str(cover_streams.split_load_stream())))
 
 
 def test_perm_programs_trap_as_specified():
