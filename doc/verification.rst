@@ -99,13 +99,18 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
    * - Unit-stride load stream against one beat per cycle
      - ``load_stream_rate_target`` (LMUL 4 and 8 at 40-cycle latency)
      - fail, known issue
-   * - Permutation and mask instructions
-     - ``perm_cover_e8``, ``perm_cover_e16``, ``perm_cover_e32`` (every instruction of ``scp_perm`` and
-       ``scp_mask`` at every LMUL, masks, vstart where legal, both policies, vl = 0, slide amounts past
-       VLMAX, gather indices out of range), ``perm_legality`` (the register-overlap rules and the vstart
-       rule, each with its instruction word as tval), ``perm_chain`` (behind ALU instructions and loads,
-       and a load trapping while a reduction is in flight), ``perm_rate``, ``random_stream_perm``,
+   * - Permutation instructions
+     - ``perm_cover_e8``, ``perm_cover_e16``, ``perm_cover_e32`` (every instruction of ``scp_perm`` at
+       every LMUL, masks, vstart where legal, both policies, vl = 0, slide amounts past VLMAX, gather
+       indices out of range), ``perm_legality`` (the register-overlap rules and the vstart rule, each
+       with its instruction word as tval), ``perm_chain`` (behind ALU instructions and loads, and a load
+       trapping while a reduction is in flight), ``perm_rate``, ``random_stream_perm``,
        ``random_stream_perm_traps``
+     - fail, known issue
+   * - Mask instructions
+     - ``mask_cover`` (every instruction of ``scp_mask`` at every SEW and LMUL, with masks, vstart where
+       legal, both policies and vl = 0), ``mask_legality``, ``mask_chain``, ``mask_rate``,
+       ``random_stream_mask``
      - fail, known issue
    * - Traps and rollback
      - ``trap_first_element``, ``trap_last_element``, ``trap_resume_mid_group``,
@@ -308,11 +313,13 @@ This is the one list of failing tests, missed targets, features not yet built an
        ``lsu_bus_error_strided``,
        ``lsu_reset_strided``, ``lsu_reads_outstanding``, ``random_stream_memory_forms``, ``perm_cover_e8``,
        ``perm_cover_e16``, ``perm_cover_e32``, ``perm_legality``, ``perm_chain``, ``perm_rate``,
-       ``random_stream_perm``, ``random_stream_perm_traps``).
+       ``random_stream_perm``, ``random_stream_perm_traps``, ``mask_cover``, ``mask_legality``,
+       ``mask_chain``, ``mask_rate``, ``random_stream_mask``).
      - Their groups are not built. Each case stops at its first check while the build flag of a group it
        needs is clear, and ``dv/tb/test_top.py`` marks it as an expected failure only in that
        configuration.
-   * - The rates of the permutation and mask instructions are logged by ``perm_rate`` but not checked.
+   * - The rates of the permutation and mask instructions are logged by ``perm_rate`` and ``mask_rate``
+       but not checked.
      - The specification states no rate for them.
    * - The requantize chaining, convolution throughput and requantize accuracy targets are not measured.
      - They need ``scp_mac`` and ``scp_rq``.

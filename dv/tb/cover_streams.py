@@ -823,20 +823,12 @@ def strided_load_stream(count=2, elements=256):
 
 
 PERM_COVER_SEEDS = {8: 0x9E4A_0008, 16: 0x9E4A_0016, 32: 0x9E4A_0032}
+MASK_COVER_SEEDS = {8: 0x3A5C_0008, 16: 0x3A5C_0016, 32: 0x3A5C_0032}
 SLIDE_AMOUNTS = [0, 1, 3, 7, 8, 31, 33, 100, 255, 1023, 1024, 5000, 0xFFFFFFFF]
 
 
-def perm_entries(sew, form_filter=None):
-    entries = []
-    for entry in isa.ENTRIES:
-        if entry.group not in (isa.GROUP_PERM, isa.GROUP_MASK):
-            continue
-        if entry.form == "wreduce" and sew == 32:
-            continue
-        if form_filter and entry.form not in form_filter:
-            continue
-        entries.append(entry)
-    return entries
+def perm_entries(sew, group):
+    return [entry for entry in isa.ENTRIES if entry.group == group and not (entry.form == "wreduce" and sew == 32)]
 
 
 class PermCover(CoverWriter):
@@ -845,8 +837,8 @@ class PermCover(CoverWriter):
     vmv.s.x runs only under tu and with vstart 0, where QEMU follows the specification.
     """
 
-    def __init__(self, seed, sew):
-        super().__init__(seed, f"perm_cover_e{sew}_{seed:08x}")
+    def __init__(self, seed, sew, group):
+        super().__init__(seed, f"{group}_cover_e{sew}_{seed:08x}")
         self.cover_sew = sew
         self.data.append((MASK_TABLE, bytes(self.random.getrandbits(8) for _ in range(256))))
         self.data.append((INDEX_TABLE, bytes(self.random.getrandbits(8) for _ in range(1024))))
@@ -969,12 +961,12 @@ class PermCover(CoverWriter):
             self.emit(f"vid.v v{vd}{', v0.t' if masked else ''}")
 
 
-def perm_cover_stream(sew, seed, per_segment=5):
-    """Every permutation and mask instruction at this SEW and every LMUL."""
-    writer = PermCover(seed, sew)
+def perm_cover_stream(sew, seed, group=isa.GROUP_PERM, per_segment=5):
+    """Every instruction of the group (scp_perm or scp_mask) at this SEW and every LMUL."""
+    writer = PermCover(seed, sew, group)
     index = 0
     for lmul in LMULS_FOR_SEW[sew]:
-        batch = perm_entries(sew)
+        batch = perm_entries(sew, group)
         writer.random.shuffle(batch)
         for first in range(0, len(batch), per_segment):
             writer.segment(index, batch[first : first + per_segment], lmul)
@@ -1003,13 +995,17 @@ PERM_RATE_FORMS = [
 ]
 
 
-def perm_rate_stream():
-    """Each permutation and mask form alone at its largest group, behind a barrier, for its rate on the write bus."""
-    writer = CoverWriter(0, "perm_rate")
+def rate_forms(group):
+    return [(number, form) for number, form in enumerate(PERM_RATE_FORMS) if isa.BY_MNEMONIC[form[2].split()[0]].group == group]
+
+
+def perm_rate_stream(group=isa.GROUP_PERM):
+    """Each form of the group alone at its largest register group, behind a barrier, for its rate on the write bus."""
+    writer = CoverWriter(0, f"{group}_rate")
     writer.emit("li a1, 5")
     writer.emit("vsetvli t0, x0, e16, m4, tu, mu")
     writer.emit("vand.vi v24, v24, 15")
-    for number, (_, vtype, line) in enumerate(PERM_RATE_FORMS):
+    for number, (_, vtype, line) in rate_forms(group):
         writer.emit("csrr a4, vxsat")
         writer.emit(f"vsetvli t0, x0, {vtype}, tu, mu")
         writer.label(f"rate_{number}")

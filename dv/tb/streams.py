@@ -192,8 +192,8 @@ def trap_stream(seed, length=40):
     return writer.write(handler=True)
 
 
-PERM_FORMS = ("reduce", "wreduce", "slideup", "slidedown", "slide1up", "slide1down", "gather", "gather16", "compress",
-              "mv_s_x", "mask_logic", "cpop", "first", "set_first", "iota", "id")
+PERM_FORMS = ("reduce", "wreduce", "slideup", "slidedown", "slide1up", "slide1down", "gather", "gather16", "compress", "mv_s_x")
+MASK_FORMS = ("mask_logic", "cpop", "first", "set_first", "iota", "id")
 CHAIN_PRODUCERS = ("vadd.vv", "vxor.vv", "vminu.vv", "vsub.vx", "vsll.vi")
 
 
@@ -204,12 +204,13 @@ class PermStreamWriter(StreamWriter):
     behind an ALU instruction or a load. vmv.s.x is kept to tu, where QEMU follows the specification.
     """
 
-    def __init__(self, seed, name):
+    def __init__(self, seed, name, forms=PERM_FORMS + MASK_FORMS):
         super().__init__(seed, name)
         self.tail_agnostic = True
+        self.forms = forms
         self.perm = {}
         for entry in isa.ENTRIES:
-            if entry.group in (isa.GROUP_PERM, isa.GROUP_MASK) and entry.form in PERM_FORMS:
+            if entry.group in (isa.GROUP_PERM, isa.GROUP_MASK) and entry.form in forms:
                 self.perm.setdefault(entry.form, []).append(entry)
 
     def vsetvli(self, lmuls=tuple(LMULS)):
@@ -240,12 +241,12 @@ class PermStreamWriter(StreamWriter):
         rng = self.random
         sew, lmul = self.sew, self.lmul
         single = max(1, lmul)
-        forms = list(PERM_FORMS)
-        if sew == 32:
+        forms = list(self.forms)
+        if sew == 32 and "wreduce" in forms:
             forms.remove("wreduce")
-        if 16 / sew * lmul > 8 or 16 / sew * lmul < 0.125:
+        if (16 / sew * lmul > 8 or 16 / sew * lmul < 0.125) and "gather16" in forms:
             forms.remove("gather16")
-        if self.tail_agnostic:
+        if self.tail_agnostic and "mv_s_x" in forms:
             forms.remove("mv_s_x")
         form = rng.choice(forms)
         entry = rng.choice(self.perm[form])
@@ -329,12 +330,13 @@ class PermStreamWriter(StreamWriter):
 
 
 PERM_STREAM_SEEDS = [0x9E45_0001, 0x9E45_0002]
+MASK_STREAM_SEEDS = [0x3A55_0001, 0x3A55_0002]
 FORMS_STREAM_SEEDS = [0x3E35_0001, 0x3E35_0002]
 PERM_TRAP_SEEDS = [0x7A95_0001]
 
 
-def perm_stream(seed, length=50):
-    writer = PermStreamWriter(seed, f"perm_{seed:08x}")
+def perm_stream(seed, length=50, forms=PERM_FORMS + MASK_FORMS):
+    writer = PermStreamWriter(seed, f"perm_{seed:08x}", forms)
     writer.scalars()
     for index in range(length):
         if index % 10 == 0:
@@ -383,3 +385,7 @@ def perm_trap_stream(seed, length=36):
         else:
             writer.alu()
     return writer.write(handler=True)
+
+
+def mask_stream(seed, length=50):
+    return perm_stream(seed, length, MASK_FORMS)

@@ -44,9 +44,10 @@ def test_lsu_forms_match_qemu(kind):
 
 
 @pytest.mark.parametrize("sew", [8, 16, 32])
-def test_perm_cover_matches_qemu(sew):
-    path, _ = cover_streams.perm_cover_stream(sew, cover_streams.PERM_COVER_SEEDS[sew])
-    matches_qemu(program.build(str(path)))
+def test_perm_and_mask_cover_match_qemu(sew):
+    for group, seeds in (("perm", cover_streams.PERM_COVER_SEEDS), ("mask", cover_streams.MASK_COVER_SEEDS)):
+        path, _ = cover_streams.perm_cover_stream(sew, seeds[sew], group)
+        matches_qemu(program.build(str(path)))
 
 
 def traps_of(elf, regions=env.WHOLE_MEMORY):
@@ -54,21 +55,27 @@ def traps_of(elf, regions=env.WHOLE_MEMORY):
     return [(pc, cause, tval) for pc, cause, tval in iss.traps]
 
 
-@pytest.mark.parametrize("seed", streams.PERM_STREAM_SEEDS + streams.FORMS_STREAM_SEEDS)
+@pytest.mark.parametrize("seed", streams.PERM_STREAM_SEEDS + streams.MASK_STREAM_SEEDS + streams.FORMS_STREAM_SEEDS)
 def test_perm_and_forms_streams_match_qemu(seed):
-    maker = streams.perm_stream if seed in streams.PERM_STREAM_SEEDS else streams.memory_forms_stream
+    if seed in streams.PERM_STREAM_SEEDS:
+        maker = streams.perm_stream
+    elif seed in streams.MASK_STREAM_SEEDS:
+        maker = streams.mask_stream
+    else:
+        maker = streams.memory_forms_stream
     matches_qemu(program.build(str(maker(seed))))
 
 
 def test_rate_programs_match_qemu():
-    path, _ = cover_streams.perm_rate_stream()
-    matches_qemu(program.build(str(path)))
+    for group in ("perm", "mask"):
+        path, _ = cover_streams.perm_rate_stream(group)
+        matches_qemu(program.build(str(path)))
     matches_qemu(program.build(str(cover_streams.strided_load_stream())))
     matches_qemu(program.build(str(cover_streams.split_load_stream())))
 
 
 def test_perm_programs_trap_as_specified():
-    for defines in ((), ("VSTART_RULE",)):
+    for defines in ((), ("VSTART_RULE",), ("MASK_RULES",)):
         elf = program.build("perm_legality", defines)
         labels = [name for name in sorted(elf.symbols, key=elf.symbols.get) if name.startswith("illegal_")]
         assert [(pc, cause) for pc, cause, _ in traps_of(elf)] == [(elf.symbols[name], 2) for name in labels]
@@ -77,6 +84,7 @@ def test_perm_programs_trap_as_specified():
     guard, after = elf.symbols["guard"], elf.symbols["after_guard"]
     regions = [(0, 0, guard - 32, 3), (1, after, 0xFFFFFFE0, 3)]
     assert traps_of(elf, regions) == [(elf.symbols["trap_load"], 5, guard)]
+    matches_qemu(program.build("perm_chain", ["MASK_ONLY"]))
 
 
 @pytest.mark.parametrize("name", ["perm-chain-larch", "perm-chain-maple"])

@@ -18,9 +18,9 @@ def require(*groups):
 
 
 async def perm_cover(dut, sew):
-    require(*PERM_GROUPS)
+    require("perm")
     env = await start(dut, f"perm_cover_e{sew}", resp_ready_pause=0.1)
-    path, _ = cover_streams.perm_cover_stream(sew, cover_streams.PERM_COVER_SEEDS[sew])
+    path, _ = cover_streams.perm_cover_stream(sew, cover_streams.PERM_COVER_SEEDS[sew], "perm")
     await env.run_program(program.build(str(path)), qemu=True)
 
 
@@ -40,23 +40,53 @@ async def perm_cover_e32(dut):
 
 
 @cocotb.test()
-async def perm_legality(dut):
-    require(*PERM_GROUPS)
-    env = await start(dut, "perm_legality")
+async def mask_cover(dut):
+    require("mask")
+    env = await start(dut, "mask_cover", resp_ready_pause=0.1)
+    for sew in (8, 16, 32):
+        path, _ = cover_streams.perm_cover_stream(sew, cover_streams.MASK_COVER_SEEDS[sew], "mask")
+        await env.run_program(program.build(str(path)), qemu=True)
+        await env.reset()
 
-    # overlap rules, then the vstart rule, each build within the trap log's 16 entries
-    for defines in ((), ("VSTART_RULE",)):
+
+async def legality(dut, name, builds):
+    env = await start(dut, name)
+    for defines in builds:
         elf = program.build("perm_legality", defines)
         await env.run_program(elf)
 
         # every illegal case traps with its own word as tval and leaves vstart as it was
-        labels = sorted((name for name in elf.symbols if name.startswith("illegal_")), key=elf.symbols.get)
+        labels = sorted((label for label in elf.symbols if label.startswith("illegal_")), key=elf.symbols.get)
         expected = []
         for label in labels:
             word = int.from_bytes(env.bus_memory.read(elf.symbols[label], 4), "little")
             expected.append((label, 2, word, 5 if label.endswith("_vstart") else 0))
         expect_traps(env, elf, expected)
         await env.reset()
+
+
+@cocotb.test()
+async def perm_legality(dut):
+    require("perm")
+    await legality(dut, "perm_legality", ((), ("VSTART_RULE",)))
+
+
+@cocotb.test()
+async def mask_legality(dut):
+    require("mask")
+    await legality(dut, "mask_legality", (("MASK_RULES",),))
+
+
+def log_chains(env, elf, core):
+    """Chaining behind an ALU instruction or a load is logged, since no bound is stated for it."""
+    order = {id(entry): index for index, entry in enumerate(core.history)}
+    for label in sorted(name for name in elf.symbols if name.startswith("chain_")):
+        consumer = next(entry for entry in core.history if entry.pc == elf.symbols[label])
+        producer = core.history[order[id(consumer)] - 1]
+        if not producer.writes:
+            raise CheckFailure(f"{label}: the producer wrote nothing on the probes")
+        end = min(w[0] for w in consumer.writes) if consumer.writes else consumer.rose
+        env.log.info("measure %s: %d cycles from the producer's first EG write", label, end - min(w[0] for w in producer.writes))
 
 
 @cocotb.test()
@@ -69,44 +99,52 @@ async def perm_chain(dut):
 
     # the reduction behind the trapping load was taken before the trap and discarded by it
     load = next(entry for entry in core.history if entry.pc == elf.symbols["trap_load"] and entry.seen.trap)
-    trap_cycle = load.responded
     reduction = [entry for entry in core.discarded if entry.pc == elf.symbols["reduce_in_flight"]]
-    if not reduction or reduction[0].accepted >= trap_cycle:
+    if not reduction or reduction[0].accepted >= load.responded:
         raise CheckFailure("the reduction behind the trapping load was not in flight when the load trapped")
-    env.log.info("discarded reduction wrote %d EGs before the trap", len([w for w in reduction[0].writes if w[0] < trap_cycle]))
-
-    # chaining behind an ALU instruction or a load is logged, since no bound is stated for it
-    order = {id(entry): index for index, entry in enumerate(core.history)}
-    for label in sorted(name for name in elf.symbols if name.startswith("chain_")):
-        consumer = next(entry for entry in core.history if entry.pc == elf.symbols[label])
-        producer = core.history[order[id(consumer)] - 1]
-        if not producer.writes:
-            raise CheckFailure(f"{label}: the producer wrote nothing on the probes")
-        end = min(w[0] for w in consumer.writes) if consumer.writes else consumer.rose
-        env.log.info("measure %s: %d cycles from the producer's first EG write", label, end - min(w[0] for w in producer.writes))
+    env.log.info("discarded reduction wrote %d EGs before the trap", len([w for w in reduction[0].writes if w[0] < load.responded]))
+    log_chains(env, elf, core)
 
 
 @cocotb.test()
-async def perm_rate(dut):
-    require(*PERM_GROUPS)
-    env = await start(dut, "perm_rate")
-    path, _ = cover_streams.perm_rate_stream()
+async def mask_chain(dut):
+    require("mask")
+    env = await start(dut, "mask_chain", profile="lat40")
+    elf = program.build("perm_chain", ["MASK_ONLY"])
+    core = await env.run_program(elf, regions=guarded(elf), qemu=True)
+    log_chains(env, elf, core)
+
+
+async def rate(dut, name, group):
+    env = await start(dut, name)
+    path, _ = cover_streams.perm_rate_stream(group)
     elf = program.build(str(path))
     core = await env.run_program(elf, qemu=True)
     by_pc = {entry.pc: entry for entry in core.history}
-    for number, (name, vtype, _) in enumerate(cover_streams.PERM_RATE_FORMS):
+    for number, (form, vtype, _) in cover_streams.rate_forms(group):
         entry = by_pc[elf.symbols[f"rate_{number}"]]
         lmul = int(vtype.split("m")[-1])
         end = max(w[0] for w in entry.writes) if entry.writes else entry.rose
         span = end - entry.accepted
         env.log.info(
-            "measure perm rate %s (%s): %d EGs written, %d cycles from acceptance to the last write or response, %.2f cycles per source EG",
-            name, vtype, len(entry.writes), span, span / (4 * lmul),
+            "measure %s rate %s (%s): %d EGs written, %d cycles from acceptance to the last write or response, %.2f cycles per source EG",
+            group, form, vtype, len(entry.writes), span, span / (4 * lmul),
         )
 
 
+@cocotb.test()
+async def perm_rate(dut):
+    require("perm")
+    await rate(dut, "perm_rate", "perm")
+
+
+@cocotb.test()
+async def mask_rate(dut):
+    require("mask")
+    await rate(dut, "mask_rate", "mask")
+
+
 async def perm_streams(dut, name, seeds, maker, profile, qemu, regions=None):
-    require(*PERM_GROUPS)
     env = await start(dut, name, profile=profile, resp_ready_pause=0.2)
     for seed in seeds:
         elf = program.build(str(maker(seed)))
@@ -117,9 +155,17 @@ async def perm_streams(dut, name, seeds, maker, profile, qemu, regions=None):
 
 @cocotb.test()
 async def random_stream_perm(dut):
+    require(*PERM_GROUPS)
     await perm_streams(dut, "random_stream_perm", streams.PERM_STREAM_SEEDS, streams.perm_stream, "busy40", qemu=True)
 
 
 @cocotb.test()
+async def random_stream_mask(dut):
+    require("mask")
+    await perm_streams(dut, "random_stream_mask", streams.MASK_STREAM_SEEDS, streams.mask_stream, "busy40", qemu=True)
+
+
+@cocotb.test()
 async def random_stream_perm_traps(dut):
+    require(*PERM_GROUPS)
     await perm_streams(dut, "random_stream_perm_traps", streams.PERM_TRAP_SEEDS, streams.perm_trap_stream, "lat40", qemu=False, regions=guarded)

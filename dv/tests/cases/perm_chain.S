@@ -3,7 +3,9 @@
   .text
   .globl _start
 _start:
+#ifndef MASK_ONLY
   install_handler
+#endif
   init_vregs
   la s0, guard
   la s1, buffer
@@ -11,18 +13,9 @@ _start:
   li a1, 5
   li a2, 1000
 
-  # permutations and mask instructions right behind an ALU producer
+  # mask instructions right behind an ALU instruction and a load
   li t1, 100
   vsetvli t0, t1, e16, m2, tu, mu
-  vadd.vv v2, v4, v6
-chain_alu_reduce:
-  vredsum.vs v8, v2, v10
-  vxor.vv v12, v14, v16
-chain_alu_slide:
-  vslidedown.vi v18, v12, 3
-  vand.vx v20, v22, a2
-chain_alu_gather:
-  vrgather.vv v24, v26, v20
   vmsltu.vx v1, v4, a2
 chain_alu_cpop:
   vcpop.m a0, v1
@@ -34,8 +27,30 @@ chain_alu_iota:
 chain_alu_first:
   vfirst.m a0, v5
   sw a0, 4(s1)
+  vmseq.vi v7, v8, 3
+chain_alu_msif:
+  vmsif.m v9, v7
+  vlm.v v11, (s3)
+chain_load_msbf:
+  vmsbf.m v13, v11
+  vlm.v v15, (s3)
+chain_load_mnand:
+  vmnand.mm v17, v15, v1
+  vadd.vi v18, v20, 1
+chain_alu_id:
+  vid.v v22, v0.t
 
-  # and right behind a load
+#ifndef MASK_ONLY
+  # permutations right behind an ALU instruction and a load
+  vadd.vv v2, v4, v6
+chain_alu_reduce:
+  vredsum.vs v8, v2, v10
+  vxor.vv v12, v14, v16
+chain_alu_slide:
+  vslidedown.vi v18, v12, 3
+  vand.vx v20, v22, a2
+chain_alu_gather:
+  vrgather.vv v24, v26, v20
   vle16.v v4, (s3)
 chain_load_reduce:
   vredmaxu.vs v9, v4, v10
@@ -45,9 +60,6 @@ chain_load_slide:
   vle16.v v14, (s3)
 chain_load_compress:
   vcompress.vm v16, v14, v1
-  vlm.v v7, (s3)
-chain_load_msbf:
-  vmsbf.m v11, v7
 
   # an older load traps at element 250 while a reduction is in flight behind it
   li t1, 256
@@ -61,6 +73,7 @@ reduce_in_flight:
   vredmaxu.vs v3, v24, v4
   vadd.vv v24, v16, v16
   vslidedown.vx v16, v24, a2
+#endif
 
   dump_and_exit
 
