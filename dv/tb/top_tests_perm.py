@@ -120,16 +120,19 @@ async def rate(dut, name, group):
     path, _ = cover_streams.perm_rate_stream(group)
     elf = program.build(str(path))
     core = await env.run_program(elf, qemu=True)
-    by_pc = {entry.pc: entry for entry in core.history}
+    order = {entry.pc: index for index, entry in enumerate(core.history)}
+
+    # each form waits in decode behind a vxsat read, so its latency counts from the vsetvli response
     for number, (form, vtype, _) in cover_streams.rate_forms(group):
-        entry = by_pc[elf.symbols[f"rate_{number}"]]
-        lmul = int(vtype.split("m")[-1])
-        end = max(w[0] for w in entry.writes) if entry.writes else entry.rose
-        span = end - entry.accepted
-        env.log.info(
-            "measure %s rate %s (%s): %d EGs written, %d cycles from acceptance to the last write or response, %.2f cycles per source EG",
-            group, form, vtype, len(entry.writes), span, span / (4 * lmul),
-        )
+        index = order[elf.symbols[f"rate_{number}"]]
+        entry, released = core.history[index], core.history[index - 1].responded
+        writes = sorted(w[0] for w in entry.writes)
+        latency = (writes[0] if writes else entry.rose) - released
+        if len(writes) > 1:
+            per_eg = (writes[-1] - writes[0]) / (len(writes) - 1)
+            env.log.info("measure %s rate %s (%s): first write after %d cycles, %d EGs at %.2f cycles per EG", group, form, vtype, latency, len(writes), per_eg)
+        else:
+            env.log.info("measure %s rate %s (%s): response after %d cycles", group, form, vtype, latency)
 
 
 @cocotb.test()

@@ -30,15 +30,15 @@ chain_alu_first:
   vmseq.vi v7, v8, 3
 chain_alu_msif:
   vmsif.m v9, v7
+  vmsgtu.vi v0, v20, 1
+chain_alu_id:
+  vid.v v22, v0.t
   vlm.v v11, (s3)
 chain_load_msbf:
   vmsbf.m v13, v11
   vlm.v v15, (s3)
 chain_load_mnand:
   vmnand.mm v17, v15, v1
-  vadd.vi v18, v20, 1
-chain_alu_id:
-  vid.v v22, v0.t
 
 #ifndef MASK_ONLY
   # permutations right behind an ALU instruction and a load
