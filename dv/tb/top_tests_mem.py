@@ -7,7 +7,7 @@ import streams
 from axi_memory import RESP_DECERR, RESP_SLVERR
 from core import CheckFailure
 from env import PERM_R, PERM_W, WHOLE_MEMORY, unbuilt_groups
-from top_tests import expect_traps, expect_words, guarded, start
+from top_tests import expect_traps, expect_words, start
 
 RW = PERM_R | PERM_W
 FORMS = ("strided", "indexed", "segment")
