@@ -85,8 +85,10 @@ def log_chains(env, elf, core):
         producer = core.history[order[id(consumer)] - 1]
         if not producer.writes:
             raise CheckFailure(f"{label}: the producer wrote nothing on the probes")
-        end = min(w[0] for w in consumer.writes) if consumer.writes else consumer.rose
-        env.log.info("measure %s: %d cycles from the producer's first EG write", label, end - min(w[0] for w in producer.writes))
+        # a reduction writes its tail EGs before it has read a source, so EG 0 is the one that counts
+        first_eg = [w[0] for w in consumer.writes if w[1] == 0]
+        end = min(first_eg) if first_eg else consumer.rose
+        env.log.info("measure %s: EG 0 written %d cycles after the producer's first EG write", label, end - min(w[0] for w in producer.writes))
 
 
 @cocotb.test()
@@ -123,16 +125,18 @@ async def rate(dut, name, group):
     order = {entry.pc: index for index, entry in enumerate(core.history)}
 
     # each form waits in decode behind a vxsat read, so its latency counts from the vsetvli response
-    for number, (form, vtype, _) in cover_streams.rate_forms(group):
+    for number, (form, vtype, _, sources) in cover_streams.rate_forms(group):
         index = order[elf.symbols[f"rate_{number}"]]
         entry, released = core.history[index], core.history[index - 1].responded
         writes = sorted(w[0] for w in entry.writes)
-        latency = (writes[0] if writes else entry.rose) - released
-        if len(writes) > 1:
-            per_eg = (writes[-1] - writes[0]) / (len(writes) - 1)
-            env.log.info("measure %s rate %s (%s): first write after %d cycles, %d EGs at %.2f cycles per EG", group, form, vtype, latency, len(writes), per_eg)
-        else:
-            env.log.info("measure %s rate %s (%s): response after %d cycles", group, form, vtype, latency)
+        if not writes:
+            env.log.info("measure %s rate %s (%s): response after %d cycles, %d source EGs", group, form, vtype, entry.rose - released, sources)
+            continue
+        first, last = writes[0] - released, writes[-1] - released
+        env.log.info(
+            "measure %s rate %s (%s): first write after %d cycles, last after %d, %d EGs written, %d source EGs, %.2f cycles per EG",
+            group, form, vtype, first, last, len(writes), sources, last / max(len(writes), sources),
+        )
 
 
 @cocotb.test()
