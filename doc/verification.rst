@@ -93,8 +93,9 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        ``lsu_fault_forms`` (faults at the first and last element, inside a segment, misaligned base,
        stride and index, a strided address that wraps past the top of the address space, fault-only-first
        segment loads, each resumed from vstart), ``lsu_legality`` (register-overlap, EMUL, field-count and
-       alignment rules), ``lsu_bus_error_strided``, ``lsu_reset_strided``,
-       ``lsu_reads_outstanding``, ``random_stream_memory_forms``
+       alignment rules), ``lsu_bus_error_strided``, ``lsu_reset_strided`` (reset with indexed traffic
+       outstanding, then a strided load in the second cycle after reset, behind the ``vsetivli`` that the
+       reset vtype needs), ``lsu_reads_outstanding``, ``random_stream_memory_forms``
      - fail, known issue
    * - Unit-stride load stream against one beat per cycle
      - ``load_stream_rate_target`` (LMUL 4 and 8 at 40-cycle latency)
@@ -310,11 +311,11 @@ This is the one list of failing tests, missed targets, features not yet built an
        at most two LMUL-8 loads, which cannot cover 40 cycles of latency.
    * - The cases of strided, indexed and segment accesses and of ``scp_perm`` and ``scp_mask`` fail
        (``lsu_strided``, ``lsu_indexed``, ``lsu_segment``, ``lsu_fault_forms``, ``lsu_legality``,
-       ``lsu_bus_error_strided``,
-       ``lsu_reset_strided``, ``lsu_reads_outstanding``, ``random_stream_memory_forms``, ``perm_cover_e8``,
-       ``perm_cover_e16``, ``perm_cover_e32``, ``perm_legality``, ``perm_chain``, ``perm_rate``,
-       ``random_stream_perm``, ``random_stream_perm_traps``, ``mask_cover``, ``mask_legality``,
-       ``mask_chain``, ``mask_rate``, ``random_stream_mask``).
+       ``lsu_bus_error_strided``, ``lsu_reset_strided``, ``lsu_reads_outstanding``,
+       ``random_stream_memory_forms``, ``perm_cover_e8``, ``perm_cover_e16``, ``perm_cover_e32``,
+       ``perm_legality``, ``perm_chain``, ``perm_rate``, ``random_stream_perm``,
+       ``random_stream_perm_traps``, ``mask_cover``, ``mask_legality``, ``mask_chain``, ``mask_rate``,
+       ``random_stream_mask``).
      - Their groups are not built. Each case stops at its first check while the build flag of a group it
        needs is clear, and ``dv/tb/test_top.py`` marks it as an expected failure only in that
        configuration.
