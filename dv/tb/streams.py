@@ -1,5 +1,6 @@
 import random
 
+from cover_streams import CORNER_REGISTERS, CORNER_FIRST, CORNER_SECOND, LMUL_VALUES, LMULS_FOR_SEW, SCALAR_REGISTERS, AluCover, ChainWriter
 from program import BUILD
 
 from scpmodel import asm, isa
@@ -190,3 +191,270 @@ def trap_stream(seed, length=40):
         else:
             writer.alu()
     return writer.write(handler=True)
+
+
+CHAIN_HEAD_SEEDS = [0xC4A1_0101, 0xC4A1_0102]
+
+
+class HeadLoadChainWriter(ChainWriter):
+    """Producer and consumer pairs behind a load at the head of the window."""
+
+    def head_case(self, lmul, between):
+        rng = self.random
+        sew = rng.choice([8, 16, 32])
+        number = len(self.cases)
+        name = f"alu m{lmul} behind load{' between' if between else ''}"
+        self.emit("")
+        self.emit(f"# {name}")
+        self.barrier()
+        self.emit(f"vsetvli t0, x0, e{sew}, m{lmul}, ta, ma")
+        head = self.group(lmul)
+        self.emit(f"vle{sew}.v v{head}, (s0)")
+        busy = [(head, lmul)]
+        producer = self.group(lmul, avoid=busy)
+        busy.append((producer, lmul))
+        self.label(f"chain_{number}_producer")
+        self.alu_op(producer, self.group(lmul, avoid=[(head, lmul)]), self.group(lmul, avoid=[(head, lmul)]))
+        if between:
+            independent = self.group(lmul, avoid=busy)
+            clear = [(head, lmul), (producer, lmul)]
+            self.alu_op(independent, self.group(lmul, avoid=clear), self.group(lmul, avoid=clear))
+            busy.append((independent, lmul))
+        consumer = self.group(lmul)
+        other = self.group(lmul, avoid=busy) if lmul < 8 else producer
+        self.label(f"chain_{number}_consumer")
+        self.alu_op(consumer, producer, other, single_source=rng.random() >= 0.8)
+        self.cases.append([(name, f"chain_{number}_producer", f"chain_{number}_consumer")])
+
+
+def chain_head_stream(seed):
+    writer = HeadLoadChainWriter(seed)
+    writer.name = f"chain_head_{seed:08x}"
+    writer.emit(f"li s2, {writer.random.getrandbits(32)}")
+    for lmul in (1, 2, 4, 8):
+        for between in (False, True):
+            writer.head_case(lmul, between)
+    return writer.write(), [pair for pairs in writer.cases for pair in pairs]
+
+
+MAC_COVER_SEEDS = {8: 0x3AC0_0008, 16: 0x3AC0_0016, 32: 0x3AC0_0032}
+MAC_STREAM_SEEDS = [0x3AC0_0101, 0x3AC0_0102]
+DOT_STREAM_SEEDS = [0xD070_0001, 0xD070_0002]
+
+
+def mac_entries(sew):
+    """Every standard multiply encoding that is legal at some LMUL for this SEW."""
+    entries = []
+    for entry in isa.ENTRIES:
+        if entry.group != isa.GROUP_MAC or entry.opcode != isa.OPCODE_OPV:
+            continue
+        if entry.form in ("widen", "widen_macc") and sew == 32:
+            continue
+        entries.append(entry)
+    return entries
+
+
+def mac_fits(entry, sew, lmul):
+    return lmul <= 4 if entry.form in ("widen", "widen_macc") else True
+
+
+class MacCover(AluCover):
+    def __init__(self, seed, sew):
+        super().__init__(seed, sew)
+        self.name = f"mac_cover_e{sew}_{seed:08x}"
+
+    def try_instruction(self, entry):
+        if entry.form != "widen_macc":
+            return super().try_instruction(entry)
+        rng = self.random
+        single = max(1, self.lmul)
+        wide = max(1, 2 * self.lmul)
+        destinations = set(range(1, 32)) - CORNER_REGISTERS
+        masked = rng.random() < 0.35
+        if self.lmul <= 4 and rng.random() < 0.5:
+            sources = [CORNER_FIRST, CORNER_SECOND]
+        else:
+            sources = [self.group(single, corners=True), self.group(single, corners=True)]
+        vd = self.group(wide, avoid=[(s, single) for s in sources], pool=destinations)
+        operands = []
+        for name in entry.syntax:
+            if name == "vd":
+                operands.append(vd)
+            elif name == "vs2":
+                operands.append(sources[0])
+            elif name == "vs1":
+                operands.append(sources[1])
+            elif name == "rs1":
+                operands.append(rng.choice(SCALAR_REGISTERS))
+        if rng.random() < 0.2:
+            self.mid_group_vstart()
+        self.emit(asm.text(entry.mnemonic, *operands, vm=0 if masked else 1))
+
+
+def mac_cover_stream(sew, seed, passes=2, per_segment=6):
+    """Every standard multiply instruction legal at this SEW, over rotating LMUL, policies and vxrm."""
+    writer = MacCover(seed, sew)
+    writer.prologue()
+    pending = []
+    for _ in range(passes):
+        batch = mac_entries(sew)
+        writer.random.shuffle(batch)
+        pending += batch
+    lmuls = [lmul for lmul in LMULS_FOR_SEW[sew] if LMUL_VALUES[lmul] >= 1]
+    index = 0
+    while pending:
+        lmul = lmuls[index % len(lmuls)]
+        chosen = [entry for entry in pending if mac_fits(entry, sew, LMUL_VALUES[lmul])][:per_segment]
+        for entry in chosen:
+            pending.remove(entry)
+        writer.segment(index, chosen, lmul)
+        index += 1
+    return writer.write(), writer.results
+
+
+def mac_stream(seed, length=60):
+    """ALU and standard multiply instructions in random order, so that the two units chain on each other."""
+    writer = StreamWriter(seed, f"mac_{seed:08x}")
+    writer.scalars()
+    multiply = [entry for entry in isa.ENTRIES if entry.group == isa.GROUP_MAC and entry.opcode == isa.OPCODE_OPV]
+    for index in range(length):
+        if index % 12 == 0:
+            writer.vsetvli()
+        if writer.random.random() < 0.5:
+            writer.alu()
+            continue
+        rng = writer.random
+        entry = rng.choice([e for e in multiply if writer.sew < 32 and writer.lmul <= 2 or e.form == "arith"])
+        single = max(1, writer.lmul)
+        wide = max(1, 2 * writer.lmul)
+        if entry.form == "arith":
+            vd, sources = writer.register(single), [writer.register(single), writer.register(single)]
+        else:
+            sources = [writer.register(single), writer.register(single)]
+            vd = writer.register(wide, avoid=[(s, single) for s in sources])
+        operands = {"vd": vd, "vs2": sources[0], "vs1": sources[1], "rs1": rng.choice(SCALAR_SOURCES)}
+        masked = rng.random() < 0.3
+        writer.emit(asm.text(entry.mnemonic, *[operands[name] for name in entry.syntax], vm=0 if masked else 1))
+    return writer.write()
+
+
+def dot_stream(seed, length=50):
+    """Dot products at e32 mixed with ALU instructions that feed and read the accumulators."""
+    writer = StreamWriter(seed, f"dot_{seed:08x}")
+    writer.scalars()
+    rng = writer.random
+    dots = [entry for entry in isa.ENTRIES if entry.form == "qdot"]
+    for index in range(length):
+        if index % 10 == 0:
+            lmul = rng.choice(["m1", "m2", "m4", "m8"])
+            vlmax = 32 * LMUL_VALUES[lmul]
+            avl = rng.choice([vlmax, vlmax, rng.randint(1, vlmax)])
+            writer.lmul, writer.sew = LMUL_VALUES[lmul], 32
+            writer.emit(f"li t1, {avl}")
+            writer.emit(f"vsetvli t0, t1, e32, {lmul}, {rng.choice(['ta', 'tu'])}, {rng.choice(['ma', 'mu'])}")
+        if rng.random() < 0.4:
+            writer.alu()
+            continue
+        entry = rng.choice(dots)
+        single = max(1, int(writer.lmul))
+        operands = {"vd": writer.register(single), "vs2": writer.register(single), "vs1": writer.register(single)}
+        operands["rs1"] = rng.choice(SCALAR_SOURCES)
+        masked = rng.random() < 0.3
+        writer.emit(asm.text(entry.mnemonic, *[operands[name] for name in entry.syntax], vm=0 if masked else 1))
+    return writer.write()
+
+
+CONV_SEEDS = {"accuracy": 0x0A11_0001, "throughput": 0x7C0F_0001}
+CONV_PIXELS = 8
+CONV_CHANNELS = 64
+CONV_OUTPUTS = 128
+CONV_LEAD = 3
+WEIGHT_POINTERS = ["t0", "t1", "t2", "s0", "s1", "a1", "a2", "a3", "a4", "a5", "a6", "a7", "s2", "s3", "s4", "s5"]
+
+
+class ConvInputs:
+    """Random int8 inputs and per-channel scales of one QLinearMatMul, and the Q31 form of its scales."""
+
+    def __init__(self, seed, signed_activations, headroom=False):
+        import numpy as np
+
+        rng = np.random.default_rng(seed)
+        low = -128 if signed_activations else 0
+        self.activations = rng.integers(low, low + 256, (CONV_PIXELS, CONV_CHANNELS)).astype(np.int8 if signed_activations else np.uint8)
+        self.weights = rng.integers(-128, 128, (CONV_CHANNELS, CONV_OUTPUTS)).astype(np.int8)
+        self.a_scale = np.float32(0.02)
+        self.b_scale = rng.uniform(0.005, 0.02, CONV_OUTPUTS).astype(np.float32)
+        self.y_scale = np.float32(0.2)
+        if headroom:
+            # no output may saturate, so that the loop also runs with both trap enables set
+            real = (self.activations.astype(np.int64) @ self.weights.astype(np.int64)) * self.a_scale * self.b_scale
+            self.y_scale = np.float32(np.abs(real).max() / 100)
+        self.y_zero_point = -3
+        self.multipliers, self.shifts = zip(*(quantized_multiplier(self.a_scale * scale / self.y_scale) for scale in self.b_scale))
+
+
+def quantized_multiplier(scale):
+    """A Q31 multiplier in [2^30, 2^31) and a right shift with scale = multiplier x 2^-31 x 2^-shift."""
+    import math
+
+    fraction, exponent = math.frexp(float(scale))
+    multiplier = round(fraction * (1 << 31))
+    if multiplier == 1 << 31:
+        multiplier, exponent = 1 << 30, exponent + 1
+    return multiplier, -exponent
+
+
+def conv_source(seed, dot, signed_activations, headroom):
+    """The 1x1 convolution loop over CONV_PIXELS pixels, with weight loads CONV_LEAD quads ahead."""
+    inputs = ConvInputs(seed, signed_activations, headroom)
+    macro = {"vqdot": "SCP_VQDOT_VX", "vqdotus": "SCP_VQDOTUS_VX"}[dot]
+    quads = CONV_CHANNELS // 4
+    text = ['#include "case.h"', "", "  .text", "  .globl _start", "_start:", "  init_vregs"]
+    text += ["#ifdef TRAPS", "  li t3, SCP_SCPTRAP_RQSAT | SCP_SCPTRAP_DOTOVF", "  csrw SCP_CSR_SCPTRAP, t3", "#endif"]
+    text += ["  csrwi vxrm, 0", f"  li t3, {CONV_OUTPUTS}", "  vsetvli x0, t3, e32, m4, ta, ma"]
+    text += ["  la t3, multipliers", "  vle32.v v0, (t3)", "  la t3, shifts", "  vle32.v v4, (t3)"]
+    text += [f"  la {pointer}, weights + {512 * quad}" for quad, pointer in enumerate(WEIGHT_POINTERS)]
+    text += ["  la s7, outputs", f"  li s8, {inputs.y_zero_point}", "  csrr t3, vxsat", ""]
+
+    def load(index):
+        return f"  vle32.v v{16 + 4 * (index % 4)}, ({WEIGHT_POINTERS[index % quads]})"
+
+    total = CONV_PIXELS * quads
+    text.append("loop_start:")
+    text += [load(index) for index in range(CONV_LEAD)]
+    for index in range(total):
+        pixel, quad = divmod(index, quads)
+        if quad == 0:
+            text += ["", f"  # pixel {pixel}", "  vmv.v.i v8, 0"]
+        if index + CONV_LEAD < total:
+            text.append(load(index + CONV_LEAD))
+        word = int.from_bytes(inputs.activations[pixel, 4 * quad : 4 * quad + 4].tobytes(), "little")
+        text += [f"  li s6, {word:#010x}", f"  {macro}(8, {16 + 4 * (index % 4)}, s6, 1)"]
+        if quad == quads - 1:
+            text += ["  SCP_VRQ(12, 8, 0, s8, 1)", "  vse8.v v12, (s7)", f"  addi s7, s7, {CONV_OUTPUTS}"]
+    text += ["loop_end:", "  csrr t3, vxsat", "  dump_and_exit", "", "  .data", "  .balign 64"]
+
+    # each weight quad is 4 bytes per output channel, channel-major within the quad
+    layout = inputs.weights.reshape(quads, 4, CONV_OUTPUTS).transpose(0, 2, 1).reshape(-1)
+    text += ["weights:"] + byte_lines(layout.tobytes())
+    text += ["multipliers:"] + [f"  .word {value:#010x}" for value in inputs.multipliers]
+    text += ["shifts:"] + [f"  .word {value}" for value in inputs.shifts]
+    text += ["  .bss", "  .balign 64", "outputs:", f"  .space {CONV_PIXELS * CONV_OUTPUTS}", "", "  case_data", ""]
+    return "\n".join(text), inputs
+
+
+def byte_lines(data, per_line=16):
+    return [f"  .byte {', '.join(f'{b:#04x}' for b in data[i : i + per_line])}" for i in range(0, len(data), per_line)]
+
+
+CONV_PROGRAMS = {
+    "rq_accuracy": (CONV_SEEDS["accuracy"], "vqdot", True, False),
+    "conv_loop": (CONV_SEEDS["throughput"], "vqdotus", False, True),
+}
+
+
+if __name__ == "__main__":
+    from program import CASES
+
+    for name, arguments in CONV_PROGRAMS.items():
+        (CASES / f"{name}.S").write_text(conv_source(*arguments)[0])

@@ -25,14 +25,14 @@ CASES = [(module, case) for module in TEST_MODULES for case in TEST_FUNCTION.fin
 
 # failing tests kept in the suite, each a line of the known-issues list in doc/verification.rst
 KNOWN_ISSUES = {
-    "alu_chain_timing": "superseded registers return to the pool only at in-order retirement, so an older "
-    "load or divide at the window head can leave a dependent instruction waiting in rename",
+    "alu_chain_timing": "superseded registers return to the pool only at in-order retirement, so at LMUL 8 a "
+    "dependent instruction waits in rename behind a load at the window head (95 cycles) or an instruction between (64)",
     "chain_random": "as alu_chain_timing; at LMUL 8 an instruction between producer and consumer makes "
-    "24 registers needed against 16 shadow slots",
+    "24 registers needed against 16 shadow slots, and a load at the window head holds them all",
     "trap_consumer_shadowed": "a faulting load traps before it writes, so no younger consumer can have "
     "written shadow copies; the dot-product form of the case needs scp_mac",
     "response_bound_window_full": "vset{i}vl{i} and CSR accesses need a window entry, so behind a full window "
-    "their response comes later than 12 cycles after acceptance",
+    "their response comes 34 to 66 cycles after acceptance",
 }
 
 

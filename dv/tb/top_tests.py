@@ -83,23 +83,31 @@ async def alu_logic(dut):
     await env.run_program(program.build("alu_logic"), qemu=True)
 
 
+CHAIN_PAIRS = [f"m{lmul}{between}{head}" for head in ("", "_head") for lmul in (1, 2, 4, 8) for between in ("", "_between")]
+
+
+def chain_distance(by_pc, elf, producer_label, consumer_label):
+    producer = by_pc[elf.symbols[producer_label]]
+    consumer = by_pc[elf.symbols[consumer_label]]
+    if not producer.writes or not consumer.writes:
+        raise CheckFailure(f"{consumer_label}: no writes seen on the probes")
+    return min(w[0] for w in consumer.writes) - min(w[0] for w in producer.writes)
+
+
 @cocotb.test()
 async def alu_chain_timing(dut):
-    env = await start(dut, "alu_chain_timing")
+    # the window-head loads need the 40-cycle memory
+    env = await start(dut, "alu_chain_timing", profile="lat40")
     elf = program.build("chain")
     core = await env.run_program(elf, qemu=True)
     by_pc = {entry.pc: entry for entry in core.history}
     pairs = [("m1", "chain_m1_producer", "chain_m1_consumer"), ("m1 third", "chain_m1_consumer", "chain_m1_third")]
     pairs += [(f"m{n}", f"chain_m{n}_producer", f"chain_m{n}_consumer") for n in (2, 4, 8)]
     pairs += [("narrowing", "chain_narrow_producer", "chain_narrow_consumer"), ("load", "chain_load_producer", "chain_load_consumer")]
+    pairs += [(name.replace("_", " "), f"pair_{name}_producer", f"pair_{name}_consumer") for name in CHAIN_PAIRS]
     failures = []
     for name, producer_label, consumer_label in pairs:
-        producer = by_pc[elf.symbols[producer_label]]
-        consumer = by_pc[elf.symbols[consumer_label]]
-        if not producer.writes or not consumer.writes:
-            failures.append(f"{name}: no writes seen on the probes")
-            continue
-        distance = min(w[0] for w in consumer.writes) - min(w[0] for w in producer.writes)
+        distance = chain_distance(by_pc, elf, producer_label, consumer_label)
         try:
             env.measure(f"chain {name}", distance, bound=3)
         except CheckFailure as error:
@@ -453,10 +461,22 @@ async def alu_cover_mixed(dut):
 
 @cocotb.test()
 async def response_bound_window_full(dut):
-    # the response bound of the vsetvli behind a full window is checked by run_program
     env = await start(dut, "response_bound_window_full")
-    env.bound_from_acceptance = True
-    await env.run_program(program.build("window_full"), qemu=True)
+    elf = program.build("window_full")
+    core = await env.run_program(elf, qemu=True)
+
+    # each probe waits in the issue queue behind a divide and fifteen adds
+    failures = []
+    for label in ("probe", "probe_read", "probe_write"):
+        index = next(i for i, entry in enumerate(core.history) if entry.pc == elf.symbols[label])
+        entry, previous = core.history[index], core.history[index - 1]
+        delta = entry.rose - max(entry.accepted, previous.responded)
+        try:
+            env.measure(f"response of {label} after acceptance behind a full window", delta, bound=12)
+        except CheckFailure as error:
+            failures.append(str(error))
+    if failures:
+        raise CheckFailure("; ".join(failures))
 
 
 @cocotb.test()
@@ -630,17 +650,16 @@ async def load_stream_rate(dut):
 async def chain_random(dut):
     env = await start(dut, "chain_random")
     worst = {}
-    for seed in CHAIN_SEEDS:
-        path, pairs = cover_streams.chain_stream(seed)
+    runs = [(seed, "fast", cover_streams.chain_stream) for seed in CHAIN_SEEDS]
+    runs += [(seed, "lat40", streams.chain_head_stream) for seed in streams.CHAIN_HEAD_SEEDS]
+    for seed, profile, maker in runs:
+        env.axi.apply_profile(PROFILES[profile])
+        path, pairs = maker(seed)
         elf = program.build(str(path))
         core = await env.run_program(elf, qemu=True)
         by_pc = {entry.pc: entry for entry in core.history}
         for name, producer_label, consumer_label in pairs:
-            producer = by_pc[elf.symbols[producer_label]]
-            consumer = by_pc[elf.symbols[consumer_label]]
-            if not producer.writes or not consumer.writes:
-                raise CheckFailure(f"seed {seed:#x} {name}: no writes seen on the probes")
-            distance = min(w[0] for w in consumer.writes) - min(w[0] for w in producer.writes)
+            distance = chain_distance(by_pc, elf, producer_label, consumer_label)
             if distance > worst.get(name, (-1,))[0]:
                 worst[name] = (distance, seed, consumer_label)
         await env.reset()

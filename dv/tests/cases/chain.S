@@ -46,6 +46,121 @@ chain_load_producer:
 chain_load_consumer:
   vadd.vv v22, v20, v26
 
+  # every LMUL, with and without an add between, and behind a load at the window head
+  la s2, pattern
+  csrr a4, vxsat
+  vsetvli t0, x0, e8, m1, ta, ma
+pair_m1_producer:
+  vadd.vv v1, v2, v0
+pair_m1_consumer:
+  vsub.vv v0, v1, v1
+  csrr a4, vxsat
+  vsetvli t0, x0, e8, m1, ta, ma
+pair_m1_between_producer:
+  vadd.vv v1, v2, v0
+  vsub.vv v2, v0, v0
+pair_m1_between_consumer:
+  vsub.vv v0, v1, v1
+  csrr a4, vxsat
+  vsetvli t0, x0, e16, m2, ta, ma
+pair_m2_producer:
+  vxor.vv v2, v4, v0
+pair_m2_consumer:
+  vadd.vv v0, v2, v2
+  csrr a4, vxsat
+  vsetvli t0, x0, e16, m2, ta, ma
+pair_m2_between_producer:
+  vxor.vv v2, v4, v0
+  vsub.vv v4, v0, v0
+pair_m2_between_consumer:
+  vadd.vv v0, v2, v2
+  csrr a4, vxsat
+  vsetvli t0, x0, e32, m4, ta, ma
+pair_m4_producer:
+  vmax.vv v4, v8, v0
+pair_m4_consumer:
+  vand.vv v0, v4, v4
+  csrr a4, vxsat
+  vsetvli t0, x0, e32, m4, ta, ma
+pair_m4_between_producer:
+  vmax.vv v4, v8, v0
+  vsub.vv v8, v0, v0
+pair_m4_between_consumer:
+  vand.vv v0, v4, v4
+  csrr a4, vxsat
+  vsetvli t0, x0, e32, m8, ta, ma
+pair_m8_producer:
+  vsaddu.vv v8, v16, v0
+pair_m8_consumer:
+  vor.vv v0, v8, v8
+  csrr a4, vxsat
+  vsetvli t0, x0, e32, m8, ta, ma
+pair_m8_between_producer:
+  vsaddu.vv v8, v16, v0
+  vsub.vv v16, v0, v0
+pair_m8_between_consumer:
+  vor.vv v0, v8, v8
+  csrr a4, vxsat
+  vsetvli t0, x0, e8, m1, ta, ma
+  vle8.v v3, (s2)
+pair_m1_head_producer:
+  vadd.vv v1, v2, v0
+pair_m1_head_consumer:
+  vsub.vv v0, v1, v1
+  csrr a4, vxsat
+  vsetvli t0, x0, e8, m1, ta, ma
+  vle8.v v3, (s2)
+pair_m1_between_head_producer:
+  vadd.vv v1, v2, v0
+  vsub.vv v2, v0, v0
+pair_m1_between_head_consumer:
+  vsub.vv v0, v1, v1
+  csrr a4, vxsat
+  vsetvli t0, x0, e16, m2, ta, ma
+  vle16.v v6, (s2)
+pair_m2_head_producer:
+  vxor.vv v2, v4, v0
+pair_m2_head_consumer:
+  vadd.vv v0, v2, v2
+  csrr a4, vxsat
+  vsetvli t0, x0, e16, m2, ta, ma
+  vle16.v v6, (s2)
+pair_m2_between_head_producer:
+  vxor.vv v2, v4, v0
+  vsub.vv v4, v0, v0
+pair_m2_between_head_consumer:
+  vadd.vv v0, v2, v2
+  csrr a4, vxsat
+  vsetvli t0, x0, e32, m4, ta, ma
+  vle32.v v12, (s2)
+pair_m4_head_producer:
+  vmax.vv v4, v8, v0
+pair_m4_head_consumer:
+  vand.vv v0, v4, v4
+  csrr a4, vxsat
+  vsetvli t0, x0, e32, m4, ta, ma
+  vle32.v v12, (s2)
+pair_m4_between_head_producer:
+  vmax.vv v4, v8, v0
+  vsub.vv v8, v0, v0
+pair_m4_between_head_consumer:
+  vand.vv v0, v4, v4
+  csrr a4, vxsat
+  vsetvli t0, x0, e32, m8, ta, ma
+  vle32.v v24, (s2)
+pair_m8_head_producer:
+  vsaddu.vv v8, v16, v0
+pair_m8_head_consumer:
+  vor.vv v0, v8, v8
+  csrr a4, vxsat
+  vsetvli t0, x0, e32, m8, ta, ma
+  vle32.v v24, (s2)
+pair_m8_between_head_producer:
+  vsaddu.vv v8, v16, v0
+  vsub.vv v16, v0, v0
+pair_m8_between_head_consumer:
+  vor.vv v0, v8, v8
+
   dump_and_exit
 
   case_data
