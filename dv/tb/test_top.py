@@ -33,6 +33,16 @@ KNOWN_ISSUES = {
     "written shadow copies; the dot-product form of the case needs scp_mac",
     "response_bound_window_full": "vset{i}vl{i} and CSR accesses need a window entry, so behind a full window "
     "their response comes 34 to 66 cycles after acceptance",
+    # waiting for scp_mac and scp_rq, whose build flags are clear in this branch
+    **{case: "scp_mac is not built (MAC_BUILT is 0), and the test fails rather than pass on illegal-instruction traps"
+       for case in ("mac_cover_e8", "mac_cover_e16", "mac_cover_e32", "mac_vsmul_most_negative", "random_stream_mac", "dot_numpy",
+                    "random_stream_dot", "dot_trap_first_element", "dot_trap_last_element", "dot_trap_resume_mid_group",
+                    "dot_trap_masked_inactive", "dot_response_full_window", "dot_chain_timing")},
+    **{case: "scp_rq is not built (RQ_BUILT is 0), and the test fails rather than pass on illegal-instruction traps"
+       for case in ("rq_unfused_qemu", "rq_trap_first_element", "rq_trap_last_element", "rq_trap_resume_mid_group",
+                    "rq_trap_consumer_shadowed", "rq_legality")},
+    **{case: "needs both scp_mac and scp_rq, which are not built"
+       for case in ("rq_chain_timing", "rq_accuracy_onnx", "conv_throughput")},
 }
 
 

@@ -1,0 +1,411 @@
+import re
+
+import cocotb
+import numpy as np
+from cocotb.triggers import RisingEdge
+
+import program
+import streams
+from axi_memory import PROFILES
+from core import CheckFailure
+from program import CASES, run_qemu
+from top_tests import built, expect_traps, read_words, start
+from top_tests_release import entry_at, first_write
+
+DUMP_REGISTERS = 32 * 128
+
+
+def require(group, unit):
+    if not built(group):
+        raise CheckFailure(f"{unit} is not built in this configuration of rtl/scp_pkg.sv")
+
+
+async def start_mac(dut, name, profile="fast", resp_ready_pause=0.0, group="GROUP_MAC", unit="scp_mac"):
+    require(group, unit)
+    return await start(dut, name, profile=profile, resp_ready_pause=resp_ready_pause)
+
+
+def response_delay(history, entry, reference):
+    """Cycles from the later of the reference event and the previous response to the response rising."""
+    index = history.index(entry)
+    previous = history[index - 1].responded if index else None
+    return entry.rose - (reference if previous is None else max(reference, previous))
+
+
+def in_flight(core, entry):
+    """Instructions accepted and not yet answered when the response of entry rose."""
+    everyone = core.history + core.discarded
+    return sum(1 for other in everyone if other.accepted <= entry.rose and (other.responded is None or other.responded >= entry.rose))
+
+
+# standard multiply instructions
+
+async def mac_cover(dut, sew):
+    env = await start_mac(dut, f"mac_cover_e{sew}", resp_ready_pause=0.1)
+    path, _ = streams.mac_cover_stream(sew, streams.MAC_COVER_SEEDS[sew])
+    await env.run_program(program.build(str(path)), qemu=True)
+
+
+@cocotb.test()
+async def mac_cover_e8(dut):
+    await mac_cover(dut, 8)
+
+
+@cocotb.test()
+async def mac_cover_e16(dut):
+    await mac_cover(dut, 16)
+
+
+@cocotb.test()
+async def mac_cover_e32(dut):
+    await mac_cover(dut, 32)
+
+
+@cocotb.test()
+async def mac_vsmul_most_negative(dut):
+    env = await start_mac(dut, "mac_vsmul_most_negative")
+    elf = program.build("mac_vsmul")
+    await env.run_program(elf, qemu=True)
+
+    # vv, masked vv, vx, masked vx saturate; the masked case with the value only on inactive elements does not
+    expected = [1, 1, 1, 1, 0] * 3
+    seen = read_words(env, elf.symbols["buffer"], len(expected))
+    if seen != expected:
+        raise CheckFailure(f"vxsat after vsmul of the most negative value at e8, e16, e32: {seen}, expected {expected}")
+
+
+@cocotb.test()
+async def random_stream_mac(dut):
+    env = await start_mac(dut, "random_stream_mac", profile="lat40", resp_ready_pause=0.2)
+    for seed in streams.MAC_STREAM_SEEDS:
+        env.log.info("stream mac seed %#x", seed)
+        await env.run_program(program.build(str(streams.mac_stream(seed))), qemu=True)
+        await env.reset()
+
+
+# dot products
+
+def dot_reference(source, registers):
+    """Run the dot products of a program on a register file with NumPy, with the vtype rules of the program."""
+    regs = np.frombuffer(registers, dtype=np.uint8).copy()
+    scalars = {}
+    vl = vstart = 0
+    tail_agnostic = mask_agnostic = True
+    for line in source.splitlines():
+        line = line.split("#")[0].strip()
+        if match := re.fullmatch(r"li (\w+), (\S+)", line):
+            scalars[match[1]] = int(match[2], 0) & 0xFFFFFFFF
+        elif match := re.fullmatch(r"vsetvli t0, t1, e32, m(\d), (t[au]), (m[au])", line):
+            vl = min(scalars["t1"], 32 * int(match[1]))
+            tail_agnostic, mask_agnostic = match[2] == "ta", match[3] == "ma"
+        elif match := re.fullmatch(r"vmv\.v\.x v(\d+), (\w+)", line):
+            words = regs.view(np.uint32)
+            words[32 * int(match[1]) : 32 * int(match[1]) + vl] = scalars[match[2]]
+        elif match := re.fullmatch(r"csrw vstart, (\w+)", line):
+            vstart = scalars[match[1]]
+        elif match := re.fullmatch(r"SCP_VQDOT(US|U|)_(VV|VX)\((\d+), (\d+), (\w+), ([01])\)", line):
+            kind, form, vd, vs2, source_register, vm = match[1], match[2], int(match[3]), int(match[4]), match[5], int(match[6])
+            a = regs[128 * vs2 : 128 * vs2 + 4 * vl].reshape(vl, 4)
+            if form == "VV":
+                b = regs[128 * int(source_register) : 128 * int(source_register) + 4 * vl].reshape(vl, 4)
+            else:
+                b = np.tile(np.frombuffer(scalars[source_register].to_bytes(4, "little"), np.uint8), (vl, 1))
+            a = a.view(np.int8) if kind in ("", "US") else a
+            b = b.view(np.int8) if kind == "" else b
+            products = (a.astype(np.int64) * b.astype(np.int64)).sum(axis=1)
+            words = regs.view(np.int32)
+            total = words[32 * vd : 32 * vd + vl].astype(np.int64) + products
+            wrapped = ((total + (1 << 31)) % (1 << 32) - (1 << 31)).astype(np.int32)
+            active = [vm or (regs[i // 8] >> (i % 8)) & 1 for i in range(vl)]
+            for index in range(vstart, vl):
+                if active[index]:
+                    words[32 * vd + index] = wrapped[index]
+                elif mask_agnostic:
+                    words[32 * vd + index] = -1
+            if tail_agnostic:
+                words[32 * vd + vl : 32 * vd + 64] = -1
+            vstart = 0
+        elif line.startswith(("SCP_", "v")):
+            raise CheckFailure(f"the NumPy reference cannot run '{line}'")
+    return regs.tobytes()
+
+
+def initial_registers(env, elf):
+    """The registers as init_vregs leaves them: four overlapping 1 KB windows of the pattern."""
+    pattern = env.model_memory.read(elf.symbols["pattern"], 1536)
+    return b"".join(pattern[128 * group : 128 * group + 1024] for group in range(4))
+
+
+@cocotb.test()
+async def dot_numpy(dut):
+    env = await start_mac(dut, "dot_numpy")
+    elf = program.build("dot_numpy")
+    await env.run_program(elf)
+    body = (CASES / "dot_numpy.S").read_text().split("init_vregs", 1)[1].split("dump_and_exit", 1)[0]
+    expected = dot_reference(body, initial_registers(env, elf))
+    seen = env.bus_memory.read(elf.symbols["dump"], DUMP_REGISTERS)
+    if seen != expected:
+        offset = next(i for i in range(DUMP_REGISTERS) if seen[i] != expected[i])
+        register, element = divmod(offset, 128)
+        raise CheckFailure(f"v{register} element {element // 4} differs from NumPy: {seen[offset & ~3 : (offset & ~3) + 4].hex()}, "
+                           f"expected {expected[offset & ~3 : (offset & ~3) + 4].hex()}")
+
+
+@cocotb.test()
+async def random_stream_dot(dut):
+    env = await start_mac(dut, "random_stream_dot", profile="lat40", resp_ready_pause=0.2)
+    for seed in streams.DOT_STREAM_SEEDS:
+        env.log.info("stream dot seed %#x", seed)
+        await env.run_program(program.build(str(streams.dot_stream(seed))))
+        await env.reset()
+
+
+async def dot_trap(dut, name, defines, fault):
+    env = await start_mac(dut, name, profile="lat40")
+    elf = program.build("dot_trap", defines)
+    core = await env.run_program(elf)
+    expect_traps(env, elf, [("dot", 25, 0, fault)])
+
+    # the EG with the first offending element bounds the trap response
+    dot = entry_at(core.history, elf, "dot")
+    writes = sorted(write[0] for write in dot.writes)
+    env.measure(f"dot trap at element {fault}, response after the offending EG", response_delay(core.history, dot, writes[fault // 8]), bound=12)
+    return env, core
+
+
+@cocotb.test()
+async def dot_trap_first_element(dut):
+    await dot_trap(dut, "dot_trap_first_element", ["FAULT_INDEX=0"], 0)
+
+
+@cocotb.test()
+async def dot_trap_last_element(dut):
+    await dot_trap(dut, "dot_trap_last_element", ["FAULT_INDEX=255"], 255)
+
+
+@cocotb.test()
+async def dot_trap_resume_mid_group(dut):
+    await dot_trap(dut, "dot_trap_resume_mid_group", ["FAULT_INDEX=13"], 13)
+
+
+@cocotb.test()
+async def dot_trap_masked_inactive(dut):
+    # element 5 overflows first but is masked off, so the trap is at element 77
+    await dot_trap(dut, "dot_trap_masked_inactive", ["FAULT_INDEX=77", "INACTIVE_INDEX=5", "MASKED"], 77)
+
+
+@cocotb.test()
+async def dot_response_full_window(dut):
+    env = await start_mac(dut, "dot_response_full_window")
+    elf = program.build("dot_response")
+    core = await env.run_program(elf)
+    expect_traps(env, elf, [("dot_trap", 25, 0, 255)])
+    failures = []
+    for label in ("dot_clear", "dot_trap"):
+        dot = entry_at(core.history, elf, label)
+        count = in_flight(core, dot)
+        delay = response_delay(core.history, dot, max(write[0] for write in dot.writes))
+        env.log.info("%s: %d instructions in flight when the response rose", label, count)
+        if count < 16:
+            failures.append(f"{label}: only {count} instructions in flight, so the window was not full")
+        try:
+            env.measure(f"{label} response after its last EG", delay, bound=12)
+        except CheckFailure as error:
+            failures.append(str(error))
+    if failures:
+        raise CheckFailure("; ".join(failures))
+
+
+@cocotb.test()
+async def dot_chain_timing(dut):
+    env = await start_mac(dut, "dot_chain_timing", profile="lat40")
+    elf = program.build("dot_chain")
+    core = await env.run_program(elf)
+    failures = []
+    for producer_label, consumer_label in (("load_producer", "dot_after_load"), ("alu_producer", "dot_after_alu")):
+        producer = entry_at(core.history, elf, producer_label)
+        consumer = entry_at(core.history, elf, consumer_label)
+        env.measure(f"{consumer_label}, first EG after the producer's first", first_write(consumer) - first_write(producer))
+        if first_write(consumer) >= max(write[0] for write in producer.writes):
+            failures.append(f"{consumer_label} wrote its first EG after {producer_label} had finished, so it did not chain by EG")
+
+    # four dot products of 16 EGs on one accumulator group, one EG per cycle
+    start_pc = elf.symbols["back_to_back"]
+    cycles = sorted(write[0] for entry in core.history if start_pc <= entry.pc < start_pc + 16 for write in entry.writes)
+    if len(cycles) != 64:
+        failures.append(f"the back-to-back dot products wrote {len(cycles)} EGs, expected 64")
+    else:
+        span = cycles[-1] - cycles[0] + 1
+        try:
+            env.measure("four back-to-back vqdot at LMUL 4, cycles for 64 EGs", span, bound=64)
+        except CheckFailure as error:
+            failures.append(str(error))
+    if failures:
+        raise CheckFailure("; ".join(failures))
+
+
+# fused requantize
+
+@cocotb.test()
+async def rq_unfused_qemu(dut):
+    env = await start_mac(dut, "rq_unfused_qemu", group="GROUP_RQ", unit="scp_rq")
+    fused = program.build("rq_unfused")
+    core = await env.run_program(fused)
+
+    # the outputs and vxsat of each case come first in the output, ahead of the register dump
+    code, output = run_qemu(program.build("rq_unfused", ["UNFUSED"]))
+    seen = bytes(core.iss.stdout[:1300])
+    if code != 0 or output[:1300] != seen:
+        offset = next((i for i in range(1300) if i >= len(output) or output[i] != seen[i]), None)
+        raise CheckFailure(f"fused requantize differs from the unfused sequence on QEMU (exit {code}) at result byte {offset}")
+
+
+async def rq_trap(dut, name, defines, fault):
+    env = await start_mac(dut, name, profile="lat40", group="GROUP_RQ", unit="scp_rq")
+    elf = program.build("rq_trap", defines)
+    core = await env.run_program(elf)
+    expect_traps(env, elf, [("requantize", 24, 0, fault)])
+    requantize = entry_at(core.history, elf, "requantize")
+    writes = sorted(write[0] for write in requantize.writes)
+    env.measure(f"requantize trap at element {fault}, response after the offending EG", response_delay(core.history, requantize, writes[fault // 32]), bound=12)
+    return env, core, elf
+
+
+@cocotb.test()
+async def rq_trap_first_element(dut):
+    await rq_trap(dut, "rq_trap_first_element", ["LMUL=4", "FAULT_INDEX=0"], 0)
+
+
+@cocotb.test()
+async def rq_trap_last_element(dut):
+    await rq_trap(dut, "rq_trap_last_element", ["LMUL=4", "FAULT_INDEX=127"], 127)
+
+
+@cocotb.test()
+async def rq_trap_resume_mid_group(dut):
+    await rq_trap(dut, "rq_trap_resume_mid_group", ["LMUL=4", "FAULT_INDEX=45"], 45)
+
+
+@cocotb.test()
+async def rq_trap_consumer_shadowed(dut):
+    env, core, elf = await rq_trap(dut, "rq_trap_consumer_shadowed", ["LMUL=8", "FAULT_INDEX=255", "CONSUMER"], 255)
+    trap_cycle = core.trap_cycles[0]
+    shadowed = [entry for entry in core.discarded if any(write[0] < trap_cycle for write in entry.writes)]
+    if not shadowed:
+        raise CheckFailure("no younger instruction wrote a shadow copy before the trap, so the case was not reached")
+    env.log.info("%d discarded instructions had written shadow copies", len(shadowed))
+
+
+@cocotb.test()
+async def rq_legality(dut):
+    env = await start_mac(dut, "rq_legality", group="GROUP_RQ", unit="scp_rq")
+    elf = program.build("rq_legality")
+    await env.run_program(elf)
+    labels = sorted((address, name) for name, address in elf.symbols.items() if name.startswith("illegal_"))
+    expect_traps(env, elf, [(name, 2, None, None) for _, name in labels])
+
+
+@cocotb.test()
+async def rq_chain_timing(dut):
+    env = await start_mac(dut, "rq_chain_timing", group="GROUP_RQ", unit="scp_rq")
+    require("GROUP_MAC", "scp_mac")
+    elf = program.build("rq_chain")
+    core = await env.run_program(elf)
+    dot = entry_at(core.history, elf, "dot")
+    requantize = entry_at(core.history, elf, "requantize")
+    env.measure("requantize first EG after the feeding vqdot's first EG", first_write(requantize) - first_write(dot), bound=9)
+
+
+# the convolution loop
+
+def check_generated(name):
+    text, inputs = streams.conv_source(*streams.CONV_PROGRAMS[name])
+    if (CASES / f"{name}.S").read_text() != text:
+        raise CheckFailure(f"dv/tests/cases/{name}.S is not what dv/tb/streams.py generates; run python3 dv/tb/streams.py")
+    return inputs
+
+
+def onnx_qlinear_matmul(inputs):
+    """onnxruntime's QLinearMatMul of the loop's inputs with per-channel weight scales."""
+    import onnxruntime
+    from onnx import TensorProto, helper, numpy_helper
+
+    activations = inputs.activations
+    outputs = inputs.weights.shape[1]
+    types = {np.dtype(np.int8): TensorProto.INT8, np.dtype(np.uint8): TensorProto.UINT8}
+    constants = [
+        numpy_helper.from_array(np.array(inputs.a_scale, np.float32), "a_scale"),
+        numpy_helper.from_array(np.array(0, activations.dtype), "a_zero_point"),
+        numpy_helper.from_array(inputs.weights, "b"),
+        numpy_helper.from_array(inputs.b_scale, "b_scale"),
+        numpy_helper.from_array(np.zeros(outputs, np.int8), "b_zero_point"),
+        numpy_helper.from_array(np.array(inputs.y_scale, np.float32), "y_scale"),
+        numpy_helper.from_array(np.array(inputs.y_zero_point, np.int8), "y_zero_point"),
+    ]
+    names = ["a", "a_scale", "a_zero_point", "b", "b_scale", "b_zero_point", "y_scale", "y_zero_point"]
+    node = helper.make_node("QLinearMatMul", names, ["y"])
+    graph = helper.make_graph(
+        [node],
+        "requantize",
+        [helper.make_tensor_value_info("a", types[activations.dtype], list(activations.shape))],
+        [helper.make_tensor_value_info("y", TensorProto.INT8, [activations.shape[0], outputs])],
+        constants,
+    )
+    model = helper.make_model(graph, opset_imports=[helper.make_opsetid("", 13)])
+    model.ir_version = 8
+    session = onnxruntime.InferenceSession(model.SerializeToString(), providers=["CPUExecutionProvider"])
+    return session.run(None, {"a": activations})[0]
+
+
+@cocotb.test()
+async def rq_accuracy_onnx(dut):
+    env = await start_mac(dut, "rq_accuracy_onnx", group="GROUP_RQ", unit="scp_rq")
+    require("GROUP_MAC", "scp_mac")
+    inputs = check_generated("rq_accuracy")
+    elf = program.build("rq_accuracy")
+    await env.run_program(elf)
+    count = streams.CONV_PIXELS * streams.CONV_OUTPUTS
+    seen = np.frombuffer(env.bus_memory.read(elf.symbols["outputs"], count), np.int8).reshape(streams.CONV_PIXELS, -1)
+    expected = onnx_qlinear_matmul(inputs)
+    error = np.abs(seen.astype(np.int32) - expected.astype(np.int32))
+    for pixel, channel in zip(*np.nonzero(error > 1)):
+        env.log.info("miss at pixel %d channel %d: unit %d, onnxruntime %d", pixel, channel, seen[pixel, channel], expected[pixel, channel])
+    share = float(np.mean(error <= 1))
+    env.log.info("measure requantize within one LSB of onnxruntime: %.4f of %d outputs (%d exact)", share, count, int(np.sum(error == 0)))
+    if share < 0.999:
+        raise CheckFailure(f"{share:.4f} of outputs within one LSB of onnxruntime, target 0.999")
+
+
+@cocotb.test()
+async def conv_throughput(dut):
+    env = await start_mac(dut, "conv_throughput", profile="steady40", group="GROUP_RQ", unit="scp_rq")
+    require("GROUP_MAC", "scp_mac")
+    check_generated("conv_loop")
+    responses = []
+
+    async def watch_b():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.axi_bvalid.value) and int(dut.axi_bready.value):
+                responses.append(env.cycle)
+
+    cocotb.start_soon(watch_b())
+    macs = streams.CONV_PIXELS * streams.CONV_CHANNELS * streams.CONV_OUTPUTS
+    use = {}
+    for setting, defines in (("clear", []), ("set", ["TRAPS"])):
+        env.axi.apply_profile(PROFILES["steady40"])
+        elf = program.build("conv_loop", defines)
+        responses.clear()
+        core = await env.run_program(elf)
+
+        # the loop stores one 4-beat burst per pixel, ahead of the register dump
+        first = entry_at(core.history, elf, "loop_start").accepted
+        stores = [cycle for cycle in responses if cycle > first]
+        if len(stores) < streams.CONV_PIXELS:
+            raise CheckFailure(f"{len(stores)} B responses after the loop started, expected at least {streams.CONV_PIXELS}")
+        cycles = stores[streams.CONV_PIXELS - 1] - first + 1
+        use[setting] = macs / (32 * cycles)
+        env.log.info("measure convolution loop with trap enables %s: %d cycles, MAC use %.3f (target 0.85 with them clear)", setting, cycles, use[setting])
+        await env.reset()
+    if use["clear"] < 0.85:
+        raise CheckFailure(f"MAC use {use['clear']:.3f} with trap enables clear ({use['set']:.3f} with them set), target 0.85")
