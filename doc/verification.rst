@@ -75,7 +75,8 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - pass
    * - Chaining
      - ``alu_chain_timing``, ``chain_random`` (ALU and load producers, LMUL 1 to 8, random registers,
-       with and without an instruction between, three-deep chains)
+       with and without an instruction between, behind a load of 40-cycle latency at the window head,
+       three-deep chains)
      - fail, known issue
    * - Memory and AXI
      - ``memory_latency_0``, ``memory_latency_40``, ``memory_latency_100``, ``memory_backpressure``,
@@ -93,14 +94,21 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - ``trap_consumer_shadowed``
      - fail, known issue
    * - Shadow slots and release
-     - ``slots_full_widening``, ``slots_full_load``, ``release_after_readers``,
-       ``release_store_backpressure``, ``release_trap_kills_reader``
+     - ``slots_full_widening``, ``slots_full_load``, ``slots_full_divide_load100`` (an 8-register
+       destination behind a divide and behind a load at 100 cycles), ``release_after_readers``,
+       ``release_store_backpressure``, ``release_trap_kills_reader``, ``release_ff_tail`` (a
+       fault-only-first load keeps its old tail while younger instructions allocate),
+       ``release_resume_prestart`` (a load resumed from vstart 16 with a reused tag keeps its prestart
+       elements), ``release_long_divide``, ``release_rollback_same_cycle`` (kills swept across the cycle
+       in which a superseded register becomes releasable), ``kill_reallocate_earliest`` (the handler's
+       first instruction takes the registers of a killed writer that was still writing)
      - pass
    * - CSR ordering and responses
      - ``csr_order``, ``vxsat_order``, ``reduction_and_vl_zero``
      - pass
    * - Response bound behind a full window
-     - ``response_bound_window_full``
+     - ``response_bound_window_full`` (a ``vsetvli``, a CSR read and a CSR write, each behind a divide
+       and 15 adds, held to 12 cycles after acceptance)
      - fail, known issue
    * - Reset
      - ``reset_mid_traffic``, ``reset_then_load`` (a load in the first cycle after reset)
@@ -108,6 +116,28 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
    * - Custom instructions
      - ``custom_legality``, ``dot_overflow_trap``, ``requantize_saturation_trap``
      - pass, with cause 2 until ``scp_mac`` and ``scp_rq`` are built
+   * - Integer multiply
+     - ``mac_cover_e8``, ``mac_cover_e16``, ``mac_cover_e32`` (every standard multiply instruction, .vv
+       and .vx, LMUL 1 to 8, masked and unmasked, all policies and vxrm modes, vstart inside a group,
+       against the model and QEMU), ``mac_vsmul_most_negative`` (at every SEW, masked and unmasked),
+       ``random_stream_mac``
+     - fail, known issue
+   * - Dot product
+     - ``dot_numpy`` (every form against NumPy, the most negative byte by itself in every form),
+       ``random_stream_dot``, ``dot_trap_first_element``, ``dot_trap_last_element`` (LMUL 8),
+       ``dot_trap_resume_mid_group``, ``dot_trap_masked_inactive``, ``dot_response_full_window``,
+       ``dot_chain_timing`` (behind a load and an ALU producer, four back to back at LMUL 4)
+     - fail, known issue
+   * - Fused requantize
+     - ``rq_unfused_qemu`` (against the five-instruction sequence on QEMU, LMUL 1 to 8, every vxrm
+       mode, masked and unmasked), ``rq_trap_first_element``, ``rq_trap_last_element``,
+       ``rq_trap_resume_mid_group``, ``rq_trap_consumer_shadowed``, ``rq_legality`` (every reserved
+       encoding and register-group rule), ``rq_chain_timing``, ``rq_accuracy_onnx``
+     - fail, known issue
+   * - Convolution loop
+     - ``conv_throughput`` (the 1x1 convolution at 40-cycle memory latency, with the trap enables clear
+       and set)
+     - fail, known issue
 
 The test plan's cover points are SVA ``cover property`` statements in ``dv/tb/tb_top.sv`` on the
 ports and the two documented probes: a trap response of each cause, a trap while another instruction is
@@ -170,19 +200,20 @@ The figures below were measured by ``make test`` (the test named in the last col
      - Test
    * - Dependent ALU instruction, first EG written after its producer's first EG
      - 3 cycles
-     - 2 cycles for ALU producers at LMUL 1 to 4, with and without an instruction between, and in
-       three-deep chains, and at LMUL 8 back to back; 2 to 3 cycles for load producers at LMUL 1 and 2.
-       Missed: 64 to 70 cycles at LMUL 8 with an instruction between, 4 cycles for a load producer at
-       LMUL 4 with an instruction between, 17 cycles at LMUL 2 when the free pool is exhausted
+     - 2 cycles for ALU producers at LMUL 1 to 4, with and without an instruction between, behind a
+       load at the window head, and in three-deep chains, and at LMUL 8 back to back; 2 to 3 cycles for
+       load producers at LMUL 1 and 2. Missed: 64 to 70 cycles at LMUL 8 with an instruction between,
+       92 to 95 behind a load at the window head and 132 with both, 4 cycles for a load producer at
+       LMUL 4 with an instruction between, 17 to 33 cycles at LMUL 2 when the free pool is exhausted
      - ``chain_random``, ``alu_chain_timing``
    * - Fused requantize, first EG written after the dot product that feeds it
      - 9 cycles
-     - not measured, ``scp_rq`` not built
-     -
+     - not measured, ``scp_mac`` and ``scp_rq`` not built
+     - ``rq_chain_timing``
    * - MAC use in the 1x1 convolution loop, 64 channels, LMUL 4, 40-cycle memory
      - 85% of 32 MACs per cycle
-     - not measured, ``scp_mac`` not built
-     -
+     - not measured, ``scp_mac`` and ``scp_rq`` not built
+     - ``conv_throughput``
    * - Clear-or-trap response after the last element group (or the previous response)
      - 12 cycles
      - at most 4 cycles in every test
@@ -193,8 +224,8 @@ The figures below were measured by ``make test`` (the test named in the last col
      - every trap test
    * - Fused requantize within one LSB of onnxruntime QLinearMatMul
      - 99.9% of outputs
-     - not measured, ``scp_rq`` not built
-     -
+     - not measured, ``scp_mac`` and ``scp_rq`` not built
+     - ``rq_accuracy_onnx``
    * - Unit-stride load stream at 40-cycle memory latency
      - 1 beat per cycle
      - 0.868 beats per cycle at LMUL 4, 0.668 at LMUL 8
@@ -255,17 +286,32 @@ This is the one list of failing tests, missed targets, features not yet built an
      - The other mask instructions answer with an illegal-instruction trap.
    * - Strided, indexed and segment accesses are not built.
      - They answer with an illegal-instruction trap.
-   * - Chaining misses 3 cycles when the free pool runs short (``alu_chain_timing``, ``chain_random``).
+   * - Chaining misses 3 cycles when the free pool runs short (``alu_chain_timing``, ``chain_random``),
+       at LMUL 8 by 64 to 132 cycles.
      - A superseded register returns to the pool only at in-order retirement, so a load or divide at
        the window head holds every younger superseded register and a dependent instruction waits in
        rename. At LMUL 8 an instruction between producer and consumer needs 24 registers against 16
        shadow slots. Releasing at the reads-done pointer once the register's own writer has finished
        would remove the first cause; the load path also reports its last read only at its last write.
    * - The response bound counted from acceptance fails for ``vset{i}vl{i}`` and CSR accesses behind a
-       full window (``response_bound_window_full``, 34 cycles).
+       full window (``response_bound_window_full``, 34 to 66 cycles).
      - These instructions take a window entry to keep responses in order, and the window may be full
        of older non-trappable instructions behind a divide. Other tests measure this bound without
        enforcing it.
+   * - The multiply, dot-product, requantize and convolution tests fail (``mac_cover_e8``,
+       ``mac_cover_e16``, ``mac_cover_e32``, ``mac_vsmul_most_negative``, ``random_stream_mac``,
+       ``dot_numpy``, ``random_stream_dot``, ``dot_trap_first_element``, ``dot_trap_last_element``,
+       ``dot_trap_resume_mid_group``, ``dot_trap_masked_inactive``, ``dot_response_full_window``,
+       ``dot_chain_timing``, ``rq_unfused_qemu``, ``rq_trap_first_element``, ``rq_trap_last_element``,
+       ``rq_trap_resume_mid_group``, ``rq_trap_consumer_shadowed``, ``rq_legality``,
+       ``rq_chain_timing``, ``rq_accuracy_onnx``, ``conv_throughput``).
+     - ``scp_mac`` and ``scp_rq`` are not built. Each of these tests fails when its unit's build flag
+       is clear, because an illegal-instruction trap on both sides would prove nothing.
+   * - A long reader holds back the release of registers superseded by younger instructions
+       (``release_long_divide``: the third of three LMUL 4 adds behind an LMUL 8 divide waits 1,134
+       cycles for a register).
+     - The reads-done pointer is in order, so it waits for the divide's last read. This is a stated
+       limitation, so the test checks the results and a bound of 4,000 cycles only.
    * - ``trap_consumer_shadowed`` fails.
      - A faulting load traps before it writes any EG, so no younger consumer can have written shadow
        copies. The dot-product form of the case needs ``scp_mac``.
