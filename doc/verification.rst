@@ -306,15 +306,16 @@ This is the one list of failing tests, missed targets, features not yet built an
        ``rq_trap_resume_mid_group``, ``rq_trap_consumer_shadowed``, ``rq_legality``,
        ``rq_chain_timing``, ``rq_accuracy_onnx``, ``conv_throughput``).
      - ``scp_mac`` and ``scp_rq`` are not built. Each of these tests fails when its unit's build flag
-       is clear, because an illegal-instruction trap on both sides would prove nothing.
+       is clear, because an illegal-instruction trap on both sides would prove nothing, and
+       ``dv/tb/test_top.py`` marks it as an expected failure only while that flag is clear.
    * - A long reader holds back the release of registers superseded by younger instructions
        (``release_long_divide``: the third of three LMUL 4 adds behind an LMUL 8 divide waits 1,134
        cycles for a register).
      - The reads-done pointer is in order, so it waits for the divide's last read. This is a stated
        limitation, so the test checks the results and a bound of 4,000 cycles only.
-   * - ``trap_consumer_shadowed`` fails.
+   * - ``trap_consumer_shadowed`` fails while ``scp_mac`` is not built.
      - A faulting load traps before it writes any EG, so no younger consumer can have written shadow
-       copies. The dot-product form of the case needs ``scp_mac``.
+       copies. The test uses the dot-product form once ``scp_mac`` is built.
    * - The unit-stride load stream reaches 0.868 beats per cycle at LMUL 4 and 0.668 at LMUL 8, against
        one beat per cycle (``load_stream_rate``).
      - Each load renames its whole destination group, so the 16 shadow slots hold the destinations of

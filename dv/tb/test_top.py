@@ -29,21 +29,37 @@ KNOWN_ISSUES = {
     "dependent instruction waits in rename behind a load at the window head (95 cycles) or an instruction between (64)",
     "chain_random": "as alu_chain_timing; at LMUL 8 an instruction between producer and consumer makes "
     "24 registers needed against 16 shadow slots, and a load at the window head holds them all",
-    "trap_consumer_shadowed": "a faulting load traps before it writes, so no younger consumer can have "
-    "written shadow copies; the dot-product form of the case needs scp_mac",
     "response_bound_window_full": "vset{i}vl{i} and CSR accesses need a window entry, so behind a full window "
     "their response comes 34 to 66 cycles after acceptance",
-    # waiting for scp_mac and scp_rq, whose build flags are clear in this branch
-    **{case: "scp_mac is not built (MAC_BUILT is 0), and the test fails rather than pass on illegal-instruction traps"
-       for case in ("mac_cover_e8", "mac_cover_e16", "mac_cover_e32", "mac_vsmul_most_negative", "random_stream_mac", "dot_numpy",
-                    "random_stream_dot", "dot_trap_first_element", "dot_trap_last_element", "dot_trap_resume_mid_group",
-                    "dot_trap_masked_inactive", "dot_response_full_window", "dot_chain_timing")},
-    **{case: "scp_rq is not built (RQ_BUILT is 0), and the test fails rather than pass on illegal-instruction traps"
-       for case in ("rq_unfused_qemu", "rq_trap_first_element", "rq_trap_last_element", "rq_trap_resume_mid_group",
-                    "rq_trap_consumer_shadowed", "rq_legality")},
-    **{case: "needs both scp_mac and scp_rq, which are not built"
-       for case in ("rq_chain_timing", "rq_accuracy_onnx", "conv_throughput")},
 }
+
+
+# cases that need units behind build flags, known issues only while a flag is clear
+NEEDS_UNITS = {
+    **dict.fromkeys(
+        ("mac_cover_e8", "mac_cover_e16", "mac_cover_e32", "mac_vsmul_most_negative", "random_stream_mac", "dot_numpy",
+         "random_stream_dot", "dot_trap_first_element", "dot_trap_last_element", "dot_trap_resume_mid_group",
+         "dot_trap_masked_inactive", "dot_response_full_window", "dot_chain_timing", "trap_consumer_shadowed"),
+        ("mac",),
+    ),
+    **dict.fromkeys(
+        ("rq_unfused_qemu", "rq_trap_first_element", "rq_trap_last_element", "rq_trap_resume_mid_group",
+         "rq_trap_consumer_shadowed", "rq_legality"),
+        ("rq",),
+    ),
+    **dict.fromkeys(("rq_chain_timing", "rq_accuracy_onnx", "conv_throughput"), ("mac", "rq")),
+}
+
+
+def known_issue(case):
+    from env import unbuilt_groups
+
+    if case in KNOWN_ISSUES:
+        return KNOWN_ISSUES[case]
+    missing = [f"scp_{group}" for group in NEEDS_UNITS.get(case, ()) if group in unbuilt_groups()]
+    if missing:
+        return f"{' and '.join(missing)} not built, and the test fails rather than pass on illegal-instruction traps"
+    return None
 
 
 @pytest.fixture(scope="session")
@@ -69,8 +85,8 @@ def simulator():
 @pytest.mark.parametrize(
     "module, case",
     [
-        pytest.param(module, case, id=case, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[case]))
-        if case in KNOWN_ISSUES
+        pytest.param(module, case, id=case, marks=pytest.mark.xfail(strict=True, reason=known_issue(case)))
+        if known_issue(case)
         else pytest.param(module, case, id=case)
         for module, case in CASES
     ],
