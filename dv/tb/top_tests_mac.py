@@ -231,7 +231,7 @@ async def dot_chain_timing(dut):
 
     # four dot products of 16 EGs on one accumulator group, one EG per cycle
     start_pc = elf.symbols["back_to_back"]
-    cycles = sorted(write[0] for entry in core.history if start_pc <= entry.pc < start_pc + 16 for write in entry.writes)
+    cycles = sorted(write[0] for entry in core.history if entry.pc is not None and start_pc <= entry.pc < start_pc + 16 for write in entry.writes)
     if len(cycles) != 64:
         failures.append(f"the back-to-back dot products wrote {len(cycles)} EGs, expected 64")
     else:
