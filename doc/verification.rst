@@ -132,7 +132,8 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - ``rq_unfused_qemu`` (against the five-instruction sequence on QEMU, LMUL 1 to 8, every vxrm
        mode, masked and unmasked), ``rq_trap_first_element``, ``rq_trap_last_element``,
        ``rq_trap_resume_mid_group``, ``rq_trap_consumer_shadowed``, ``rq_legality`` (every reserved
-       encoding and register-group rule), ``rq_chain_timing``, ``rq_accuracy_onnx``
+       encoding and register-group rule), ``rq_chain_timing``, ``rq_accuracy_onnx``,
+       ``random_stream_rq``
      - fail, known issue
    * - Convolution loop
      - ``conv_throughput`` (the 1x1 convolution at 40-cycle memory latency, with the trap enables clear
@@ -304,7 +305,7 @@ This is the one list of failing tests, missed targets, features not yet built an
        ``dot_trap_resume_mid_group``, ``dot_trap_masked_inactive``, ``dot_response_full_window``,
        ``dot_chain_timing``, ``rq_unfused_qemu``, ``rq_trap_first_element``, ``rq_trap_last_element``,
        ``rq_trap_resume_mid_group``, ``rq_trap_consumer_shadowed``, ``rq_legality``,
-       ``rq_chain_timing``, ``rq_accuracy_onnx``, ``conv_throughput``).
+       ``rq_chain_timing``, ``rq_accuracy_onnx``, ``random_stream_rq``, ``conv_throughput``).
      - ``scp_mac`` and ``scp_rq`` are not built. Each of these tests fails when its unit's build flag
        is clear, because an illegal-instruction trap on both sides would prove nothing, and
        ``dv/tb/test_top.py`` marks it as an expected failure only while that flag is clear.

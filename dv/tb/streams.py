@@ -240,6 +240,7 @@ def chain_head_stream(seed):
 MAC_COVER_SEEDS = {8: 0x3AC0_0008, 16: 0x3AC0_0016, 32: 0x3AC0_0032}
 MAC_STREAM_SEEDS = [0x3AC0_0101, 0x3AC0_0102]
 DOT_STREAM_SEEDS = [0xD070_0001, 0xD070_0002]
+RQ_STREAM_SEEDS = [0x5C00_0001, 0x5C00_0002]
 
 
 def mac_entries(sew):
@@ -338,9 +339,10 @@ def mac_stream(seed, length=60):
     return writer.write()
 
 
-def dot_stream(seed, length=50):
-    """Dot products at e32 mixed with ALU instructions that feed and read the accumulators."""
-    writer = StreamWriter(seed, f"dot_{seed:08x}")
+def dot_stream(seed, length=50, requantize=False):
+    """Dot products at e32 mixed with ALU instructions that feed and read the accumulators, and with
+    requantize a scp.vrq of the accumulators now and then."""
+    writer = StreamWriter(seed, f"{'rq' if requantize else 'dot'}_{seed:08x}")
     writer.scalars()
     rng = writer.random
     dots = [entry for entry in isa.ENTRIES if entry.form == "qdot"]
@@ -352,16 +354,36 @@ def dot_stream(seed, length=50):
             writer.lmul, writer.sew = LMUL_VALUES[lmul], 32
             writer.emit(f"li t1, {avl}")
             writer.emit(f"vsetvli t0, t1, e32, {lmul}, {rng.choice(['ta', 'tu'])}, {rng.choice(['ma', 'mu'])}")
-        if rng.random() < 0.4:
+            writer.emit(f"csrwi vxrm, {rng.randrange(4)}")
+        roll = rng.random()
+        if roll < 0.4:
             writer.alu()
-            continue
-        entry = rng.choice(dots)
-        single = max(1, int(writer.lmul))
-        operands = {"vd": writer.register(single), "vs2": writer.register(single), "vs1": writer.register(single)}
-        operands["rs1"] = rng.choice(SCALAR_SOURCES)
-        masked = rng.random() < 0.3
-        writer.emit(asm.text(entry.mnemonic, *[operands[name] for name in entry.syntax], vm=0 if masked else 1))
+        elif requantize and roll < 0.6:
+            writer.emit(requantize_text(rng, int(writer.lmul)))
+        else:
+            entry = rng.choice(dots)
+            single = max(1, int(writer.lmul))
+            operands = {"vd": writer.register(single), "vs2": writer.register(single), "vs1": writer.register(single)}
+            operands["rs1"] = rng.choice(SCALAR_SOURCES)
+            masked = rng.random() < 0.3
+            writer.emit(asm.text(entry.mnemonic, *[operands[name] for name in entry.syntax], vm=0 if masked else 1))
     return writer.write()
+
+
+def requantize_text(rng, lmul):
+    """A legal scp.vrq at this LMUL: vs1 and its shift group clear of vd, vd meeting vs2 only at its lowest register."""
+    outputs = max(1, lmul // 4)
+    while True:
+        vs2 = rng.randrange(0, 32, lmul)
+        vs1 = rng.randrange(0, 32 - lmul, lmul)
+        vd = rng.randrange(0, 32, outputs)
+        masked = rng.random() < 0.3
+        destination = set(range(vd, vd + outputs))
+        if destination & set(range(vs1, vs1 + 2 * lmul)) or (masked and vd == 0):
+            continue
+        if destination & set(range(vs2 + 1, vs2 + lmul)):
+            continue
+        return f".word {asm.vrq(vd, vs2, vs1, rng.choice(SCALAR_SOURCES), vm=0 if masked else 1):#010x}"
 
 
 CONV_SEEDS = {"accuracy": 0x0A11_0001, "throughput": 0x7C0F_0001}

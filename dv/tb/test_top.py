@@ -47,7 +47,7 @@ NEEDS_UNITS = {
          "rq_trap_consumer_shadowed", "rq_legality"),
         ("rq",),
     ),
-    **dict.fromkeys(("rq_chain_timing", "rq_accuracy_onnx", "conv_throughput"), ("mac", "rq")),
+    **dict.fromkeys(("rq_chain_timing", "rq_accuracy_onnx", "conv_throughput", "random_stream_rq"), ("mac", "rq")),
 }
 
 

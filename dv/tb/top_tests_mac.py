@@ -160,6 +160,16 @@ async def random_stream_dot(dut):
         await env.reset()
 
 
+@cocotb.test()
+async def random_stream_rq(dut):
+    env = await start_mac(dut, "random_stream_rq", profile="lat40", resp_ready_pause=0.2, group="GROUP_RQ", unit="scp_rq")
+    require("GROUP_MAC", "scp_mac")
+    for seed in streams.RQ_STREAM_SEEDS:
+        env.log.info("stream requantize seed %#x", seed)
+        await env.run_program(program.build(str(streams.dot_stream(seed, requantize=True))))
+        await env.reset()
+
+
 async def dot_trap(dut, name, defines, fault):
     env = await start_mac(dut, name, profile="lat40")
     elf = program.build("dot_trap", defines)
