@@ -392,6 +392,7 @@ CONV_CHANNELS = 64
 CONV_OUTPUTS = 128
 CONV_LEAD = 3
 WEIGHT_POINTERS = ["t0", "t1", "t2", "s0", "s1", "a1", "a2", "a3", "a4", "a5", "a6", "a7", "s2", "s3", "s4", "s5"]
+ACTIVATION_REGISTERS = ["s6", "s9", "s10", "s11", "t3", "t4", "t5", "t6"]
 
 
 class ConvInputs:
@@ -432,11 +433,11 @@ def conv_source(seed, dot, signed_activations, headroom):
     macro = {"vqdot": "SCP_VQDOT_VX", "vqdotus": "SCP_VQDOTUS_VX"}[dot]
     quads = CONV_CHANNELS // 4
     text = ['#include "case.h"', "", "  .text", "  .globl _start", "_start:", "  init_vregs"]
-    text += ["#ifdef TRAPS", "  li t3, SCP_SCPTRAP_RQSAT | SCP_SCPTRAP_DOTOVF", "  csrw SCP_CSR_SCPTRAP, t3", "#endif"]
-    text += ["  csrwi vxrm, 0", f"  li t3, {CONV_OUTPUTS}", "  vsetvli x0, t3, e32, m4, ta, ma"]
-    text += ["  la t3, multipliers", "  vle32.v v0, (t3)", "  la t3, shifts", "  vle32.v v4, (t3)"]
+    text += ["#ifdef TRAPS", "  li a0, SCP_SCPTRAP_RQSAT | SCP_SCPTRAP_DOTOVF", "  csrw SCP_CSR_SCPTRAP, a0", "#endif"]
+    text += ["  csrwi vxrm, 0", f"  li a0, {CONV_OUTPUTS}", "  vsetvli x0, a0, e32, m4, ta, ma"]
+    text += ["  la a0, multipliers", "  vle32.v v0, (a0)", "  la a0, shifts", "  vle32.v v4, (a0)"]
     text += [f"  la {pointer}, weights + {512 * quad}" for quad, pointer in enumerate(WEIGHT_POINTERS)]
-    text += ["  la s7, outputs", f"  li s8, {inputs.y_zero_point}", "  csrr t3, vxsat", ""]
+    text += ["  la s7, outputs", f"  li s8, {inputs.y_zero_point}", "  csrr a0, vxsat", ""]
 
     def load(index):
         return f"  vle32.v v{16 + 4 * (index % 4)}, ({WEIGHT_POINTERS[index % quads]})"
@@ -450,11 +451,17 @@ def conv_source(seed, dot, signed_activations, headroom):
             text += ["", f"  # pixel {pixel}", "  vmv.v.i v8, 0"]
         if index + CONV_LEAD < total:
             text.append(load(index + CONV_LEAD))
-        word = int.from_bytes(inputs.activations[pixel, 4 * quad : 4 * quad + 4].tobytes(), "little")
-        text += [f"  li s6, {word:#010x}", f"  {macro}(8, {16 + 4 * (index % 4)}, s6, 1)"]
+        # A scalar instruction waits for every older response, so the activations are set eight quads
+        # at a time rather than one before each dot product.
+        block = len(ACTIVATION_REGISTERS)
+        if quad % block == 0:
+            for offset in range(block):
+                word = int.from_bytes(inputs.activations[pixel, 4 * (quad + offset) : 4 * (quad + offset) + 4].tobytes(), "little")
+                text.append(f"  li {ACTIVATION_REGISTERS[offset]}, {word:#010x}")
+        text.append(f"  {macro}(8, {16 + 4 * (index % 4)}, {ACTIVATION_REGISTERS[quad % block]}, 1)")
         if quad == quads - 1:
             text += ["  SCP_VRQ(12, 8, 0, s8, 1)", "  vse8.v v12, (s7)", f"  addi s7, s7, {CONV_OUTPUTS}"]
-    text += ["loop_end:", "  csrr t3, vxsat", "  dump_and_exit", "", "  .data", "  .balign 64"]
+    text += ["loop_end:", "  csrr a0, vxsat", "  dump_and_exit", "", "  .data", "  .balign 64"]
 
     # each weight quad is 4 bytes per output channel, channel-major within the quad
     layout = inputs.weights.reshape(quads, 4, CONV_OUTPUTS).transpose(0, 2, 1).reshape(-1)

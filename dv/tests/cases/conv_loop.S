@@ -5,16 +5,16 @@
 _start:
   init_vregs
 #ifdef TRAPS
-  li t3, SCP_SCPTRAP_RQSAT | SCP_SCPTRAP_DOTOVF
-  csrw SCP_CSR_SCPTRAP, t3
+  li a0, SCP_SCPTRAP_RQSAT | SCP_SCPTRAP_DOTOVF
+  csrw SCP_CSR_SCPTRAP, a0
 #endif
   csrwi vxrm, 0
-  li t3, 128
-  vsetvli x0, t3, e32, m4, ta, ma
-  la t3, multipliers
-  vle32.v v0, (t3)
-  la t3, shifts
-  vle32.v v4, (t3)
+  li a0, 128
+  vsetvli x0, a0, e32, m4, ta, ma
+  la a0, multipliers
+  vle32.v v0, (a0)
+  la a0, shifts
+  vle32.v v4, (a0)
   la t0, weights + 0
   la t1, weights + 512
   la t2, weights + 1024
@@ -33,7 +33,7 @@ _start:
   la s5, weights + 7680
   la s7, outputs
   li s8, -3
-  csrr t3, vxsat
+  csrr a0, vxsat
 
 loop_start:
   vle32.v v16, (t0)
@@ -44,52 +44,52 @@ loop_start:
   vmv.v.i v8, 0
   vle32.v v28, (s0)
   li s6, 0xce2714b5
+  li s9, 0x626c85fd
+  li s10, 0x2592b2b9
+  li s11, 0xdd69743f
+  li t3, 0x3b92ca90
+  li t4, 0x242014fc
+  li t5, 0x557195ee
+  li t6, 0x5d2f299e
   SCP_VQDOTUS_VX(8, 16, s6, 1)
   vle32.v v16, (s1)
-  li s6, 0x626c85fd
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, s9, 1)
   vle32.v v20, (a1)
-  li s6, 0x2592b2b9
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, s10, 1)
   vle32.v v24, (a2)
-  li s6, 0xdd69743f
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, s11, 1)
   vle32.v v28, (a3)
-  li s6, 0x3b92ca90
-  SCP_VQDOTUS_VX(8, 16, s6, 1)
+  SCP_VQDOTUS_VX(8, 16, t3, 1)
   vle32.v v16, (a4)
-  li s6, 0x242014fc
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, t4, 1)
   vle32.v v20, (a5)
-  li s6, 0x557195ee
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, t5, 1)
   vle32.v v24, (a6)
-  li s6, 0x5d2f299e
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, t6, 1)
   vle32.v v28, (a7)
   li s6, 0x6973aeea
+  li s9, 0xf2638628
+  li s10, 0x0cbbc33a
+  li s11, 0x58ced425
+  li t3, 0x793123f0
+  li t4, 0x89e87fe4
+  li t5, 0x7d3ad04a
+  li t6, 0x13e493dd
   SCP_VQDOTUS_VX(8, 16, s6, 1)
   vle32.v v16, (s2)
-  li s6, 0xf2638628
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, s9, 1)
   vle32.v v20, (s3)
-  li s6, 0x0cbbc33a
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, s10, 1)
   vle32.v v24, (s4)
-  li s6, 0x58ced425
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, s11, 1)
   vle32.v v28, (s5)
-  li s6, 0x793123f0
-  SCP_VQDOTUS_VX(8, 16, s6, 1)
+  SCP_VQDOTUS_VX(8, 16, t3, 1)
   vle32.v v16, (t0)
-  li s6, 0x89e87fe4
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, t4, 1)
   vle32.v v20, (t1)
-  li s6, 0x7d3ad04a
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, t5, 1)
   vle32.v v24, (t2)
-  li s6, 0x13e493dd
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, t6, 1)
   SCP_VRQ(12, 8, 0, s8, 1)
   vse8.v v12, (s7)
   addi s7, s7, 128
@@ -98,52 +98,52 @@ loop_start:
   vmv.v.i v8, 0
   vle32.v v28, (s0)
   li s6, 0xff08112f
+  li s9, 0x6a5b749d
+  li s10, 0xa4a3a6d4
+  li s11, 0x660d605b
+  li t3, 0x6c00802d
+  li t4, 0x6243b18d
+  li t5, 0xb42c7c81
+  li t6, 0x56d50a58
   SCP_VQDOTUS_VX(8, 16, s6, 1)
   vle32.v v16, (s1)
-  li s6, 0x6a5b749d
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, s9, 1)
   vle32.v v20, (a1)
-  li s6, 0xa4a3a6d4
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, s10, 1)
   vle32.v v24, (a2)
-  li s6, 0x660d605b
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, s11, 1)
   vle32.v v28, (a3)
-  li s6, 0x6c00802d
-  SCP_VQDOTUS_VX(8, 16, s6, 1)
+  SCP_VQDOTUS_VX(8, 16, t3, 1)
   vle32.v v16, (a4)
-  li s6, 0x6243b18d
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, t4, 1)
   vle32.v v20, (a5)
-  li s6, 0xb42c7c81
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, t5, 1)
   vle32.v v24, (a6)
-  li s6, 0x56d50a58
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, t6, 1)
   vle32.v v28, (a7)
   li s6, 0x3d21ea33
+  li s9, 0xeef8fad8
+  li s10, 0x66be8da1
+  li s11, 0xd2449d9c
+  li t3, 0x12dcc0ee
+  li t4, 0x8da17af0
+  li t5, 0x78906b21
+  li t6, 0x6877939a
   SCP_VQDOTUS_VX(8, 16, s6, 1)
   vle32.v v16, (s2)
-  li s6, 0xeef8fad8
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, s9, 1)
   vle32.v v20, (s3)
-  li s6, 0x66be8da1
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, s10, 1)
   vle32.v v24, (s4)
-  li s6, 0xd2449d9c
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, s11, 1)
   vle32.v v28, (s5)
-  li s6, 0x12dcc0ee
-  SCP_VQDOTUS_VX(8, 16, s6, 1)
+  SCP_VQDOTUS_VX(8, 16, t3, 1)
   vle32.v v16, (t0)
-  li s6, 0x8da17af0
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, t4, 1)
   vle32.v v20, (t1)
-  li s6, 0x78906b21
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, t5, 1)
   vle32.v v24, (t2)
-  li s6, 0x6877939a
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, t6, 1)
   SCP_VRQ(12, 8, 0, s8, 1)
   vse8.v v12, (s7)
   addi s7, s7, 128
@@ -152,52 +152,52 @@ loop_start:
   vmv.v.i v8, 0
   vle32.v v28, (s0)
   li s6, 0xc03b120f
+  li s9, 0x141a8fca
+  li s10, 0xbf52a497
+  li s11, 0x4b3abe42
+  li t3, 0x9b938792
+  li t4, 0x02f6ed42
+  li t5, 0x474d0f6c
+  li t6, 0x59d63c15
   SCP_VQDOTUS_VX(8, 16, s6, 1)
   vle32.v v16, (s1)
-  li s6, 0x141a8fca
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, s9, 1)
   vle32.v v20, (a1)
-  li s6, 0xbf52a497
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, s10, 1)
   vle32.v v24, (a2)
-  li s6, 0x4b3abe42
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, s11, 1)
   vle32.v v28, (a3)
-  li s6, 0x9b938792
-  SCP_VQDOTUS_VX(8, 16, s6, 1)
+  SCP_VQDOTUS_VX(8, 16, t3, 1)
   vle32.v v16, (a4)
-  li s6, 0x02f6ed42
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, t4, 1)
   vle32.v v20, (a5)
-  li s6, 0x474d0f6c
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, t5, 1)
   vle32.v v24, (a6)
-  li s6, 0x59d63c15
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, t6, 1)
   vle32.v v28, (a7)
   li s6, 0xa46a23df
+  li s9, 0xd10e85d5
+  li s10, 0x5f1ac532
+  li s11, 0xe3d06c77
+  li t3, 0x1c2dba3a
+  li t4, 0xb5938acb
+  li t5, 0x9bccc455
+  li t6, 0x61a84968
   SCP_VQDOTUS_VX(8, 16, s6, 1)
   vle32.v v16, (s2)
-  li s6, 0xd10e85d5
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, s9, 1)
   vle32.v v20, (s3)
-  li s6, 0x5f1ac532
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, s10, 1)
   vle32.v v24, (s4)
-  li s6, 0xe3d06c77
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, s11, 1)
   vle32.v v28, (s5)
-  li s6, 0x1c2dba3a
-  SCP_VQDOTUS_VX(8, 16, s6, 1)
+  SCP_VQDOTUS_VX(8, 16, t3, 1)
   vle32.v v16, (t0)
-  li s6, 0xb5938acb
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, t4, 1)
   vle32.v v20, (t1)
-  li s6, 0x9bccc455
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, t5, 1)
   vle32.v v24, (t2)
-  li s6, 0x61a84968
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, t6, 1)
   SCP_VRQ(12, 8, 0, s8, 1)
   vse8.v v12, (s7)
   addi s7, s7, 128
@@ -206,52 +206,52 @@ loop_start:
   vmv.v.i v8, 0
   vle32.v v28, (s0)
   li s6, 0x7f2cff12
+  li s9, 0x2029b17d
+  li s10, 0x95885e19
+  li s11, 0xc95cdb51
+  li t3, 0x82ae2c87
+  li t4, 0xcda85764
+  li t5, 0x02c4bc93
+  li t6, 0x84fb564f
   SCP_VQDOTUS_VX(8, 16, s6, 1)
   vle32.v v16, (s1)
-  li s6, 0x2029b17d
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, s9, 1)
   vle32.v v20, (a1)
-  li s6, 0x95885e19
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, s10, 1)
   vle32.v v24, (a2)
-  li s6, 0xc95cdb51
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, s11, 1)
   vle32.v v28, (a3)
-  li s6, 0x82ae2c87
-  SCP_VQDOTUS_VX(8, 16, s6, 1)
+  SCP_VQDOTUS_VX(8, 16, t3, 1)
   vle32.v v16, (a4)
-  li s6, 0xcda85764
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, t4, 1)
   vle32.v v20, (a5)
-  li s6, 0x02c4bc93
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, t5, 1)
   vle32.v v24, (a6)
-  li s6, 0x84fb564f
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, t6, 1)
   vle32.v v28, (a7)
   li s6, 0x853c4acc
+  li s9, 0x6f153cf0
+  li s10, 0xc0521012
+  li s11, 0x5f9f763c
+  li t3, 0x01659f34
+  li t4, 0xd6491917
+  li t5, 0xd2b93f32
+  li t6, 0x1559da5c
   SCP_VQDOTUS_VX(8, 16, s6, 1)
   vle32.v v16, (s2)
-  li s6, 0x6f153cf0
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, s9, 1)
   vle32.v v20, (s3)
-  li s6, 0xc0521012
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, s10, 1)
   vle32.v v24, (s4)
-  li s6, 0x5f9f763c
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, s11, 1)
   vle32.v v28, (s5)
-  li s6, 0x01659f34
-  SCP_VQDOTUS_VX(8, 16, s6, 1)
+  SCP_VQDOTUS_VX(8, 16, t3, 1)
   vle32.v v16, (t0)
-  li s6, 0xd6491917
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, t4, 1)
   vle32.v v20, (t1)
-  li s6, 0xd2b93f32
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, t5, 1)
   vle32.v v24, (t2)
-  li s6, 0x1559da5c
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, t6, 1)
   SCP_VRQ(12, 8, 0, s8, 1)
   vse8.v v12, (s7)
   addi s7, s7, 128
@@ -260,52 +260,52 @@ loop_start:
   vmv.v.i v8, 0
   vle32.v v28, (s0)
   li s6, 0x11d9d1b9
+  li s9, 0x7f4f3922
+  li s10, 0xa5b599f0
+  li s11, 0x5cdab4ce
+  li t3, 0x9494673c
+  li t4, 0xcc11ef5e
+  li t5, 0xeac31cdb
+  li t6, 0xf881d05c
   SCP_VQDOTUS_VX(8, 16, s6, 1)
   vle32.v v16, (s1)
-  li s6, 0x7f4f3922
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, s9, 1)
   vle32.v v20, (a1)
-  li s6, 0xa5b599f0
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, s10, 1)
   vle32.v v24, (a2)
-  li s6, 0x5cdab4ce
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, s11, 1)
   vle32.v v28, (a3)
-  li s6, 0x9494673c
-  SCP_VQDOTUS_VX(8, 16, s6, 1)
+  SCP_VQDOTUS_VX(8, 16, t3, 1)
   vle32.v v16, (a4)
-  li s6, 0xcc11ef5e
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, t4, 1)
   vle32.v v20, (a5)
-  li s6, 0xeac31cdb
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, t5, 1)
   vle32.v v24, (a6)
-  li s6, 0xf881d05c
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, t6, 1)
   vle32.v v28, (a7)
   li s6, 0xe7f9f7c5
+  li s9, 0xe4a4e62c
+  li s10, 0x00097188
+  li s11, 0x3552a33d
+  li t3, 0xd38ee30f
+  li t4, 0x33db9907
+  li t5, 0x4dded83c
+  li t6, 0x2608f244
   SCP_VQDOTUS_VX(8, 16, s6, 1)
   vle32.v v16, (s2)
-  li s6, 0xe4a4e62c
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, s9, 1)
   vle32.v v20, (s3)
-  li s6, 0x00097188
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, s10, 1)
   vle32.v v24, (s4)
-  li s6, 0x3552a33d
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, s11, 1)
   vle32.v v28, (s5)
-  li s6, 0xd38ee30f
-  SCP_VQDOTUS_VX(8, 16, s6, 1)
+  SCP_VQDOTUS_VX(8, 16, t3, 1)
   vle32.v v16, (t0)
-  li s6, 0x33db9907
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, t4, 1)
   vle32.v v20, (t1)
-  li s6, 0x4dded83c
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, t5, 1)
   vle32.v v24, (t2)
-  li s6, 0x2608f244
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, t6, 1)
   SCP_VRQ(12, 8, 0, s8, 1)
   vse8.v v12, (s7)
   addi s7, s7, 128
@@ -314,52 +314,52 @@ loop_start:
   vmv.v.i v8, 0
   vle32.v v28, (s0)
   li s6, 0x7cb8bd10
+  li s9, 0x1c9be764
+  li s10, 0x79ef75bf
+  li s11, 0xadc5c488
+  li t3, 0x263de15f
+  li t4, 0x6c0bcbb4
+  li t5, 0x738973c2
+  li t6, 0x9c0ab2e8
   SCP_VQDOTUS_VX(8, 16, s6, 1)
   vle32.v v16, (s1)
-  li s6, 0x1c9be764
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, s9, 1)
   vle32.v v20, (a1)
-  li s6, 0x79ef75bf
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, s10, 1)
   vle32.v v24, (a2)
-  li s6, 0xadc5c488
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, s11, 1)
   vle32.v v28, (a3)
-  li s6, 0x263de15f
-  SCP_VQDOTUS_VX(8, 16, s6, 1)
+  SCP_VQDOTUS_VX(8, 16, t3, 1)
   vle32.v v16, (a4)
-  li s6, 0x6c0bcbb4
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, t4, 1)
   vle32.v v20, (a5)
-  li s6, 0x738973c2
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, t5, 1)
   vle32.v v24, (a6)
-  li s6, 0x9c0ab2e8
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, t6, 1)
   vle32.v v28, (a7)
   li s6, 0xc77ca80a
+  li s9, 0xe5fb3a85
+  li s10, 0xec64c581
+  li s11, 0xf6d3fbbc
+  li t3, 0x837bfccf
+  li t4, 0xf0e91882
+  li t5, 0xd4e032dd
+  li t6, 0x63b664a1
   SCP_VQDOTUS_VX(8, 16, s6, 1)
   vle32.v v16, (s2)
-  li s6, 0xe5fb3a85
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, s9, 1)
   vle32.v v20, (s3)
-  li s6, 0xec64c581
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, s10, 1)
   vle32.v v24, (s4)
-  li s6, 0xf6d3fbbc
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, s11, 1)
   vle32.v v28, (s5)
-  li s6, 0x837bfccf
-  SCP_VQDOTUS_VX(8, 16, s6, 1)
+  SCP_VQDOTUS_VX(8, 16, t3, 1)
   vle32.v v16, (t0)
-  li s6, 0xf0e91882
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, t4, 1)
   vle32.v v20, (t1)
-  li s6, 0xd4e032dd
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, t5, 1)
   vle32.v v24, (t2)
-  li s6, 0x63b664a1
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, t6, 1)
   SCP_VRQ(12, 8, 0, s8, 1)
   vse8.v v12, (s7)
   addi s7, s7, 128
@@ -368,52 +368,52 @@ loop_start:
   vmv.v.i v8, 0
   vle32.v v28, (s0)
   li s6, 0xbf2bd468
+  li s9, 0x32c5c12f
+  li s10, 0x9cd31428
+  li s11, 0x77400652
+  li t3, 0x4928f29e
+  li t4, 0x1c4289c4
+  li t5, 0x649716fc
+  li t6, 0x7c5b60d6
   SCP_VQDOTUS_VX(8, 16, s6, 1)
   vle32.v v16, (s1)
-  li s6, 0x32c5c12f
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, s9, 1)
   vle32.v v20, (a1)
-  li s6, 0x9cd31428
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, s10, 1)
   vle32.v v24, (a2)
-  li s6, 0x77400652
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, s11, 1)
   vle32.v v28, (a3)
-  li s6, 0x4928f29e
-  SCP_VQDOTUS_VX(8, 16, s6, 1)
+  SCP_VQDOTUS_VX(8, 16, t3, 1)
   vle32.v v16, (a4)
-  li s6, 0x1c4289c4
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, t4, 1)
   vle32.v v20, (a5)
-  li s6, 0x649716fc
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, t5, 1)
   vle32.v v24, (a6)
-  li s6, 0x7c5b60d6
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, t6, 1)
   vle32.v v28, (a7)
   li s6, 0xca3b72ff
+  li s9, 0xdb5b1f6e
+  li s10, 0x682e82be
+  li s11, 0x74e700eb
+  li t3, 0x7fa8bd38
+  li t4, 0xdbec0874
+  li t5, 0x10b8473f
+  li t6, 0x398fb81b
   SCP_VQDOTUS_VX(8, 16, s6, 1)
   vle32.v v16, (s2)
-  li s6, 0xdb5b1f6e
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, s9, 1)
   vle32.v v20, (s3)
-  li s6, 0x682e82be
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, s10, 1)
   vle32.v v24, (s4)
-  li s6, 0x74e700eb
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, s11, 1)
   vle32.v v28, (s5)
-  li s6, 0x7fa8bd38
-  SCP_VQDOTUS_VX(8, 16, s6, 1)
+  SCP_VQDOTUS_VX(8, 16, t3, 1)
   vle32.v v16, (t0)
-  li s6, 0xdbec0874
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, t4, 1)
   vle32.v v20, (t1)
-  li s6, 0x10b8473f
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, t5, 1)
   vle32.v v24, (t2)
-  li s6, 0x398fb81b
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, t6, 1)
   SCP_VRQ(12, 8, 0, s8, 1)
   vse8.v v12, (s7)
   addi s7, s7, 128
@@ -422,54 +422,54 @@ loop_start:
   vmv.v.i v8, 0
   vle32.v v28, (s0)
   li s6, 0xa9ec2ecc
+  li s9, 0xf5f36018
+  li s10, 0x40cdb25f
+  li s11, 0x6f46121c
+  li t3, 0x77bd0270
+  li t4, 0x87b1a9d8
+  li t5, 0x2ab07b31
+  li t6, 0x132366c6
   SCP_VQDOTUS_VX(8, 16, s6, 1)
   vle32.v v16, (s1)
-  li s6, 0xf5f36018
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, s9, 1)
   vle32.v v20, (a1)
-  li s6, 0x40cdb25f
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, s10, 1)
   vle32.v v24, (a2)
-  li s6, 0x6f46121c
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, s11, 1)
   vle32.v v28, (a3)
-  li s6, 0x77bd0270
-  SCP_VQDOTUS_VX(8, 16, s6, 1)
+  SCP_VQDOTUS_VX(8, 16, t3, 1)
   vle32.v v16, (a4)
-  li s6, 0x87b1a9d8
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, t4, 1)
   vle32.v v20, (a5)
-  li s6, 0x2ab07b31
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, t5, 1)
   vle32.v v24, (a6)
-  li s6, 0x132366c6
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, t6, 1)
   vle32.v v28, (a7)
   li s6, 0xe2b1717f
+  li s9, 0x4ae6a0e7
+  li s10, 0x187b8dfb
+  li s11, 0x1729d3f6
+  li t3, 0xacaec636
+  li t4, 0x499f1ced
+  li t5, 0x517a4a36
+  li t6, 0x60de3f1e
   SCP_VQDOTUS_VX(8, 16, s6, 1)
   vle32.v v16, (s2)
-  li s6, 0x4ae6a0e7
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
+  SCP_VQDOTUS_VX(8, 20, s9, 1)
   vle32.v v20, (s3)
-  li s6, 0x187b8dfb
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
+  SCP_VQDOTUS_VX(8, 24, s10, 1)
   vle32.v v24, (s4)
-  li s6, 0x1729d3f6
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 28, s11, 1)
   vle32.v v28, (s5)
-  li s6, 0xacaec636
-  SCP_VQDOTUS_VX(8, 16, s6, 1)
-  li s6, 0x499f1ced
-  SCP_VQDOTUS_VX(8, 20, s6, 1)
-  li s6, 0x517a4a36
-  SCP_VQDOTUS_VX(8, 24, s6, 1)
-  li s6, 0x60de3f1e
-  SCP_VQDOTUS_VX(8, 28, s6, 1)
+  SCP_VQDOTUS_VX(8, 16, t3, 1)
+  SCP_VQDOTUS_VX(8, 20, t4, 1)
+  SCP_VQDOTUS_VX(8, 24, t5, 1)
+  SCP_VQDOTUS_VX(8, 28, t6, 1)
   SCP_VRQ(12, 8, 0, s8, 1)
   vse8.v v12, (s7)
   addi s7, s7, 128
 loop_end:
-  csrr t3, vxsat
+  csrr a0, vxsat
   dump_and_exit
 
   .data

@@ -5,16 +5,16 @@
 _start:
   init_vregs
 #ifdef TRAPS
-  li t3, SCP_SCPTRAP_RQSAT | SCP_SCPTRAP_DOTOVF
-  csrw SCP_CSR_SCPTRAP, t3
+  li a0, SCP_SCPTRAP_RQSAT | SCP_SCPTRAP_DOTOVF
+  csrw SCP_CSR_SCPTRAP, a0
 #endif
   csrwi vxrm, 0
-  li t3, 128
-  vsetvli x0, t3, e32, m4, ta, ma
-  la t3, multipliers
-  vle32.v v0, (t3)
-  la t3, shifts
-  vle32.v v4, (t3)
+  li a0, 128
+  vsetvli x0, a0, e32, m4, ta, ma
+  la a0, multipliers
+  vle32.v v0, (a0)
+  la a0, shifts
+  vle32.v v4, (a0)
   la t0, weights + 0
   la t1, weights + 512
   la t2, weights + 1024
@@ -33,7 +33,7 @@ _start:
   la s5, weights + 7680
   la s7, outputs
   li s8, -3
-  csrr t3, vxsat
+  csrr a0, vxsat
 
 loop_start:
   vle32.v v16, (t0)
@@ -44,52 +44,52 @@ loop_start:
   vmv.v.i v8, 0
   vle32.v v28, (s0)
   li s6, 0x3fa2ef71
+  li s9, 0xf8e96c71
+  li s10, 0x18ccc2dd
+  li s11, 0xbb74d462
+  li t3, 0x7b90054f
+  li t4, 0x0124371d
+  li t5, 0xda952645
+  li t6, 0x3a4798f5
   SCP_VQDOT_VX(8, 16, s6, 1)
   vle32.v v16, (s1)
-  li s6, 0xf8e96c71
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, s9, 1)
   vle32.v v20, (a1)
-  li s6, 0x18ccc2dd
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, s10, 1)
   vle32.v v24, (a2)
-  li s6, 0xbb74d462
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, s11, 1)
   vle32.v v28, (a3)
-  li s6, 0x7b90054f
-  SCP_VQDOT_VX(8, 16, s6, 1)
+  SCP_VQDOT_VX(8, 16, t3, 1)
   vle32.v v16, (a4)
-  li s6, 0x0124371d
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, t4, 1)
   vle32.v v20, (a5)
-  li s6, 0xda952645
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, t5, 1)
   vle32.v v24, (a6)
-  li s6, 0x3a4798f5
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, t6, 1)
   vle32.v v28, (a7)
   li s6, 0x5966c934
+  li s9, 0xbf46ad60
+  li s10, 0x18b9ad65
+  li s11, 0x5bcda67a
+  li t3, 0x833799b0
+  li t4, 0x0f13a465
+  li t5, 0x73f05f59
+  li t6, 0x7b13a2c7
   SCP_VQDOT_VX(8, 16, s6, 1)
   vle32.v v16, (s2)
-  li s6, 0xbf46ad60
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, s9, 1)
   vle32.v v20, (s3)
-  li s6, 0x18b9ad65
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, s10, 1)
   vle32.v v24, (s4)
-  li s6, 0x5bcda67a
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, s11, 1)
   vle32.v v28, (s5)
-  li s6, 0x833799b0
-  SCP_VQDOT_VX(8, 16, s6, 1)
+  SCP_VQDOT_VX(8, 16, t3, 1)
   vle32.v v16, (t0)
-  li s6, 0x0f13a465
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, t4, 1)
   vle32.v v20, (t1)
-  li s6, 0x73f05f59
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, t5, 1)
   vle32.v v24, (t2)
-  li s6, 0x7b13a2c7
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, t6, 1)
   SCP_VRQ(12, 8, 0, s8, 1)
   vse8.v v12, (s7)
   addi s7, s7, 128
@@ -98,52 +98,52 @@ loop_start:
   vmv.v.i v8, 0
   vle32.v v28, (s0)
   li s6, 0x6ffa13f3
+  li s9, 0xb13fd4de
+  li s10, 0x58998af5
+  li s11, 0x071a6bee
+  li t3, 0xcc1033f4
+  li t4, 0x60c0b590
+  li t5, 0x8874c81e
+  li t6, 0xf2df6083
   SCP_VQDOT_VX(8, 16, s6, 1)
   vle32.v v16, (s1)
-  li s6, 0xb13fd4de
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, s9, 1)
   vle32.v v20, (a1)
-  li s6, 0x58998af5
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, s10, 1)
   vle32.v v24, (a2)
-  li s6, 0x071a6bee
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, s11, 1)
   vle32.v v28, (a3)
-  li s6, 0xcc1033f4
-  SCP_VQDOT_VX(8, 16, s6, 1)
+  SCP_VQDOT_VX(8, 16, t3, 1)
   vle32.v v16, (a4)
-  li s6, 0x60c0b590
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, t4, 1)
   vle32.v v20, (a5)
-  li s6, 0x8874c81e
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, t5, 1)
   vle32.v v24, (a6)
-  li s6, 0xf2df6083
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, t6, 1)
   vle32.v v28, (a7)
   li s6, 0x804b12ec
+  li s9, 0x1d2bc381
+  li s10, 0xe1a90323
+  li s11, 0xd32e80fc
+  li t3, 0xdd3c5d2f
+  li t4, 0x4d53818d
+  li t5, 0x9737542d
+  li t6, 0x95ef378f
   SCP_VQDOT_VX(8, 16, s6, 1)
   vle32.v v16, (s2)
-  li s6, 0x1d2bc381
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, s9, 1)
   vle32.v v20, (s3)
-  li s6, 0xe1a90323
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, s10, 1)
   vle32.v v24, (s4)
-  li s6, 0xd32e80fc
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, s11, 1)
   vle32.v v28, (s5)
-  li s6, 0xdd3c5d2f
-  SCP_VQDOT_VX(8, 16, s6, 1)
+  SCP_VQDOT_VX(8, 16, t3, 1)
   vle32.v v16, (t0)
-  li s6, 0x4d53818d
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, t4, 1)
   vle32.v v20, (t1)
-  li s6, 0x9737542d
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, t5, 1)
   vle32.v v24, (t2)
-  li s6, 0x95ef378f
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, t6, 1)
   SCP_VRQ(12, 8, 0, s8, 1)
   vse8.v v12, (s7)
   addi s7, s7, 128
@@ -152,52 +152,52 @@ loop_start:
   vmv.v.i v8, 0
   vle32.v v28, (s0)
   li s6, 0xcd68c50b
+  li s9, 0x37bc18bb
+  li s10, 0x2aaa6008
+  li s11, 0x1f0ebd8f
+  li t3, 0x949f450a
+  li t4, 0x5faff6b4
+  li t5, 0x75272a92
+  li t6, 0x5c827a0b
   SCP_VQDOT_VX(8, 16, s6, 1)
   vle32.v v16, (s1)
-  li s6, 0x37bc18bb
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, s9, 1)
   vle32.v v20, (a1)
-  li s6, 0x2aaa6008
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, s10, 1)
   vle32.v v24, (a2)
-  li s6, 0x1f0ebd8f
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, s11, 1)
   vle32.v v28, (a3)
-  li s6, 0x949f450a
-  SCP_VQDOT_VX(8, 16, s6, 1)
+  SCP_VQDOT_VX(8, 16, t3, 1)
   vle32.v v16, (a4)
-  li s6, 0x5faff6b4
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, t4, 1)
   vle32.v v20, (a5)
-  li s6, 0x75272a92
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, t5, 1)
   vle32.v v24, (a6)
-  li s6, 0x5c827a0b
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, t6, 1)
   vle32.v v28, (a7)
   li s6, 0x5b671729
+  li s9, 0x07c60326
+  li s10, 0x13684634
+  li s11, 0x6b998aa3
+  li t3, 0x8fc4cb89
+  li t4, 0xd63bbfb6
+  li t5, 0xe2a2a534
+  li t6, 0x2ab60055
   SCP_VQDOT_VX(8, 16, s6, 1)
   vle32.v v16, (s2)
-  li s6, 0x07c60326
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, s9, 1)
   vle32.v v20, (s3)
-  li s6, 0x13684634
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, s10, 1)
   vle32.v v24, (s4)
-  li s6, 0x6b998aa3
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, s11, 1)
   vle32.v v28, (s5)
-  li s6, 0x8fc4cb89
-  SCP_VQDOT_VX(8, 16, s6, 1)
+  SCP_VQDOT_VX(8, 16, t3, 1)
   vle32.v v16, (t0)
-  li s6, 0xd63bbfb6
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, t4, 1)
   vle32.v v20, (t1)
-  li s6, 0xe2a2a534
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, t5, 1)
   vle32.v v24, (t2)
-  li s6, 0x2ab60055
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, t6, 1)
   SCP_VRQ(12, 8, 0, s8, 1)
   vse8.v v12, (s7)
   addi s7, s7, 128
@@ -206,52 +206,52 @@ loop_start:
   vmv.v.i v8, 0
   vle32.v v28, (s0)
   li s6, 0x506e9fc0
+  li s9, 0xe0289f37
+  li s10, 0x04dcb3d1
+  li s11, 0xe34ee21e
+  li t3, 0x002bc68e
+  li t4, 0x8a71831f
+  li t5, 0xa9f2527d
+  li t6, 0xe0565baf
   SCP_VQDOT_VX(8, 16, s6, 1)
   vle32.v v16, (s1)
-  li s6, 0xe0289f37
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, s9, 1)
   vle32.v v20, (a1)
-  li s6, 0x04dcb3d1
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, s10, 1)
   vle32.v v24, (a2)
-  li s6, 0xe34ee21e
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, s11, 1)
   vle32.v v28, (a3)
-  li s6, 0x002bc68e
-  SCP_VQDOT_VX(8, 16, s6, 1)
+  SCP_VQDOT_VX(8, 16, t3, 1)
   vle32.v v16, (a4)
-  li s6, 0x8a71831f
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, t4, 1)
   vle32.v v20, (a5)
-  li s6, 0xa9f2527d
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, t5, 1)
   vle32.v v24, (a6)
-  li s6, 0xe0565baf
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, t6, 1)
   vle32.v v28, (a7)
   li s6, 0xf06780cc
+  li s9, 0x519470fd
+  li s10, 0xb33370cb
+  li s11, 0xd8e2576f
+  li t3, 0xba0141b3
+  li t4, 0x7ff632c5
+  li t5, 0x24167fd8
+  li t6, 0xacb0acce
   SCP_VQDOT_VX(8, 16, s6, 1)
   vle32.v v16, (s2)
-  li s6, 0x519470fd
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, s9, 1)
   vle32.v v20, (s3)
-  li s6, 0xb33370cb
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, s10, 1)
   vle32.v v24, (s4)
-  li s6, 0xd8e2576f
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, s11, 1)
   vle32.v v28, (s5)
-  li s6, 0xba0141b3
-  SCP_VQDOT_VX(8, 16, s6, 1)
+  SCP_VQDOT_VX(8, 16, t3, 1)
   vle32.v v16, (t0)
-  li s6, 0x7ff632c5
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, t4, 1)
   vle32.v v20, (t1)
-  li s6, 0x24167fd8
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, t5, 1)
   vle32.v v24, (t2)
-  li s6, 0xacb0acce
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, t6, 1)
   SCP_VRQ(12, 8, 0, s8, 1)
   vse8.v v12, (s7)
   addi s7, s7, 128
@@ -260,52 +260,52 @@ loop_start:
   vmv.v.i v8, 0
   vle32.v v28, (s0)
   li s6, 0x21336e87
+  li s9, 0x1a673b4f
+  li s10, 0xe3b95b18
+  li s11, 0xdf45a32b
+  li t3, 0xb1ab1c17
+  li t4, 0x195d9869
+  li t5, 0x8b4944d1
+  li t6, 0xc2cf771f
   SCP_VQDOT_VX(8, 16, s6, 1)
   vle32.v v16, (s1)
-  li s6, 0x1a673b4f
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, s9, 1)
   vle32.v v20, (a1)
-  li s6, 0xe3b95b18
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, s10, 1)
   vle32.v v24, (a2)
-  li s6, 0xdf45a32b
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, s11, 1)
   vle32.v v28, (a3)
-  li s6, 0xb1ab1c17
-  SCP_VQDOT_VX(8, 16, s6, 1)
+  SCP_VQDOT_VX(8, 16, t3, 1)
   vle32.v v16, (a4)
-  li s6, 0x195d9869
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, t4, 1)
   vle32.v v20, (a5)
-  li s6, 0x8b4944d1
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, t5, 1)
   vle32.v v24, (a6)
-  li s6, 0xc2cf771f
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, t6, 1)
   vle32.v v28, (a7)
   li s6, 0xb2021d6e
+  li s9, 0xe277d371
+  li s10, 0xe4081f2f
+  li s11, 0x109a3efd
+  li t3, 0x2c5a3178
+  li t4, 0x959565ad
+  li t5, 0x07872cee
+  li t6, 0x5b9542ec
   SCP_VQDOT_VX(8, 16, s6, 1)
   vle32.v v16, (s2)
-  li s6, 0xe277d371
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, s9, 1)
   vle32.v v20, (s3)
-  li s6, 0xe4081f2f
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, s10, 1)
   vle32.v v24, (s4)
-  li s6, 0x109a3efd
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, s11, 1)
   vle32.v v28, (s5)
-  li s6, 0x2c5a3178
-  SCP_VQDOT_VX(8, 16, s6, 1)
+  SCP_VQDOT_VX(8, 16, t3, 1)
   vle32.v v16, (t0)
-  li s6, 0x959565ad
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, t4, 1)
   vle32.v v20, (t1)
-  li s6, 0x07872cee
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, t5, 1)
   vle32.v v24, (t2)
-  li s6, 0x5b9542ec
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, t6, 1)
   SCP_VRQ(12, 8, 0, s8, 1)
   vse8.v v12, (s7)
   addi s7, s7, 128
@@ -314,52 +314,52 @@ loop_start:
   vmv.v.i v8, 0
   vle32.v v28, (s0)
   li s6, 0x3de42b95
+  li s9, 0xf0fed9d4
+  li s10, 0x8ef0d57e
+  li s11, 0x3cc92e85
+  li t3, 0xb1e408a6
+  li t4, 0x2dd5d3b2
+  li t5, 0xd971ce7d
+  li t6, 0x7c5d709e
   SCP_VQDOT_VX(8, 16, s6, 1)
   vle32.v v16, (s1)
-  li s6, 0xf0fed9d4
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, s9, 1)
   vle32.v v20, (a1)
-  li s6, 0x8ef0d57e
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, s10, 1)
   vle32.v v24, (a2)
-  li s6, 0x3cc92e85
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, s11, 1)
   vle32.v v28, (a3)
-  li s6, 0xb1e408a6
-  SCP_VQDOT_VX(8, 16, s6, 1)
+  SCP_VQDOT_VX(8, 16, t3, 1)
   vle32.v v16, (a4)
-  li s6, 0x2dd5d3b2
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, t4, 1)
   vle32.v v20, (a5)
-  li s6, 0xd971ce7d
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, t5, 1)
   vle32.v v24, (a6)
-  li s6, 0x7c5d709e
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, t6, 1)
   vle32.v v28, (a7)
   li s6, 0x28df7002
+  li s9, 0x323d57a5
+  li s10, 0xc7d0a0a6
+  li s11, 0x19199250
+  li t3, 0xf482e91e
+  li t4, 0x35e38702
+  li t5, 0xf3d998db
+  li t6, 0xe12df310
   SCP_VQDOT_VX(8, 16, s6, 1)
   vle32.v v16, (s2)
-  li s6, 0x323d57a5
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, s9, 1)
   vle32.v v20, (s3)
-  li s6, 0xc7d0a0a6
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, s10, 1)
   vle32.v v24, (s4)
-  li s6, 0x19199250
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, s11, 1)
   vle32.v v28, (s5)
-  li s6, 0xf482e91e
-  SCP_VQDOT_VX(8, 16, s6, 1)
+  SCP_VQDOT_VX(8, 16, t3, 1)
   vle32.v v16, (t0)
-  li s6, 0x35e38702
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, t4, 1)
   vle32.v v20, (t1)
-  li s6, 0xf3d998db
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, t5, 1)
   vle32.v v24, (t2)
-  li s6, 0xe12df310
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, t6, 1)
   SCP_VRQ(12, 8, 0, s8, 1)
   vse8.v v12, (s7)
   addi s7, s7, 128
@@ -368,52 +368,52 @@ loop_start:
   vmv.v.i v8, 0
   vle32.v v28, (s0)
   li s6, 0xde9f5804
+  li s9, 0xfce2a856
+  li s10, 0x3ad3399c
+  li s11, 0xaf81dce2
+  li t3, 0x810d4641
+  li t4, 0x9a9b8ed5
+  li t5, 0x82105928
+  li t6, 0x5e6008c8
   SCP_VQDOT_VX(8, 16, s6, 1)
   vle32.v v16, (s1)
-  li s6, 0xfce2a856
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, s9, 1)
   vle32.v v20, (a1)
-  li s6, 0x3ad3399c
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, s10, 1)
   vle32.v v24, (a2)
-  li s6, 0xaf81dce2
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, s11, 1)
   vle32.v v28, (a3)
-  li s6, 0x810d4641
-  SCP_VQDOT_VX(8, 16, s6, 1)
+  SCP_VQDOT_VX(8, 16, t3, 1)
   vle32.v v16, (a4)
-  li s6, 0x9a9b8ed5
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, t4, 1)
   vle32.v v20, (a5)
-  li s6, 0x82105928
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, t5, 1)
   vle32.v v24, (a6)
-  li s6, 0x5e6008c8
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, t6, 1)
   vle32.v v28, (a7)
   li s6, 0x3d62d0ab
+  li s9, 0xd666fbf2
+  li s10, 0xf6acd391
+  li s11, 0xce3e2f9a
+  li t3, 0x8918274a
+  li t4, 0x635847e0
+  li t5, 0xfb03f2b3
+  li t6, 0xe4b2c122
   SCP_VQDOT_VX(8, 16, s6, 1)
   vle32.v v16, (s2)
-  li s6, 0xd666fbf2
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, s9, 1)
   vle32.v v20, (s3)
-  li s6, 0xf6acd391
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, s10, 1)
   vle32.v v24, (s4)
-  li s6, 0xce3e2f9a
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, s11, 1)
   vle32.v v28, (s5)
-  li s6, 0x8918274a
-  SCP_VQDOT_VX(8, 16, s6, 1)
+  SCP_VQDOT_VX(8, 16, t3, 1)
   vle32.v v16, (t0)
-  li s6, 0x635847e0
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, t4, 1)
   vle32.v v20, (t1)
-  li s6, 0xfb03f2b3
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, t5, 1)
   vle32.v v24, (t2)
-  li s6, 0xe4b2c122
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, t6, 1)
   SCP_VRQ(12, 8, 0, s8, 1)
   vse8.v v12, (s7)
   addi s7, s7, 128
@@ -422,54 +422,54 @@ loop_start:
   vmv.v.i v8, 0
   vle32.v v28, (s0)
   li s6, 0x3a00cef9
+  li s9, 0xb32b0647
+  li s10, 0xe7945fc7
+  li s11, 0x4706999a
+  li t3, 0x74179f04
+  li t4, 0xcd234bec
+  li t5, 0x3bbbdd2c
+  li t6, 0xdfa96951
   SCP_VQDOT_VX(8, 16, s6, 1)
   vle32.v v16, (s1)
-  li s6, 0xb32b0647
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, s9, 1)
   vle32.v v20, (a1)
-  li s6, 0xe7945fc7
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, s10, 1)
   vle32.v v24, (a2)
-  li s6, 0x4706999a
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, s11, 1)
   vle32.v v28, (a3)
-  li s6, 0x74179f04
-  SCP_VQDOT_VX(8, 16, s6, 1)
+  SCP_VQDOT_VX(8, 16, t3, 1)
   vle32.v v16, (a4)
-  li s6, 0xcd234bec
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, t4, 1)
   vle32.v v20, (a5)
-  li s6, 0x3bbbdd2c
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, t5, 1)
   vle32.v v24, (a6)
-  li s6, 0xdfa96951
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, t6, 1)
   vle32.v v28, (a7)
   li s6, 0x32bc8592
+  li s9, 0x74a1dd14
+  li s10, 0x00d9daf7
+  li s11, 0x6f3abf04
+  li t3, 0x4adac65a
+  li t4, 0xabb65b5a
+  li t5, 0xcbe14acf
+  li t6, 0x94df09cb
   SCP_VQDOT_VX(8, 16, s6, 1)
   vle32.v v16, (s2)
-  li s6, 0x74a1dd14
-  SCP_VQDOT_VX(8, 20, s6, 1)
+  SCP_VQDOT_VX(8, 20, s9, 1)
   vle32.v v20, (s3)
-  li s6, 0x00d9daf7
-  SCP_VQDOT_VX(8, 24, s6, 1)
+  SCP_VQDOT_VX(8, 24, s10, 1)
   vle32.v v24, (s4)
-  li s6, 0x6f3abf04
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 28, s11, 1)
   vle32.v v28, (s5)
-  li s6, 0x4adac65a
-  SCP_VQDOT_VX(8, 16, s6, 1)
-  li s6, 0xabb65b5a
-  SCP_VQDOT_VX(8, 20, s6, 1)
-  li s6, 0xcbe14acf
-  SCP_VQDOT_VX(8, 24, s6, 1)
-  li s6, 0x94df09cb
-  SCP_VQDOT_VX(8, 28, s6, 1)
+  SCP_VQDOT_VX(8, 16, t3, 1)
+  SCP_VQDOT_VX(8, 20, t4, 1)
+  SCP_VQDOT_VX(8, 24, t5, 1)
+  SCP_VQDOT_VX(8, 28, t6, 1)
   SCP_VRQ(12, 8, 0, s8, 1)
   vse8.v v12, (s7)
   addi s7, s7, 128
 loop_end:
-  csrr t3, vxsat
+  csrr a0, vxsat
   dump_and_exit
 
   .data
