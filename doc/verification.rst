@@ -209,11 +209,13 @@ The figures below were measured by ``make test`` (the test named in the last col
      - ``chain_random``, ``alu_chain_timing``
    * - Fused requantize, first EG written after the dot product that feeds it
      - 9 cycles
-     - not measured, ``scp_mac`` and ``scp_rq`` not built
+     - not measured in this tree, where ``scp_mac`` and ``scp_rq`` are not built; 8 cycles with both
+       built (trial merge of the unit branches)
      - ``rq_chain_timing``
    * - MAC use in the 1x1 convolution loop, 64 channels, LMUL 4, 40-cycle memory
      - 85% of 32 MACs per cycle
-     - not measured, ``scp_mac`` and ``scp_rq`` not built
+     - not measured in this tree; 43.3% with both trap enables clear and 42.6% with them set, 4,731 and
+       4,813 cycles (trial merge of the unit branches)
      - ``conv_throughput``
    * - Clear-or-trap response after the last element group (or the previous response)
      - 12 cycles
@@ -225,7 +227,8 @@ The figures below were measured by ``make test`` (the test named in the last col
      - every trap test
    * - Fused requantize within one LSB of onnxruntime QLinearMatMul
      - 99.9% of outputs
-     - not measured, ``scp_mac`` and ``scp_rq`` not built
+     - not measured in this tree; 100% of 1,024 outputs within one LSB, 1,023 exact, no miss (trial
+       merge of the unit branches)
      - ``rq_accuracy_onnx``
    * - Unit-stride load stream at 40-cycle memory latency
      - 1 beat per cycle
@@ -309,6 +312,11 @@ This is the one list of failing tests, missed targets, features not yet built an
      - ``scp_mac`` and ``scp_rq`` are not built. Each of these tests fails when its unit's build flag
        is clear, because an illegal-instruction trap on both sides would prove nothing, and
        ``dv/tb/test_top.py`` marks it as an expected failure only while that flag is clear.
+   * - The 1x1 convolution loop reaches 43.3% of 32 MACs per cycle against 85% when ``scp_mac`` and
+       ``scp_rq`` are built (``conv_throughput``).
+     - Each weight load waits about 100 cycles to dispatch for four free registers, because the
+       superseded accumulators return to the pool only at in-order retirement, so the dot products wait
+       for weight data. The release rule described under chaining above is the planned fix.
    * - A long reader holds back the release of registers superseded by younger instructions
        (``release_long_divide``: the third of three LMUL 4 adds behind an LMUL 8 divide waits 1,134
        cycles for a register).
