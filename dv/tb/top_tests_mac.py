@@ -67,7 +67,7 @@ async def mac_vsmul_most_negative(dut):
     elf = program.build("mac_vsmul")
     await env.run_program(elf, qemu=True)
 
-    # vv, masked vv, vx, masked vx saturate; the masked case with the value only on inactive elements does not
+    # vv, masked vv, vx and masked vx saturate, and the masked case with the value on inactive elements only does not
     expected = [1, 1, 1, 1, 0] * 3
     seen = read_words(env, elf.symbols["buffer"], len(expected))
     if seen != expected:

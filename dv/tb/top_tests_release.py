@@ -52,7 +52,7 @@ async def release_resume_prestart(dut):
     core = await env.run_program(elf, regions=guarded(elf))
     expect_traps(env, elf, [("trap_load", 5, elf.symbols["guard"], 16)])
 
-    # the resumed load reuses the tag after the trapping one
+    # the resumed load reuses a tag that a killed instruction held
     killed = [entry for entry in core.discarded if entry.pc == elf.symbols["trap_load"] + 4]
     resumed = [entry for entry in core.history if entry.pc == elf.symbols["trap_load"]]
     if not killed or len(resumed) != 2:
