@@ -92,7 +92,7 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - pass
    * - Trap with shadowed consumer
      - ``trap_consumer_shadowed``
-     - fail, known issue
+     - fail until ``scp_mac`` is built, known issue
    * - Shadow slots and release
      - ``slots_full_widening``, ``slots_full_load``, ``slots_full_divide_load100`` (an 8-register
        destination behind a divide and behind a load at 100 cycles), ``release_after_readers``,
@@ -121,24 +121,24 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        and .vx, LMUL 1 to 8, masked and unmasked, all policies and vxrm modes, vstart inside a group,
        against the model and QEMU), ``mac_vsmul_most_negative`` (at every SEW, masked and unmasked),
        ``random_stream_mac``
-     - fail, known issue
+     - fail until ``scp_mac`` is built, known issue
    * - Dot product
      - ``dot_numpy`` (every form against NumPy, the most negative byte by itself in every form),
        ``random_stream_dot``, ``dot_trap_first_element``, ``dot_trap_last_element`` (LMUL 8),
        ``dot_trap_resume_mid_group``, ``dot_trap_masked_inactive``, ``dot_response_full_window``,
        ``dot_chain_timing`` (behind a load and an ALU producer, four back to back at LMUL 4)
-     - fail, known issue
+     - fail until ``scp_mac`` is built, known issue
    * - Fused requantize
      - ``rq_unfused_qemu`` (against the five-instruction sequence on QEMU, LMUL 1 to 8, every vxrm
        mode, masked and unmasked), ``rq_trap_first_element``, ``rq_trap_last_element``,
        ``rq_trap_resume_mid_group``, ``rq_trap_consumer_shadowed``, ``rq_legality`` (every reserved
        encoding and register-group rule), ``rq_chain_timing``, ``rq_accuracy_onnx``,
        ``random_stream_rq``
-     - fail, known issue
+     - fail until ``scp_rq`` (and ``scp_mac`` for the last three) is built, known issue
    * - Convolution loop
      - ``conv_throughput`` (the 1x1 convolution at 40-cycle memory latency, with the trap enables clear
        and set)
-     - fail, known issue
+     - fail, known issue (misses its target when the units are built)
 
 The test plan's cover points are SVA ``cover property`` statements in ``dv/tb/tb_top.sv`` on the
 ports and the two documented probes: a trap response of each cause, a trap while another instruction is
