@@ -27,14 +27,16 @@ CASES = [(module, case) for module in TEST_MODULES for case in TEST_FUNCTION.fin
 
 # failing tests kept in the suite, each a line of the known-issues list in doc/verification.rst
 KNOWN_ISSUES = {
-    "alu_chain_timing": "superseded registers return to the pool only at in-order retirement, so an older "
-    "load or divide at the window head can leave a dependent instruction waiting in rename",
+    "alu_chain_timing": "superseded registers return to the pool only at in-order retirement, so at LMUL 8 a "
+    "dependent instruction waits in rename behind a load at the window head (95 cycles) or an instruction between (64)",
     "chain_random": "as alu_chain_timing; at LMUL 8 an instruction between producer and consumer makes "
-    "24 registers needed against 16 shadow slots",
+    "24 registers needed against 16 shadow slots, and a load at the window head holds them all",
     "response_bound_window_full": "vset{i}vl{i} and CSR accesses need a window entry, so behind a full window "
-    "their response comes later than 12 cycles after acceptance",
+    "their response comes 34 to 66 cycles after acceptance",
     "load_stream_rate_target": "0.892 beats per cycle at LMUL 4 and 0.729 at LMUL 8 against one, because each load renames "
     "its whole destination group and the 16 shadow slots cannot hold enough loads to cover 40 cycles",
+    "conv_throughput": "with scp_mac and scp_rq built, MAC use is 0.433 against 0.85: each weight load waits about "
+    "100 cycles for four free registers, because superseded accumulators return to the pool only at in-order retirement",
 }
 
 # cases that stay expected failures while an instruction group they need is not built
@@ -69,6 +71,34 @@ for case_name, groups in NEEDS_GROUPS.items():
         KNOWN_ISSUES[case_name] = f"{', '.join(missing)} not built (build flags in rtl/scp_pkg.sv), so the case fails at its first check"
 
 
+# cases that need units behind build flags, known issues only while a flag is clear
+NEEDS_UNITS = {
+    **dict.fromkeys(
+        ("mac_cover_e8", "mac_cover_e16", "mac_cover_e32", "mac_vsmul_most_negative", "random_stream_mac", "dot_numpy",
+         "random_stream_dot", "dot_trap_first_element", "dot_trap_last_element", "dot_trap_resume_mid_group",
+         "dot_trap_masked_inactive", "dot_response_full_window", "dot_chain_timing", "trap_consumer_shadowed"),
+        ("mac",),
+    ),
+    **dict.fromkeys(
+        ("rq_unfused_qemu", "rq_trap_first_element", "rq_trap_last_element", "rq_trap_resume_mid_group",
+         "rq_trap_consumer_shadowed", "rq_legality"),
+        ("rq",),
+    ),
+    **dict.fromkeys(("rq_chain_timing", "rq_accuracy_onnx", "conv_throughput", "random_stream_rq"), ("mac", "rq")),
+}
+
+
+def known_issue(case):
+    from env import unbuilt_groups
+
+    if case in KNOWN_ISSUES:
+        return KNOWN_ISSUES[case]
+    missing = [f"scp_{group}" for group in NEEDS_UNITS.get(case, ()) if group in unbuilt_groups()]
+    if missing:
+        return f"{' and '.join(missing)} not built, and the test fails rather than pass on illegal-instruction traps"
+    return None
+
+
 @pytest.fixture(scope="session")
 def simulator():
     from cocotb_tools import runner as cocotb_runner
@@ -92,8 +122,8 @@ def simulator():
 @pytest.mark.parametrize(
     "module, case",
     [
-        pytest.param(module, case, id=case, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[case]))
-        if case in KNOWN_ISSUES
+        pytest.param(module, case, id=case, marks=pytest.mark.xfail(strict=True, reason=known_issue(case)))
+        if known_issue(case)
         else pytest.param(module, case, id=case)
         for module, case in CASES
     ],
