@@ -34,6 +34,9 @@ module scp_issue
   localparam int unsigned RQ_PTR_W = $clog2(RQ_DEPTH);
   localparam int unsigned RQ_CNT_W = $clog2(RQ_DEPTH + 1);
   localparam int unsigned UNRESP_W = TAG_W;
+  localparam int unsigned LQ_DEPTH = 4;
+  localparam int unsigned LQ_PTR_W = $clog2(LQ_DEPTH);
+  localparam int unsigned LQ_CNT_W = $clog2(LQ_DEPTH + 1);
 
   typedef struct packed {
     logic [XLEN-1:0] insn;
@@ -46,6 +49,12 @@ module scp_issue
     logic [CAUSE_W-1:0] cause;
     logic [XLEN-1:0]    data;
   } resp_t;
+
+  // response given at decode, with the count of older instructions still to respond from the window
+  typedef struct packed {
+    logic [XLEN-1:0]     data;
+    logic [UNRESP_W-1:0] ahead;
+  } local_resp_t;
 
   logic rollback;
 
@@ -211,8 +220,12 @@ module scp_issue
   logic hold_stall;
   logic dec_load;
   logic dec_take;
+  logic dec_silent;
+  logic local_resp;
+  logic lq_full;
+  logic lq_busy;
 
-  assign older_unresp = dec_valid_r || (unresp_r != '0) || i_win_unresp;
+  assign older_unresp = dec_valid_r || (unresp_r != '0) || i_win_unresp || lq_busy;
   assign older_busy = older_unresp || i_win_busy;
   assign csr_stall = is_csr && csr_legal && ((csr_write && older_unresp) ||
                                              (csr_wait_busy && older_busy));
@@ -220,7 +233,7 @@ module scp_issue
 
   assign dec_take = dec_valid_r && i_dec_ready && !rollback;
   assign dec_load = head_valid && (!dec_valid_r || i_dec_ready) && !csr_stall && !hold_stall &&
-      !rollback;
+      !(local_resp && lq_full) && !rollback;
   assign iq_pop = dec_load;
   assign csr_exec = dec_load && is_csr;
 
@@ -266,6 +279,11 @@ module scp_issue
     if (dec_load) dec_uop_r <= uop;
   end
 
+  // an instruction that goes to no unit and cannot trap is answered from decode, in order, and its
+  // window entry later commits without a response
+  assign local_resp  = uop.unit == UNIT_NONE && !uop.ltrap;
+  assign dec_silent  = dec_uop_r.unit == UNIT_NONE && !dec_uop_r.ltrap;
+
   assign o_dec_valid = dec_valid_r;
   assign o_dec_uop   = dec_uop_r;
 
@@ -274,11 +292,47 @@ module scp_issue
 
   assign cmt_take = i_cmt.valid && o_cmt_ready;
 
+  // counts only instructions whose response comes from the window
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || rollback) begin
       unresp_r <= '0;
     end else begin
-      unresp_r <= unresp_r + UNRESP_W'(dec_take) - UNRESP_W'(cmt_take);
+      unresp_r <= unresp_r + UNRESP_W'(dec_take && !dec_silent) - UNRESP_W'(cmt_take);
+    end
+  end
+
+  // local responses
+  local_resp_t [LQ_DEPTH-1:0] lq_r;
+  logic [LQ_PTR_W-1:0] lq_head_r;
+  logic [LQ_PTR_W-1:0] lq_tail_r;
+  logic [LQ_CNT_W-1:0] lq_count_r;
+  logic lq_push;
+  logic lq_pop;
+  logic lq_first;
+  logic [UNRESP_W-1:0] lq_ahead;
+
+  assign lq_full  = lq_count_r == LQ_CNT_W'(LQ_DEPTH);
+  assign lq_busy  = lq_count_r != '0;
+  assign lq_push  = dec_load && local_resp;
+  assign lq_first = lq_busy && (lq_r[lq_head_r].ahead == '0);
+  assign lq_ahead = unresp_r + UNRESP_W'(dec_valid_r && !dec_silent) - UNRESP_W'(cmt_take);
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      if (cmt_take && lq_r[i].ahead != '0) lq_r[i].ahead <= lq_r[i].ahead - 1'b1;
+    end
+    if (lq_push) lq_r[lq_tail_r] <= '{data: uop.ldata, ahead: lq_ahead};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || rollback) begin
+      lq_head_r  <= '0;
+      lq_tail_r  <= '0;
+      lq_count_r <= '0;
+    end else begin
+      if (lq_push) lq_tail_r <= lq_tail_r + 1'b1;
+      if (lq_pop) lq_head_r <= lq_head_r + 1'b1;
+      lq_count_r <= lq_count_r + LQ_CNT_W'(lq_push) - LQ_CNT_W'(lq_pop);
     end
   end
 
@@ -323,7 +377,14 @@ module scp_issue
   logic [RQ_CNT_W-1:0] rq_count_r;
   logic rq_pop;
 
-  assign o_cmt_ready = rq_count_r != RQ_CNT_W'(RQ_DEPTH);
+  logic rq_room;
+  logic rq_push;
+
+  // a local response whose older instructions have all responded goes ahead of the window
+  assign rq_room = rq_count_r != RQ_CNT_W'(RQ_DEPTH);
+  assign o_cmt_ready = rq_room && !lq_first;
+  assign lq_pop = rq_room && lq_first;
+  assign rq_push = cmt_take || lq_pop;
   assign rq_pop = o_resp_valid && i_resp_ready;
 
   // entries are reset so that the response outputs are known from reset on
@@ -331,6 +392,7 @@ module scp_issue
     if (!i_rst_n) rq_r <= '0;
     else if (cmt_take)
       rq_r[rq_tail_r] <= '{trap: i_cmt.trap, cause: i_cmt.cause, data: i_cmt.data};
+    else if (lq_pop) rq_r[rq_tail_r] <= '{trap: 1'b0, cause: '0, data: lq_r[lq_head_r].data};
   end
 
   always_ff @(posedge i_clk) begin
@@ -339,9 +401,9 @@ module scp_issue
       rq_tail_r  <= '0;
       rq_count_r <= '0;
     end else begin
-      if (cmt_take) rq_tail_r <= rq_tail_r + 1'b1;
+      if (rq_push) rq_tail_r <= rq_tail_r + 1'b1;
       if (rq_pop) rq_head_r <= rq_head_r + 1'b1;
-      rq_count_r <= rq_count_r + RQ_CNT_W'(cmt_take) - RQ_CNT_W'(rq_pop);
+      rq_count_r <= rq_count_r + RQ_CNT_W'(rq_push) - RQ_CNT_W'(rq_pop);
     end
   end
 
@@ -353,7 +415,7 @@ module scp_issue
   assign o_resp_cause = rq_head.cause;
   assign o_resp_data = rq_head.data;
 
-  assign o_busy = head_valid || dec_valid_r || (rq_count_r != '0);
+  assign o_busy = head_valid || dec_valid_r || lq_busy || (rq_count_r != '0);
 
 `ifndef SYNTHESIS
   // handshakes
@@ -379,6 +441,16 @@ module scp_issue
       iq_tail_r - iq_head_r == iq_count_r[IQ_PTR_W-1:0]);
   a_rq_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_count_r <= RQ_CNT_W'(RQ_DEPTH));
+  a_lq_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lq_count_r <= LQ_CNT_W'(LQ_DEPTH));
+  a_lq_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lq_tail_r - lq_head_r == lq_count_r[LQ_PTR_W-1:0]);
+  a_lq_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lq_push |-> lq_ahead <= unresp_r + UNRESP_W'(dec_valid_r));
+  a_rq_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cmt_take && lq_pop));
   a_rq_pointers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rq_tail_r - rq_head_r == rq_count_r[RQ_PTR_W-1:0]);
@@ -388,6 +460,8 @@ module scp_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmt.valid |-> unresp_r != '0);
   a_rollback_on_trap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rollback |-> cmt_take && i_cmt.trap);
+  a_local_younger_than_trap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rollback |-> !lq_first);
   a_blocked_after_trap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rollback |=> !o_issue_ready);
   a_trap_release :
@@ -397,7 +471,8 @@ module scp_issue
   // ordering
   a_csr_write_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      csr_exec && csr_legal && csr_write |-> !dec_valid_r && (unresp_r == '0) && !i_win_unresp);
+      csr_exec && csr_legal && csr_write |-> !dec_valid_r && (unresp_r == '0) && !i_win_unresp &&
+      !lq_busy);
   a_vl_update_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cmt_take && i_cmt.vl_valid |-> !vset_load);

@@ -1,38 +1,38 @@
 module scp_seq
   import scp_pkg::*;
 (
-    input  logic                                         i_clk,
-    input  logic                                         i_rst_n,
-    input  logic                                         i_ren_valid,
-    input  ruop_t                                        i_ren_uop,
-    output logic                                         o_ren_ready,
-    output tag_t                                         o_ren_tag,
-    output logic                                         o_cand_valid,
-    output ruop_t                                        o_cand_uop,
-    output logic                                         o_cand_st_valid,
-    output logic                                         o_cand_st_trap,
-    output logic      [         CAUSE_W-1:0]             o_cand_st_cause,
-    output vlen_t                                        o_cand_st_elem,
-    output logic      [            XLEN-1:0]             o_cand_st_data,
-    output logic                                         o_cand_st_vl_valid,
-    output vlen_t                                        o_cand_st_vl,
-    input  logic                                         i_cmt_fire,
-    input  logic                                         i_cmt_kill,
-    output logic                                         o_ret_valid,
-    output logic                                         o_ret_release,
-    output logic      [                 3:0]             o_ret_nreg,
-    output logic      [         MAX_GRP-1:0][PREG_W-1:0] o_ret_pvd_old,
-    output logic                                         o_ret_vxsat,
-    output logic                                         o_seq_unresp,
-    output logic                                         o_seq_busy,
-    output logic      [           NUNIT-1:0]             o_disp_valid,
-    input  logic      [           NUNIT-1:0]             i_disp_ready,
-    output ruop_t     [           NUNIT-1:0]             o_disp_uop,
-    input  unit_rpt_t [           NUNIT-1:0]             i_rpt,
-    input  vrf_wr_t   [           NBANK-1:0]             i_wbus,
-    output logic      [NPHYS*EG_PER_REG-1:0]             o_eg_ready,
-    output kill_t                                        o_kill,
-    output tag_t                                         o_cmt_tag
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_ren_valid,
+    input  ruop_t                            i_ren_uop,
+    output logic                             o_ren_ready,
+    output tag_t                             o_ren_tag,
+    output logic                             o_cand_valid,
+    output ruop_t                            o_cand_uop,
+    output logic                             o_cand_st_valid,
+    output logic                             o_cand_st_trap,
+    output logic      [         CAUSE_W-1:0] o_cand_st_cause,
+    output vlen_t                            o_cand_st_elem,
+    output logic      [            XLEN-1:0] o_cand_st_data,
+    output logic                             o_cand_st_vl_valid,
+    output vlen_t                            o_cand_st_vl,
+    input  logic                             i_cmt_fire,
+    input  logic                             i_cmt_kill,
+    output logic                             o_cand_rdone,
+    output logic      [           NPHYS-1:0] o_release,
+    output logic      [           NPHYS-1:0] o_reg_written,
+    output logic                             o_ret_valid,
+    output logic                             o_ret_vxsat,
+    output logic                             o_seq_unresp,
+    output logic                             o_seq_busy,
+    output logic      [           NUNIT-1:0] o_disp_valid,
+    input  logic      [           NUNIT-1:0] i_disp_ready,
+    output ruop_t     [           NUNIT-1:0] o_disp_uop,
+    input  unit_rpt_t [           NUNIT-1:0] i_rpt,
+    input  vrf_wr_t   [           NBANK-1:0] i_wbus,
+    output logic      [NPHYS*EG_PER_REG-1:0] o_eg_ready,
+    output kill_t                            o_kill,
+    output tag_t                             o_cmt_tag
 );
 
   localparam int unsigned IDX_W = $clog2(WIN);
@@ -80,6 +80,13 @@ module scp_seq
   tag_t tail_tag_r;
   tag_t tail_tag_nxt;
 
+  // in-order reads-done pointer: every entry older than it has made its last read
+  tag_t rd_tag_r;
+  tag_t rd_tag_nxt;
+
+  // kill towards the units, one cycle after the trap response
+  kill_t kill_r;
+
   logic [NEG-1:0] eg_ready_r;
   logic [NEG-1:0] eg_ready_nxt;
 
@@ -88,6 +95,8 @@ module scp_seq
   idx_t head_idx;
   idx_t cmt_idx;
   idx_t tail_idx;
+  idx_t rd_idx;
+  logic rd_advance;
   logic retire;
   logic trap_seen;
   wmask_t killed;
@@ -107,9 +116,21 @@ module scp_seq
     return onehot;
   endfunction
 
-  // a report is taken unless its tag dies in this cycle
-  function automatic logic report_live(tag_t tag, logic kill, tag_t kill_tag);
-    return !(kill && tag_older(kill_tag, tag));
+  // units learn of a kill one cycle after the trap response, so reports of killed tags are dropped
+  // in both cycles
+  function automatic logic report_live(tag_t tag, logic kill, tag_t kill_tag, kill_t kill_late);
+    return !(kill && tag_older(kill_tag, tag)) &&
+        !(kill_late.valid && tag_older(kill_late.tag, tag));
+  endfunction
+
+  function automatic logic [NPHYS-1:0] group_mask(logic [MAX_GRP-1:0][PREG_W-1:0] regs,
+                                                  logic [3:0] count);
+    logic [NPHYS-1:0] mask;
+    mask = '0;
+    for (int k = 0; k < MAX_GRP; k++) begin
+      if (k < int'(count)) mask[regs[k]] = 1'b1;
+    end
+    return mask;
   endfunction
 
   // pointers and occupancy
@@ -118,6 +139,7 @@ module scp_seq
   assign head_idx = head_tag_r[IDX_W-1:0];
   assign cmt_idx = cmt_tag_r[IDX_W-1:0];
   assign tail_idx = tail_tag_r[IDX_W-1:0];
+  assign rd_idx = rd_tag_r[IDX_W-1:0];
 
   assign o_ren_ready = i_rst_n && !full;
   assign o_ren_tag = tail_tag_r;
@@ -140,8 +162,7 @@ module scp_seq
   end
 
   // kill
-  assign o_kill.valid = i_cmt_kill;
-  assign o_kill.tag   = cmt_tag_r;
+  assign o_kill = kill_r;
 
   always_comb begin
     for (int i = 0; i < WIN; i++) begin
@@ -149,12 +170,26 @@ module scp_seq
     end
   end
 
+  // release of superseded registers
+  assign rd_advance = (rd_tag_r != tail_tag_r) && rdone_r[rd_idx];
+  assign o_release = (rd_advance && committed_r[rd_idx] && entry_r[rd_idx].u.wr_vd) ? group_mask(
+      entry_r[rd_idx].pvd_old, entry_r[rd_idx].u.nreg_vd
+  ) : '0;
+
+  // an entry committing as the pointer passes it is released by scp_shadow at its commit
+  assign o_cand_rdone = o_seq_unresp && (tag_older(
+      cmt_tag_r, rd_tag_r
+  ) || (rd_tag_r == cmt_tag_r && rdone_r[cmt_idx]));
+
+  always_comb begin
+    for (int p = 0; p < NPHYS; p++) o_reg_written[p] = &eg_ready_r[p*EG_PER_REG+:EG_PER_REG];
+  end
+
   // retirement
-  assign retire = o_seq_busy && committed_r[head_idx] && rdone_r[head_idx] && done_r[head_idx];
+  assign retire = o_seq_busy && committed_r[head_idx] && done_r[head_idx] && tag_older(
+      head_tag_r, rd_tag_r
+  );
   assign o_ret_valid = retire;
-  assign o_ret_release = retire && entry_r[head_idx].u.wr_vd;
-  assign o_ret_nreg = entry_r[head_idx].u.nreg_vd;
-  assign o_ret_pvd_old = entry_r[head_idx].pvd_old;
   assign o_ret_vxsat = vxsat_r[head_idx];
 
   // dispatch, oldest first per unit
@@ -200,6 +235,7 @@ module scp_seq
     head_tag_nxt = head_tag_r;
     cmt_tag_nxt = cmt_tag_r;
     tail_tag_nxt = tail_tag_r;
+    rd_tag_nxt = rd_advance ? rd_tag_r + 1'b1 : rd_tag_r;
 
     // dispatch
     for (int u = 0; u < NUNIT; u++) begin
@@ -208,14 +244,18 @@ module scp_seq
 
     // unit reports
     for (int u = 0; u < NUNIT; u++) begin
-      if (i_rpt[u].rdone_valid && report_live(i_rpt[u].rdone_tag, i_cmt_kill, cmt_tag_r)) begin
+      if (i_rpt[u].rdone_valid && report_live(
+              i_rpt[u].rdone_tag, i_cmt_kill, cmt_tag_r, kill_r
+          )) begin
         rdone_nxt[i_rpt[u].rdone_tag[IDX_W-1:0]] = 1'b1;
       end
-      if (i_rpt[u].done_valid && report_live(i_rpt[u].done_tag, i_cmt_kill, cmt_tag_r)) begin
+      if (i_rpt[u].done_valid && report_live(
+              i_rpt[u].done_tag, i_cmt_kill, cmt_tag_r, kill_r
+          )) begin
         done_nxt[i_rpt[u].done_tag[IDX_W-1:0]] = 1'b1;
         if (i_rpt[u].done_vxsat) vxsat_nxt[i_rpt[u].done_tag[IDX_W-1:0]] = 1'b1;
       end
-      if (i_rpt[u].st_valid && report_live(i_rpt[u].st_tag, i_cmt_kill, cmt_tag_r)) begin
+      if (i_rpt[u].st_valid && report_live(i_rpt[u].st_tag, i_cmt_kill, cmt_tag_r, kill_r)) begin
         st_valid_nxt[i_rpt[u].st_tag[IDX_W-1:0]] = 1'b1;
         st_trap_nxt[i_rpt[u].st_tag[IDX_W-1:0]] = i_rpt[u].st_trap;
         st_cause_nxt[i_rpt[u].st_tag[IDX_W-1:0]] = i_rpt[u].st_cause;
@@ -231,9 +271,11 @@ module scp_seq
       committed_nxt[cmt_idx] = 1'b1;
       cmt_tag_nxt = cmt_tag_r + 1'b1;
     end
+    // tags after T are given again, so a pointer past T moves back to T + 1
     if (i_cmt_kill) begin
       valid_nxt = valid_nxt & ~killed;
       tail_tag_nxt = cmt_tag_r + 1'b1;
+      if (tag_older(cmt_tag_r + 1'b1, rd_tag_nxt)) rd_tag_nxt = cmt_tag_r + 1'b1;
     end
 
     // retire
@@ -293,6 +335,8 @@ module scp_seq
       head_tag_r <= '0;
       cmt_tag_r <= '0;
       tail_tag_r <= '0;
+      rd_tag_r <= '0;
+      kill_r <= '0;
       eg_ready_r <= {{(NSLOT * EG_PER_REG) {1'b0}}, {(NARCH * EG_PER_REG) {1'b1}}};
     end else begin
       valid_r <= valid_nxt;
@@ -311,6 +355,9 @@ module scp_seq
       head_tag_r <= head_tag_nxt;
       cmt_tag_r <= cmt_tag_nxt;
       tail_tag_r <= tail_tag_nxt;
+      rd_tag_r <= rd_tag_nxt;
+      kill_r.valid <= i_cmt_kill;
+      kill_r.tag <= cmt_tag_r;
       eg_ready_r <= eg_ready_nxt;
     end
   end
@@ -340,17 +387,38 @@ module scp_seq
         entries[index].u.unit == unit;
   endfunction
 
-  function automatic logic group_ready(ruop_t entry, logic [NEG-1:0] ready);
+  // a register of the group may already be released and given out again once its own four EGs
+  // are written, so only registers still held by the entry are looked at
+  function automatic logic group_ready(ruop_t entry, logic [NEG-1:0] ready,
+                                       tag_t [NPHYS-1:0] owner);
     logic all_ready;
     all_ready = 1'b1;
     for (int k = 0; k < MAX_GRP; k++) begin
-      if (entry.u.wr_vd && k < int'(entry.u.nreg_vd) &&
+      if (entry.u.wr_vd && k < int'(entry.u.nreg_vd) && owner[entry.pvd[k]] == entry.tag &&
           ready[{entry.pvd[k], EG_W'(0)}+:EG_PER_REG] != '1) begin
         all_ready = 1'b0;
       end
     end
     return all_ready;
   endfunction
+
+  // tag of the last instruction each register was allocated to
+  tag_t [NPHYS-1:0] owner_r;
+  tag_t [NPHYS-1:0] owner_nxt;
+
+  always_comb begin
+    owner_nxt = owner_r;
+    if (i_ren_valid && i_ren_uop.u.wr_vd) begin
+      for (int k = 0; k < MAX_GRP; k++) begin
+        if (k < int'(i_ren_uop.u.nreg_vd)) owner_nxt[i_ren_uop.pvd[k]] = i_ren_uop.tag;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) owner_r <= '0;
+    else owner_r <= owner_nxt;
+  end
 
   // no older undispatched entry of the same unit is left behind
   function automatic logic oldest_of_unit(wmask_t select, wmask_t valid, wmask_t dispatched,
@@ -389,7 +457,22 @@ module scp_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ren_valid |-> i_ren_uop.tag == tail_tag_r);
   a_push_not_on_kill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_ren_valid && i_cmt_kill));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_ren_valid && (i_cmt_kill || kill_r.valid)));
+  a_kill_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmt_kill |=> o_kill.valid && o_kill.tag == $past(
+      cmt_tag_r
+  ));
+
+  // reads-done pointer stays inside the window and ahead of retirement
+  a_rd_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tag_t'(rd_tag_r - head_tag_r) <= occupancy);
+  a_rd_after_kill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmt_kill |=> !tag_older(
+      tail_tag_r, rd_tag_r
+  ));
   a_fire_needs_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmt_fire |-> o_seq_unresp);
   a_kill_is_fire :
@@ -411,6 +494,9 @@ module scp_seq
     logic done_ok;
     logic st_ok;
     logic st_wanted;
+    logic rdone_taken;
+    logic done_taken;
+    logic st_taken;
     logic group_written;
     idx_t rdone_idx;
     idx_t done_idx;
@@ -432,7 +518,10 @@ module scp_seq
         i_rpt[u].st_tag, valid_r, dispatched_r, entry_r, unit_e'(u)
     ) && !st_valid_r[st_idx];
     assign st_wanted = entry_r[st_idx].u.trappable || entry_r[st_idx].u.result;
-    assign group_written = group_ready(entry_r[done_idx], eg_ready_nxt);
+    assign rdone_taken = report_live(i_rpt[u].rdone_tag, i_cmt_kill, cmt_tag_r, kill_r);
+    assign done_taken = report_live(i_rpt[u].done_tag, i_cmt_kill, cmt_tag_r, kill_r);
+    assign st_taken = report_live(i_rpt[u].st_tag, i_cmt_kill, cmt_tag_r, kill_r);
+    assign group_written = group_ready(entry_r[done_idx], eg_ready_nxt, owner_nxt);
 
     // dispatch in order, never of a killed entry
     a_disp_onehot :
@@ -448,32 +537,58 @@ module scp_seq
 
     // reports name live tags, once each
     a_rdone_live :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rpt[u].rdone_valid |-> rdone_ok);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rpt[u].rdone_valid && rdone_taken |-> rdone_ok);
     a_done_live :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rpt[u].done_valid |-> done_ok);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rpt[u].done_valid && done_taken |-> done_ok);
     a_st_live :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rpt[u].st_valid |-> st_ok);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rpt[u].st_valid && st_taken |-> st_ok);
     a_st_expected :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rpt[u].st_valid |-> st_wanted);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rpt[u].st_valid && st_taken |-> st_wanted);
 
     // every allocated eg is written by the time its instruction is done
     a_done_ready :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rpt[u].done_valid |-> group_written);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rpt[u].done_valid && done_taken |-> group_written);
   end
 
-  // every eg is written once per allocation
+  function automatic logic write_owned(tag_t tag, preg_t preg, wmask_t valid,
+                                       ruop_t [WIN-1:0] entries);
+    idx_t index;
+    logic owned;
+    index = tag[IDX_W-1:0];
+    owned = 1'b0;
+    for (int k = 0; k < MAX_GRP; k++) begin
+      if (entries[index].u.wr_vd && k < int'(entries[index].u.nreg_vd) &&
+          entries[index].pvd[k] == preg) begin
+        owned = 1'b1;
+      end
+    end
+    return owned && valid[index] && entries[index].tag == tag;
+  endfunction
+
+  // every eg is written once per allocation, by the instruction it is allocated to
   for (genvar b = 0; b < NBANK; b++) begin : g_assert_bank
     logic written_before;
+    logic owner;
     assign written_before = eg_ready_r[{i_wbus[b].preg, i_wbus[b].eg}];
+    assign owner = write_owned(i_wbus[b].tag, i_wbus[b].preg, valid_r, entry_r);
 
     a_write_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wbus[b].valid |-> !written_before);
+
+    // a killed write can still land in the trap-response cycle, never after its register is reused
+    a_write_owner :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wbus[b].valid |-> owner);
   end
 
   // a retiring entry has reported everything
   a_retire_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      retire |-> valid_r[head_idx] && (dispatched_r[head_idx] ||
+      retire |-> valid_r[head_idx] && rdone_r[head_idx] && (dispatched_r[head_idx] ||
       entry_r[head_idx].u.unit == UNIT_NONE));
 
 `endif

@@ -1,42 +1,42 @@
 module scp_shadow
   import scp_pkg::*;
 (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  logic                                i_dec_valid,
-    output logic                                o_dec_ready,
-    input  uop_t                                i_dec_uop,
-    output cmt_t                                o_cmt,
-    input  logic                                i_cmt_ready,
-    output rollback_t                           o_rollback,
-    output logic                                o_win_unresp,
-    output logic                                o_win_busy,
-    output logic                                o_vxsat_set,
-    output logic                                o_ren_valid,
-    output ruop_t                               o_ren_uop,
-    input  logic                                i_ren_ready,
-    input  tag_t                                i_ren_tag,
-    input  logic                                i_cand_valid,
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_dec_valid,
+    output logic                    o_dec_ready,
+    input  uop_t                    i_dec_uop,
+    output cmt_t                    o_cmt,
+    input  logic                    i_cmt_ready,
+    output rollback_t               o_rollback,
+    output logic                    o_win_unresp,
+    output logic                    o_win_busy,
+    output logic                    o_vxsat_set,
+    output logic                    o_ren_valid,
+    output ruop_t                   o_ren_uop,
+    input  logic                    i_ren_ready,
+    input  tag_t                    i_ren_tag,
+    input  logic                    i_cand_valid,
     // only the commit and rollback fields of the candidate are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ruop_t                               i_cand_uop,
+    input  ruop_t                   i_cand_uop,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                i_cand_st_valid,
-    input  logic                                i_cand_st_trap,
-    input  logic      [CAUSE_W-1:0]             i_cand_st_cause,
-    input  vlen_t                               i_cand_st_elem,
-    input  logic      [   XLEN-1:0]             i_cand_st_data,
-    input  logic                                i_cand_st_vl_valid,
-    input  vlen_t                               i_cand_st_vl,
-    output logic                                o_cmt_fire,
-    output logic                                o_cmt_kill,
-    input  logic                                i_ret_valid,
-    input  logic                                i_ret_release,
-    input  logic      [        3:0]             i_ret_nreg,
-    input  logic      [MAX_GRP-1:0][PREG_W-1:0] i_ret_pvd_old,
-    input  logic                                i_ret_vxsat,
-    input  logic                                i_seq_unresp,
-    input  logic                                i_seq_busy
+    input  logic                    i_cand_st_valid,
+    input  logic                    i_cand_st_trap,
+    input  logic      [CAUSE_W-1:0] i_cand_st_cause,
+    input  vlen_t                   i_cand_st_elem,
+    input  logic      [   XLEN-1:0] i_cand_st_data,
+    input  logic                    i_cand_st_vl_valid,
+    input  vlen_t                   i_cand_st_vl,
+    output logic                    o_cmt_fire,
+    output logic                    o_cmt_kill,
+    input  logic                    i_cand_rdone,
+    input  logic      [  NPHYS-1:0] i_release,
+    input  logic      [  NPHYS-1:0] i_reg_written,
+    input  logic                    i_ret_valid,
+    input  logic                    i_ret_vxsat,
+    input  logic                    i_seq_unresp,
+    input  logic                    i_seq_busy
 );
 
   localparam int unsigned CNT_W = $clog2(MAX_GRP + 1);
@@ -50,11 +50,16 @@ module scp_shadow
   preg_t [NARCH-1:0] cmt_map_r;
   preg_t [NARCH-1:0] cmt_map_nxt;
 
-  // free registers, and registers allocated to instructions that have not responded
+  // free registers, registers allocated to instructions that have not responded, and released
+  // registers whose own writer has not yet written all four EGs
   pmask_t pool_r;
   pmask_t pool_nxt;
+  pmask_t speculative_r;
+  pmask_t speculative_nxt;
   pmask_t pending_r;
   pmask_t pending_nxt;
+
+  logic kill_r;
 
   preg_t [MAX_GRP-1:0] pick_r;
   preg_t [MAX_GRP-1:0] pick_nxt;
@@ -67,11 +72,14 @@ module scp_shadow
   pmask_t alloc_mask;
 
   logic cand_none;
+  logic cand_silent;
   logic cand_known;
   logic cand_trap;
   logic cand_writes;
   pmask_t cand_new_mask;
+  pmask_t cand_old_mask;
   pmask_t release_mask;
+  pmask_t drain_mask;
 
   function automatic pmask_t group_mask(logic [MAX_GRP-1:0][PREG_W-1:0] regs, logic [3:0] count);
     pmask_t mask;
@@ -110,6 +118,8 @@ module scp_shadow
 
   // commit decision
   assign cand_none = i_cand_uop.u.unit == UNIT_NONE;
+  // scp_issue has already answered an instruction that goes to no unit and cannot trap
+  assign cand_silent = cand_none && !i_cand_uop.u.ltrap;
   assign cand_known = i_rst_n && i_cand_valid &&
       (cand_none || !(i_cand_uop.u.trappable || i_cand_uop.u.result) || i_cand_st_valid);
   assign cand_trap = cand_none ? i_cand_uop.u.ltrap : i_cand_st_valid && i_cand_st_trap;
@@ -117,7 +127,7 @@ module scp_shadow
 
   always_comb begin
     o_cmt = '0;
-    o_cmt.valid = cand_known;
+    o_cmt.valid = cand_known && !cand_silent;
     o_cmt.trap = cand_trap;
     if (cand_none) begin
       o_cmt.cause = i_cand_uop.u.ltrap ? i_cand_uop.u.lcause : '0;
@@ -130,7 +140,7 @@ module scp_shadow
     end
   end
 
-  assign o_cmt_fire = o_cmt.valid && i_cmt_ready;
+  assign o_cmt_fire = cand_known && (cand_silent || i_cmt_ready);
   assign o_cmt_kill = o_cmt_fire && cand_trap;
 
   always_comb begin
@@ -143,17 +153,21 @@ module scp_shadow
 
   assign cand_new_mask = cand_writes ? group_mask(i_cand_uop.pvd, i_cand_uop.u.nreg_vd) : '0;
 
-  // release at retirement
-  assign release_mask = (i_ret_valid && i_ret_release) ? group_mask(i_ret_pvd_old, i_ret_nreg) : '0;
+  // release once the superseder has committed and the reads-done pointer has passed it, from the
+  // window or, for the committing entry, here
+  assign cand_old_mask = cand_writes ? group_mask(i_cand_uop.pvd_old, i_cand_uop.u.nreg_vd) : '0;
+  assign release_mask = i_release | ((o_cmt_fire && i_cand_rdone) ? cand_old_mask : '0);
+  assign drain_mask = (pending_r | release_mask) & i_reg_written;
   assign o_vxsat_set = i_ret_valid && i_ret_vxsat;
 
   // rename
   assign need = i_dec_uop.wr_vd ? i_dec_uop.nreg_vd : 4'd0;
 
-  // a known trap at the commit point kills everything younger, so nothing more is renamed until it leaves
+  // a known trap at the commit point kills everything younger, so nothing more is renamed until it
+  // leaves, nor in the next cycle, in which the units see the kill
   assign trap_pending = cand_known && cand_trap;
 
-  assign o_dec_ready = i_rst_n && i_ren_ready && !trap_pending && (pick_cnt_r >= need);
+  assign o_dec_ready = i_rst_n && i_ren_ready && !trap_pending && !kill_r && (pick_cnt_r >= need);
   assign ren_fire = i_dec_valid && o_dec_ready;
   assign alloc_mask = group_mask(pick_r, need);
 
@@ -209,14 +223,16 @@ module scp_shadow
 
   // pool, with the killed registers returned in one step
   always_comb begin
-    pending_nxt = pending_r;
-    if (ren_fire) pending_nxt = pending_nxt | alloc_mask;
-    if (o_cmt_fire) pending_nxt = pending_nxt & ~cand_new_mask;
+    speculative_nxt = speculative_r;
+    if (ren_fire) speculative_nxt = speculative_nxt | alloc_mask;
+    if (o_cmt_fire) speculative_nxt = speculative_nxt & ~cand_new_mask;
 
-    pool_nxt = pool_r | release_mask;
+    pending_nxt = (pending_r | release_mask) & ~i_reg_written;
+
+    pool_nxt = pool_r | drain_mask;
     if (o_cmt_kill) begin
-      pool_nxt = pool_nxt | pending_nxt;
-      pending_nxt = '0;
+      pool_nxt = pool_nxt | speculative_nxt;
+      speculative_nxt = '0;
     end else if (ren_fire) begin
       pool_nxt = pool_nxt & ~alloc_mask;
     end
@@ -229,14 +245,18 @@ module scp_shadow
         cmt_map_r[r]  <= preg_t'(r);
       end
       pool_r <= {{NSLOT{1'b1}}, {NARCH{1'b0}}};
+      speculative_r <= '0;
       pending_r <= '0;
+      kill_r <= 1'b0;
       pick_r <= '0;
       pick_cnt_r <= '0;
     end else begin
       spec_map_r <= spec_map_nxt;
       cmt_map_r <= cmt_map_nxt;
       pool_r <= pool_nxt;
+      speculative_r <= speculative_nxt;
       pending_r <= pending_nxt;
+      kill_r <= o_cmt_kill;
       pick_r <= pick_nxt;
       pick_cnt_r <= pick_cnt_nxt;
     end
@@ -251,11 +271,12 @@ module scp_shadow
   // ownership bookkeeping for the checks: committed registers, and superseded ones awaiting release
   pmask_t arch_r;
   pmask_t held_r;
-  pmask_t cand_old_mask;
+  pmask_t superseded;
   preg_t [NARCH-1:0] cmt_map_prev_r;
   cmt_t cmt_prev_r;
+  logic idle_r;
 
-  assign cand_old_mask = cand_writes ? group_mask(i_cand_uop.pvd_old, i_cand_uop.u.nreg_vd) : '0;
+  assign superseded = o_cmt_fire ? cand_old_mask : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -263,11 +284,13 @@ module scp_shadow
       held_r <= '0;
       cmt_map_prev_r <= cmt_map_r;
       cmt_prev_r <= '0;
+      idle_r <= 1'b0;
     end else begin
       arch_r <= o_cmt_fire ? (arch_r & ~cand_old_mask) | cand_new_mask : arch_r;
       cmt_map_prev_r <= cmt_map_r;
       cmt_prev_r <= o_cmt;
-      held_r <= (held_r & ~release_mask) | (o_cmt_fire ? cand_old_mask : '0);
+      held_r <= (held_r | superseded) & ~release_mask;
+      idle_r <= !i_seq_busy;
     end
   end
 
@@ -304,8 +327,8 @@ module scp_shadow
   logic [NARCH-1:0] both_touch;
 
   assign spec_members = map_members(spec_map_r);
-  assign owned = pool_r | arch_r | held_r | pending_r;
-  assign spec_stray = spec_members & ~(arch_r | pending_r);
+  assign owned = pool_r | arch_r | held_r | speculative_r | pending_r;
+  assign spec_stray = spec_members & ~(arch_r | speculative_r);
   assign alloc_stray = alloc_mask & ~pool_r;
   assign alloc_count = $countones(alloc_mask);
   assign pick_count = $countones(pick_mask);
@@ -332,8 +355,9 @@ module scp_shadow
   // exclusive ownership
   a_owner_disjoint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((pool_r & arch_r) | (pool_r & held_r) | (pool_r & pending_r) | (arch_r & held_r) |
-       (arch_r & pending_r) | (held_r & pending_r)) == '0);
+      ((pool_r & arch_r) | (pool_r & held_r) | (pool_r & speculative_r) | (pool_r & pending_r) |
+       (arch_r & held_r) | (arch_r & speculative_r) | (arch_r & pending_r) |
+       (held_r & speculative_r) | (held_r & pending_r) | (speculative_r & pending_r)) == '0);
   a_owner_cover :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) owned == '1);
   a_arch_is_cmt_map :
@@ -347,9 +371,24 @@ module scp_shadow
 
   // freed once, allocated from free
   a_release_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (release_mask & pool_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (release_mask & (pool_r | pending_r)) == '0);
   a_release_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (release_mask & ~held_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (release_mask & ~(held_r | superseded)) == '0);
+  a_drain_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (drain_mask & ~(pending_r | release_mask)) == '0);
+
+  // at idle every register is free, committed or waiting for its writer, exactly once, and the
+  // writers have finished so the pending registers leave in one cycle
+  a_idle_accounted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_seq_busy |-> held_r == '0 && speculative_r == '0 &&
+      (pool_r | cmt_members | pending_r) == '1);
+  a_idle_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      idle_r && !i_seq_busy |-> pending_r == '0);
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ren_fire |-> alloc_stray == '0);
   a_alloc_count :
@@ -369,7 +408,7 @@ module scp_shadow
       !o_cmt_fire |=> cmt_map_r == cmt_map_prev_r);
   a_cand_new_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_cmt_fire |-> (cand_new_mask & ~pending_r) == '0);
+      o_cmt_fire |-> (cand_new_mask & ~speculative_r) == '0);
   a_none_writes_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_dec_valid && i_dec_uop.unit == UNIT_NONE |-> !i_dec_uop.wr_vd);
@@ -379,13 +418,18 @@ module scp_shadow
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ren_fire && o_cmt_kill));
   a_reload :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_cmt_kill |=> spec_map_r == cmt_map_r && pending_r == '0);
+      o_cmt_kill |=> spec_map_r == cmt_map_r && speculative_r == '0);
+  a_no_rename_after_kill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) kill_r |-> !ren_fire);
+  a_silent_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cand_known && cand_silent |-> !o_cmt.valid && o_cmt_fire && !o_cmt_kill);
 
   // commit and rename of one architectural register in one cycle: each map takes its own instruction
   for (genvar r = 0; r < NARCH; r++) begin : g_assert_arch
     a_commit_rename_same_reg :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        both_touch[r] |=> spec_map_r[r] != cmt_map_r[r] && pending_r[spec_map_r[r]] &&
+        both_touch[r] |=> spec_map_r[r] != cmt_map_r[r] && speculative_r[spec_map_r[r]] &&
         arch_r[cmt_map_r[r]]);
   end
 

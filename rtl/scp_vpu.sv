@@ -76,10 +76,10 @@ module scp_vpu
   vlen_t cand_st_vl;
   logic cmt_fire;
   logic cmt_kill;
+  logic cand_rdone;
+  logic [NPHYS-1:0] release_regs;
+  logic [NPHYS-1:0] reg_written;
   logic ret_valid;
-  logic ret_release;
-  logic [3:0] ret_nreg;
-  logic [MAX_GRP-1:0][PREG_W-1:0] ret_pvd_old;
   logic ret_vxsat;
   logic seq_unresp;
   logic seq_busy;
@@ -169,10 +169,10 @@ module scp_vpu
       .i_cand_st_vl      (cand_st_vl),
       .o_cmt_fire        (cmt_fire),
       .o_cmt_kill        (cmt_kill),
+      .i_cand_rdone      (cand_rdone),
+      .i_release         (release_regs),
+      .i_reg_written     (reg_written),
       .i_ret_valid       (ret_valid),
-      .i_ret_release     (ret_release),
-      .i_ret_nreg        (ret_nreg),
-      .i_ret_pvd_old     (ret_pvd_old),
       .i_ret_vxsat       (ret_vxsat),
       .i_seq_unresp      (seq_unresp),
       .i_seq_busy        (seq_busy)
@@ -196,10 +196,10 @@ module scp_vpu
       .o_cand_st_vl      (cand_st_vl),
       .i_cmt_fire        (cmt_fire),
       .i_cmt_kill        (cmt_kill),
+      .o_cand_rdone      (cand_rdone),
+      .o_release         (release_regs),
+      .o_reg_written     (reg_written),
       .o_ret_valid       (ret_valid),
-      .o_ret_release     (ret_release),
-      .o_ret_nreg        (ret_nreg),
-      .o_ret_pvd_old     (ret_pvd_old),
       .o_ret_vxsat       (ret_vxsat),
       .o_seq_unresp      (seq_unresp),
       .o_seq_busy        (seq_busy),

@@ -25,14 +25,12 @@ CASES = [(module, case) for module in TEST_MODULES for case in TEST_FUNCTION.fin
 
 # failing tests kept in the suite, each a line of the known-issues list in doc/verification.rst
 KNOWN_ISSUES = {
-    "alu_chain_timing": "superseded registers return to the pool only at in-order retirement, so an older "
-    "load or divide at the window head can leave a dependent instruction waiting in rename",
-    "chain_random": "as alu_chain_timing; at LMUL 8 an instruction between producer and consumer makes "
-    "24 registers needed against 16 shadow slots",
+    "alu_chain_timing": "17 cycles at LMUL 2 and 32 at LMUL 8 with release at the reads-done pointer; the "
+    "consumers' second sources are still being loaded by init_vregs, the likely cause, not yet traced",
+    "chain_random": "at LMUL 8 three groups in flight need 24 registers against 16 shadow slots, so the "
+    "third waits for a release; a load producer at LMUL 4 with an instruction between takes 4 cycles",
     "trap_consumer_shadowed": "a faulting load traps before it writes, so no younger consumer can have "
     "written shadow copies; the dot-product form of the case needs scp_mac",
-    "response_bound_window_full": "vset{i}vl{i} and CSR accesses need a window entry, so behind a full window "
-    "their response comes later than 12 cycles after acceptance",
 }
 
 

@@ -4,38 +4,38 @@ module tb_scp_seq;
   localparam int RANDOM_CYCLES = 8000;
   localparam int NEG = NPHYS * EG_PER_REG;
 
-  logic                                         clk;
-  logic                                         rst_n;
-  logic                                         ren_valid;
-  ruop_t                                        ren_uop;
-  logic                                         ren_ready;
-  tag_t                                         ren_tag;
-  logic                                         cand_valid;
-  ruop_t                                        cand_uop;
-  logic                                         cand_st_valid;
-  logic                                         cand_st_trap;
-  logic      [         CAUSE_W-1:0]             cand_st_cause;
-  vlen_t                                        cand_st_elem;
-  logic      [            XLEN-1:0]             cand_st_data;
-  logic                                         cand_st_vl_valid;
-  vlen_t                                        cand_st_vl;
-  logic                                         cmt_fire;
-  logic                                         cmt_kill;
-  logic                                         ret_valid;
-  logic                                         ret_release;
-  logic      [                 3:0]             ret_nreg;
-  logic      [         MAX_GRP-1:0][PREG_W-1:0] ret_pvd_old;
-  logic                                         ret_vxsat;
-  logic                                         seq_unresp;
-  logic                                         seq_busy;
-  logic      [           NUNIT-1:0]             disp_valid;
-  logic      [           NUNIT-1:0]             disp_ready;
-  ruop_t     [           NUNIT-1:0]             disp_uop;
-  unit_rpt_t [           NUNIT-1:0]             rpt;
-  vrf_wr_t   [           NBANK-1:0]             wbus;
-  logic      [NPHYS*EG_PER_REG-1:0]             eg_ready;
-  kill_t                                        kill;
-  tag_t                                         cmt_tag;
+  logic                             clk;
+  logic                             rst_n;
+  logic                             ren_valid;
+  ruop_t                            ren_uop;
+  logic                             ren_ready;
+  tag_t                             ren_tag;
+  logic                             cand_valid;
+  ruop_t                            cand_uop;
+  logic                             cand_st_valid;
+  logic                             cand_st_trap;
+  logic      [         CAUSE_W-1:0] cand_st_cause;
+  vlen_t                            cand_st_elem;
+  logic      [            XLEN-1:0] cand_st_data;
+  logic                             cand_st_vl_valid;
+  vlen_t                            cand_st_vl;
+  logic                             cmt_fire;
+  logic                             cmt_kill;
+  logic                             cand_rdone;
+  logic      [           NPHYS-1:0] release_regs;
+  logic      [           NPHYS-1:0] reg_written;
+  logic                             ret_valid;
+  logic                             ret_vxsat;
+  logic                             seq_unresp;
+  logic                             seq_busy;
+  logic      [           NUNIT-1:0] disp_valid;
+  logic      [           NUNIT-1:0] disp_ready;
+  ruop_t     [           NUNIT-1:0] disp_uop;
+  unit_rpt_t [           NUNIT-1:0] rpt;
+  vrf_wr_t   [           NBANK-1:0] wbus;
+  logic      [NPHYS*EG_PER_REG-1:0] eg_ready;
+  kill_t                            kill;
+  tag_t                             cmt_tag;
 
   scp_seq u_dut (
       .i_clk             (clk),
@@ -55,10 +55,10 @@ module tb_scp_seq;
       .o_cand_st_vl      (cand_st_vl),
       .i_cmt_fire        (cmt_fire),
       .i_cmt_kill        (cmt_kill),
+      .o_cand_rdone      (cand_rdone),
+      .o_release         (release_regs),
+      .o_reg_written     (reg_written),
       .o_ret_valid       (ret_valid),
-      .o_ret_release     (ret_release),
-      .o_ret_nreg        (ret_nreg),
-      .o_ret_pvd_old     (ret_pvd_old),
       .o_ret_vxsat       (ret_vxsat),
       .o_seq_unresp      (seq_unresp),
       .o_seq_busy        (seq_busy),
@@ -117,6 +117,12 @@ module tb_scp_seq;
   bit     fire_now;
   bit     kill_now;
   int     kill_id;
+  bit     kill_prev;
+  tag_t   kill_prev_tag;
+  entry_t killed_last      [    $];
+  int     passed;
+  bit     advance;
+  int     stale_reports;
   int     reported_rdone   [NUNIT];
   int     reported_done    [NUNIT];
   int     reported_status  [NUNIT];
@@ -152,6 +158,14 @@ module tb_scp_seq;
     return uop.unit != UNIT_NONE && (uop.trappable || uop.result);
   endfunction
 
+  function automatic logic [NPHYS-1:0] old_group(input entry_t entry);
+    logic [NPHYS-1:0] mask;
+    mask = '0;
+    if (entry.r.u.wr_vd)
+      for (int k = 0; k < int'(entry.r.u.nreg_vd); k++) mask[entry.r.pvd_old[k]] = 1'b1;
+    return mask;
+  endfunction
+
   function automatic int eg_count(input ruop_t r);
     return r.u.wr_vd ? int'(r.u.nreg_vd) * EG_PER_REG : 0;
   endfunction
@@ -177,6 +191,9 @@ module tb_scp_seq;
       tracked[index] = index < NARCH * EG_PER_REG;
     end
     window.delete();
+    killed_last.delete();
+    kill_prev = 1'b0;
+    passed = 0;
     next_tag = '0;
   endtask
 
@@ -274,7 +291,7 @@ module tb_scp_seq;
     if (offering) offer.tag = next_tag;
     // scp_seq asserts that no rename is offered to a full window or in a kill cycle, so the offer
     // waits for ren_ready instead of being held valid against it
-    offer_valid = offering && ren_ready && !kill_now && chance(ready_percent);
+    offer_valid = offering && ren_ready && !kill_now && !kill_prev && chance(ready_percent);
     ren_valid = offer_valid;
     ren_uop = offer_valid ? offer : '0;
 
@@ -291,10 +308,36 @@ module tb_scp_seq;
       written_id[bank_index] = -1;
       bank_busy[bank_index]  = 1'b0;
     end
+
+    // a unit sees the kill a cycle after the trap response, so it may still report a killed
+    // instruction then; the window must ignore it
+    foreach (killed_last[index]) begin
+      automatic int unit = int'(killed_last[index].r.u.unit);
+      if (!killed_last[index].dispatched || !chance(50)) continue;
+      if (!killed_last[index].rdone && reported_rdone[unit] < 0) begin
+        rpt[unit].rdone_valid = 1'b1;
+        rpt[unit].rdone_tag   = killed_last[index].r.tag;
+        reported_rdone[unit]  = -2;
+        stale_reports++;
+      end
+      if (!killed_last[index].done && reported_done[unit] < 0) begin
+        rpt[unit].done_valid = 1'b1;
+        rpt[unit].done_tag   = killed_last[index].r.tag;
+        reported_done[unit]  = -2;
+      end
+      if (needs_status(
+              killed_last[index].r.u
+          ) && !killed_last[index].status_sent && reported_status[unit] < 0) begin
+        rpt[unit].st_valid = 1'b1;
+        rpt[unit].st_tag = killed_last[index].r.tag;
+        rpt[unit].st_trap = 1'b1;
+        reported_status[unit] = -2;
+      end
+    end
+
     foreach (window[index]) begin
       automatic int unit = int'(window[index].r.u.unit);
       if (!window[index].dispatched) continue;
-      if (kill_now && window[index].id > kill_id) continue;
       if (!window[index].rdone && window[index].rdone_delay == 0 && reported_rdone[unit] < 0) begin
         rpt[unit].rdone_valid = 1'b1;
         rpt[unit].rdone_tag   = window[index].r.tag;
@@ -360,10 +403,24 @@ module tb_scp_seq;
       fail($sformatf("cmt_tag %0d, expected %0d", cmt_tag, head >= 0 ? window[head].r.tag : next_tag
            ));
 
-    // kill follows the trap commit in the same cycle
-    if (kill.valid != kill_now)
-      fail($sformatf("kill valid %0b, trap commit %0b", kill.valid, kill_now));
-    if (kill_now && kill.tag != window[head].r.tag) fail("kill carries the wrong tag");
+    // kill follows the trap commit one cycle later
+    if (kill.valid != kill_prev)
+      fail($sformatf("kill valid %0b, trap commit in the previous cycle %0b", kill.valid, kill_prev
+           ));
+    if (kill_prev && kill.tag != kill_prev_tag) fail("kill carries the wrong tag");
+
+    // release as the reads-done pointer passes a committed entry, or at commit once passed
+    advance = passed < window.size() && window[passed].rdone;
+    if (release_regs != ((advance && window[passed].committed) ? old_group(window[passed]) : '0))
+      fail($sformatf("release %012x wrong, pointer at entry %0d", release_regs, passed));
+    if (cand_valid && head >= 0 &&
+        cand_rdone != (head < passed || (head == passed && window[head].rdone)))
+      fail($sformatf(
+           "cand_rdone %0b wrong, pointer at entry %0d, candidate %0d", cand_rdone, passed, head));
+    for (int preg = 0; preg < NPHYS; preg++)
+      if (tracked[preg*EG_PER_REG] && reg_written[preg] != (written[preg*EG_PER_REG] &&
+          written[preg*EG_PER_REG+1] && written[preg*EG_PER_REG+2] && written[preg*EG_PER_REG+3]))
+        fail($sformatf("reg_written of p%0d wrong", preg));
 
     if (first_uncommitted() >= 0 && !seq_unresp)
       fail("seq_unresp low with an unresponded instruction");
@@ -435,11 +492,9 @@ module tb_scp_seq;
       fail("retired before its commit");
     if (entry.r.u.unit != UNIT_NONE && !(entry.rdone && entry.done))
       fail("retired before rdone and done");
-    if (ret_release != entry.r.u.wr_vd || (entry.r.u.wr_vd && ret_nreg != entry.r.u.nreg_vd))
-      fail("retirement release or register count wrong");
+    if (passed == 0) fail("retired before the reads-done pointer passed it");
     if (entry.r.u.wr_vd)
       for (int k = 0; k < int'(entry.r.u.nreg_vd); k++) begin
-        if (ret_pvd_old[k] != entry.r.pvd_old[k]) fail($sformatf("ret_pvd_old[%0d] wrong", k));
         owned[entry.r.pvd_old[k]] = 1'b0;
         for (int eg = 0; eg < EG_PER_REG; eg++)
         tracked[int'(entry.r.pvd_old[k])*EG_PER_REG+eg] = 1'b0;
@@ -447,6 +502,7 @@ module tb_scp_seq;
     if (entry.r.u.unit != UNIT_NONE && ret_vxsat != entry.vxsat)
       fail("ret_vxsat differs from done_vxsat");
     void'(window.pop_front());
+    passed--;
     retired++;
   endtask
 
@@ -459,6 +515,7 @@ module tb_scp_seq;
     entry = '{default: 0};
     entry.id = next_id++;
     entry.r = offer;
+    entry.rdone = offer.u.unit == UNIT_NONE;
     entry.rdone_delay = $urandom_range(4);
     entry.status_delay = $urandom_range(8);
     entry.eg_delay = $urandom_range(3);
@@ -498,6 +555,7 @@ module tb_scp_seq;
     traps++;
     while (window.size() > head + 1) begin
       entry = window.pop_back();
+      killed_last.push_back(entry);
       if (entry.r.u.wr_vd)
         for (int k = 0; k < int'(entry.r.u.nreg_vd); k++) begin
           owned[entry.r.pvd[k]] = 1'b0;
@@ -509,6 +567,7 @@ module tb_scp_seq;
     next_tag = window[head].r.tag + 1'b1;
     offering = 1'b0;
     offer_valid = 1'b0;
+    if (passed > head + 1) passed = head + 1;
   endtask
 
   task automatic sample ();
@@ -516,7 +575,11 @@ module tb_scp_seq;
     check_dispatch();
     apply_reports();
     check_retire();
+    if (advance) passed++;
     accept_rename();
+    killed_last.delete();
+    kill_prev = kill_now;
+    if (kill_now) kill_prev_tag = window[first_uncommitted()].r.tag;
     apply_commit();
     foreach (window[index]) begin
       if (!window[index].dispatched) continue;
@@ -575,6 +638,8 @@ module tb_scp_seq;
     retired = 0;
     next_id = 0;
     kill_now = 1'b0;
+    kill_prev = 1'b0;
+    stale_reports = 0;
     random_offers = 1'b0;
     allow_traps = 1'b0;
     hold_dispatch = 1'b0;
@@ -617,7 +682,7 @@ module tb_scp_seq;
     run(1500);
     drain();
 
-    if (traps == 0 || committed_count < 1000)
+    if (traps == 0 || committed_count < 1000 || stale_reports == 0)
       fail($sformatf("too little traffic: %0d commits, %0d traps", committed_count, traps));
     $display("accepted %0d dispatched %0d committed %0d traps %0d retired %0d", accepted,
              dispatched_count, committed_count, traps, retired);

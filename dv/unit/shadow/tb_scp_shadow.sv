@@ -4,39 +4,39 @@ module tb_scp_shadow;
   localparam int RANDOM_CYCLES = 6000;
   localparam int WAIT_LIMIT = 60;
 
-  logic                                clk;
-  logic                                rst_n;
-  logic                                dec_valid;
-  logic                                dec_ready;
-  uop_t                                dec_uop;
-  cmt_t                                cmt;
-  logic                                cmt_ready;
-  rollback_t                           rollback;
-  logic                                win_unresp;
-  logic                                win_busy;
-  logic                                vxsat_set;
-  logic                                ren_valid;
-  ruop_t                               ren_uop;
-  logic                                ren_ready;
-  tag_t                                ren_tag;
-  logic                                cand_valid;
-  ruop_t                               cand_uop;
-  logic                                cand_st_valid;
-  logic                                cand_st_trap;
-  logic      [CAUSE_W-1:0]             cand_st_cause;
-  vlen_t                               cand_st_elem;
-  logic      [   XLEN-1:0]             cand_st_data;
-  logic                                cand_st_vl_valid;
-  vlen_t                               cand_st_vl;
-  logic                                cmt_fire;
-  logic                                cmt_kill;
-  logic                                ret_valid;
-  logic                                ret_release;
-  logic      [        3:0]             ret_nreg;
-  logic      [MAX_GRP-1:0][PREG_W-1:0] ret_pvd_old;
-  logic                                ret_vxsat;
-  logic                                seq_unresp;
-  logic                                seq_busy;
+  logic                    clk;
+  logic                    rst_n;
+  logic                    dec_valid;
+  logic                    dec_ready;
+  uop_t                    dec_uop;
+  cmt_t                    cmt;
+  logic                    cmt_ready;
+  rollback_t               rollback;
+  logic                    win_unresp;
+  logic                    win_busy;
+  logic                    vxsat_set;
+  logic                    ren_valid;
+  ruop_t                   ren_uop;
+  logic                    ren_ready;
+  tag_t                    ren_tag;
+  logic                    cand_valid;
+  ruop_t                   cand_uop;
+  logic                    cand_st_valid;
+  logic                    cand_st_trap;
+  logic      [CAUSE_W-1:0] cand_st_cause;
+  vlen_t                   cand_st_elem;
+  logic      [   XLEN-1:0] cand_st_data;
+  logic                    cand_st_vl_valid;
+  vlen_t                   cand_st_vl;
+  logic                    cmt_fire;
+  logic                    cmt_kill;
+  logic                    cand_rdone;
+  logic      [  NPHYS-1:0] release_regs;
+  logic      [  NPHYS-1:0] reg_written;
+  logic                    ret_valid;
+  logic                    ret_vxsat;
+  logic                    seq_unresp;
+  logic                    seq_busy;
 
   scp_shadow u_dut (
       .i_clk             (clk),
@@ -65,10 +65,10 @@ module tb_scp_shadow;
       .i_cand_st_vl      (cand_st_vl),
       .o_cmt_fire        (cmt_fire),
       .o_cmt_kill        (cmt_kill),
+      .i_cand_rdone      (cand_rdone),
+      .i_release         (release_regs),
+      .i_reg_written     (reg_written),
       .i_ret_valid       (ret_valid),
-      .i_ret_release     (ret_release),
-      .i_ret_nreg        (ret_nreg),
-      .i_ret_pvd_old     (ret_pvd_old),
       .i_ret_vxsat       (ret_vxsat),
       .i_seq_unresp      (seq_unresp),
       .i_seq_busy        (seq_busy)
@@ -83,7 +83,9 @@ module tb_scp_shadow;
   typedef struct {
     ruop_t              r;
     bit                 responded;
+    bit                 released;
     int                 status_delay;
+    int                 rdone_delay;
     int                 retire_delay;
     bit                 trap;
     logic [CAUSE_W-1:0] cause;
@@ -96,6 +98,11 @@ module tb_scp_shadow;
   preg_t  spec_map       [NARCH];
   preg_t  commit_map     [NARCH];
   bit     owned          [NPHYS];
+  bit     waiting        [NPHYS];
+  bit     written        [NPHYS];
+  int     passed;
+  bit     advance;
+  bit     kill_seen;
   entry_t window         [    $];
   uop_t   pending        [    $];
   uop_t   script         [    $];
@@ -106,8 +113,8 @@ module tb_scp_shadow;
   // knobs
   bit     random_offers;
   bit     allow_traps;
-  bit     hold_retire;
-  int     retire_budget;
+  bit     hold_release;
+  int     release_budget;
   int     ready_percent;
 
   // statistics and results
@@ -238,6 +245,11 @@ module tb_scp_shadow;
       commit_map[reg_index] = preg_t'(reg_index);
     end
     foreach (owned[preg]) owned[preg] = preg < NARCH;
+    foreach (waiting[preg]) waiting[preg] = 1'b0;
+    foreach (written[preg]) written[preg] = preg < NARCH;
+    passed = 0;
+    advance = 1'b0;
+    kill_seen = 1'b0;
     window.delete();
     pending.delete();
     offering = 1'b0;
@@ -259,14 +271,22 @@ module tb_scp_shadow;
     cand_st_data = '0;
     cand_st_vl_valid = 1'b0;
     cand_st_vl = '0;
+    cand_rdone = 1'b0;
+    release_regs = '0;
+    reg_written = '0;
     ret_valid = 1'b0;
-    ret_release = 1'b0;
-    ret_nreg = '0;
-    ret_pvd_old = '0;
     ret_vxsat = 1'b0;
     seq_unresp = 1'b0;
     seq_busy = 1'b0;
   endtask
+
+  function automatic logic [NPHYS-1:0] old_group(input entry_t entry);
+    logic [NPHYS-1:0] mask;
+    mask = '0;
+    if (entry.r.u.wr_vd)
+      for (int k = 0; k < int'(entry.r.u.nreg_vd); k++) mask[entry.r.pvd_old[k]] = 1'b1;
+    return mask;
+  endfunction
 
   // inputs for the coming edge, from the reference state only
   task automatic drive();
@@ -301,18 +321,19 @@ module tb_scp_shadow;
       cand_st_data  = window[head].data;
     end
 
+    // reads-done pointer: one entry per cycle, releasing a committed entry as it passes
+    advance = passed < window.size() && window[passed].rdone_delay == 0 && !hold_release &&
+        release_budget != 0;
+    release_regs = '0;
+    if (advance && window[passed].responded) release_regs = old_group(window[passed]);
+    cand_rdone = head >= 0 && (head < passed || (head == passed && advance));
+    foreach (written[preg]) reg_written[preg] = written[preg];
+
     ret_valid = 1'b0;
-    ret_release = 1'b0;
-    ret_nreg = '0;
-    ret_pvd_old = '0;
     ret_vxsat = 1'b0;
-    if (window.size() != 0 && window[0].responded && window[0].retire_delay == 0 && !hold_retire &&
-        retire_budget != 0) begin
-      ret_valid   = 1'b1;
-      ret_release = window[0].r.u.wr_vd;
-      ret_nreg    = window[0].r.u.nreg_vd;
-      ret_pvd_old = window[0].r.pvd_old;
-      ret_vxsat   = window[0].vxsat;
+    if (window.size() != 0 && window[0].released && passed > 0 && window[0].retire_delay == 0) begin
+      ret_valid = 1'b1;
+      ret_vxsat = window[0].vxsat;
     end
     seq_unresp = head >= 0;
     seq_busy   = window.size() != 0;
@@ -367,6 +388,7 @@ module tb_scp_shadow;
       end
       for (int k = 0; k < int'(expected.nreg_vd); k++) begin
         owned[ren_uop.pvd[k]] = 1'b1;
+        written[ren_uop.pvd[k]] = 1'b0;
         spec_map[int'(expected.vd)+k] = ren_uop.pvd[k];
       end
     end
@@ -374,6 +396,8 @@ module tb_scp_shadow;
 
     entry.r = ren_uop;
     entry.responded = 1'b0;
+    entry.released = 1'b0;
+    entry.rdone_delay = $urandom_range(3) == 0 ? $urandom_range(12) : $urandom_range(2);
     entry.status_delay = $urandom_range(6);
     entry.retire_delay = $urandom_range(8);
     entry.trap = needs_status(expected) && expected.trappable && allow_traps && chance(8);
@@ -397,8 +421,15 @@ module tb_scp_shadow;
       fail("commit with no candidate");
       return;
     end
-    if (!cmt_ready) fail("commit while the response queue is not ready");
     entry = window[head];
+    if (entry.r.u.unit == UNIT_NONE && !entry.r.u.ltrap) begin
+      if (cmt.valid) fail("response offered for an instruction answered at decode");
+      committed++;
+      window[head].responded = 1'b1;
+      if (cand_rdone) release_group(head);
+      return;
+    end
+    if (!cmt_ready) fail("commit while the response queue is not ready");
     if (entry.r.u.unit == UNIT_NONE) begin
       trap = entry.r.u.ltrap;
       data = entry.r.u.ldata;
@@ -427,6 +458,7 @@ module tb_scp_shadow;
     if (entry.r.u.wr_vd)
       for (int k = 0; k < int'(entry.r.u.nreg_vd); k++)
         commit_map[int'(entry.r.u.vd)+k] = entry.r.pvd[k];
+    if (cand_rdone) release_group(head);
 
     if (!trap) begin
       if (cmt_kill || rollback.valid) fail("kill or rollback without a trap");
@@ -457,6 +489,21 @@ module tb_scp_shadow;
     offering = 1'b0;
     foreach (spec_map[reg_index]) spec_map[reg_index] = commit_map[reg_index];
     next_tag = window[head].r.tag + 1'b1;
+    if (passed > head + 1) passed = head + 1;
+  endtask
+
+  // a released register returns to the pool once its own writer has written it
+  task automatic release_group(input int index);
+    preg_t preg;
+    if (window[index].released) fail("entry released twice");
+    window[index].released = 1'b1;
+    if (!window[index].r.u.wr_vd) return;
+    for (int k = 0; k < int'(window[index].r.u.nreg_vd); k++) begin
+      preg = window[index].r.pvd_old[k];
+      if (!owned[preg] || waiting[preg]) fail($sformatf("released p%0d twice", preg));
+      if (reg_written[preg]) owned[preg] = 1'b0;
+      else waiting[preg] = 1'b1;
+    end
   endtask
 
   task automatic sample ();
@@ -464,17 +511,22 @@ module tb_scp_shadow;
     bit rename_fire;
 
     // releases first, in case the pool hands a register out in the cycle it returns
+    foreach (waiting[preg]) begin
+      if (waiting[preg] && reg_written[preg]) begin
+        waiting[preg] = 1'b0;
+        owned[preg]   = 1'b0;
+      end
+    end
+    if (advance) begin
+      if (window[passed].responded) release_group(passed);
+      passed++;
+      if (release_budget > 0) release_budget--;
+    end
     if (ret_valid) begin
-      if (window[0].r.u.wr_vd)
-        for (int k = 0; k < int'(window[0].r.u.nreg_vd); k++) begin
-          if (!owned[window[0].r.pvd_old[k]])
-            fail($sformatf("released p%0d twice", window[0].r.pvd_old[k]));
-          owned[window[0].r.pvd_old[k]] = 1'b0;
-        end
       vxsat_expected += int'(window[0].vxsat);
       void'(window.pop_front());
+      passed--;
       retired++;
-      if (retire_budget > 0) retire_budget--;
     end
 
     if (dec_valid && dec_ready) begin
@@ -485,10 +537,15 @@ module tb_scp_shadow;
     // a rename in the kill cycle is younger than the trap, so the kill removes it again
     killed = 1'b0;
     rename_fire = ren_valid && ren_ready;
+    if (rename_fire && kill_seen) fail("rename in the cycle after a kill, before the units see it");
     if (rename_fire) check_rename();
     if (cmt_fire) check_commit(killed);
     else if (cmt_kill || rollback.valid) fail("kill or rollback without a commit");
     if (rename_fire && killed) fail("rename in a kill cycle, which scp_seq does not accept");
+    kill_seen = killed;
+
+    // writers finish at random
+    foreach (written[preg]) if (owned[preg] && !written[preg] && chance(30)) written[preg] = 1'b1;
 
     if (vxsat_set) vxsat_seen++;
     if (seq_unresp && !win_unresp)
@@ -497,6 +554,7 @@ module tb_scp_shadow;
 
     foreach (window[index]) begin
       if (window[index].status_delay > 0) window[index].status_delay--;
+      if (window[index].rdone_delay > 0) window[index].rdone_delay--;
       if (window[index].responded && window[index].retire_delay > 0) window[index].retire_delay--;
     end
   endtask
@@ -555,7 +613,7 @@ module tb_scp_shadow;
   task automatic check_pool_full(input string phase);
     int cycles;
     logic [AREG_W-1:0] first, second;
-    hold_retire = 1'b1;
+    hold_release = 1'b1;
     first = aligned_register(8);
     second = first ^ AREG_W'(8);
     script.push_back(writer(first, 8));
@@ -565,14 +623,14 @@ module tb_scp_shadow;
     script.push_back(writer(aligned_register(1), 1));
     wait_renamed(1, WAIT_LIMIT, cycles);
     if (cycles >= 0) fail({phase, ": a seventeenth register was handed out"});
-    hold_retire = 1'b0;
+    hold_release = 1'b0;
     drain();
   endtask
 
   // 16 slots held, then a widening writer that needs 8 of them
   task automatic check_slots_full_widening();
     int cycles;
-    hold_retire = 1'b1;
+    hold_release = 1'b1;
     for (int index = 0; index < 16; index++) script.push_back(writer(AREG_W'(index), 1));
     wait_renamed(16, 200, cycles);
     if (cycles < 0) fail("16 single writers did not rename");
@@ -581,14 +639,14 @@ module tb_scp_shadow;
     if (cycles >= 0) fail("the 8-register writer renamed with no free slot");
 
     // seven releases are not enough, the eighth is
-    hold_retire   = 1'b0;
-    retire_budget = 7;
+    hold_release   = 1'b0;
+    release_budget = 7;
     wait_renamed(1, WAIT_LIMIT, cycles);
     if (cycles >= 0) fail("the 8-register writer renamed with 7 free slots");
-    retire_budget = 1;
+    release_budget = 1;
     wait_renamed(1, WAIT_LIMIT, cycles);
     if (cycles < 0) fail("the 8-register writer did not proceed once 8 slots were free");
-    retire_budget = -1;
+    release_budget = -1;
     drain();
   endtask
 
@@ -602,8 +660,8 @@ module tb_scp_shadow;
     vxsat_seen = 0;
     random_offers = 1'b0;
     allow_traps = 1'b0;
-    hold_retire = 1'b0;
-    retire_budget = -1;
+    hold_release = 1'b0;
+    release_budget = -1;
     ready_percent = 100;
     apply_reset();
 

@@ -116,9 +116,10 @@ class Bench:
         self.history = deque(maxlen=40)
         self.stats = {"renamed": 0, "committed": 0, "traps": 0, "killed": 0, "retired": 0, "dispatched": 0,
                       "writes": 0, "reset_accept_latency": None}
-        self.cover = {"ignored_reports": 0, "withdrawn": 0, "commit_rename_same_vd": 0, "released_reused": 0,
+        self.cover = {"ignored_reports": 0, "withdrawn": 0, "commit_rename_same_vd": 0, "waited_reused": 0,
                       "status_commit_same_cycle": 0, "kill_with_finished_younger": 0, "max_commit_wait": 0}
         self.after_reset = None
+        self.kill_due = None
         cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
 
     # helpers
@@ -269,7 +270,7 @@ class Bench:
         dut.i_dec_valid.value = int(self.offer_valid)
         dut.i_dec_uop.value = pack(UOP_FIELDS, self.offer[0]) if self.offer else 0
 
-    def sample_rename(self, released):
+    def sample_rename(self):
         dut, model = self.dut, self.model
         dec_valid = self.value(dut.i_dec_valid)
         dec_ready = self.value(dut.o_dec_ready)
@@ -288,10 +289,11 @@ class Bench:
             for name, expected in model.expected_sources(uop).items():
                 seen = groups[name][:len(expected)]
                 self.check(seen == expected, f"tag {ruop['tag']} {name} {seen}, speculative map gives {expected}")
-            entry, errors = model.rename(uop, groups["pvd"], self.cycle, released)
+            waited = set(model.waited)
+            entry, errors = model.rename(uop, groups["pvd"], self.cycle)
             self.check(not errors, f"tag {entry.tag}: " + "; ".join(errors))
             entry.notes["plan"] = plan
-            self.cover["released_reused"] += bool(set(entry.pvd) & set(released))
+            self.cover["waited_reused"] += bool(set(entry.pvd) & waited)
             entry.notes["ruop"] = ruop
             renamed = entry
             self.log(f"rename tag {entry.tag} unit {uop['unit']} vd v{uop['vd']}x{uop['nreg_vd']} wr {uop['wr_vd']} "
@@ -307,14 +309,23 @@ class Bench:
     def sample_commit(self, cmt_ready, head, renamed, kill):
         dut, model = self.dut, self.model
         cmt = unpack(CMT_FIELDS, self.value(dut.o_cmt))
-        fire = cmt["valid"] & cmt_ready
-        self.check(self.value(dut.o_cmt_fire) == fire, "o_cmt_fire differs from o_cmt.valid & i_cmt_ready")
+        silent = head is not None and head.silent
+        fire = self.value(dut.o_cmt_fire)
+        self.check(fire == ((cmt["valid"] & cmt_ready) | int(silent)),
+                   "o_cmt_fire differs from o_cmt.valid & i_cmt_ready, or from a commit without a response")
         self.check(self.value(dut.o_cmt_kill) == (fire & cmt["trap"]), "o_cmt_kill differs from a trap commit")
         rollback = unpack(ROLLBACK_FIELDS, self.value(dut.o_rollback))
+        if silent:
+            self.check(cmt["valid"] == 0, f"tag {head.tag} answered by decode offers a response")
         if cmt["valid"]:
             self.check(head is not None, "o_cmt valid with every instruction responded")
             self.check(head.response_known(), f"tag {head.tag} offered its response before its status report")
-        if fire:
+        if fire and silent:
+            model.commit(head)
+            self.stats["committed"] += 1
+            self.log(f"commit tag {head.tag} without a response")
+            self.commit_wait = 0
+        elif fire:
             expected = head.expected_cmt()
             for name in ("trap", "data", "vl_valid"):
                 self.check(cmt[name] == expected[name],
@@ -333,10 +344,17 @@ class Bench:
                 self.cover["commit_rename_same_vd"] += bool(written & renaming)
             self.log(f"commit tag {head.tag} trap {cmt['trap']} cause {cmt['cause']} data {cmt['data']:#x}")
             self.commit_wait = 0
+        # the kill reaches the units one cycle after the trap response
+        if kill is not None:
+            if self.kill_due is not None:
+                self.check(kill["valid"] and kill["tag"] == self.kill_due,
+                           f"o_kill {kill} in the cycle after the trap of tag {self.kill_due}")
+            else:
+                self.check(kill["valid"] == 0, f"o_kill {kill} without a trap response in the previous cycle")
+        self.kill_due = None
         if fire and cmt["trap"]:
             self.check(renamed is None, f"tag {renamed.tag if renamed else 0} renamed in the cycle of a trap response")
-            if kill is not None:
-                self.check(kill["valid"] and kill["tag"] == head.tag, f"trap of tag {head.tag} with o_kill {kill}")
+            self.kill_due = head.tag
             killed, expected_rollback = model.rollback(head)
             self.cover["kill_with_finished_younger"] += any(victim.done for victim in killed if not victim.local)
             self.check(rollback["valid"] == 1, f"trap of tag {head.tag} without o_rollback")
@@ -361,7 +379,6 @@ class Bench:
                     for item in reversed(items):
                         self.queue.appendleft(item)
         else:
-            self.check(kill is None or kill["valid"] == 0, f"o_kill {kill} without a trap response")
             self.check(rollback["valid"] == 0, "o_rollback valid without a trap response")
 
         # commit latency, counted only while the response queue takes responses
@@ -412,7 +429,8 @@ class Bench:
         dut.i_rpt.value = pack_array([pack(RPT_FIELDS, report) for report in reports], RPT_W)
         dut.i_wbus.value = 0
 
-        # the write bus never carries a write of a tag killed in this cycle
+        # the write bus never carries a write of a tag killed in this cycle; units still write in the
+        # trap-response cycle, before the kill reaches them
         await Timer(1, unit="ns")
         kill = unpack(KILL_FIELDS, self.value(dut.o_kill))
         writes = [None] * NBANK
@@ -462,6 +480,7 @@ class Bench:
         self.commit_wait = 0
         self.retire_wait = 0
         self.rename_stall = 0
+        self.kill_due = None
         self.last_progress = self.cycle
         self.log("reset")
         if self.reset_cycles == 0:
@@ -493,22 +512,23 @@ class Bench:
                     seen = (eg_ready >> (preg * EG_PER_REG + eg)) & 1
                     self.check(seen == int(expected), f"o_eg_ready p{preg} eg{eg} is {seen}, model {int(expected)}")
 
-        # retirement is looked at first because its registers may be reused in the same cycle
         ret_valid = self.value(dut.o_ret_valid)
-        released = model.entries[0].pvd_old if ret_valid and model.entries else []
+        advance = model.pointer_moves()
+        written_before = [model.written(preg) for preg in range(NPHYS)]
+        kill_next = self.kill_due is not None
 
         # free registers are preselected a cycle ahead, so one idle cycle after the pool refills is expected
         if self.value(dut.i_dec_valid) and not self.value(dut.o_dec_ready):
             uop = self.offer[0]
             need = uop["nreg_vd"] if uop["wr_vd"] else 0
-            blocked = len(model.entries) >= WIN or len(model.pool) < need or (
+            blocked = len(model.entries) >= WIN or len(model.pool) < need or kill_next or (
                 head is not None and head.response_known() and head.traps())
             self.rename_stall = 0 if blocked else self.rename_stall + 1
             self.check(self.rename_stall <= RENAME_STALL_BOUND,
                        f"tag {model.next_tag} waits at rename with the window, pool and commit point free")
         else:
             self.rename_stall = 0
-        renamed = self.sample_rename(released)
+        renamed = self.sample_rename()
         progress |= renamed is not None
 
         # dispatch
@@ -577,29 +597,24 @@ class Bench:
                 entry.status_cycle = self.cycle
             progress = True
 
+        if advance:
+            model.passed += 1
         progress |= self.sample_commit(cmt_ready, head, renamed, kill)
 
         # retirement
         if ret_valid:
             self.check(bool(model.entries), "o_ret_valid with an empty window")
             entry = model.entries[0]
-            self.check(entry.committed and entry.done and entry.rdone,
+            self.check(entry.committed and entry.done and entry.rdone and model.passed > int(advance),
                        f"tag {entry.tag} retired with committed {entry.committed} done {entry.done} "
-                       f"rdone {entry.rdone}")
-            release = self.value(dut.o_ret_release)
-            self.check(release == entry.uop["wr_vd"], f"tag {entry.tag} o_ret_release {release}")
-            if release:
-                nreg = self.value(dut.o_ret_nreg)
-                old = unpack_array(self.value(dut.o_ret_pvd_old), MAX_GRP, PREG_W)[:entry.uop["nreg_vd"]]
-                self.check(nreg == entry.uop["nreg_vd"], f"tag {entry.tag} o_ret_nreg {nreg}")
-                self.check(old == entry.pvd_old, f"tag {entry.tag} releases {old}, superseded {entry.pvd_old}")
+                       f"rdone {entry.rdone} before the reads-done pointer passed it")
             self.check(self.value(dut.o_ret_vxsat) == int(entry.vxsat), f"tag {entry.tag} o_ret_vxsat")
             model.retire(entry)
             self.stats["retired"] += 1
-            self.log(f"retire tag {entry.tag} release {entry.pvd_old} vxsat {int(entry.vxsat)}")
+            self.log(f"retire tag {entry.tag} vxsat {int(entry.vxsat)}")
             progress = True
             self.retire_wait = 0
-        elif model.entries and model.entries[0].committed and model.entries[0].done and model.entries[0].rdone:
+        elif model.entries and model.entries[0].committed and model.entries[0].done and model.passed > 0:
             self.retire_wait += 1
             self.check(self.retire_wait <= RETIRE_BOUND, f"finished tag {model.entries[0].tag} not retired")
         if self.value(dut.o_vxsat_set):
@@ -623,6 +638,11 @@ class Bench:
             model.write_bit(write[0], write[1])
             self.stats["writes"] += 1
             progress = True
+
+        # release of superseded registers, into the pool once their own writer has written them
+        released = model.release(written_before)
+        if released:
+            self.log(f"release {released}, waiting for their writer {sorted(model.pending)}")
 
         # window status may follow the events of this cycle or the next
         status = (("o_win_unresp", pre_unresp, model.unresp()), ("o_win_busy", pre_busy, model.busy()))

@@ -93,6 +93,7 @@ class Entry:
     rdone: bool = False
     done: bool = False
     vxsat: bool = False
+    released: bool = False
     dispatched: bool = False
     known_cycle: int = -1
     ready_cycle: int = -1
@@ -101,6 +102,11 @@ class Entry:
     @property
     def local(self):
         return self.uop["unit"] == UNIT_NONE
+
+    @property
+    def silent(self):
+        """Answered by decode; its window entry commits without a response."""
+        return self.local and not self.uop["ltrap"]
 
     @property
     def waits_status(self):
@@ -138,6 +144,9 @@ class ShadowModel:
         self.spec = list(range(NARCH))
         self.committed = list(range(NARCH))
         self.pool = set(range(NARCH, NPHYS))
+        self.pending = set()
+        self.waited = set()
+        self.passed = 0
         self.entries = []
         self.next_tag = 0
         self.eg_ready = [[True] * EG_PER_REG for _ in range(NARCH)] + [[None] * EG_PER_REG for _ in range(NSLOT)]
@@ -188,12 +197,12 @@ class ShadowModel:
             expected["pvd_old"] = self.lookup(uop["vd"], uop["nreg_vd"])
         return expected
 
-    def rename(self, uop, pvd, cycle, released=()):
+    def rename(self, uop, pvd, cycle):
         """Check the allocation against the pool and enter the uop. Returns a list of errors."""
         errors = []
         count = uop["nreg_vd"] if uop["wr_vd"] else 0
         fresh = pvd[:count]
-        available = self.pool | set(released)
+        available = self.pool
         for preg in fresh:
             if preg not in available:
                 errors.append(f"allocated p{preg}, which is owned (free pool {sorted(self.pool)})")
@@ -202,6 +211,7 @@ class ShadowModel:
         old = self.lookup(uop["vd"], uop["nreg_vd"])
         entry = Entry(tag=self.next_tag, uop=uop, pvd=fresh, pvd_old=old if uop["wr_vd"] else [])
         self.pool -= set(fresh)
+        self.waited -= set(fresh)
         for index, preg in enumerate(fresh):
             self.spec[uop["vd"] + index] = preg
         entry.notes["cycle"] = cycle
@@ -224,18 +234,47 @@ class ShadowModel:
         for victim in killed:
             self.pool |= set(victim.pvd)
         self.spec = list(self.committed)
+        # tags after the trap are given again, so the reads-done pointer may not stay past it
+        self.passed = min(self.passed, position + 1)
         self.next_tag = (entry.tag + 1) & TAG_MASK
         uop = entry.uop
         vstart = uop["vstart"] if entry.local else entry.status["st_elem"]
         return killed, {"vtype": uop["vtype"], "vl": uop["vl"], "vstart": vstart}
 
-    # in-order retirement
+    # in-order retirement, which needs the reads-done pointer past the entry
     def retire(self, entry):
         assert self.entries[0] is entry
         self.entries.pop(0)
-        self.pool |= set(entry.pvd_old)
+        self.passed -= 1
         if entry.vxsat:
             self.vxsat_expected += 1
+
+    # reads-done pointer: passes at most one entry per cycle, one that reported rdone in an earlier cycle
+    def pointer_moves(self):
+        return self.passed < len(self.entries) and self.entries[self.passed].rdone
+
+    def written(self, preg):
+        return all(bit is True for bit in self.eg_ready[preg])
+
+    def release(self, written_before):
+        """End of a cycle: release committed entries the pointer has passed, and let a released register
+        into the pool once its own writer had written all of its EGs at the start of the cycle."""
+        for preg in sorted(self.pending):
+            if written_before[preg]:
+                self.pending.discard(preg)
+                self.pool.add(preg)
+                self.waited.add(preg)
+        released = []
+        for entry in self.entries[:self.passed]:
+            if entry.committed and not entry.released:
+                entry.released = True
+                released += entry.pvd_old
+        for preg in released:
+            if written_before[preg]:
+                self.pool.add(preg)
+            else:
+                self.pending.add(preg)
+        return released
 
     # scoreboard
     def allocate_bits(self, pregs):

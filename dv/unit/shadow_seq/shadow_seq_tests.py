@@ -76,15 +76,17 @@ async def widening_pool_full(dut):
     plans = []
     for vd in (8, 16, 24):
         plans.append(bench.push(bench.make_uop(UNIT_ALU, wr_vd=1, nreg_vd=8, vd=vd)))
-    plans[1]["hold_done"] = True
+    # the first writer never finishes while the third waits, so only release, not retirement, can free v8..v15
+    plans[0]["hold_done"] = True
     await bench.run(30)
     assert bench.stats["renamed"] == 2, "the third 8-register writer was renamed with 16 slots taken"
     assert int(dut.o_dec_ready.value) == 0
     bench.unit_hold.clear()
-    await bench.run_until(lambda: bench.stats["renamed"] == 3, 100, "the third writer after the first retires")
-    oldest, third = bench.model.entries[0], bench.model.entries[-1]
-    assert bench.stats["retired"] == 1 and oldest.tag == 1, "only the first writer may have retired"
+    await bench.run_until(lambda: bench.stats["renamed"] == 3, 100, "the third writer after the first one's release")
+    third = bench.model.entries[-1]
+    assert bench.stats["retired"] == 0, "a writer retired although the oldest one never finished"
     assert third.pvd == list(range(8, 16)), f"third writer took {third.pvd}, expected the first writer's old v8..v15"
+    plans[0]["hold_done"] = False
     await bench.drain()
     await bench.check_pool_full()
 

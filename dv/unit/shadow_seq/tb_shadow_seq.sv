@@ -26,10 +26,10 @@ module tb_shadow_seq
     output logic [                  TAG_W-1:0] o_ren_tag,
     output logic                               o_cmt_fire,
     output logic                               o_cmt_kill,
+    output logic                               o_cand_rdone,
+    output logic [                  NPHYS-1:0] o_release,
+    output logic [                  NPHYS-1:0] o_reg_written,
     output logic                               o_ret_valid,
-    output logic                               o_ret_release,
-    output logic [                        3:0] o_ret_nreg,
-    output logic [         MAX_GRP*PREG_W-1:0] o_ret_pvd_old,
     output logic                               o_ret_vxsat
 );
 
@@ -43,7 +43,6 @@ module tb_shadow_seq
   unit_rpt_t [NUNIT-1:0] rpt;
   vrf_wr_t [NBANK-1:0] wbus;
   kill_t kill;
-  logic [MAX_GRP-1:0][PREG_W-1:0] ret_pvd_old;
 
   // candidate link
   logic cand_valid;
@@ -65,7 +64,6 @@ module tb_shadow_seq
   assign o_ren_uop = ren_uop;
   assign o_disp_uop = disp_uop;
   assign o_kill = kill;
-  assign o_ret_pvd_old = ret_pvd_old;
 
   scp_shadow u_shadow (
       .i_clk             (i_clk),
@@ -94,10 +92,10 @@ module tb_shadow_seq
       .i_cand_st_vl      (cand_st_vl),
       .o_cmt_fire        (o_cmt_fire),
       .o_cmt_kill        (o_cmt_kill),
+      .i_cand_rdone      (o_cand_rdone),
+      .i_release         (o_release),
+      .i_reg_written     (o_reg_written),
       .i_ret_valid       (o_ret_valid),
-      .i_ret_release     (o_ret_release),
-      .i_ret_nreg        (o_ret_nreg),
-      .i_ret_pvd_old     (ret_pvd_old),
       .i_ret_vxsat       (o_ret_vxsat),
       .i_seq_unresp      (seq_unresp),
       .i_seq_busy        (seq_busy)
@@ -121,10 +119,10 @@ module tb_shadow_seq
       .o_cand_st_vl      (cand_st_vl),
       .i_cmt_fire        (o_cmt_fire),
       .i_cmt_kill        (o_cmt_kill),
+      .o_cand_rdone      (o_cand_rdone),
+      .o_release         (o_release),
+      .o_reg_written     (o_reg_written),
       .o_ret_valid       (o_ret_valid),
-      .o_ret_release     (o_ret_release),
-      .o_ret_nreg        (o_ret_nreg),
-      .o_ret_pvd_old     (ret_pvd_old),
       .o_ret_vxsat       (o_ret_vxsat),
       .o_seq_unresp      (seq_unresp),
       .o_seq_busy        (seq_busy),
