@@ -27,12 +27,10 @@ CASES = [(module, case) for module in TEST_MODULES for case in TEST_FUNCTION.fin
 
 # failing tests kept in the suite, each a line of the known-issues list in doc/verification.rst
 KNOWN_ISSUES = {
-    "alu_chain_timing": "superseded registers return to the pool only at in-order retirement, so at LMUL 8 a "
-    "dependent instruction waits in rename behind a load at the window head (95 cycles) or an instruction between (64)",
-    "chain_random": "as alu_chain_timing; at LMUL 8 an instruction between producer and consumer makes "
-    "24 registers needed against 16 shadow slots, and a load at the window head holds them all",
-    "response_bound_window_full": "vset{i}vl{i} and CSR accesses need a window entry, so behind a full window "
-    "their response comes 34 to 66 cycles after acceptance",
+    "alu_chain_timing": "17 cycles at LMUL 2 and 32 at LMUL 8 with release at the reads-done pointer; the "
+    "consumers' second sources are still being loaded by init_vregs, the likely cause, not yet traced",
+    "chain_random": "at LMUL 8 three groups in flight need 24 registers against 16 shadow slots, so the "
+    "third waits for a release; a load producer at LMUL 4 with an instruction between takes 4 cycles",
     "load_stream_rate_target": "0.892 beats per cycle at LMUL 4 and 0.729 at LMUL 8 against one, because each load renames "
     "its whole destination group and the 16 shadow slots cannot hold enough loads to cover 40 cycles",
     "conv_throughput": "with scp_mac and scp_rq built, MAC use is 0.433 against 0.85: each weight load waits about "
