@@ -31,111 +31,128 @@ module scp_alu
     logic              write;
   } wb_entry_t;
 
-  typedef struct packed {
-    logic [SLOT_W-1:0] slot;
-    alu_step_t         step;
-    eg_data_t          old;
-    eg_data_t          v0;
-  } div_entry_t;
-
   // slots
-  logic       [   ALU_SLOTS-1:0]                slot_valid;
-  alu_slot_t  [   ALU_SLOTS-1:0]                slot_info;
-  logic       [   ALU_SLOTS-1:0]                slot_ready;
-  alu_step_t  [   ALU_SLOTS-1:0]                slot_step;
-  eg_data_t   [   ALU_SLOTS-1:0][      NRP-1:0] slot_data;
-  logic       [   ALU_SLOTS-1:0]                slot_captured;
-  logic       [   ALU_SLOTS-1:0][      NRP-1:0] slot_req_valid;
-  logic       [   ALU_SLOTS-1:0][      NRP-1:0] slot_req_entry;
-  logic       [   ALU_SLOTS-1:0][      NRP-1:0] slot_req_chained;
-  vrf_rreq_t  [   ALU_SLOTS-1:0][      NRP-1:0] slot_req;
-  logic       [   ALU_SLOTS-1:0]                slot_load;
-  logic       [   ALU_SLOTS-1:0]                slot_kill;
-  logic       [   ALU_SLOTS-1:0]                slot_free;
-  logic       [   ALU_SLOTS-1:0]                slot_pop;
-  logic       [   ALU_SLOTS-1:0][      NRP-1:0] slot_grant;
-  logic       [   ALU_SLOTS-1:0][ALU_SLOTS-1:0] slot_older;
+  logic       [ALU_SLOTS-1:0]                 slot_valid;
+  alu_slot_t  [ALU_SLOTS-1:0]                 slot_info;
+  logic       [ALU_SLOTS-1:0]                 slot_full;
+  logic       [ALU_SLOTS-1:0]                 slot_ready;
+  logic       [ALU_SLOTS-1:0]                 slot_capture;
+  alu_step_t  [ALU_SLOTS-1:0]                 slot_step;
+  eg_data_t   [ALU_SLOTS-1:0][       NRP-1:0] slot_data;
+  eg_data_t   [ALU_SLOTS-1:0][       NRP-1:0] slot_data_nxt;
+  logic       [ALU_SLOTS-1:0]                 slot_reads_done;
+  logic       [ALU_SLOTS-1:0][       NRP-1:0] slot_req_valid;
+  logic       [ALU_SLOTS-1:0][       NRP-1:0] slot_req_entry;
+  logic       [ALU_SLOTS-1:0][       NRP-1:0] slot_req_chained;
+  vrf_rreq_t  [ALU_SLOTS-1:0][       NRP-1:0] slot_req;
+  logic       [ALU_SLOTS-1:0]                 slot_load;
+  logic       [ALU_SLOTS-1:0]                 slot_kill;
+  logic       [ALU_SLOTS-1:0]                 slot_free;
+  logic       [ALU_SLOTS-1:0]                 slot_pop;
+  logic       [ALU_SLOTS-1:0][       NRP-1:0] slot_grant;
+  logic       [ALU_SLOTS-1:0][ ALU_SLOTS-1:0] slot_older;
+  logic       [ALU_SLOTS-1:0]                 slot_div_body;
 
   // read requests
-  vrf_rreq_t  [         NRP-1:0]                rreq_r;
-  vrf_rreq_t  [         NRP-1:0]                rreq_nxt;
-  logic       [         NRP-1:0][   SLOT_W-1:0] rreq_slot_r;
-  logic       [         NRP-1:0][   SLOT_W-1:0] rreq_slot_nxt;
-  logic       [         NRP-1:0]                rreq_entry_r;
-  logic       [         NRP-1:0]                rreq_entry_nxt;
+  vrf_rreq_t  [      NRP-1:0]                 rreq_r;
+  vrf_rreq_t  [      NRP-1:0]                 rreq_nxt;
+  logic       [      NRP-1:0][    SLOT_W-1:0] rreq_slot_r;
+  logic       [      NRP-1:0][    SLOT_W-1:0] rreq_slot_nxt;
+  logic       [      NRP-1:0]                 rreq_entry_r;
+  logic       [      NRP-1:0]                 rreq_entry_nxt;
 
-  // issue
-  logic       [   ALU_SLOTS-1:0]                issuable;
-  logic       [   ALU_SLOTS-1:0]                in_divider;
-  logic       [   ALU_SLOTS-1:0]                urgent;
-  logic       [   ALU_SLOTS-1:0]                chosen;
-  logic       [      SLOT_W-1:0]                issue_slot;
-  logic                                         slot_issue;
-  logic                                         div_issue;
-  logic                                         div_complete;
-  logic                                         compute;
-  logic                                         wb_room;
-
-  // compute stage
-  logic       [      SLOT_W-1:0]                pipe_slot;
-  // the pipe looks at a few fields of the slot and step
+  // issue select
+  logic       [ALU_SLOTS-1:0]                 issuable;
+  logic       [ALU_SLOTS-1:0]                 urgent;
+  logic       [ALU_SLOTS-1:0]                 chosen;
+  logic       [   SLOT_W-1:0]                 issue_slot;
+  logic                                       slot_issue;
+  logic                                       exec_free;
+  // the select stage and the execute register take a few fields of the slot and step
   /* verilator lint_off UNUSEDSIGNAL */
-  alu_slot_t                                    pipe;
-  alu_step_t                                    pipe_step;
+  alu_slot_t                                  issue_info;
+  alu_step_t                                  issue_step;
   /* verilator lint_on UNUSEDSIGNAL */
-  eg_data_t   [         NRP-1:0]                pipe_data;
-  eg_data_t                                     src1_data;
-  eg_data_t                                     op_a;
-  eg_data_t                                     op_b;
-  sew_e                                         op_width;
-  eg_data_t                                     exec_res;
-  logic       [MAX_EG_ELEMS-1:0]                exec_flag;
-  logic       [MAX_EG_ELEMS-1:0]                exec_sat;
-  logic       [MAX_EG_ELEMS-1:0]                v0_bits;
-  eg_data_t                                     placed;
-  eg_data_t                                     merged_new;
-  eg_data_t                                     write_data;
-  eg_data_t                                     keep_old;
-  eg_data_t                                     policy_new;
-  eg_data_t                                     policy_ones;
-  logic                                         policy_active;
-  logic                                         policy_vm;
-  logic       [MAX_EG_ELEMS-1:0]                sat_active;
-  eg_data_t                                     sat_base;
-  logic                                         sat_any;
+  eg_data_t   [      NRP-1:0]                 issue_data;
+  eg_data_t                                   issue_src1;
+  eg_data_t                                   issue_src2;
+  eg_data_t                                   issue_a;
+  eg_data_t                                   issue_b;
+  sew_e                                       issue_width;
+  logic       [   DLEN_B-1:0]                 issue_v0_bits;
+  logic       [    NLANE-1:0][LANE_ELEMS-1:0] issue_lane_v0;
 
-  eg_data_t   [   ALU_SLOTS-1:0]                partial_r;
-  eg_data_t   [   ALU_SLOTS-1:0]                partial_nxt;
-  logic       [   ALU_SLOTS-1:0]                vxsat_r;
-  logic       [   ALU_SLOTS-1:0]                vxsat_nxt;
+  // execute register
+  logic                                       exec_valid_r;
+  logic       [   SLOT_W-1:0]                 exec_slot_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  alu_step_t                                  exec_step_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  lane_ctrl_t                                 exec_ctrl_r;
+  eg_data_t                                   exec_a_r;
+  eg_data_t                                   exec_b_r;
+  eg_data_t                                   exec_old_r;
+  eg_data_t                                   exec_v0_r;
+  logic       [    NLANE-1:0][LANE_ELEMS-1:0] exec_lane_v0_r;
+  logic                                       exec_killed;
+  logic                                       exec_hold;
+  logic                                       exec_fire;
+
+  // execute stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  alu_slot_t                                  pipe;
+  /* verilator lint_on UNUSEDSIGNAL */
+  eg_data_t                                   exec_res;
+  logic       [   DLEN/2-1:0]                 exec_narrow;
+  logic       [   DLEN_B-1:0]                 exec_flag;
+  logic       [   DLEN_B-1:0]                 exec_sat;
+  eg_data_t                                   placed;
+  eg_data_t                                   merged_new;
+  eg_data_t                                   write_data;
+  eg_data_t                                   keep_old;
+  eg_data_t                                   policy_new;
+  eg_data_t                                   policy_ones;
+  logic                                       policy_active;
+  logic                                       policy_vm;
+  logic       [   DLEN_B-1:0]                 sat_active;
+  eg_data_t                                   sat_base;
+  logic                                       sat_any;
+
+  eg_data_t   [ALU_SLOTS-1:0]                 partial_r;
+  eg_data_t   [ALU_SLOTS-1:0]                 partial_nxt;
+  logic       [ALU_SLOTS-1:0]                 vxsat_r;
+  logic       [ALU_SLOTS-1:0]                 vxsat_nxt;
 
   // divider
-  logic                                         div_ready;
-  logic                                         div_finish;
-  logic                                         div_hold;
-  eg_data_t                                     div_result;
-  eg_data_t                                     div_divisor;
-  logic                                         div_valid_r;
-  div_entry_t                                   div_entry_r;
-  logic                                         div_killed;
-  logic                                         result_valid_r;
-  div_entry_t                                   result_entry_r;
-  eg_data_t                                     result_data_r;
-  logic                                         result_killed;
+  logic       [ALU_SLOTS-1:0]                 div_wanted;
+  logic       [ALU_SLOTS-1:0]                 div_pick;
+  logic       [   SLOT_W-1:0]                 div_pick_slot;
+  logic                                       div_start;
+  logic                                       div_take;
+  logic                                       div_busy;
+  logic                                       div_done;
+  logic                                       div_flush;
+  eg_data_t                                   div_divisor;
+  eg_data_t                                   div_result;
+  logic       [   SLOT_W-1:0]                 div_slot_r;
 
   // write buffer
-  logic       [    WB_DEPTH-1:0]                wb_valid_r;
-  wb_entry_t  [    WB_DEPTH-1:0]                wb_r;
-  logic       [    WB_DEPTH-1:0]                wb_valid_nxt;
-  wb_entry_t  [    WB_DEPTH-1:0]                wb_nxt;
-  logic                                         wb_push;
-  wb_entry_t                                    wb_new;
-  logic                                         wb_pop;
-  logic       [    WB_DEPTH-1:0]                wb_killed;
+  logic       [ WB_DEPTH-1:0]                 wb_valid_r;
+  wb_entry_t  [ WB_DEPTH-1:0]                 wb_r;
+  logic       [ WB_DEPTH-1:0]                 wb_valid_nxt;
+  wb_entry_t  [ WB_DEPTH-1:0]                 wb_nxt;
+  logic                                       wb_push;
+  wb_entry_t                                  wb_new;
+  logic                                       wb_pop;
+  logic                                       wb_wait_rdone;
+  logic       [ WB_DEPTH-1:0]                 wb_killed;
 
   // reports
-  unit_rpt_t                                    rpt_nxt;
-  unit_rpt_t                                    rpt_r;
+  logic       [ALU_SLOTS-1:0]                 rdone_sent_r;
+  logic       [ALU_SLOTS-1:0]                 rdone_sent_nxt;
+  logic       [ALU_SLOTS-1:0]                 rdone_pending;
+  unit_rpt_t                                  rpt_nxt;
+  unit_rpt_t                                  rpt_r;
 
   function automatic logic killed(tag_t tag);
     return i_kill.valid && tag_older(i_kill.tag, tag);
@@ -188,6 +205,7 @@ module scp_alu
     if (!i_disp_valid) slot_load = '0;
     for (int s = 0; s < ALU_SLOTS; s++) begin
       slot_kill[s] = slot_valid[s] && killed(slot_info[s].tag);
+      slot_div_body[s] = is_div(slot_info[s].op) && slot_step[s].body;
       for (int t = 0; t < ALU_SLOTS; t++) begin
         slot_older[s][t] = tag_older(slot_info[s].tag, slot_info[t].tag);
       end
@@ -201,28 +219,31 @@ module scp_alu
 
   for (genvar s = 0; s < ALU_SLOTS; s++) begin : g_slot
     scp_alu_slot u_slot (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_load       (slot_load[s]),
-        .i_uop        (i_disp_uop),
-        .i_kill       (slot_kill[s]),
-        .i_free       (slot_free[s]),
-        .i_pop        (slot_pop[s]),
-        .i_wbus       (i_wbus),
-        .i_eg_ready   (i_eg_ready),
-        .i_grant      (slot_grant[s]),
-        .i_grant_entry(rreq_entry_r),
-        .i_rdata      (i_rdata),
-        .o_valid      (slot_valid[s]),
-        .o_info       (slot_info[s]),
-        .o_head_ready (slot_ready[s]),
-        .o_head_step  (slot_step[s]),
-        .o_head_data  (slot_data[s]),
-        .o_captured   (slot_captured[s]),
-        .o_req_valid  (slot_req_valid[s]),
-        .o_req_entry  (slot_req_entry[s]),
-        .o_req_chained(slot_req_chained[s]),
-        .o_req        (slot_req[s])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_load         (slot_load[s]),
+        .i_uop          (i_disp_uop),
+        .i_kill         (slot_kill[s]),
+        .i_free         (slot_free[s]),
+        .i_pop          (slot_pop[s]),
+        .i_wbus         (i_wbus),
+        .i_eg_ready     (i_eg_ready),
+        .i_grant        (slot_grant[s]),
+        .i_grant_entry  (rreq_entry_r),
+        .i_rdata        (i_rdata),
+        .o_valid        (slot_valid[s]),
+        .o_info         (slot_info[s]),
+        .o_head_full    (slot_full[s]),
+        .o_head_ready   (slot_ready[s]),
+        .o_head_capture (slot_capture[s]),
+        .o_head_step    (slot_step[s]),
+        .o_head_data    (slot_data[s]),
+        .o_head_data_nxt(slot_data_nxt[s]),
+        .o_reads_done   (slot_reads_done[s]),
+        .o_req_valid    (slot_req_valid[s]),
+        .o_req_entry    (slot_req_entry[s]),
+        .o_req_chained  (slot_req_chained[s]),
+        .o_req          (slot_req[s])
     );
   end
 
@@ -269,27 +290,16 @@ module scp_alu
 
   assign o_rreq = rreq_r;
 
-  // issue: a slot that just captured an operand or holds vmv.x.s first, then the oldest
-  assign wb_room = !wb_valid_r[1];
-  assign div_killed = div_valid_r && killed(slot_info[div_entry_r.slot].tag);
-  assign result_killed = result_valid_r && killed(slot_info[result_entry_r.slot].tag);
-  assign div_complete = result_valid_r && !result_killed && wb_room;
-  assign div_hold = result_valid_r && !result_killed && !div_complete;
+  // issue select works on the head entries as they stand at the end of the cycle, so an eg
+  // captured off the write bus is chosen in the cycle of its capture. it goes first, then vmv.x.s,
+  // then the oldest.
+  assign exec_free = !(exec_valid_r && wb_valid_r[1]);
 
   always_comb begin
     for (int s = 0; s < ALU_SLOTS; s++) begin
-      in_divider[s] = div_valid_r && div_entry_r.slot == SLOT_W'(s) ||
-          result_valid_r && result_entry_r.slot == SLOT_W'(s);
-    end
-    for (int s = 0; s < ALU_SLOTS; s++) begin
-      if (is_div(slot_info[s].op) && slot_step[s].body) begin
-        issuable[s] = slot_ready[s] && !slot_kill[s] && div_ready;
-      end else begin
-        issuable[s] = slot_ready[s] && !slot_kill[s] && wb_room && !div_complete;
-        // a divide eg that skips the divider must not overtake one still inside it
-        if (is_div(slot_info[s].op) && in_divider[s]) issuable[s] = 1'b0;
-      end
-      urgent[s] = issuable[s] && (slot_captured[s] || slot_info[s].kind == KIND_MVXS);
+      issuable[s] = slot_ready[s] && !slot_kill[s] && exec_free;
+      if (slot_div_body[s]) issuable[s] = issuable[s] && div_done && div_slot_r == SLOT_W'(s);
+      urgent[s] = issuable[s] && (slot_capture[s] || slot_info[s].kind == KIND_MVXS);
     end
     for (int s = 0; s < ALU_SLOTS; s++) begin
       chosen[s] = issuable[s];
@@ -305,76 +315,100 @@ module scp_alu
   end
 
   assign slot_issue = |chosen;
-  assign slot_pop = chosen;
-  assign div_issue = slot_issue && is_div(slot_info[issue_slot].op) && slot_step[issue_slot].body;
-  assign compute = div_complete || (slot_issue && !div_issue);
+  assign slot_pop   = chosen;
+  assign div_take   = slot_issue && slot_div_body[issue_slot];
 
-  // operands of the pass
+  // operands of the chosen step
   always_comb begin
-    if (div_complete) begin
-      pipe_slot = result_entry_r.slot;
-      pipe_step = result_entry_r.step;
-      pipe_data[SRC_VS1] = '0;
-      pipe_data[SRC_VS2] = result_data_r;
-      pipe_data[SRC_OLD] = result_entry_r.old;
-      pipe_data[SRC_V0] = result_entry_r.v0;
-    end else begin
-      pipe_slot = issue_slot;
-      pipe_step = slot_step[issue_slot];
-      pipe_data = slot_data[issue_slot];
-    end
-    pipe = slot_info[pipe_slot];
-  end
-
-  always_comb begin
-    src1_data = pipe.src1_scalar ? replicate(pipe.scalar, pipe.sew) : pipe_data[SRC_VS1];
-    op_a = pipe_data[SRC_VS2];
-    op_b = src1_data;
-    op_width = pipe.sew;
-    case (pipe.kind)
+    issue_info = slot_info[issue_slot];
+    issue_step = slot_step[issue_slot];
+    issue_data = slot_data_nxt[issue_slot];
+    issue_src1 = issue_info.src1_scalar ? replicate(issue_info.scalar, issue_info.sew) :
+        issue_data[SRC_VS1];
+    issue_src2 = div_take ? div_result : issue_data[SRC_VS2];
+    issue_a = issue_src2;
+    issue_b = issue_src1;
+    issue_width = issue_info.sew;
+    case (issue_info.kind)
       KIND_WIDE: begin
-        op_width = sew_e'(pipe.sew + 1'b1);
-        if (!pipe.wide_vs2)
-          op_a = extend(pipe_data[SRC_VS2], {1'b0, pipe_step.half}, pipe.sew, 2'd1, pipe.op_signed);
-        op_b = extend(src1_data, {1'b0, pipe_step.half}, pipe.sew, 2'd1, pipe.op_signed);
+        issue_width = sew_e'(issue_info.sew + 1'b1);
+        if (!issue_info.wide_vs2)
+          issue_a = extend(
+            issue_src2, {1'b0, issue_step.half}, issue_info.sew, 2'd1, issue_info.op_signed
+          );
+        issue_b =
+            extend(issue_src1, {1'b0, issue_step.half}, issue_info.sew, 2'd1, issue_info.op_signed);
       end
       KIND_NARROW: begin
-        op_width = sew_e'(pipe.sew + 1'b1);
-        op_b = extend(src1_data, {1'b0, pipe_step.half}, pipe.sew, 2'd1, 1'b0);
+        issue_width = sew_e'(issue_info.sew + 1'b1);
+        issue_b = extend(issue_src1, {1'b0, issue_step.half}, issue_info.sew, 2'd1, 1'b0);
       end
       KIND_EXT: begin
-        op_a = extend(
-          pipe_data[SRC_VS2],
-          pipe_step.part,
-          sew_e'(pipe.sew - pipe.ext_shift),
-          pipe.ext_shift,
-          pipe.op_signed
+        issue_a = extend(
+          issue_src2,
+          issue_step.part,
+          sew_e'(issue_info.sew - issue_info.ext_shift),
+          issue_info.ext_shift,
+          issue_info.op_signed
         );
       end
       default: ;
     endcase
   end
 
-  // the offset is a whole number of element groups, so each width needs a narrow mux only
+  // mask bits of the eg. the offset is a whole number of element groups, so each width needs a
+  // narrow mux only.
   always_comb begin
-    case (pipe.sew)
-      SEW8: v0_bits = pipe_data[SRC_V0][32*pipe_step.v0_offset[7:5]+:32];
-      SEW16: v0_bits = MAX_EG_ELEMS'(pipe_data[SRC_V0][16*pipe_step.v0_offset[7:4]+:16]);
-      default: v0_bits = MAX_EG_ELEMS'(pipe_data[SRC_V0][8*pipe_step.v0_offset[7:3]+:8]);
+    case (issue_info.sew)
+      SEW8: issue_v0_bits = issue_data[SRC_V0][32*issue_step.v0_offset[7:5]+:32];
+      SEW16: issue_v0_bits = DLEN_B'(issue_data[SRC_V0][16*issue_step.v0_offset[7:4]+:16]);
+      default: issue_v0_bits = DLEN_B'(issue_data[SRC_V0][8*issue_step.v0_offset[7:3]+:8]);
     endcase
+    for (int l = 0; l < NLANE; l++) begin
+      case (issue_info.sew)
+        SEW8: issue_lane_v0[l] = issue_v0_bits[8*l+:8];
+        SEW16: issue_lane_v0[l] = LANE_ELEMS'(issue_v0_bits[4*l+:4]);
+        default: issue_lane_v0[l] = LANE_ELEMS'(issue_v0_bits[2*l+:2]);
+      endcase
+    end
+  end
+
+  // execute register
+  assign pipe = slot_info[exec_slot_r];
+  assign exec_killed = exec_valid_r && killed(pipe.tag);
+  assign exec_hold = exec_valid_r && wb_valid_r[1];
+  assign exec_fire = exec_valid_r && !exec_hold && !exec_killed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      exec_valid_r <= 1'b0;
+    end else begin
+      exec_valid_r <= slot_issue || exec_hold && !exec_killed;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (slot_issue) begin
+      exec_slot_r <= issue_slot;
+      exec_step_r <= issue_step;
+      exec_ctrl_r <= lane_ctrl(issue_info.op, issue_width, issue_info.vxrm, issue_info.vm);
+      exec_a_r <= issue_a;
+      exec_b_r <= issue_b;
+      exec_old_r <= issue_data[SRC_OLD];
+      exec_v0_r <= issue_data[SRC_V0];
+      exec_lane_v0_r <= issue_lane_v0;
+    end
   end
 
   scp_alu_exec u_exec (
-      .i_op  (pipe.op),
-      .i_width(op_width),
-      .i_vxrm(pipe.vxrm),
-      .i_vm  (pipe.vm),
-      .i_a   (op_a),
-      .i_b   (op_b),
-      .i_v0  (v0_bits),
+      .i_ctrl  (exec_ctrl_r),
+      .i_a     (exec_a_r),
+      .i_b     (exec_b_r),
+      .i_v0    (exec_lane_v0_r),
       .o_result(exec_res),
-      .o_flag(exec_flag),
-      .o_sat (exec_sat)
+      .o_narrow(exec_narrow),
+      .o_flag  (exec_flag),
+      .o_sat   (exec_sat)
   );
 
   // element policy
@@ -383,13 +417,13 @@ module scp_alu
   scp_mask_elem u_policy (
       .i_eew      (pipe.eew_vd),
       .i_vd_mask  (pipe.vd_mask),
-      .i_eg       (pipe_step.dest),
+      .i_eg       (exec_step_r.dest),
       .i_evl      (pipe.evl),
       .i_vstart   (pipe.vstart),
       .i_cut_valid(1'b0),
       .i_cut      ('0),
       .i_vm       (policy_vm),
-      .i_v0       (pipe_data[SRC_V0]),
+      .i_v0       (exec_v0_r),
       .i_vta      (pipe.vta),
       .i_vma      (pipe.vma),
       .o_new      (policy_new),
@@ -403,29 +437,29 @@ module scp_alu
       KIND_MASK: begin
         placed = '0;
         case (pipe.sew)
-          SEW8: placed[32*pipe_step.v0_offset[7:5]+:32] = exec_flag;
-          SEW16: placed[16*pipe_step.v0_offset[7:4]+:16] = exec_flag[15:0];
-          default: placed[8*pipe_step.v0_offset[7:3]+:8] = exec_flag[7:0];
+          SEW8: placed[32*exec_step_r.v0_offset[7:5]+:32] = exec_flag;
+          SEW16: placed[16*exec_step_r.v0_offset[7:4]+:16] = exec_flag[15:0];
+          default: placed[8*exec_step_r.v0_offset[7:3]+:8] = exec_flag[7:0];
         endcase
       end
       KIND_NARROW:
-      placed = pipe_step.half ? {exec_res[DLEN/2-1:0], {(DLEN / 2) {1'b0}}} :
-          {{(DLEN / 2) {1'b0}}, exec_res[DLEN/2-1:0]};
+      placed = exec_step_r.half ? {exec_narrow, {(DLEN / 2) {1'b0}}} :
+          {{(DLEN / 2) {1'b0}}, exec_narrow};
       default: placed = exec_res;
     endcase
     merged_new = placed;
     if (pipe.kind == KIND_MASK || pipe.kind == KIND_NARROW)
-      merged_new = placed | partial_r[pipe_slot];
+      merged_new = placed | partial_r[exec_slot_r];
     keep_old   = ~policy_new & ~policy_ones;
-    write_data = (merged_new & policy_new) | (pipe_data[SRC_OLD] & keep_old) | policy_ones;
+    write_data = (merged_new & policy_new) | (exec_old_r & keep_old) | policy_ones;
   end
 
   // saturation of active elements only
   always_comb begin
     sat_base = policy_new;
-    if (pipe.kind == KIND_NARROW && pipe_step.half) sat_base = policy_new >> (DLEN / 2);
+    if (pipe.kind == KIND_NARROW && exec_step_r.half) sat_base = policy_new >> (DLEN / 2);
     sat_active = '0;
-    for (int j = 0; j < MAX_EG_ELEMS; j++) begin
+    for (int j = 0; j < DLEN_B; j++) begin
       case (pipe.sew)
         SEW8: sat_active[j] = sat_base[8*j];
         SEW16: sat_active[j] = j < 16 && sat_base[16*j];
@@ -438,13 +472,13 @@ module scp_alu
   always_comb begin
     partial_nxt = partial_r;
     vxsat_nxt   = vxsat_r;
-    if (compute) begin
+    if (exec_fire) begin
       case (pipe.kind)
-        KIND_MASK: partial_nxt[pipe_slot] = pipe_step.writes ? '0 : merged_new;
-        KIND_NARROW: partial_nxt[pipe_slot] = pipe_step.writes ? '0 : placed;
+        KIND_MASK: partial_nxt[exec_slot_r] = exec_step_r.writes ? '0 : merged_new;
+        KIND_NARROW: partial_nxt[exec_slot_r] = exec_step_r.writes ? '0 : placed;
         default: ;
       endcase
-      vxsat_nxt[pipe_slot] = vxsat_r[pipe_slot] || sat_any;
+      vxsat_nxt[exec_slot_r] = vxsat_r[exec_slot_r] || sat_any;
     end
     for (int s = 0; s < ALU_SLOTS; s++) begin
       if (slot_load[s]) begin
@@ -466,69 +500,67 @@ module scp_alu
     partial_r <= partial_nxt;
   end
 
-  // divider beside the pipe
-  assign div_divisor = slot_info[issue_slot].src1_scalar ? replicate(
-      slot_info[issue_slot].scalar, slot_info[issue_slot].sew
-  ) : slot_data[issue_slot][SRC_VS1];
+  // divider beside the pipe. a divide step stays at the head of its slot until its result is taken,
+  // so its old value and mask are held in the operand queue meanwhile.
+  always_comb begin
+    for (int s = 0; s < ALU_SLOTS; s++) begin
+      div_wanted[s] = slot_full[s] && slot_div_body[s] && !slot_kill[s];
+    end
+    for (int s = 0; s < ALU_SLOTS; s++) begin
+      div_pick[s] = div_wanted[s];
+      for (int t = 0; t < ALU_SLOTS; t++) begin
+        if (t != s && div_wanted[t] && slot_older[t][s]) div_pick[s] = 1'b0;
+      end
+    end
+    div_pick_slot = '0;
+    for (int s = 0; s < ALU_SLOTS; s++) begin
+      if (div_pick[s]) div_pick_slot = SLOT_W'(s);
+    end
+  end
+
+  assign div_start = !div_busy && |div_pick;
+  assign div_flush = div_busy && killed(slot_info[div_slot_r].tag);
+  assign div_divisor = slot_info[div_pick_slot].src1_scalar ? replicate(
+      slot_info[div_pick_slot].scalar, slot_info[div_pick_slot].sew
+  ) : slot_data[div_pick_slot][SRC_VS1];
 
   scp_alu_div u_div (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_start   (div_issue),
-      .i_op      (slot_info[issue_slot].op),
-      .i_sew     (slot_info[issue_slot].sew),
-      .i_dividend(slot_data[issue_slot][SRC_VS2]),
+      .i_start   (div_start),
+      .i_op      (slot_info[div_pick_slot].op),
+      .i_sew     (slot_info[div_pick_slot].sew),
+      .i_dividend(slot_data[div_pick_slot][SRC_VS2]),
       .i_divisor (div_divisor),
-      .i_flush   (div_killed),
-      .i_hold    (div_hold),
-      .o_ready   (div_ready),
-      .o_finish  (div_finish),
+      .i_flush   (div_flush),
+      .i_take    (div_take),
+      .o_busy    (div_busy),
+      .o_done    (div_done),
       .o_result  (div_result)
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      div_valid_r <= 1'b0;
-      result_valid_r <= 1'b0;
-    end else begin
-      if (div_issue) begin
-        div_valid_r <= 1'b1;
-      end else if (div_killed || div_finish && !div_hold) begin
-        div_valid_r <= 1'b0;
-      end
-      if (div_valid_r && !div_killed && div_finish && !div_hold) begin
-        result_valid_r <= 1'b1;
-      end else if (div_complete || result_killed) begin
-        result_valid_r <= 1'b0;
-      end
+      div_slot_r <= '0;
+    end else if (div_start) begin
+      div_slot_r <= div_pick_slot;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (div_issue) begin
-      div_entry_r.slot <= issue_slot;
-      div_entry_r.step <= slot_step[issue_slot];
-      div_entry_r.old  <= slot_data[issue_slot][SRC_OLD];
-      div_entry_r.v0   <= slot_data[issue_slot][SRC_V0];
-    end
-    if (div_finish && !div_hold) begin
-      result_entry_r <= div_entry_r;
-      result_data_r  <= div_result;
-    end
-  end
-
-  // write buffer
+  // write buffer. the last eg of an instruction is held until its rdone has been reported, so that
+  // done never overtakes rdone when several slots finish their reads together.
   always_comb begin
-    wb_new.preg = pipe.pvd[pipe_step.dest[GEG_W-1:EG_W]];
-    wb_new.eg = pipe_step.dest[EG_W-1:0];
+    wb_new.preg = pipe.pvd[exec_step_r.dest[GEG_W-1:EG_W]];
+    wb_new.eg = exec_step_r.dest[EG_W-1:0];
     wb_new.tag = pipe.tag;
     wb_new.data = write_data;
-    wb_new.slot = pipe_slot;
-    wb_new.last = pipe_step.last;
-    wb_new.write = pipe_step.writes;
-    wb_push = compute && (pipe_step.writes || pipe.kind == KIND_MVXS);
+    wb_new.slot = exec_slot_r;
+    wb_new.last = exec_step_r.last;
+    wb_new.write = exec_step_r.writes;
+    wb_push = exec_fire && (exec_step_r.writes || pipe.kind == KIND_MVXS);
 
-    wb_pop = wb_valid_r[0] && (!wb_r[0].write || i_wgnt);
+    wb_wait_rdone = wb_r[0].last && !rdone_sent_r[wb_r[0].slot];
+    wb_pop = wb_valid_r[0] && !wb_wait_rdone && (!wb_r[0].write || i_wgnt);
     for (int i = 0; i < WB_DEPTH; i++) begin
       wb_killed[i] = wb_valid_r[i] && killed(wb_r[i].tag);
     end
@@ -568,19 +600,26 @@ module scp_alu
     wb_r <= wb_nxt;
   end
 
-  assign o_wreq.valid = wb_valid_r[0] && wb_r[0].write;
+  assign o_wreq.valid = wb_valid_r[0] && wb_r[0].write && !wb_wait_rdone;
   assign o_wreq.preg = wb_r[0].preg;
   assign o_wreq.eg = wb_r[0].eg;
   assign o_wreq.tag = wb_r[0].tag;
   assign o_wreq.data = wb_r[0].data;
 
-  // reports, registered to keep the write grant off the path to the window
+  // rdone goes out as soon as a slot can make no further read, one slot per cycle
   always_comb begin
+    rdone_pending = slot_reads_done & ~rdone_sent_r & ~slot_kill;
+    rdone_sent_nxt = rdone_sent_r & ~slot_load;
     slot_free = '0;
-    rpt_nxt   = '0;
-    if (slot_issue && slot_step[issue_slot].last) begin
-      rpt_nxt.rdone_valid = 1'b1;
-      rpt_nxt.rdone_tag   = slot_info[issue_slot].tag;
+    rpt_nxt = '0;
+    for (int s = ALU_SLOTS - 1; s >= 0; s--) begin
+      if (rdone_pending[s]) begin
+        rpt_nxt.rdone_valid = 1'b1;
+        rpt_nxt.rdone_tag   = slot_info[s].tag;
+      end
+    end
+    for (int s = 0; s < ALU_SLOTS; s++) begin
+      if (rdone_pending[s] && rpt_nxt.rdone_tag == slot_info[s].tag) rdone_sent_nxt[s] = 1'b1;
     end
     if (wb_pop && wb_r[0].last && !wb_killed[0]) begin
       rpt_nxt.done_valid = 1'b1;
@@ -588,21 +627,23 @@ module scp_alu
       rpt_nxt.done_vxsat = vxsat_r[wb_r[0].slot];
       slot_free[wb_r[0].slot] = 1'b1;
     end
-    if (compute && pipe.kind == KIND_MVXS) begin
+    if (exec_fire && pipe.kind == KIND_MVXS) begin
       rpt_nxt.st_valid = 1'b1;
       rpt_nxt.st_tag   = pipe.tag;
       case (pipe.sew)
-        SEW8: rpt_nxt.st_data = {{24{pipe_data[SRC_VS2][7]}}, pipe_data[SRC_VS2][7:0]};
-        SEW16: rpt_nxt.st_data = {{16{pipe_data[SRC_VS2][15]}}, pipe_data[SRC_VS2][15:0]};
-        default: rpt_nxt.st_data = pipe_data[SRC_VS2][XLEN-1:0];
+        SEW8: rpt_nxt.st_data = {{24{exec_a_r[7]}}, exec_a_r[7:0]};
+        SEW16: rpt_nxt.st_data = {{16{exec_a_r[15]}}, exec_a_r[15:0]};
+        default: rpt_nxt.st_data = exec_a_r[XLEN-1:0];
       endcase
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      rdone_sent_r <= '0;
       rpt_r <= '0;
     end else begin
+      rdone_sent_r <= rdone_sent_nxt;
       rpt_r <= rpt_nxt;
     end
   end
@@ -633,14 +674,20 @@ module scp_alu
         i_rvalid[p]);
   end
   a_active_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) compute && policy_active |->
-      pipe_step.writes || pipe.kind inside {KIND_MASK, KIND_NARROW, KIND_MVXS});
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exec_fire && policy_active |->
+      exec_step_r.writes || pipe.kind inside {KIND_MASK, KIND_NARROW, KIND_MVXS});
   a_one_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(chosen));
   a_issue_not_killed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_issue |-> !slot_kill[issue_slot]);
-  a_div_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) div_issue |-> div_ready);
+  a_exec_slot_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exec_valid_r |->
+      slot_valid[exec_slot_r]);
+  a_rdone_before_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_free[wb_r[0].slot] |->
+      rdone_sent_r[wb_r[0].slot]);
+  a_div_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) div_take |-> div_done && !div_flush);
 `endif
 
 endmodule

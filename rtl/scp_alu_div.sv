@@ -9,16 +9,16 @@ module scp_alu_div
     input  eg_data_t i_dividend,
     input  eg_data_t i_divisor,
     input  logic     i_flush,
-    input  logic     i_hold,
-    output logic     o_ready,
-    output logic     o_finish,
+    input  logic     i_take,
+    output logic     o_busy,
+    output logic     o_done,
     output eg_data_t o_result
 );
 
   localparam int unsigned MAX_ELEMS = DLEN / 8;
   localparam int unsigned COUNT_W = 6;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     DIV_IDLE,
     DIV_SETUP,
     DIV_ITER,
@@ -40,43 +40,39 @@ module scp_alu_div
   eg_data_t start_bits;
   eg_data_t quotient_msb;
   eg_data_t remainder_shift;
-  eg_data_t quotient_out;
-  eg_data_t remainder_out;
-  eg_data_t quotient_neg_bits;
-  eg_data_t remainder_neg_bits;
+  eg_data_t divisor_neg_bits;
+  eg_data_t result_neg_bits;
+  eg_data_t result_value;
   logic [MAX_ELEMS-1:0] dividend_neg;
   logic [MAX_ELEMS-1:0] divisor_neg;
   logic [MAX_ELEMS-1:0] divisor_zero;
   logic [MAX_ELEMS-1:0] trial_ok;
-  logic [MAX_ELEMS-1:0] remainder_top;
 
-  eg_data_t add0_x;
-  eg_data_t add0_y;
-  eg_data_t add0_sum;
-  logic [DLEN_B-1:0] add0_cout;
-  eg_data_t add1_y;
-  eg_data_t add1_sum;
-  // negation only, so the carry out is not looked at
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [DLEN_B-1:0] add1_cout;
-  /* verilator lint_on UNUSEDSIGNAL */
+  eg_data_t add_x;
+  eg_data_t add_y;
+  logic [DLEN_B-1:0] add_cin;
+  eg_data_t add_sum;
+  logic [DLEN_B-1:0] add_cout;
 
   assign is_signed = (op_r == ALU_DIV) || (op_r == ALU_REM);
   assign want_remainder = (op_r == ALU_REMU) || (op_r == ALU_REM);
 
-  // element boundary masks
+  // element index of a bit at the current width
+  function automatic logic [4:0] element_of(int bit_index);
+    case (sew_r)
+      SEW8: return 5'(bit_index >> 3);
+      SEW16: return 5'(bit_index >> 4);
+      default: return 5'(bit_index >> 5);
+    endcase
+  endfunction
+
+  // element boundaries
   always_comb begin
     for (int i = 0; i < DLEN; i++) begin
       case (sew_r)
-        SEW8: begin
-          start_bits[i] = (i % 8) == 0;
-        end
-        SEW16: begin
-          start_bits[i] = (i % 16) == 0;
-        end
-        default: begin
-          start_bits[i] = (i % 32) == 0;
-        end
+        SEW8: start_bits[i] = (i % 8) == 0;
+        SEW16: start_bits[i] = (i % 16) == 0;
+        default: start_bits[i] = (i % 32) == 0;
       endcase
     end
   end
@@ -87,84 +83,72 @@ module scp_alu_div
     divisor_neg = '0;
     divisor_zero = '0;
     trial_ok = '0;
-    remainder_top = '0;
-    quotient_neg_bits = '0;
-    remainder_neg_bits = '0;
     quotient_msb = '0;
     case (sew_r)
       SEW8: begin
         for (int j = 0; j < 32; j++) begin
           dividend_neg[j] = quotient_r[8*j+7];
-          divisor_neg[j] = divisor_r[8*j+7];
+          divisor_neg[j] = is_signed && divisor_r[8*j+7];
           divisor_zero[j] = divisor_r[8*j+:8] == '0;
-          remainder_top[j] = remainder_r[8*j+7];
-          trial_ok[j] = remainder_top[j] || add0_cout[j];
-          quotient_neg_bits[8*j+:8] = {8{quotient_neg_r[j]}};
-          remainder_neg_bits[8*j+:8] = {8{remainder_neg_r[j]}};
+          trial_ok[j] = remainder_r[8*j+7] || add_cout[j];
           quotient_msb[8*j] = quotient_r[8*j+7];
         end
       end
       SEW16: begin
         for (int j = 0; j < 16; j++) begin
           dividend_neg[j] = quotient_r[16*j+15];
-          divisor_neg[j] = divisor_r[16*j+15];
+          divisor_neg[j] = is_signed && divisor_r[16*j+15];
           divisor_zero[j] = divisor_r[16*j+:16] == '0;
-          remainder_top[j] = remainder_r[16*j+15];
-          trial_ok[j] = remainder_top[j] || add0_cout[2*j+1];
-          quotient_neg_bits[16*j+:16] = {16{quotient_neg_r[j]}};
-          remainder_neg_bits[16*j+:16] = {16{remainder_neg_r[j]}};
+          trial_ok[j] = remainder_r[16*j+15] || add_cout[2*j+1];
           quotient_msb[16*j] = quotient_r[16*j+15];
         end
       end
       default: begin
         for (int j = 0; j < 8; j++) begin
           dividend_neg[j] = quotient_r[32*j+31];
-          divisor_neg[j] = divisor_r[32*j+31];
+          divisor_neg[j] = is_signed && divisor_r[32*j+31];
           divisor_zero[j] = divisor_r[32*j+:32] == '0;
-          remainder_top[j] = remainder_r[32*j+31];
-          trial_ok[j] = remainder_top[j] || add0_cout[4*j+3];
-          quotient_neg_bits[32*j+:32] = {32{quotient_neg_r[j]}};
-          remainder_neg_bits[32*j+:32] = {32{remainder_neg_r[j]}};
+          trial_ok[j] = remainder_r[32*j+31] || add_cout[4*j+3];
           quotient_msb[32*j] = quotient_r[32*j+31];
         end
       end
     endcase
+    for (int i = 0; i < DLEN; i++) begin
+      divisor_neg_bits[i] = divisor_neg[element_of(i)];
+      result_neg_bits[i] = want_remainder ? remainder_neg_r[element_of(i)] :
+          quotient_neg_r[element_of(i)];
+    end
   end
 
   assign remainder_shift = ((remainder_r << 1) & ~start_bits) | quotient_msb;
+  assign result_value = want_remainder ? remainder_r : quotient_r;
 
-  // shared split adders: negate in setup and finish, trial subtract while iterating
+  // one split adder: negate the dividend in setup and the result in finish, and subtract the
+  // divisor magnitude while iterating. a negative divisor is added instead of negated.
   always_comb begin
-    add0_x = '0;
-    add0_y = ~quotient_r;
-    add1_y = ~divisor_r;
-    if (state_r == DIV_ITER) begin
-      add0_x = remainder_shift;
-      add0_y = ~divisor_r;
-    end
-    if (state_r == DIV_FINISH) begin
-      add1_y = ~remainder_r;
-    end
+    add_x   = '0;
+    add_y   = ~quotient_r;
+    add_cin = '1;
+    case (state_r)
+      DIV_ITER: begin
+        add_x = remainder_shift;
+        add_y = divisor_r ^ ~divisor_neg_bits;
+        for (int b = 0; b < DLEN_B; b++) add_cin[b] = !divisor_neg_bits[8*b];
+      end
+      DIV_FINISH: add_y = ~result_value;
+      default: ;
+    endcase
   end
 
   for (genvar l = 0; l < NLANE; l++) begin : g_lane
-    scp_alu_adder u_add0 (
+    scp_alu_adder u_add (
         .i_sew (sew_r),
-        .i_x   (add0_x[l*LANE_W+:LANE_W]),
-        .i_y   (add0_y[l*LANE_W+:LANE_W]),
+        .i_x   (add_x[l*LANE_W+:LANE_W]),
+        .i_y   (add_y[l*LANE_W+:LANE_W]),
         .i_z   ('0),
-        .i_cin ('1),
-        .o_sum (add0_sum[l*LANE_W+:LANE_W]),
-        .o_cout(add0_cout[l*LANE_W/8+:LANE_W/8])
-    );
-    scp_alu_adder u_add1 (
-        .i_sew (sew_r),
-        .i_x   ('0),
-        .i_y   (add1_y[l*LANE_W+:LANE_W]),
-        .i_z   ('0),
-        .i_cin ('1),
-        .o_sum (add1_sum[l*LANE_W+:LANE_W]),
-        .o_cout(add1_cout[l*LANE_W/8+:LANE_W/8])
+        .i_cin (add_cin[l*LANE_W/8+:LANE_W/8]),
+        .o_sum (add_sum[l*LANE_W+:LANE_W]),
+        .o_cout(add_cout[l*LANE_W/8+:LANE_W/8])
     );
   end
 
@@ -184,8 +168,7 @@ module scp_alu_div
         remainder_neg_nxt = is_signed ? dividend_neg : '0;
         if (is_signed) begin
           for (int i = 0; i < DLEN; i++) begin
-            if (dividend_neg[element_of(i)]) quotient_nxt[i] = add0_sum[i];
-            if (divisor_neg[element_of(i)]) divisor_nxt[i] = add1_sum[i];
+            if (dividend_neg[element_of(i)]) quotient_nxt[i] = add_sum[i];
           end
         end
         remainder_nxt = '0;
@@ -197,7 +180,7 @@ module scp_alu_div
         quotient_nxt  = (quotient_r << 1) & ~start_bits;
         for (int i = 0; i < DLEN; i++) begin
           if (trial_ok[element_of(i)]) begin
-            remainder_nxt[i] = add0_sum[i];
+            remainder_nxt[i] = add_sum[i];
             if (start_bits[i]) quotient_nxt[i] = 1'b1;
           end
         end
@@ -205,12 +188,11 @@ module scp_alu_div
         if (count_r == '0) state_nxt = DIV_FINISH;
       end
       DIV_FINISH: begin
-        if (!i_hold) state_nxt = DIV_IDLE;
+        if (i_take) state_nxt = DIV_IDLE;
       end
       default: ;
     endcase
 
-    // the next divide loads while the last result leaves, so one eg takes sew + 2 cycles
     if (i_flush) state_nxt = DIV_IDLE;
     if (i_start) begin
       state_nxt = DIV_SETUP;
@@ -218,18 +200,6 @@ module scp_alu_div
       divisor_nxt = i_divisor;
     end
   end
-
-  assign quotient_out  = (add0_sum & quotient_neg_bits) | (quotient_r & ~quotient_neg_bits);
-  assign remainder_out = (add1_sum & remainder_neg_bits) | (remainder_r & ~remainder_neg_bits);
-
-  // element index of a bit at the current width
-  function automatic logic [4:0] element_of(int bit_index);
-    case (sew_r)
-      SEW8: return 5'(bit_index >> 3);
-      SEW16: return 5'(bit_index >> 4);
-      default: return 5'(bit_index >> 5);
-    endcase
-  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -257,16 +227,18 @@ module scp_alu_div
     divisor_r   <= divisor_nxt;
   end
 
-  assign o_ready  = state_r == DIV_IDLE || (state_r == DIV_FINISH && !i_hold);
-  assign o_finish = state_r == DIV_FINISH;
-  assign o_result = want_remainder ? remainder_out : quotient_out;
+  assign o_busy   = state_r != DIV_IDLE;
+  assign o_done   = state_r == DIV_FINISH;
+  assign o_result = (add_sum & result_neg_bits) | (result_value & ~result_neg_bits);
 
 `ifndef SYNTHESIS
-  a_start_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_ready);
-  a_hold_finish :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold && o_finish && !i_flush |=>
-      o_finish && $stable(
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy);
+  a_take_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_done);
+  a_done_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done && !i_take && !i_flush |=>
+      o_done && $stable(
       o_result
   ));
 `endif

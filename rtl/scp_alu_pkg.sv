@@ -6,7 +6,6 @@ package scp_alu_pkg;
   localparam int unsigned SLOT_W = 2;
   localparam int unsigned QUEUE_DEPTH = 2;
   localparam int unsigned STEP_W = 7;
-  localparam int unsigned MAX_EG_ELEMS = DLEN / 8;
   localparam int unsigned EG_BIT_W = $clog2(DLEN);
 
   // operand ports, one queue each
@@ -15,7 +14,70 @@ package scp_alu_pkg;
   localparam int unsigned SRC_OLD = 2;
   localparam int unsigned SRC_V0 = 3;
 
+  localparam int unsigned LANE_ELEMS = LANE_W / 8;
+
   typedef logic [STEP_W-1:0] step_idx_t;
+
+  typedef enum logic [2:0] {
+    ADD_PLAIN,
+    ADD_SUB,
+    ADD_RSUB,
+    ADD_AVG,
+    ADD_AVG_SUB,
+    ADD_ROUND
+  } add_mode_e;
+
+  typedef enum logic [3:0] {
+    RES_SUM,
+    RES_AND,
+    RES_OR,
+    RES_XOR,
+    RES_SHIFT,
+    RES_MIN,
+    RES_MAX,
+    RES_MERGE,
+    RES_PASS,
+    RES_SADDU,
+    RES_SADD,
+    RES_SSUBU,
+    RES_SSUB
+  } result_e;
+
+  typedef enum logic [1:0] {
+    NARROW_NONE,
+    NARROW_SHIFT,
+    NARROW_CLIPU,
+    NARROW_CLIP
+  } narrow_e;
+
+  typedef enum logic [3:0] {
+    FLAG_NONE,
+    FLAG_EQ,
+    FLAG_NE,
+    FLAG_LTU,
+    FLAG_LT,
+    FLAG_LEU,
+    FLAG_LE,
+    FLAG_GTU,
+    FLAG_GT,
+    FLAG_CARRY,
+    FLAG_BORROW
+  } flag_e;
+
+  // lane controls, decoded before the execute register
+  typedef struct packed {
+    sew_e      width;
+    add_mode_e add_mode;
+    result_e   result;
+    narrow_e   narrow;
+    flag_e     flag;
+    logic      op_signed;
+    logic      shift_left;
+    logic      use_carry;
+    logic      use_borrow;
+    logic      vm;
+    vxrm_e     vxrm;
+  } lane_ctrl_t;
 
   typedef enum logic [2:0] {
     KIND_NORMAL,
@@ -82,6 +144,104 @@ package scp_alu_pkg;
 
   function automatic logic is_div(alu_op_e op);
     return op inside {ALU_DIVU, ALU_DIV, ALU_REMU, ALU_REM};
+  endfunction
+
+  function automatic lane_ctrl_t lane_ctrl(alu_op_e op, sew_e width, vxrm_e vxrm, logic vm);
+    lane_ctrl_t c;
+    c = '0;
+    c.width = width;
+    c.vxrm = vxrm;
+    c.vm = vm;
+    c.add_mode = ADD_PLAIN;
+    c.result = RES_SUM;
+    c.narrow = NARROW_NONE;
+    c.flag = FLAG_NONE;
+    case (op)
+      ALU_SUB, ALU_WSUBU, ALU_WSUB, ALU_WSUBUW, ALU_WSUBW: c.add_mode = ADD_SUB;
+      ALU_RSUB: c.add_mode = ADD_RSUB;
+      ALU_AND: c.result = RES_AND;
+      ALU_OR: c.result = RES_OR;
+      ALU_XOR: c.result = RES_XOR;
+      ALU_SLL: begin
+        c.result = RES_SHIFT;
+        c.shift_left = 1'b1;
+      end
+      ALU_SRL: c.result = RES_SHIFT;
+      ALU_SRA: begin
+        c.result = RES_SHIFT;
+        c.op_signed = 1'b1;
+      end
+      ALU_MSEQ: c.flag = FLAG_EQ;
+      ALU_MSNE: c.flag = FLAG_NE;
+      ALU_MSLTU: c.flag = FLAG_LTU;
+      ALU_MSLT: c.flag = FLAG_LT;
+      ALU_MSLEU: c.flag = FLAG_LEU;
+      ALU_MSLE: c.flag = FLAG_LE;
+      ALU_MSGTU: c.flag = FLAG_GTU;
+      ALU_MSGT: c.flag = FLAG_GT;
+      ALU_MINU: c.result = RES_MIN;
+      ALU_MIN: begin
+        c.result = RES_MIN;
+        c.op_signed = 1'b1;
+      end
+      ALU_MAXU: c.result = RES_MAX;
+      ALU_MAX: begin
+        c.result = RES_MAX;
+        c.op_signed = 1'b1;
+      end
+      ALU_ADC: c.use_carry = !vm;
+      ALU_MADC: begin
+        c.use_carry = !vm;
+        c.flag = FLAG_CARRY;
+      end
+      ALU_SBC: c.use_borrow = !vm;
+      ALU_MSBC: begin
+        c.use_borrow = !vm;
+        c.flag = FLAG_BORROW;
+      end
+      ALU_MERGE: c.result = RES_MERGE;
+      ALU_NSRL: c.narrow = NARROW_SHIFT;
+      ALU_NSRA: begin
+        c.narrow = NARROW_SHIFT;
+        c.op_signed = 1'b1;
+      end
+      ALU_SADDU: c.result = RES_SADDU;
+      ALU_SADD: c.result = RES_SADD;
+      ALU_SSUBU: c.result = RES_SSUBU;
+      ALU_SSUB: c.result = RES_SSUB;
+      ALU_AADDU: c.add_mode = ADD_AVG;
+      ALU_AADD: begin
+        c.add_mode  = ADD_AVG;
+        c.op_signed = 1'b1;
+      end
+      ALU_ASUBU: c.add_mode = ADD_AVG_SUB;
+      ALU_ASUB: begin
+        c.add_mode  = ADD_AVG_SUB;
+        c.op_signed = 1'b1;
+      end
+      ALU_SSRL: c.add_mode = ADD_ROUND;
+      ALU_SSRA: begin
+        c.add_mode  = ADD_ROUND;
+        c.op_signed = 1'b1;
+      end
+      ALU_NCLIPU: begin
+        c.add_mode = ADD_ROUND;
+        c.narrow   = NARROW_CLIPU;
+      end
+      ALU_NCLIP: begin
+        c.add_mode  = ADD_ROUND;
+        c.narrow    = NARROW_CLIP;
+        c.op_signed = 1'b1;
+      end
+      ALU_ZEXT, ALU_SEXT, ALU_MVNR, ALU_MVXS, ALU_DIVU, ALU_DIV, ALU_REMU, ALU_REM:
+      c.result = RES_PASS;
+      default: ;
+    endcase
+    // compares, min and max, and the subtracting saturations run on a subtraction
+    if (c.flag inside {[FLAG_EQ : FLAG_GT], FLAG_BORROW} ||
+        c.result inside {RES_MIN, RES_MAX, RES_SSUBU, RES_SSUB} || op == ALU_SBC)
+      c.add_mode = ADD_SUB;
+    return c;
   endfunction
 
   // log2 of the elements in one eg

@@ -16,10 +16,13 @@ module scp_alu_slot
     input  eg_data_t  [             NRP-1:0] i_rdata,
     output logic                             o_valid,
     output alu_slot_t                        o_info,
+    output logic                             o_head_full,
     output logic                             o_head_ready,
+    output logic                             o_head_capture,
     output alu_step_t                        o_head_step,
     output eg_data_t  [             NRP-1:0] o_head_data,
-    output logic                             o_captured,
+    output eg_data_t  [             NRP-1:0] o_head_data_nxt,
+    output logic                             o_reads_done,
     output logic      [             NRP-1:0] o_req_valid,
     output logic      [             NRP-1:0] o_req_entry,
     output logic      [             NRP-1:0] o_req_chained,
@@ -34,8 +37,6 @@ module scp_alu_slot
   step_idx_t fetch_r, fetch_nxt;
   logic head_r, head_nxt;
   logic [1:0] count_r, count_nxt;
-  logic captured_nxt;
-  logic captured_r;
 
   alu_step_t [QUEUE_DEPTH-1:0] step_r, step_nxt;
   operand_state_e [QUEUE_DEPTH-1:0][NRP-1:0] state_r, state_nxt;
@@ -78,7 +79,6 @@ module scp_alu_slot
     preg_nxt = preg_r;
     eg_nxt = eg_r;
     data_nxt = data_r;
-    captured_nxt = 1'b0;
 
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       for (int p = 0; p < NRP; p++) begin
@@ -86,8 +86,7 @@ module scp_alu_slot
           OPERAND_WAIT: begin
             if (on_bus(preg_r[e][p], eg_r[e][p])) begin
               state_nxt[e][p] = OPERAND_FULL;
-              data_nxt[e][p] = i_wbus[vrf_bank(preg_r[e][p], eg_r[e][p])].data;
-              captured_nxt = 1'b1;
+              data_nxt[e][p]  = i_wbus[vrf_bank(preg_r[e][p], eg_r[e][p])].data;
             end
           end
           OPERAND_REQ: begin
@@ -137,9 +136,8 @@ module scp_alu_slot
     if (!i_rst_n) begin
       valid_r <= 1'b0;
       fetch_r <= '0;
-      head_r <= 1'b0;
+      head_r  <= 1'b0;
       count_r <= '0;
-      captured_r <= 1'b0;
       state_r <= ALL_FULL;
     end else begin
       if (i_load) begin
@@ -148,9 +146,8 @@ module scp_alu_slot
         valid_r <= 1'b0;
       end
       fetch_r <= fetch_nxt;
-      head_r <= head_nxt;
+      head_r  <= head_nxt;
       count_r <= (i_kill && !i_load) ? '0 : count_nxt;
-      captured_r <= captured_nxt && !i_kill;
       state_r <= (i_kill || i_load) ? ALL_FULL : state_nxt;
     end
   end
@@ -163,20 +160,43 @@ module scp_alu_slot
     data_r <= data_nxt;
   end
 
-  // head entry towards the pipe
+  // head entry towards the pipe: complete now, and complete by the end of this cycle
   always_comb begin
+    o_head_full = valid_r && count_r != '0;
     o_head_ready = valid_r && count_r != '0;
+    o_head_capture = 1'b0;
     for (int p = 0; p < NRP; p++) begin
-      o_head_ready = o_head_ready &&
-          (state_r[head_r][p] == OPERAND_FULL || state_r[head_r][p] == OPERAND_INFLIGHT);
-      o_head_data[p] = state_r[head_r][p] == OPERAND_INFLIGHT ? i_rdata[p] : data_r[head_r][p];
+      logic capture;
+      capture = state_r[head_r][p] == OPERAND_WAIT && on_bus(preg_r[head_r][p], eg_r[head_r][p]);
+      o_head_full = o_head_full && state_r[head_r][p] == OPERAND_FULL;
+      o_head_ready = o_head_ready && (capture || state_r[head_r][p] == OPERAND_FULL ||
+          state_r[head_r][p] == OPERAND_INFLIGHT);
+      o_head_capture = o_head_capture || capture;
+      o_head_data[p] = data_r[head_r][p];
+      case (state_r[head_r][p])
+        OPERAND_INFLIGHT: o_head_data_nxt[p] = i_rdata[p];
+        OPERAND_WAIT:
+        o_head_data_nxt[p] = i_wbus[vrf_bank(preg_r[head_r][p], eg_r[head_r][p])].data;
+        default: o_head_data_nxt[p] = data_r[head_r][p];
+      endcase
+    end
+  end
+
+  // reads are over once every step is fetched and every request granted. an operand still waiting
+  // is captured off the write bus, which is no register-file read, and its register cannot be
+  // released before that write.
+  always_comb begin
+    o_reads_done = valid_r && fetch_r == info_r.step_count;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      for (int p = 0; p < NRP; p++) begin
+        if (state_r[e][p] == OPERAND_REQ) o_reads_done = 1'b0;
+      end
     end
   end
 
   assign o_head_step = step_r[head_r];
   assign o_valid = valid_r;
   assign o_info = info_r;
-  assign o_captured = captured_r;
 
   // read requests for the next cycle, older entry first
   always_comb begin

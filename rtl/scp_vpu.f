@@ -6,6 +6,7 @@ rtl/scp_alu.sv
 rtl/scp_alu_adder.sv
 rtl/scp_alu_div.sv
 rtl/scp_alu_exec.sv
+rtl/scp_alu_lane.sv
 rtl/scp_alu_slot.sv
 rtl/scp_issue.sv
 rtl/scp_issue_csr.sv
