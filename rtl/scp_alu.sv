@@ -68,12 +68,13 @@ module scp_alu
   logic       [   SLOT_W-1:0]                 issue_slot;
   logic                                       slot_issue;
   logic                                       exec_free;
-  // the select stage and the execute register take a few fields of the slot and step
+  // the select stage and the execute register take a few fields of the slot and step, and the
+  // v0 operand holds only its mask window
   /* verilator lint_off UNUSEDSIGNAL */
   alu_slot_t                                  issue_info;
   alu_step_t                                  issue_step;
-  /* verilator lint_on UNUSEDSIGNAL */
   eg_data_t   [      NRP-1:0]                 issue_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   eg_data_t                                   issue_src1;
   eg_data_t                                   issue_src2;
   eg_data_t                                   issue_a;
@@ -92,7 +93,7 @@ module scp_alu
   eg_data_t                                   exec_a_r;
   eg_data_t                                   exec_b_r;
   eg_data_t                                   exec_old_r;
-  eg_data_t                                   exec_v0_r;
+  logic       [V0_WINDOW-1:0]                 exec_v0_r;
   logic       [    NLANE-1:0][LANE_ELEMS-1:0] exec_lane_v0_r;
   logic                                       exec_killed;
   logic                                       exec_hold;
@@ -107,6 +108,9 @@ module scp_alu
   logic       [   DLEN_B-1:0]                 exec_flag;
   logic       [   DLEN_B-1:0]                 exec_sat;
   eg_data_t                                   placed;
+  eg_data_t                                   chunk;
+  eg_data_t                                   chunk_merged;
+  eg_data_t                                   policy_v0;
   eg_data_t                                   merged_new;
   eg_data_t                                   write_data;
   eg_data_t                                   keep_old;
@@ -356,13 +360,12 @@ module scp_alu
     endcase
   end
 
-  // mask bits of the eg. the offset is a whole number of element groups, so each width needs a
-  // narrow mux only.
+  // mask bits of the eg, out of the window
   always_comb begin
     case (issue_info.sew)
-      SEW8: issue_v0_bits = issue_data[SRC_V0][32*issue_step.v0_offset[7:5]+:32];
-      SEW16: issue_v0_bits = DLEN_B'(issue_data[SRC_V0][16*issue_step.v0_offset[7:4]+:16]);
-      default: issue_v0_bits = DLEN_B'(issue_data[SRC_V0][8*issue_step.v0_offset[7:3]+:8]);
+      SEW8: issue_v0_bits = issue_data[SRC_V0][V0_WINDOW-1:0];
+      SEW16: issue_v0_bits = DLEN_B'(issue_data[SRC_V0][16*issue_step.v0_offset[4]+:16]);
+      default: issue_v0_bits = DLEN_B'(issue_data[SRC_V0][8*issue_step.v0_offset[4:3]+:8]);
     endcase
     for (int l = 0; l < NLANE; l++) begin
       case (issue_info.sew)
@@ -395,7 +398,7 @@ module scp_alu
       exec_a_r <= issue_a;
       exec_b_r <= issue_b;
       exec_old_r <= issue_data[SRC_OLD];
-      exec_v0_r <= issue_data[SRC_V0];
+      exec_v0_r <= issue_data[SRC_V0][V0_WINDOW-1:0];
       exec_lane_v0_r <= issue_lane_v0;
     end
   end
@@ -423,7 +426,7 @@ module scp_alu
       .i_cut_valid(1'b0),
       .i_cut      ('0),
       .i_vm       (policy_vm),
-      .i_v0       (exec_v0_r),
+      .i_v0       (policy_v0),
       .i_vta      (pipe.vta),
       .i_vma      (pipe.vma),
       .o_new      (policy_new),
@@ -431,15 +434,27 @@ module scp_alu
       .o_active   (policy_active)
   );
 
+  // mask egs are merged chunk by chunk, since the v0 operand covers one chunk only. the mask
+  // bits outside the chunk are taken as set, so the policy marks only the tail there.
+  always_comb begin
+    chunk = '0;
+    case (pipe.sew)
+      SEW8: chunk[32*exec_step_r.v0_offset[7:5]+:32] = '1;
+      SEW16: chunk[16*exec_step_r.v0_offset[7:4]+:16] = '1;
+      default: chunk[8*exec_step_r.v0_offset[7:3]+:8] = '1;
+    endcase
+    policy_v0 = {(DLEN / V0_WINDOW) {exec_v0_r}};
+    if (pipe.kind == KIND_MASK) policy_v0 = policy_v0 | ~chunk;
+  end
+
   // place partial results and merge
   always_comb begin
     case (pipe.kind)
       KIND_MASK: begin
-        placed = '0;
         case (pipe.sew)
-          SEW8: placed[32*exec_step_r.v0_offset[7:5]+:32] = exec_flag;
-          SEW16: placed[16*exec_step_r.v0_offset[7:4]+:16] = exec_flag[15:0];
-          default: placed[8*exec_step_r.v0_offset[7:3]+:8] = exec_flag[7:0];
+          SEW8: placed = {(DLEN / 32) {exec_flag}} & chunk;
+          SEW16: placed = {(DLEN / 16) {exec_flag[15:0]}} & chunk;
+          default: placed = {(DLEN / 8) {exec_flag[7:0]}} & chunk;
         endcase
       end
       KIND_NARROW:
@@ -448,10 +463,11 @@ module scp_alu
       default: placed = exec_res;
     endcase
     merged_new = placed;
-    if (pipe.kind == KIND_MASK || pipe.kind == KIND_NARROW)
-      merged_new = placed | partial_r[exec_slot_r];
-    keep_old   = ~policy_new & ~policy_ones;
+    if (pipe.kind == KIND_NARROW) merged_new = placed | partial_r[exec_slot_r];
+    keep_old = ~policy_new & ~policy_ones;
     write_data = (merged_new & policy_new) | (exec_old_r & keep_old) | policy_ones;
+    chunk_merged = partial_r[exec_slot_r] | (write_data & chunk);
+    if (exec_step_r.chunk) write_data = chunk_merged | (policy_ones & ~chunk);
   end
 
   // saturation of active elements only
@@ -474,7 +490,7 @@ module scp_alu
     vxsat_nxt   = vxsat_r;
     if (exec_fire) begin
       case (pipe.kind)
-        KIND_MASK: partial_nxt[exec_slot_r] = exec_step_r.writes ? '0 : merged_new;
+        KIND_MASK: partial_nxt[exec_slot_r] = exec_step_r.writes ? '0 : chunk_merged;
         KIND_NARROW: partial_nxt[exec_slot_r] = exec_step_r.writes ? '0 : placed;
         default: ;
       endcase

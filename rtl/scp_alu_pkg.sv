@@ -15,6 +15,7 @@ package scp_alu_pkg;
   localparam int unsigned SRC_V0 = 3;
 
   localparam int unsigned LANE_ELEMS = LANE_W / 8;
+  localparam int unsigned V0_WINDOW = 32;
 
   typedef logic [STEP_W-1:0] step_idx_t;
 
@@ -132,6 +133,7 @@ package scp_alu_pkg;
   typedef struct packed {
     step_idx_t                 step;
     logic                      body;
+    logic                      chunk;
     logic                      writes;
     logic                      last;
     logic                      half;
@@ -399,7 +401,9 @@ package scp_alu_pkg;
     p.index[SRC_V0] = GEG_W'(first[EG_BIT_W+:EG_W]);
     p.need[SRC_VS1] = s.rd_vs1 && !s.src1_scalar && p.body;
     p.need[SRC_VS2] = s.rd_vs2 && p.body || s.kind == KIND_MVXS;
-    p.need[SRC_OLD] = s.rd_vd && p.writes;
+    // a mask eg is merged step by step, and mask egs past the body are all tail
+    p.chunk = s.kind == KIND_MASK && step < s.body_steps;
+    p.need[SRC_OLD] = s.rd_vd && (s.kind == KIND_MASK ? p.chunk : p.writes);
     // a narrowing step covers half of its eg, but the mask applies to the whole eg
     p.need[SRC_V0] = !s.vm && (dest_first < s.evl) && (dest_after > s.vstart);
     return p;

@@ -50,6 +50,12 @@ module scp_alu_slot
   preg_t [NRP-1:0] fetch_preg;
   logic [NRP-1:0][EG_W-1:0] fetch_eg;
 
+  // the v0 operand keeps only the 32 mask bits around the step's first element
+  function automatic eg_data_t operand(eg_data_t data, int port, logic [2:0] window);
+    if (port == SRC_V0) return eg_data_t'(data[V0_WINDOW*window+:V0_WINDOW]);
+    return data;
+  endfunction
+
   // the eg is being written this cycle
   function automatic logic on_bus(preg_t preg, logic [EG_W-1:0] eg);
     logic [1:0] bank;
@@ -86,7 +92,8 @@ module scp_alu_slot
           OPERAND_WAIT: begin
             if (on_bus(preg_r[e][p], eg_r[e][p])) begin
               state_nxt[e][p] = OPERAND_FULL;
-              data_nxt[e][p]  = i_wbus[vrf_bank(preg_r[e][p], eg_r[e][p])].data;
+              data_nxt[e][p] = operand(i_wbus[vrf_bank(preg_r[e][p], eg_r[e][p])].data, p,
+                                       step_r[e].v0_offset[7:5]);
             end
           end
           OPERAND_REQ: begin
@@ -94,7 +101,7 @@ module scp_alu_slot
           end
           OPERAND_INFLIGHT: begin
             state_nxt[e][p] = OPERAND_FULL;
-            data_nxt[e][p]  = i_rdata[p];
+            data_nxt[e][p]  = operand(i_rdata[p], p, step_r[e].v0_offset[7:5]);
           end
           default: state_nxt[e][p] = OPERAND_FULL;
         endcase
@@ -112,7 +119,8 @@ module scp_alu_slot
           state_nxt[push_entry][p] = OPERAND_REQ;
         end else if (on_bus(fetch_preg[p], fetch_eg[p])) begin
           state_nxt[push_entry][p] = OPERAND_FULL;
-          data_nxt[push_entry][p]  = i_wbus[vrf_bank(fetch_preg[p], fetch_eg[p])].data;
+          data_nxt[push_entry][p] = operand(i_wbus[vrf_bank(fetch_preg[p], fetch_eg[p])].data, p,
+                                            fetch_step.v0_offset[7:5]);
         end else begin
           state_nxt[push_entry][p] = OPERAND_WAIT;
         end
@@ -174,9 +182,16 @@ module scp_alu_slot
       o_head_capture = o_head_capture || capture;
       o_head_data[p] = data_r[head_r][p];
       case (state_r[head_r][p])
-        OPERAND_INFLIGHT: o_head_data_nxt[p] = i_rdata[p];
+        OPERAND_INFLIGHT:
+        o_head_data_nxt[p] = operand(i_rdata[p], p, step_r[head_r].v0_offset[7:5]);
         OPERAND_WAIT:
-        o_head_data_nxt[p] = i_wbus[vrf_bank(preg_r[head_r][p], eg_r[head_r][p])].data;
+        o_head_data_nxt[p] = operand(
+          i_wbus[vrf_bank(
+            preg_r[head_r][p], eg_r[head_r][p]
+          )].data,
+          p,
+          step_r[head_r].v0_offset[7:5]
+        );
         default: o_head_data_nxt[p] = data_r[head_r][p];
       endcase
     end
