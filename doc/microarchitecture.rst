@@ -187,6 +187,74 @@ Testbench probes
 The top-level tests observe two internal nets of ``scp_vpu`` to measure timing, and nothing else:
 ``vrf_wbus`` (``vrf_wr_t [NBANK]``, the write bus of each bank) and ``seq_kill`` (``kill_t``).
 
+Integer ALU
+-----------
+
+``scp_alu`` holds up to four instructions in slots and issues one EG per cycle from any of them. Each
+slot fetches its steps in order into a two-entry operand queue, one entry per step, with four operands
+per entry. An operand that is not yet written waits in its entry and is captured off the write bus in
+the cycle it is written. An entry that also waits for a capture gets its remaining reads ahead of older
+requests, so that it is complete when the capture comes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Use
+   * - ``rreq[0]``
+     - vs1 EGs
+   * - ``rreq[1]``
+     - vs2 EGs, and the source of ``vmv.x.s`` ahead of every other request
+   * - ``rreq[2]``
+     - old destination EGs while ``rd_vd`` is set
+   * - ``rreq[3]``
+     - v0 EGs of masked instructions
+
+A step is one destination EG, except that a narrowing instruction takes two steps per destination EG
+(one per source EG) and a mask-producing instruction one step per source EG. The v0 operand of a step
+keeps only the 32-bit window of v0 that holds the mask bits of the step's elements. A mask-producing
+instruction therefore merges its mask EG step by step: each step merges its own chunk of mask bits with
+the old value and accumulates it, and the step that completes the mask EG writes it with its tail set.
+It reads the old mask EG at every body step, and writes the mask EGs past the last body step as all
+ones without reading them.
+
+Pipeline
+  The select stage works on the head entries of the slots as they will stand at the end of the cycle,
+  counting an operand captured off the write bus in that cycle and one whose read was granted in the
+  cycle before. A slot whose head completes by capture goes first, then a ``vmv.x.s``, then the
+  oldest. The chosen step, its decoded lane controls and its operands, with scalars replicated and
+  widened halves extended, are registered at the end of the cycle. The execute stage computes the EG,
+  merges it with the old value through ``scp_mask_elem`` and pushes it into a two-entry write buffer.
+  It holds its step while the buffer is full, and the select stage then chooses nothing.
+Chaining
+  A producer writes EG0 in c0. A dependent instruction captures it at the end of c0, is selected in
+  c0, executes in c1 and is written in c2. A narrowing consumer needs the producer's EG1 and is written
+  in c3.
+Datapath
+  The EG is computed in four 64-bit lanes, each with one segmented shifter, one split adder and one set
+  of result logic, all cut at the element boundaries of the current element width (8, 16 or 32 bits,
+  twice SEW for widening and narrowing steps). The adder is the SIMD-split adder of "Implementasi FFT
+  Integer FPGA" (section "Penghancur"): one gap bit below each byte either passes the carry on or
+  injects the element's carry-in, and a carry-save stage in front adds the extra unit that averaging
+  subtraction needs. Left shifts run on the bit-reversed lane through the right shifter. The rounding
+  bit, sticky bits and kept bit of a right shift are found from the shift amount beside the shifter
+  and enter the adder as the carry-in.
+Divider
+  Divide and remainder EGs go through one restoring divider beside the pipe, one EG per SEW + 3 cycles.
+  The divider takes the oldest slot whose head is a divide step with body elements. The step stays at
+  the head of its slot until the quotient or remainder is ready, then passes through the execute stage
+  like any other step, so the old value and v0 of the EG are read once and held in the operand queue.
+  A negative divisor is added instead of subtracted, so one adder serves the negations and the
+  iterations.
+
+``rdone`` is reported once a slot has fetched every step and every read it requested has been granted.
+Operands that still wait for a capture are taken off the write bus and never read from a bank, and the
+register they come from cannot be released before it is written. The last EG of an instruction leaves
+the write buffer only after its ``rdone`` has been reported. ``done`` follows the write of the last EG,
+with ``done_vxsat`` set if an active element saturated. ``vmv.x.s`` reports its ``st`` from the execute
+stage. On a kill, every younger slot, the execute register, write buffer entries and the divider drop
+their work in the kill cycle.
+
 Load-store unit
 ---------------
 
