@@ -48,7 +48,8 @@ def unbuilt_groups():
     """Instruction groups this build answers with an illegal-instruction trap, from the package's build flags."""
     import re
 
-    text = open(PACKAGE).read()
+    with open(PACKAGE) as package:
+        text = package.read()
     groups = set()
     for flag, names in BUILD_FLAGS.items():
         match = re.search(rf"localparam bit {flag} = 1'b([01]);", text)

@@ -15,22 +15,25 @@ _start:
   vmv.v.x v16, t2
   li t2, 0x01010101
   li s5, 256
+  la a1, store_area
 
   # a clear dot product and then a trapping one, each with the window full behind it of
-  # instructions at vl 0, which take no register
+  # stores, which take a window entry but no register and wait for the dot product's response
   csrr a4, vxsat
 dot_clear:
   SCP_VQDOT_VX(24, 16, t2, 1)
-  vsetivli x0, 0, e32, m1, ta, ma
+  vsetivli x0, 8, e32, m1, ta, ma
   .rept 19
-  vadd.vi v1, v2, 1
+  vse32.v v2, (a1)
   .endr
+  # every store above finishes before the next dot product, so its window is full of younger ones
+  csrr a5, vxsat
   vsetvli x0, s5, e32, m8, tu, mu
 dot_trap:
   SCP_VQDOT_VX(8, 16, t2, 1)
-  vsetivli x0, 0, e32, m1, ta, ma
+  vsetivli x0, 8, e32, m1, ta, ma
   .rept 19
-  vadd.vi v3, v4, 1
+  vse32.v v4, (a1)
   .endr
 
   dump_and_exit
@@ -47,5 +50,9 @@ accumulators:
   .word 0
   .endr
   .word 0x7fffffff
+store_area:
+  .rept 8
+  .word 0
+  .endr
 
   case_data
