@@ -31,8 +31,8 @@ Findings
        owner's data.
      - High
      - The superseded registers of W are released only when W has committed and every instruction up
-       to and including W has made its last register read. Finding 9 tightened this to release at
-       in-order retirement, which a rollback never moves back.
+       to and including W has made its last register read (in-order reads-done pointer). Finding 9
+       added the writer condition, and finding 15 the pointer's move back on a kill.
      - Top-level tests of the sequence, of a store held by W backpressure while its data register is
        superseded, and of a trap that kills a younger reader. Pool ownership assertion. Pipeline model.
      - ``release_after_readers``,
@@ -133,10 +133,12 @@ Findings
        commits. The register returns to the pool, the next writer takes it, and the divide's late
        writes overwrite the new owner's data.
      - High
-     - Release happens at in-order retirement: W's superseded registers return to the pool when W and
-       every older instruction have committed, completed and made their last register read.
+     - A released register also waits until its own writer has set all four of its ready bits, in a
+       48-bit pending bitmap. This first came as release at in-order retirement, which starved the
+       pool behind every load at the window head, and was replaced by the pending bitmap after the
+       review of the amended rule below.
      - Top-level test of the sequence with a third instruction that takes the freed register.
-       Pipeline model (ownership and data).
+       Pipeline model (ownership and data), which finds the case when the writer condition is removed.
      - ``release_after_readers``
    * - 10
      - Scalar and vector memory accesses were unordered. A ``vse32.v`` responds clear after its address
@@ -185,14 +187,81 @@ Findings 1 to 8 come from the first review and 9 to 13 from the second. The firs
 8-cycle handler acceptance, the single-stage ALU path (about 1.9 ns), the MAC stages and requantize stage
 S (about 2.3 ns) and found no fault in them.
 
+Review of the amended release rule
+----------------------------------
+
+Release at in-order retirement starved the pool, because a load or divide at the window head held every
+register superseded behind it. The rule was amended so that release waits only for the superseder's
+commit, the reads-done pointer and the register's own writer, with a pending bitmap for registers whose
+writer is still writing. The amended rule was reviewed once more from the requirements and the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 27 16 16
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Test
+   * - 14
+     - A load reports its last read at dispatch but reads its old destination later. At e32 m1, vl 32
+       and tu, ``vle32ff.v v8`` supersedes p8, reports at dispatch, faults at element 16, trims vl to
+       16 and commits. p8 is freed and given to ``vadd.vv v1``, and the drain copies tail EGs 2 and 3
+       from p8, which now holds the vadd's data. The same holds for the cut EGs of a trapping load,
+       masked loads under mu, index reads, the v0 read of the drain and a cut found by ``scp.vrq``.
+     - High
+     - A unit reports ``rdone`` only when it can make no further read of any kind: sources, v0,
+       indices, and old-destination EGs for tail, prestart, inactive and cut elements. A load reports
+       at dispatch only if unmasked, not indexed, not fault-only-first, with vstart 0 and no tu tail.
+       A trapping instruction reports after its cut-EG reads.
+     - Top-level tests of the fault-only-first load with a younger allocation and a read of the tail,
+       and of a masked mu load whose old destination is superseded behind it.
+     - ``release_ff_tail``,
+       ``release_rollback_same_cycle``
+   * - 15
+     - The reads-done pointer stays ahead of reused tags after a kill. ``vle32.v v8`` (tag t) and
+       ``vle32.v v12`` (t + 1) report at dispatch and the pointer reaches t + 2. The first load traps
+       at element 16, the second is killed and the next tag is t + 1 again. The handler opens the
+       region and the load resumes at vstart 16 with tag t + 1, superseding q. q is freed as soon as
+       the resumed load commits and is reallocated while the load still copies EGs 0 and 1 from it,
+       so the elements below vstart are lost.
+     - High
+     - On a kill at T the pointer moves back to T + 1 if it is younger.
+     - Top-level test of the sequence with the prestart merge and an allocation racing it. Pipeline
+       model with tag reuse, which finds the case when the move back is removed.
+     - ``release_resume_prestart``,
+       ``kill_reallocate_earliest``
+   * - 16
+     - A long reader holds the in-order pointer. ``vdivu.vv v16, v24, v8`` at e32 m8 reads its sources
+       for about 1,000 cycles. Three younger ``vadd.vv v0, v0, v4`` at m4 empty the pool, and the third
+       waits about 1,000 cycles for registers nobody reads.
+     - Medium (performance)
+     - Accepted and documented as a limitation. Divides and ``vrgather`` are not on the inference path,
+       and a pin mask per long reader would cost 48 bits each. The reader only waits for older
+       instructions, so this never deadlocks. Chaining is measured with a load at the window head.
+     - Directed test that measures the wait and checks the result. Load stream with 100-cycle memory
+       and every slot held.
+     - ``release_long_divide``,
+       ``slots_full_divide_load100``
+
+The review found no fault in the 8-register progress guarantee once finding 14 is fixed, a trap in the
+cycle a pending register is freed, a trapping instruction's own new registers, a load or divide still
+writing when W commits, chained readers that capture from the write bus, the ``scp.vqdot`` cut, stores
+held by W backpressure, killed writers' registers, the write order of reductions, ``vmv.s.x`` and mask
+producers, the three source groups of ``scp.vrq``, and supersession across LMUL changes. It noted that
+instructions with no unit must be read-done when they enter the window, which the window does.
+
 Model checking
 --------------
 
 The trap, commit, release and rollback protocol and the load-store ordering are model-checked in
 Murphi with Rumur, and ``make model`` runs the three models. The message model and the pipeline model
 are cycle by cycle. The pipeline model picks the register-file grants and trap verdict of a cycle in one
-step and runs the cycle in the next. Each model has constants that switch off one rule of the architecture, and
-every such switch reproduces a counterexample.
+step and runs the cycle in the next. Each rule of the architecture that a model covers is shown to be
+needed by a counterexample: the pipeline model's rules are removed in modified copies under ``build/``,
+and the other two models have a constant per rule for the same purpose.
 
 .. list-table:: Models
    :header-rows: 1
@@ -210,16 +279,21 @@ every such switch reproduces a counterexample.
        offered before a trap is accepted after it, and none is accepted in the trap handshake cycle.
        The first handler instruction is accepted by t+8. Every instruction is eventually answered.
    * - ``dv/murphi/scp_commit_pipe.m``
-     - Speculative and committed maps, the free-pool bitmap, the ready bits and register contents, a
-       window of 3, and instructions that write a register with or without a merge of the old value,
+     - Speculative and committed maps, the free-pool bitmap, the pending bitmap, the ready bits and
+       register contents, a window of 3 whose slots are given again after a kill, the reads-done
+       pointer, and instructions that write a register with or without a merge of the old value,
        trap-capable writers and stores. Each cycle has one register read (with capture from the write
-       bus), one register write, one rename, in-order commit, release at in-order retirement, and
-       rollback as bulk operations.
-     - Every physical register is exactly one of free, committed, speculative or awaiting release.
-       No write goes to a free register or to one owned by another instruction. Every read sees the
-       value of its program-order producer, and no element group is read before it is written.
-       Responses are in program order. A drained machine holds the committed program state. The
-       window always drains again.
+       bus), one register write, one rename, in-order commit, the pointer moving by at most one entry,
+       release of committed entries it has passed (into the pending bitmap while the writer has not
+       written the register), in-order retirement, and rollback as bulk operations. The kill reaches
+       the units one cycle late, so a killed write still lands in the trap-response cycle and nothing
+       is renamed in that cycle or the next.
+     - Every physical register is exactly one of free, pending, committed, speculative or awaiting
+       release. No write goes to a free register or to one owned by another instruction. No register
+       is released before its superseder has made its reads. Every read sees the value of its
+       program-order producer, and no element group is read before it is written. Responses are in
+       program order. A drained machine holds the committed program state, and a pending register
+       always has a writer that finishes. The window always drains again.
    * - ``dv/murphi/scp_lsu_order.m``
      - The instruction table of ``scp_lsu`` with 3 loads and stores to 2 addresses, the address check,
        in-order responses, traps of an entry or of an instruction outside the unit at any time, reads
@@ -248,24 +322,23 @@ every such switch reproduces a counterexample.
      - No error
    * - ``scp_commit_pipe``
      - 2 architectural registers, 2 shadow slots, window of 3
-     - 2,438,472
-     - 118 to 135 s
+     - 2,593,952
+     - 200 s of processor time, 315 s elapsed at a load average of 17
      - No error
-   * - ``scp_commit_pipe``, without stores
-     - 3 architectural registers, 2 shadow slots, window of 3
-     - 7,009,920
-     - 577 s
-     - No error, run once and not part of ``make model``
    * - ``scp_lsu_order``
      - 2 addresses, 3 table entries, 2 read IDs, 1 write outstanding
      - 3,426,540
      - 66 s
      - No error
 
-The times were measured with two threads on a shared machine. The three-register run exceeds five
-minutes, so ``make model`` runs the pipeline model with two architectural registers. Two registers are
-enough for every collision in findings 1 and 9 (a producer, a reader of its register, and a younger
-writer that supersedes it).
+The times were measured with two threads on a shared machine. On a loaded machine the pipeline model
+can pass the five-minute limit of ``make model``, which then fails. It runs with two architectural
+registers, which are enough for every collision in findings 1, 9 and 15 (a producer, a reader of its
+register, and a younger writer that supersedes it). A version with three registers and without stores,
+run before the release rule was amended, took 577 s and is not part of ``make model``. The pointer in
+the model passes every entry that has read, including reads of the same cycle, and a released register
+enters the pool in the cycle its last EG is written. Both release no later than the RTL, which moves the
+pointer one entry per cycle on earlier reports and looks at the ready bits from the start of a cycle.
 
 .. list-table:: Counterexamples
    :header-rows: 1
@@ -274,18 +347,33 @@ writer that supersedes it).
    * - Rule switched off
      - Counterexample
      - Test
-   * - Release at in-order retirement (``RELEASE_AT_RETIRE``)
-     - P writes v0 without a merge and reads early, W writes v0 without a merge. Both commit at once,
-       both have read, so W releases P's register. P then writes a free register. This is finding 9.
-     - ``release_after_readers``
-   * - No rename in the kill cycle (``NO_RENAME_IN_KILL``)
+   * - Writer condition (copy in which a released register enters the pool at once)
+     - I0 writes v1 and commits at once, as a non-trappable instruction does. A store and I2, a younger
+       writer of v1, follow and commit. All three make their reads before I0 writes, so the pointer
+       passes I2 and I0's register is released and freed. I0's write then lands in a free register. At the top level: e32 m1 ``vdivu.vv v1, v2, v3`` (commits at once and
+       writes its EGs over about 140 cycles), ``vmv.v.i v1, 0``, then ``vadd.vv v4, v5, v6`` with every
+       other shadow slot held, so that it takes the divide's register, and a check of v1 and v4.
+     - Assertions ``a_write_owner`` and ``a_write_once`` of ``scp_seq`` in every test. The top-level
+       test of the case is not written yet.
+   * - Pointer moved back on a kill (copy in which the pointer stays where it is)
+     - T writes v0 merging its old value and may trap. Y writes v1. Both make their reads and the
+       pointer passes both. T traps, Y is killed, and T retires. The next instruction takes Y's window
+       slot, which the pointer still counts as passed, commits and is released before it has read.
+       When it merges its old destination, as a resumed load does for its prestart elements, that
+       register is freed under the read. At the top level this is
+       finding 15: two ``vle32.v`` loads that report at dispatch, a fault at element 16 of the first,
+       the handler opening the region, the resumed load's prestart merge of elements 0 to 15 and a
+       younger writer that takes the freed register.
+     - ``release_resume_prestart`` (not yet written)
+   * - No rename in the trap-response cycle (copy that renames in it)
      - An instruction renamed in the cycle of a trap takes a register from the pool, but the bulk
-       restore only returns the registers of instructions already in the window, so the register is
+       restore returns only the registers of instructions already in the window, so the register is
        lost.
-     - Assertions ``a_no_rename_on_kill`` and ``a_owner_cover`` of ``scp_shadow`` in every test, and ``dv/unit/shadow``
-   * - Ready bit cleared at allocation (``CLEAR_READY_AT_ALLOC``)
-     - A register returned to the pool keeps its ready bit, and its next owner's reader reads the
-       previous owner's data.
+     - Assertions ``a_no_rename_on_kill``, ``a_no_rename_after_kill`` and ``a_owner_cover`` of
+       ``scp_shadow`` in every test, and ``dv/unit/shadow``
+   * - Ready bits cleared at allocation (copy that keeps them)
+     - A register returned to the pool keeps its ready state, and a reader of its next owner finds it
+       ready before the new owner has written it.
      - Assertions ``a_write_once`` of ``scp_seq`` and ``scp_vrf`` in every test, and ``dv/unit/seq``
    * - Core withdraws in t+1 (``CORE_WITHDRAWS``)
      - An instruction offered when the trap response is taken is accepted at t+2, after the trap,
@@ -319,11 +407,16 @@ Decisions taken while writing the models:
 * A trap-capable writer always reads its old destination, because the elements from the trap point on
   keep their old values. Other writers read it only when they merge.
 * A store's response can be sent before it reads its data, since its address check does not depend on
-  the data. The store still retires after the read, so the register it reads cannot be released first.
+  the data. The reads-done pointer passes the store only after the read, so the register it reads
+  cannot be released first.
 * A register released in one cycle can be allocated from the next cycle on. The model has no bypass from
   release to allocation, and the architecture states none.
-* Rename stalls in the kill cycle. ``o_issue_ready`` is low then in any case, so an instruction already
-  past the issue port is flushed and takes no register.
+* A released register whose writer has not written it waits, and one whose writer has written it
+  before the cycle starts goes to the pool at once. The writer is always older than the superseder, so
+  it is never killed while its register waits.
+* Rename stalls in the trap-response cycle and the next. ``o_issue_ready`` is low then in any case, so
+  an instruction already past the issue port is flushed and takes no register. The second cycle keeps
+  reused tags out of the window until every unit has dropped the killed ones.
 * Holding ``o_issue_ready`` low in t+1 is not needed by the message protocol once the core
   withdraws its offer. The unit uses that cycle for the rollback.
 
@@ -333,8 +426,10 @@ What the models leave out:
   the trap cut inside a register, LMUL above 1 and the widening instruction that needs all 16 slots are
   not modelled.
 * Bank conflicts and more than one read or write per cycle, which change timing but not ownership.
-* The functional units' own pipelines. A killed instruction leaves every unit in the kill cycle, which
-  the model assumes.
+* The functional units' own pipelines. A killed instruction can still write in the trap-response cycle
+  and leaves every unit in the next one, which the model assumes.
+* More than one read per instruction. An instruction reports its last read with its only read, so an
+  early ``rdone`` report (finding 14) is not modelled.
 * vl, vtype and vstart restore, CSR ordering, fault-only-first, and AXI, which the load-store ordering
   model below covers in part.
 * The response and handler bounds of the RTL. The message model checks only the protocol's own bound.

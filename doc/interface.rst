@@ -283,8 +283,9 @@ acceptance.
    * - First handler instruction offered from t+2 accepted by
      - t+8
 
-The EG writes are observed on the register-file write bus (``vrf_wbus``), which the top-level testbench
-probes. Outside a trap, ``o_issue_ready`` may be low for any number of cycles while the issue queue or the
+``vset{i}vl{i}``, CSR accesses and instructions that update no element are answered without waiting for
+room in the instruction window, so their bound holds behind a full window. The EG writes are observed
+on the register-file write bus (``vrf_wbus``), which the top-level testbench probes. Outside a trap, ``o_issue_ready`` may be low for any number of cycles while the issue queue or the
 instruction window is full. Every accepted instruction receives its response, or is discarded by a trap,
 provided that the core takes responses and the AXI slave answers every transaction.
 
@@ -934,6 +935,10 @@ Ordering and collisions
    * - Release of a superseded register and a rollback
      - No visible effect. After a trap every register holds the value of its youngest writer that was
        not discarded, with T's partial result in T's destination.
+   * - Release of a superseded register and an older instruction that still reads or writes it
+     - No visible effect. The register is reused only after every instruction up to its superseder
+       has made its last read and its own writer has written it. A long reader (a divide or
+       ``vrgather`` at LMUL 8) can therefore hold younger instructions at rename until its last read.
    * - Trap and younger instructions
      - The younger ones are discarded with no response and no effect, except bus errors of their reads.
    * - Store and a younger instruction that writes the store's data register

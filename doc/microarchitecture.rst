@@ -36,7 +36,9 @@ uop carries everything the units need, already resolved at decode:
 
 * ``unit`` and the unit's opcode ``op``. ``UNIT_NONE`` marks an instruction finished at decode
   (``vset{i}vl{i}``, CSR access, an illegal instruction, or an instruction that updates no element).
-  Its response is in ``ltrap``, ``lcause`` and ``ldata``.
+  Its response is in ``ltrap``, ``lcause`` and ``ldata``. When ``ltrap`` is clear, ``scp_issue`` sends
+  that response itself (see `Window status towards decode`_) and the window entry later commits
+  without one.
 * ``vtype``, the architectural ``vl``, the effective element count ``evl`` the unit processes (whole
   register moves and accesses, ``vlm.v`` and ``vsm.v`` differ from ``vl``), ``vstart``, ``vxrm`` and the
   two trap enables, all as they stood for this instruction in program order.
@@ -59,8 +61,9 @@ don't-care. Allocation is all-or-nothing and stalls while the pool is short.
 
 Rename has no holding stage. ``scp_shadow`` raises ``ren_valid`` only in a cycle in which it accepts a
 ``dec`` uop, which it does only while the window has room (``ren_ready``), enough preselected free
-registers are at hand and no trap waits at the commit point, so ``ren_valid`` is never high in a kill
-cycle and the uop enters the window at the end of that cycle with the tag ``ren_tag``. The rest of the
+registers are at hand, no trap waits at the commit point and no kill was raised in the previous cycle.
+So ``ren_valid`` is never high in a trap-response cycle or in the cycle after it, and the uop enters the
+window at the end of its cycle with the tag ``ren_tag``. The rest of the
 link between the two units is:
 
 .. list-table::
@@ -74,10 +77,19 @@ link between the two units is:
      - The oldest entry that has not responded (tag ``cmt_tag``) and the status its unit reported
    * - ``cmt_fire``, ``cmt_kill``
      - shadow to seq
-     - That entry responds in this cycle, with a trap when ``cmt_kill`` is set
-   * - ``ret_valid``, ``ret_release``, ``ret_nreg``, ``ret_pvd_old``, ``ret_vxsat``
+     - That entry commits in this cycle, with a trap response when ``cmt_kill`` is set
+   * - ``cand_rdone``
      - seq to shadow
-     - The oldest entry retires in this cycle, with the registers it supersedes
+     - The reads-done pointer has passed the candidate, or passes it in this cycle
+   * - ``release`` (48 bits)
+     - seq to shadow
+     - Superseded registers of the committed entry that the reads-done pointer passes in this cycle
+   * - ``reg_written`` (48 bits)
+     - seq to shadow
+     - All four ready bits of the register are set
+   * - ``ret_valid``, ``ret_vxsat``
+     - seq to shadow
+     - The oldest entry retires in this cycle, with its saturation flag
    * - ``seq_unresp``, ``seq_busy``
      - seq to shadow
      - Some entry has not responded, or has not retired
@@ -94,7 +106,7 @@ offered from the cycle after its rename, so an instruction never commits in its 
 commit and a rename name one architectural register in the same cycle, the committed map takes the
 committing instruction's register and the speculative map the renamed one's. In a kill cycle the
 speculative map is reloaded from the committed map including that cycle's commit of T. One entry
-retires per cycle.
+retires per cycle, and the reads-done pointer passes at most one entry per cycle.
 
 Window, scoreboard and dispatch
 -------------------------------
@@ -123,8 +135,9 @@ Read
 Write
   A unit drives ``vrf_wr_t`` {valid, preg, eg, tag, data} from the head of its write buffer. The oldest
   request for a bank is granted (``wgnt``) and written at the end of the cycle. A request whose tag is
-  being killed in that cycle is never granted. Every write is a whole EG, so units merge masked-off,
-  tail and prestart elements themselves.
+  killed by ``seq_kill`` in that cycle is never granted. A write of a killed instruction can still be
+  granted in the trap-response cycle, before ``seq_kill`` is valid. Every write is a whole EG, so units
+  merge masked-off, tail and prestart elements themselves.
 Write bus
   For each bank, ``wbus`` shows the write granted in the current cycle. Operand queues that wait for an
   EG capture it from the write bus in that cycle, matched on preg and EG.
@@ -138,8 +151,12 @@ Unit reports and kill
 Each unit drives one ``unit_rpt_t`` per cycle with three independent events:
 
 ``rdone``
-  The instruction has made its last register-file read. Every dispatched instruction reports it once,
-  even one that reads nothing.
+  The instruction can make no further register-file read of any kind: sources, v0, indices, and
+  old-destination EGs for tail, prestart, inactive and cut elements. Every dispatched instruction
+  reports it once, even one that reads nothing. A load may report it at dispatch only if it is
+  unmasked, not indexed, not fault-only-first, has vstart 0 and no tail under tu. A trapping instruction
+  reports it only after the reads for its cut EGs. The window frees registers on this report, so a
+  report that comes early lets a register be reused under a pending read.
 ``done``
   Every EG of the instruction's destination group has been written (once each), with ``done_vxsat``
   set if any element saturated. Every dispatched instruction reports it once.
@@ -151,41 +168,115 @@ Each unit drives one ``unit_rpt_t`` per cycle with three independent events:
   values (elements at or past ``st_elem`` keep their old values) and then reports ``done``.
 
 ``kill`` {valid, tag} kills every instruction younger than tag. In the cycle it is valid, every unit
-drops every younger instruction from every stage, queue and buffer, and the window ignores reports
-carrying younger tags. The instruction with the kill tag itself carries on.
+drops every younger instruction from every stage, queue and buffer. The instruction with the kill tag
+itself carries on. ``kill`` comes from a register, so it is valid in the cycle after the trap response
+(K + 1, where the window sends T's trap response to ``scp_issue`` in cycle K). The timing around it is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Window and maps
+     - Units and register file
+   * - K
+     - T commits with its trap response. Younger entries leave the window, the tail and the reads-done
+       pointer move back to T + 1, the speculative map is reloaded and the killed registers return to
+       the pool. Reports of younger tags are ignored. Nothing is renamed or dispatched.
+     - Units do not know of the kill yet. They may report, read, and have writes of killed
+       instructions granted, which land in registers that have just returned to the pool.
+   * - K + 1
+     - Reports of tags younger than T are ignored. Nothing is renamed.
+     - ``kill`` is valid. Units drop the killed instructions and the register file grants none of
+       their writes.
+   * - K + 2
+     - Renaming resumes. The earliest allocation of a returned register is here, so it clears the
+       register's ready bits after the last killed write has landed.
+     - No killed instruction is left.
+
+The trap response reaches ``o_resp_valid`` from the response queue in K + 1 at the earliest, and issue
+is held from K until the cycle after the response is taken, so the handler bound (first handler
+instruction accepted within 8 cycles of the trap response) is unchanged. Two assertions cover the
+sequence: no rename in K or K + 1, and every write on the write bus belongs to a window entry that
+holds its register.
 
 Commit, release and rollback
 ----------------------------
 
 The oldest entry that has not responded commits when its response is known: at once for a
 non-trappable instruction without a result, at its ``st`` report otherwise. Commit sends a ``cmt_t`` to
-the response queue in ``scp_issue`` and moves the entry's new registers into the committed map.
+the response queue in ``scp_issue`` and moves the entry's new registers into the committed map. An entry
+that goes to no unit and cannot trap commits without a ``cmt_t``, since ``scp_issue`` has answered it.
 
-An entry retires in program order once it has committed, reported ``rdone`` and reported ``done``.
-Retirement returns its ``pvd_old`` registers (for a writer) to the pool and merges its vxsat into the
-CSR (``vxsat_set``). Because retirement is in order, a superseded register is released only after its
-own writer, every reader older than its superseder, and the superseder itself are finished.
+A superseded register returns to the pool when three conditions hold:
 
-A trap at the head entry T commits T (as partly written), sends the trap response and, in the same
-cycle, raises ``kill`` with T's tag and ``rollback`` towards ``scp_issue``: the speculative map is
-reloaded from the committed map, the registers allocated by killed entries return to the pool as one
-bitmap OR, the window tail moves back to T + 1, and ``scp_issue`` flushes its queue and decode stage and
-restores T's vtype and vl with vstart at the offending element (unchanged for an illegal instruction).
+#. its superseder W has committed,
+#. the reads-done pointer has passed W, so every instruction up to and including W has reported
+   ``rdone``, and
+#. the register's own writer has set all four of its ready bits.
+
+Only instructions up to W can read a register that W supersedes, so the in-order pointer is all the
+read tracking needed. The writer condition covers a writer that committed early (a load after its
+address check, a divide) and is still writing when W commits. The pointer moves one entry per cycle over
+entries that reported ``rdone`` in an earlier cycle. Entries that go to no unit are read-done when they
+enter the window. W's registers are released in the cycle the pointer passes W if W has committed, or
+in the cycle W commits if the pointer has already passed it or passes it then (``cand_rdone``). A
+released register whose writer has not finished waits in a 48-bit pending bitmap in ``scp_shadow``. It
+enters the pool at the end of the first cycle that starts with its four ready bits set, and can be
+allocated from the second cycle after that.
+
+An entry retires in program order once it has committed, reported ``done`` and been passed by the
+pointer, which means its registers have already been released. Retirement merges its vxsat into the
+CSR (``vxsat_set``) and frees the window entry. It no longer holds back release, so a load at the window
+head does not keep younger superseded registers out of the pool.
+
+A trap at the commit point T commits T (as partly written), sends the trap response and, in the same
+cycle, raises ``rollback`` towards ``scp_issue``: the speculative map is reloaded from the committed map,
+the registers allocated by killed entries return to the pool as one bitmap OR, the window tail moves
+back to T + 1, and ``scp_issue`` flushes its queue and decode stage and restores T's vtype and vl with
+vstart at the offending element (unchanged for an illegal instruction). Tags after T are given out
+again, so a reads-done pointer that has passed T + 1 moves back to T + 1. Left ahead, it would count the
+resumed instruction as read-done and free its old destination while its prestart merge still reads it.
+T's destination EGs are all written (cut elements keep the old value), so its registers always fill
+their ready bits and nothing is left in the pending bitmap. ``kill`` follows in the next cycle (see
+`Unit reports and kill`_).
+
+Because ``rdone`` comes only after an instruction's last read, the pointer waits for a long reader. A divide at LMUL 8 reads its sources for about 1,000 cycles and keeps every register superseded
+by a younger instruction out of the pool until it finishes. This delays release and never deadlocks,
+because the reader only waits for older instructions. Divides and gathers are not on the inference
+path, so chaining is measured with a load, not a divide, at the window head.
+
+The three invariants are assertions: commit only at the oldest unresponded entry (``scp_seq``), no read
+granted before its EG is ready (``scp_vrf``), and every register free, committed, speculative,
+superseded and unreleased, or pending, exactly once, each released once (``scp_shadow``). At idle the
+pool, the committed map and the pending bitmap hold all 48 registers exactly once, and the pending
+bitmap is empty one cycle later, which shows that no register is left behind.
 
 Window status towards decode
 ----------------------------
 
-``win_unresp`` is set while any instruction in ``scp_shadow`` or ``scp_seq`` has not responded;
+``win_unresp`` is set while any instruction in ``scp_shadow`` or ``scp_seq`` has not committed;
 ``win_busy`` while any has not retired; ``cmt_tag`` is the tag of the oldest instruction that has not
-responded (the next tag to be given when there is none). A CSR write waits in decode until
-``win_unresp`` is clear, an access to vxsat or vcsr until ``win_busy`` is clear. A store sends nothing on
-AXI until ``cmt_tag`` is not older than its own tag.
+committed (the next tag to be given when there is none). A store sends nothing on AXI until ``cmt_tag``
+is not older than its own tag.
+
+An instruction that goes to no unit and cannot trap (``vset{i}vl{i}``, a CSR access, an instruction
+that updates no element) is answered by ``scp_issue`` itself, so its response never waits for room in
+the window. At decode its response enters a four-entry local queue together with the number of older
+instructions that still owe a response from the window. Every response taken from the window lowers the
+count of each local entry, and the head entry goes to the response queue, ahead of the window, once its
+count is zero. The instruction then still takes its window entry, which commits without a response.
+Decode stalls while the local queue is full, and a trap flushes it, since every local entry waiting at
+that point is younger than the trap.
+
+A CSR write other than ``vset{i}vl{i}`` waits in decode until ``win_unresp`` is clear and the local queue
+is empty. An access to vxsat or vcsr also waits until ``win_busy`` is clear.
 
 Testbench probes
 ----------------
 
 The top-level tests observe two internal nets of ``scp_vpu`` to measure timing, and nothing else:
-``vrf_wbus`` (``vrf_wr_t [NBANK]``, the write bus of each bank) and ``seq_kill`` (``kill_t``).
+``vrf_wbus`` (``vrf_wr_t [NBANK]``, the write bus of each bank) and ``seq_kill`` (``kill_t``), which is
+valid one cycle after the window sends the trap response to ``scp_issue``.
 
 Load-store unit
 ---------------

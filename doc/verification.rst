@@ -101,7 +101,7 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - pass
    * - Response bound behind a full window
      - ``response_bound_window_full``
-     - fail, known issue
+     - pass
    * - Reset
      - ``reset_mid_traffic``, ``reset_then_load`` (a load in the first cycle after reset)
      - pass
@@ -136,18 +136,20 @@ The known failing tests stay in the suite, marked as expected failures with thei
        unfused sequence run on QEMU, legality, traps, regions and CSRs
      - pass
    * - ``scp_shadow``
-     - ``dv/unit/shadow``: random rename, commit, retirement and rollback against a Python model,
-       all 16 slots held when an instruction needs 8, reset in mid-traffic
+     - ``dv/unit/shadow``: random rename, commit, release with writers finishing at random, retirement
+       and rollback against a reference model in the testbench, commits without a response, no rename
+       in the cycle after a kill, all 16 slots held when an instruction needs 8, reset in mid-traffic
      - pass
    * - ``scp_seq``
-     - ``dv/unit/seq``: random dispatch, reports, scoreboard and kills against a Python model, a full
-       window, reset in mid-traffic
+     - ``dv/unit/seq``: random dispatch, reports, scoreboard, reads-done pointer and release, and kills
+       against a reference model in the testbench, with the kill one cycle after the trap response and
+       reports of killed tags in that cycle, a full window, reset in mid-traffic
      - pass
    * - ``scp_shadow`` with ``scp_seq``
      - ``dv/unit/shadow_seq``: the two units connected by their link against a Python model, random
        streams of 500 instructions (traps, pool pressure, slow units, response stalls), a full window, a
-       full pool with an 8-register writer, back-to-back traps, a trap after younger writes, resets in
-       traffic
+       full pool with an 8-register writer released while the oldest writer never finishes,
+       back-to-back traps, a trap after younger writes, resets in traffic
      - pass
    * - ``scp_ram_1r1w``
      - ``dv/unit/ram``: random reads and masked writes against a golden array in five configurations
@@ -172,8 +174,9 @@ The figures below were measured by ``make test`` (the test named in the last col
      - 3 cycles
      - 2 cycles for ALU producers at LMUL 1 to 4, with and without an instruction between, and in
        three-deep chains, and at LMUL 8 back to back; 2 to 3 cycles for load producers at LMUL 1 and 2.
-       Missed: 64 to 70 cycles at LMUL 8 with an instruction between, 4 cycles for a load producer at
-       LMUL 4 with an instruction between, 17 cycles at LMUL 2 when the free pool is exhausted
+       Missed: 64 to 69 cycles for ALU producers and 56 for a load producer at LMUL 8 with an
+       instruction between, 4 cycles for a load producer at LMUL 4 with an instruction between
+       (``chain_random``), 17 cycles at LMUL 2 and 32 at LMUL 8 (``alu_chain_timing``)
      - ``chain_random``, ``alu_chain_timing``
    * - Fused requantize, first EG written after the dot product that feeds it
      - 9 cycles
@@ -238,6 +241,31 @@ datapath.
    * - Survived
      - 0
 
+Deliberate test bugs
+--------------------
+
+Two rules of register release are each removed by a one-line change to check that a test catches the
+loss. The changes are deliberate test bugs, applied only to a copy of the tree like the mutants, and
+never part of the design. The matching Murphi counterexamples are described in the design review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Rule removed
+     - Change in ``rtl/scp_seq.sv``
+     - Test
+   * - Writer condition
+     - ``o_reg_written[p] = &eg_ready_r[p*EG_PER_REG+:EG_PER_REG];`` becomes
+       ``o_reg_written[p] = 1'b1;``
+     - The writer case of the design review (a divide still writing when its superseder commits),
+       not yet written as a top-level test. The assertions ``a_write_owner`` and ``a_write_once``
+       of ``scp_seq`` catch the late write in any test that reaches it.
+   * - Pointer moved back on a kill
+     - ``if (tag_older(cmt_tag_r + 1'b1, rd_tag_nxt)) rd_tag_nxt = cmt_tag_r + 1'b1;`` becomes
+       ``if (1'b0) rd_tag_nxt = cmt_tag_r + 1'b1;``
+     - ``release_resume_prestart``, not yet written
+
 Known issues
 ------------
 
@@ -255,17 +283,18 @@ This is the one list of failing tests, missed targets, features not yet built an
      - The other mask instructions answer with an illegal-instruction trap.
    * - Strided, indexed and segment accesses are not built.
      - They answer with an illegal-instruction trap.
-   * - Chaining misses 3 cycles when the free pool runs short (``alu_chain_timing``, ``chain_random``).
-     - A superseded register returns to the pool only at in-order retirement, so a load or divide at
-       the window head holds every younger superseded register and a dependent instruction waits in
-       rename. At LMUL 8 an instruction between producer and consumer needs 24 registers against 16
-       shadow slots. Releasing at the reads-done pointer once the register's own writer has finished
-       would remove the first cause; the load path also reports its last read only at its last write.
-   * - The response bound counted from acceptance fails for ``vset{i}vl{i}`` and CSR accesses behind a
-       full window (``response_bound_window_full``, 34 cycles).
-     - These instructions take a window entry to keep responses in order, and the window may be full
-       of older non-trappable instructions behind a divide. Other tests measure this bound without
-       enforcing it.
+   * - Chaining misses 3 cycles in ``chain_random`` (LMUL 8 with an instruction between, load producer
+       at LMUL 4 with an instruction between).
+     - At LMUL 8 three register groups in flight need 24 registers against 16 shadow slots, so the
+       third waits for a release. The LMUL 4 load case has not been traced.
+   * - ``alu_chain_timing`` misses 3 cycles at LMUL 2 (17) and LMUL 8 (32).
+     - Release at the reads-done pointer did not change these figures, so the pool is not the cause.
+       The consumers' second sources are still being loaded by the program's first loads, which is the
+       likely cause. It has not been traced.
+   * - A long reader holds the reads-done pointer.
+     - A divide at LMUL 8 or a ``vrgather`` at LMUL 8 keeps every register superseded by a younger
+       instruction out of the pool until its last read, about 1,000 cycles for the divide. This delays
+       release and never deadlocks. It is accepted because neither is on the inference path.
    * - ``trap_consumer_shadowed`` fails.
      - A faulting load traps before it writes any EG, so no younger consumer can have written shadow
        copies. The dot-product form of the case needs ``scp_mac``.
@@ -279,9 +308,8 @@ This is the one list of failing tests, missed targets, features not yet built an
        (``make synth``, then ``make sta``), on paths that all end in ``scp_alu``. The other units have
        positive slack. ``make pnr`` has not been run.
      - The ALU's single stage runs issue select, operand muxing, the scaling shifter, the split adder,
-       saturation and the merge in one cycle, and its inputs include the kill broadcast, which comes from
-       the commit decision through the window. A register between issue select and execute, and a
-       registered kill, are the planned fixes. The ALU's four instruction slots also make it 270,049 of
+       saturation and the merge in one cycle. The kill broadcast now comes from a register. A register
+       between issue select and execute is the planned fix. The ALU's four instruction slots also make it 270,049 of
        the block's 485,712 cells, too large for layout in one piece.
    * - ``scp.vrq`` at LMUL 8 with vd equal to vs2 is illegal.
      - The rule that vd may overlap only the lowest register of the vs2 group is applied literally, although

@@ -7,11 +7,6 @@ const
   NWRITER: ARCH * ARCH * 3;
   NOFFER: NWRITER + ARCH;
 
-  -- set to false to reproduce the counterexamples
-  RELEASE_AT_RETIRE: true;
-  NO_RENAME_IN_KILL: true;
-  CLEAR_READY_AT_ALLOC: true;
-
 type
   areg_t: 0..ARCH-1;
   preg_t: 0..PHYS-1;
@@ -41,10 +36,13 @@ var
   spec_map: array [areg_t] of preg_t;
   cmt_map: array [areg_t] of preg_t;
   pool: array [preg_t] of boolean;
+  pending: array [preg_t] of boolean;
   ready: array [preg_t] of boolean;
   data: array [preg_t] of label_t;
   win: array [slot_t] of entry_t;
   win_n: count_t;
+  rd_n: count_t;
+  kill_late: boolean;
   next_label: label_t;
   gold_spec: array [areg_t] of label_t;
   gold_cmt: array [areg_t] of label_t;
@@ -56,10 +54,8 @@ var
 procedure free_reg(p: preg_t);
 begin
   pool[p] := true;
-  if CLEAR_READY_AT_ALLOC then
-    undefine ready[p];
-    undefine data[p];
-  endif;
+  undefine ready[p];
+  undefine data[p];
 end;
 
 function oldest_unanswered(): pick_t;
@@ -163,6 +159,7 @@ begin
     gold_cmt[a] := a;
   endfor;
   for p: preg_t do
+    pending[p] := false;
     if p < ARCH then
       pool[p] := false;
       ready[p] := true;
@@ -174,6 +171,8 @@ begin
     endif;
   endfor;
   win_n := 0;
+  rd_n := 0;
+  kill_late := false;
   undefine win;
   next_label := ARCH;
   picked := false;
@@ -215,7 +214,6 @@ var
   bus_preg: preg_t;
   bus_label: label_t;
   read: boolean;
-  rel: pick_t;
   retire: boolean;
   alloc: boolean;
   p: preg_t;
@@ -242,9 +240,10 @@ begin
   live := win_n;
   if trap then live := head + 1; endif;
 
-  -- one register-file write per cycle, dropped when its tag is killed
+  -- one register-file write per cycle; units see the kill a cycle late, so a killed write still
+  -- lands in the trap-response cycle
   write := false;
-  if wr < live then
+  if wr < win_n then
     write := true;
     if win[wr].has_dest then
       bus_preg := win[wr].pnew;
@@ -271,32 +270,14 @@ begin
     endif;
   endif;
 
-  -- release of superseded registers, oldest first
-  rel := WIN;
-  for i: slot_t do
-    if rel = WIN & i < live then
-      if !win[i].released then rel := i; endif;
-    endif;
-  endfor;
-  if rel < WIN then
-    if RELEASE_AT_RETIRE then
-      if !(win[rel].committed & win[rel].read & win[rel].written) then rel := WIN; endif;
-    else
-      if !(win[rel].committed & forall j: slot_t do j <= rel -> win[j].read endforall) then
-        rel := WIN;
-      endif;
-    endif;
-  endif;
-
-  -- with release at retirement both happen in one cycle
-  retire := win_n > 0;
+  -- retirement no longer waits for release, only for the pointer to pass
+  retire := win_n > 0 & rd_n > 0;
   if retire then
-    retire := win[0].committed & win[0].read & win[0].written &
-              (win[0].released | RELEASE_AT_RETIRE & rel = 0);
+    retire := win[0].committed & win[0].written;
   endif;
 
   alloc := false;
-  if offer > 0 & offer <= NWRITER & (!trap | !NO_RENAME_IN_KILL) then
+  if offer > 0 & offer <= NWRITER & !trap & !kill_late then
     for q: preg_t do
       if !alloc & pool[q] then
         alloc := true;
@@ -313,8 +294,12 @@ begin
         assert !win[j].has_dest | win[j].pnew != bus_preg "write to a register owned by another instruction";
       endif;
     endfor;
-    data[bus_preg] := bus_label;
     ready[bus_preg] := true;
+    if pending[bus_preg] then
+      undefine data[bus_preg];
+    else
+      data[bus_preg] := bus_label;
+    endif;
   endif;
   if write then
     win[wr].written := true;
@@ -325,14 +310,6 @@ begin
     undefine win[rd].psrc;
     undefine win[rd].want_src;
     undefine win[rd].want_old;
-  endif;
-
-  if rel < WIN then
-    if win[rel].has_dest then
-      free_reg(win[rel].pold);
-      undefine win[rel].pold;
-    endif;
-    win[rel].released := true;
   endif;
 
   -- commit, and rollback as bulk operations
@@ -357,16 +334,56 @@ begin
     endif;
   endif;
 
+  -- the pointer passes every entry that has read, this cycle's read and write included, so it
+  -- releases no later than the RTL, which moves one entry per cycle on reports of earlier cycles
+  for i: slot_t do
+    if i = rd_n & i < win_n then
+      if win[i].read then rd_n := rd_n + 1; endif;
+    endif;
+  endfor;
+
+  -- moved back to the entry after T on a kill, because those slots are given again
+  if trap & rd_n > live then rd_n := live; endif;
+
+  -- release once committed and passed; the register waits until its own writer has written it
+  for q: preg_t do
+    if pending[q] & ready[q] then
+      pending[q] := false;
+      free_reg(q);
+    endif;
+  endfor;
+  for i: slot_t do
+    if i < win_n & i < rd_n then
+      if win[i].committed & !win[i].released then
+        assert win[i].read "register released before its superseder made its reads";
+        if win[i].has_dest then
+          -- nothing reads a register once it is released, so its data is dropped
+          if ready[win[i].pold] then
+            free_reg(win[i].pold);
+          else
+            pending[win[i].pold] := true;
+            undefine data[win[i].pold];
+          endif;
+          undefine win[i].pold;
+        endif;
+        win[i].released := true;
+      endif;
+    endif;
+  endfor;
+
   -- in-order retirement
   if retire then
+    assert win[0].released "entry retired before its superseded registers were released";
     for i: slot_t do
       if i + 1 < win_n then win[i] := win[i + 1]; endif;
     endfor;
     win_n := win_n - 1;
+    rd_n := rd_n - 1;
   endif;
+  kill_late := trap;
 
   -- rename and dispatch, a store takes a window entry and no register
-  if offer > NWRITER & !trap then
+  if offer > NWRITER & !trap & !kill_late then
     n := win_n;
     undefine win[n];
     win[n].has_dest := false;
@@ -383,7 +400,7 @@ begin
   endif;
   if alloc then
     pool[p] := false;
-    if CLEAR_READY_AT_ALLOC then ready[p] := false; endif;
+    ready[p] := false;
     if !trap then
       code := offer - 1;
       dest := code % ARCH;
@@ -422,10 +439,12 @@ begin
 end;
 end;
 
--- every physical register is free, committed, speculative or awaiting release, exactly one of them
+-- every physical register is free, committed, speculative, awaiting release or waiting for its
+-- writer, exactly one of them
 invariant "exclusive ownership of physical registers"
   forall p: preg_t do
     (pool[p] ? 1 : 0)
+    + (pending[p] ? 1 : 0)
     + (exists a: areg_t do cmt_map[a] = p endexists ? 1 : 0)
     + (exists i: slot_t do i < win_n & win[i].has_dest & !win[i].committed & win[i].pnew = p
        endexists ? 1 : 0)
@@ -439,6 +458,11 @@ invariant "drained state is the committed program state"
     forall a: areg_t do
       spec_map[a] = cmt_map[a] & ready[cmt_map[a]] & data[cmt_map[a]] = gold_cmt[a]
     endforall;
+
+invariant "a register waiting for its writer has one"
+  forall p: preg_t do
+    pending[p] -> !isundefined(ready[p]) & (win_n = 0 -> ready[p])
+  endforall;
 
 liveness "the window drains"
   win_n = 0;
