@@ -107,7 +107,7 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - pass
    * - Custom instructions
      - ``custom_legality``, ``dot_overflow_trap``, ``requantize_saturation_trap``
-     - pass, with cause 2 until ``scp_mac`` and ``scp_rq`` are built
+     - pass, ``requantize_saturation_trap`` with cause 2 until ``scp_rq`` is built
 
 The test plan's cover points are SVA ``cover property`` statements in ``dv/tb/tb_top.sv`` on the
 ports and the two documented probes: a trap response of each cause, a trap while another instruction is
@@ -181,7 +181,7 @@ The figures below were measured by ``make test`` (the test named in the last col
      -
    * - MAC use in the 1x1 convolution loop, 64 channels, LMUL 4, 40-cycle memory
      - 85% of 32 MACs per cycle
-     - not measured, ``scp_mac`` not built
+     - not measured, ``scp_rq`` not built
      -
    * - Clear-or-trap response after the last element group (or the previous response)
      - 12 cycles
@@ -271,7 +271,7 @@ This is the one list of failing tests, missed targets, features not yet built an
      - Each load renames its whole destination group, so the 16 shadow slots hold the destinations of
        at most two LMUL-8 loads, which cannot cover 40 cycles of latency.
    * - The requantize chaining, convolution throughput and requantize accuracy targets are not measured.
-     - They need ``scp_mac`` and ``scp_rq``.
+     - They need ``scp_rq``.
    * - Timing at 400 MHz is not closed: the worst setup slack at the slow corner is -1,665 ps
        (``make synth``, then ``make sta``), on paths that all end in ``scp_alu``. The other units have
        positive slack. ``make pnr`` has not been run.

@@ -740,6 +740,14 @@ module scp_mac
   a_queue_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !queue_valid_r[queue_tail] ||
       pop && queue_tail == queue_head_r);
+  a_pass_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> pass_r <= pass_last);
+  a_dot_width :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue && head_info.dot |->
+      head_info.sew == SEW32 && head_info.eew_vd == SEW32);
+  a_wide_width :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue && head_info.wide |->
+      head_info.sew != SEW32 && head_info.eew_vd == sew_e'(head_info.sew + 1'b1));
   a_issue_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !killed(head_info.tag));
 `endif
