@@ -213,7 +213,7 @@ it in a three-entry write buffer.
    * - ``rreq[3]``
      - v0
 
-Each port requests for the oldest queue entry that still needs a read. An operand is read only for
+Each port requests the operand of the oldest queue entry that still needs a read. An operand is read only for
 EGs that hold a body element, except the old destination value, which is read whenever decode asks for
 it (``rd_vd``) because tail, prestart and inactive elements may keep it.
 
