@@ -345,8 +345,8 @@ This is the one list of failing tests, missed targets, features not yet built an
 
    * - Issue
      - Reason
-   * - ``scp_rq`` and ``scp_perm`` are not built.
-     - Their instructions, including ``scp.vrq``, answer with an illegal-instruction trap.
+   * - ``scp_mac``, ``scp_rq`` and ``scp_perm`` are not built.
+     - Their instructions, including both custom instructions, answer with an illegal-instruction trap.
    * - Only the element-policy logic of ``scp_mask`` is built.
      - The other mask instructions answer with an illegal-instruction trap.
    * - Strided, indexed and segment accesses are not built.
