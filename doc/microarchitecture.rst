@@ -273,12 +273,12 @@ Fetch
   not ready when its step enters the queue waits for its EG on the write bus.
 Stage A
   All four 17 x 17 partial products of each element. The accumulator and the multiplier are split
-  into a signed high half and a low half with a zero sign bit, the wide multiplier of *Implementasi
-  FFT Integer FPGA*, section "Implementasi pengganda lebar". The operand pair -2^31 x -2^31 is
-  flagged here.
+  into a signed high half and a low half with a zero sign bit, as in the wide multiplier of
+  *Implementasi FFT Integer FPGA*, section Implementasi pengganda "lebar". The operand pair
+  -2^31 x -2^31 is flagged here.
 Stage B
-  A 4:2 compressor and a compound adder. The result keeps product bits 62 to 31, as in section
-  "Pemotongan kedalaman bit dari atas" and "Pemotongan bit dari bawah" of the same article. Bit 63
+  A 4:2 compressor and a compound adder. The result keeps product bits 62 to 31, as in the sections
+  Pemotongan kedalaman bit dari atas and Pemotongan bit dari bawah of the same article. Bit 63
   differs from bit 62 only for -2^31 x -2^31, which the article avoids by never using the most
   negative coefficient. Here that pair is allowed and is saturated to 2^31 - 1 from the stage A flag.
   The low 31 bits give the carry into bit 31 and the vxrm rounding bit, and these pick the sum, the
