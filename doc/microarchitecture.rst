@@ -266,11 +266,13 @@ back-to-back instructions keep the rate of one input EG per cycle.
 
 Fetch
   The oldest instruction that has not fetched all its steps sends one step per cycle into a
-  two-entry operand queue. A step is either an input EG with body elements (input EGs wholly below
+  three-entry operand queue. A step is either an input EG with body elements (input EGs wholly below
   vstart or at or past vl are skipped), an output EG without body elements, or a read of v0 EG 0 that
   a masked instruction makes before its first step. Each queue entry holds its operands on four
   ports, read from the register file or captured from the write bus as in the ALU. An operand that is
-  not ready when its step enters the queue waits for its EG on the write bus.
+  not ready when its step enters the queue waits for its EG on the write bus. While the accumulators
+  are chained, the third entry fetches the multiplier and shift EGs two cycles before they are
+  needed, so one lost read arbitration against an older unit costs no cycle.
 Stage A
   All four 17 x 17 partial products of each element. The accumulator and the multiplier are split
   into a signed high half and a low half with a zero sign bit, as in the wide multiplier of
@@ -311,7 +313,9 @@ Stage S
 A source EG read from the register file is granted one cycle earlier than it would be captured, so
 the latency from read grant to write grant is 4 cycles. Behind a producer that writes one accumulator
 EG per cycle from c0, the first output EG is written in c7 (``make test``, unit testbench batches
-``chain_lmul1``, ``chain_lmul4`` and ``chain_lmul8``). The pipe stops only while stage S holds an
+``chain_lmul1``, ``chain_lmul4`` and ``chain_lmul8``). The producer's own write of its EG 7 falls in
+c7, and when both writes go to one bank the older producer wins and the output EG is written in c8
+(batch ``chain_bank_conflict``). The pipe stops only while stage S holds an
 output EG and the write buffer is full. Two LMUL 4 instructions dispatched back to back, 32 input EGs
 in all, finish 38 cycles after the first dispatch (batch ``throughput``).
 

@@ -3,7 +3,10 @@ package scp_rq_pkg;
   import scp_pkg::*;
 
   localparam int unsigned RQ_SLOTS = 2;
-  localparam int unsigned RQ_QUEUE_DEPTH = 2;
+  // three steps in the queue let a multiplier or shift read lose one arbitration while chaining
+  localparam int unsigned RQ_QUEUE_DEPTH = 3;
+  localparam int unsigned QUEUE_PTR_W = $clog2(RQ_QUEUE_DEPTH);
+  localparam int unsigned QUEUE_COUNT_W = $clog2(RQ_QUEUE_DEPTH + 1);
   localparam int unsigned RQ_ELEMS = DLEN / 32;
   localparam int unsigned RQ_LANES = EG_PER_REG;
   localparam int unsigned RQ_LANE_W = DLEN / RQ_LANES;

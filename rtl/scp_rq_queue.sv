@@ -26,12 +26,15 @@ module scp_rq_queue
   localparam operand_state_e [RQ_QUEUE_DEPTH-1:0][NRP-1:0] ALL_FULL =
       {(RQ_QUEUE_DEPTH * NRP) {OPERAND_FULL}};
 
-  logic head_r;
-  logic head_nxt;
-  logic [1:0] count_r;
-  logic [1:0] count_nxt;
-  logic [1:0] count_kept;
-  logic push_entry;
+  typedef logic [QUEUE_PTR_W-1:0] position_t;
+  typedef logic [QUEUE_COUNT_W-1:0] count_t;
+
+  position_t head_r;
+  position_t head_nxt;
+  count_t count_r;
+  count_t count_nxt;
+  count_t count_kept;
+  position_t push_entry;
 
   rq_step_t [RQ_QUEUE_DEPTH-1:0] step_r;
   rq_step_t [RQ_QUEUE_DEPTH-1:0] step_nxt;
@@ -49,8 +52,24 @@ module scp_rq_queue
 
   vrf_rreq_t [NRP-1:0] rreq_r;
   vrf_rreq_t [NRP-1:0] rreq_nxt;
-  logic [NRP-1:0] rreq_entry_r;
-  logic [NRP-1:0] rreq_entry_nxt;
+  position_t [NRP-1:0] rreq_entry_r;
+  position_t [NRP-1:0] rreq_entry_nxt;
+
+  // position of the entry that is ahead of the head by the given distance
+  function automatic position_t ahead(position_t head, count_t distance);
+    logic [QUEUE_PTR_W:0] sum;
+    sum = {1'b0, head} + (QUEUE_PTR_W + 1)'(distance);
+    if (sum >= (QUEUE_PTR_W + 1)'(RQ_QUEUE_DEPTH)) sum = sum - (QUEUE_PTR_W + 1)'(RQ_QUEUE_DEPTH);
+    return position_t'(sum);
+  endfunction
+
+  // how far an entry is behind the head
+  function automatic count_t behind(position_t head, position_t entry);
+    logic [QUEUE_PTR_W:0] distance;
+    distance = {1'b0, entry} - {1'b0, head};
+    if (entry < head) distance = distance + (QUEUE_PTR_W + 1)'(RQ_QUEUE_DEPTH);
+    return count_t'(distance);
+  endfunction
 
   function automatic logic on_bus(preg_t preg, logic [EG_W-1:0] eg);
     logic [1:0] bank;
@@ -58,22 +77,21 @@ module scp_rq_queue
     return i_wbus[bank].valid && i_wbus[bank].preg == preg && i_wbus[bank].eg == eg;
   endfunction
 
-  // entries left after a kill; a killed head takes the younger entry with it
+  // entries left after a kill; the entries of a killed slot are always the youngest
   always_comb begin
+    count_kept = '0;
     for (int e = 0; e < RQ_QUEUE_DEPTH; e++) begin
-      entry_valid[e]  = (1'(e) == head_r) ? count_r != '0 : count_r == 2'd2;
+      entry_valid[e]  = behind(head_r, position_t'(e)) < count_r;
       entry_killed[e] = entry_valid[e] && i_slot_killed[step_r[e].slot];
+      if (entry_valid[e] && !entry_killed[e]) count_kept = count_kept + 1'b1;
     end
-    if (entry_killed[head_r]) count_kept = '0;
-    else if (entry_killed[!head_r]) count_kept = 2'd1;
-    else count_kept = count_r;
   end
 
-  assign push_entry = head_r ^ count_kept[0];
+  assign push_entry = ahead(head_r, count_kept);
 
   always_comb begin
-    head_nxt  = head_r ^ i_pop;
-    count_nxt = count_kept - 2'(i_pop) + 2'(i_push);
+    head_nxt  = i_pop ? ahead(head_r, count_t'(1)) : head_r;
+    count_nxt = count_kept - count_t'(i_pop) + count_t'(i_push);
   end
 
   // operand states
@@ -94,7 +112,7 @@ module scp_rq_queue
             end
           end
           OPERAND_REQ: begin
-            if (rreq_r[p].valid && i_rgnt[p] && rreq_entry_r[p] == 1'(e)) begin
+            if (rreq_r[p].valid && i_rgnt[p] && rreq_entry_r[p] == position_t'(e)) begin
               state_nxt[e][p] = OPERAND_INFLIGHT;
             end
           end
@@ -129,7 +147,7 @@ module scp_rq_queue
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r  <= 1'b0;
+      head_r  <= '0;
       count_r <= '0;
       state_r <= ALL_FULL;
     end else begin
@@ -157,23 +175,23 @@ module scp_rq_queue
   end
 
   assign o_head_step = step_r[head_r];
-  assign o_full = count_r == 2'd2;
+  assign o_full = count_r == count_t'(RQ_QUEUE_DEPTH);
 
   // read requests for the next cycle, older entry first
   always_comb begin
     for (int e = 0; e < RQ_QUEUE_DEPTH; e++) begin
-      valid_nxt[e] = (1'(e) == head_nxt) ? count_nxt != '0 : count_nxt == 2'd2;
+      valid_nxt[e] = behind(head_nxt, position_t'(e)) < count_nxt;
     end
     for (int p = 0; p < NRP; p++) begin
-      logic first;
-      first = head_nxt;
       rreq_nxt[p] = '0;
-      rreq_entry_nxt[p] = first;
-      if (valid_nxt[first] && state_nxt[first][p] == OPERAND_REQ) begin
-        rreq_nxt[p].valid = 1'b1;
-      end else if (valid_nxt[!first] && state_nxt[!first][p] == OPERAND_REQ) begin
-        rreq_nxt[p].valid = 1'b1;
-        rreq_entry_nxt[p] = !first;
+      rreq_entry_nxt[p] = head_nxt;
+      for (int o = RQ_QUEUE_DEPTH - 1; o >= 0; o--) begin
+        position_t e;
+        e = ahead(head_nxt, count_t'(o));
+        if (valid_nxt[e] && state_nxt[e][p] == OPERAND_REQ) begin
+          rreq_nxt[p].valid = 1'b1;
+          rreq_entry_nxt[p] = e;
+        end
       end
       rreq_nxt[p].preg = preg_nxt[rreq_entry_nxt[p]][p];
       rreq_nxt[p].eg   = eg_nxt[rreq_entry_nxt[p]][p];
@@ -207,9 +225,13 @@ module scp_rq_queue
   a_pop_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_head_ready);
   a_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> count_kept != 2'd2 || i_pop);
-  a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= 2'd2);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |->
+      count_kept != count_t'(RQ_QUEUE_DEPTH) || i_pop);
+  a_head_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_r < position_t'(RQ_QUEUE_DEPTH));
+  a_killed_suffix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_killed[head_r] |->
+      count_kept == '0);
 `endif
 
 endmodule

@@ -264,10 +264,16 @@ def directed(rng):
                v0=b.regs[first["v0"]])
     batches.append(resume)
 
-    # chaining behind a producer writing one accumulator eg per cycle
-    for lmul in (1, 4, 8):
-        b = Batch(rng, f"chain_lmul{lmul}", produce_delay=4)
-        insn = b.add(lmul=lmul)
+    # chaining behind a producer writing one accumulator eg per cycle; the producer's eg 7 goes out
+    # in the cycle of the first output eg, so the banks are chosen apart, and then together
+    for name, lmul, conflict in (("chain_lmul1", 1, False), ("chain_lmul4", 4, False),
+                                 ("chain_lmul8", 8, False), ("chain_bank_conflict", 4, True)):
+        while True:
+            b = Batch(rng, name, produce_delay=4)
+            insn = b.add(lmul=lmul)
+            same_bank = lmul > 1 and insn["vd"][0] % 4 == (insn["vs2"][1] + 3) % 4
+            if same_bank == conflict:
+                break
         b.hold(insn["vs2"])
         batches.append(b)
 
