@@ -134,14 +134,20 @@ module scp_perm_exec
     endcase
   end
 
-  // compress: selected elements of one source eg packed to the bottom
+  // compress: selected elements of one source eg packed to the bottom. Each element moves down by the
+  // number of unselected elements below it, one bit of that distance per stage, lowest bit first, which
+  // keeps the moving elements apart.
   eg_data_t packed_result;
   logic [5:0] packed_count;
 
   always_comb begin
     logic [MAX_ELEMS-1:0] selected;
     logic [MAX_ELEMS-1:0] body;
-    logic [MAX_ELEMS-1:0][5:0] position;
+    logic [MAX_ELEMS-1:0][5:0] kept;
+    logic [MAX_ELEMS-1:0][5:0] skipped;
+    logic [DLEN_B-1:0] byte_valid;
+    logic [DLEN_B-1:0][4:0] byte_distance;
+    logic [DLEN_B-1:0][7:0] byte_data;
     body = gather_flags(i_policy_new, i_step.sew);
     case (i_step.sew)
       SEW8: selected = i_data[PORT_AUX][32*i_step.src[2:0]+:32];
@@ -149,36 +155,35 @@ module scp_perm_exec
       default: selected = MAX_ELEMS'(i_data[PORT_AUX][8*i_step.src[4:0]+:8]);
     endcase
     selected = selected & body;
-    position = prefix_count(selected);
-    packed_count = position[MAX_ELEMS-1];
+    kept = prefix_count(selected);
+    skipped = prefix_count(~selected);
+    packed_count = kept[MAX_ELEMS-1];
 
-    packed_result = '0;
-    case (i_step.sew)
-      SEW8: begin
-        for (int k = 0; k < 32; k++) begin
-          for (int j = 0; j < 32; j++) begin
-            if (selected[j] && position[j] == 6'(k + 1))
-              packed_result[8*k+:8] = packed_result[8*k+:8] | i_data[PORT_SRC][8*j+:8];
-          end
+    for (int b = 0; b < DLEN_B; b++) begin
+      logic [4:0] element;
+      logic [5:0] gap;
+      element = 5'(b >> blog2);
+      gap = element == '0 ? '0 : skipped[element-1'b1];
+      byte_valid[b] = selected[element];
+      byte_distance[b] = 5'(gap << blog2);
+      byte_data[b] = i_data[PORT_SRC][8*b+:8];
+    end
+
+    for (int stage = 0; stage < 5; stage++) begin
+      logic [DLEN_B-1:0] moving;
+      for (int b = 0; b < DLEN_B; b++) moving[b] = byte_valid[b] && byte_distance[b][stage];
+      for (int b = 0; b < DLEN_B; b++) begin
+        if (b + (1 << stage) < DLEN_B && moving[b+(1<<stage)]) begin
+          byte_valid[b] = 1'b1;
+          byte_distance[b] = byte_distance[b+(1<<stage)];
+          byte_data[b] = byte_data[b+(1<<stage)];
+        end else if (moving[b]) begin
+          byte_valid[b] = 1'b0;
         end
       end
-      SEW16: begin
-        for (int k = 0; k < 16; k++) begin
-          for (int j = 0; j < 16; j++) begin
-            if (selected[j] && position[j] == 6'(k + 1))
-              packed_result[16*k+:16] = packed_result[16*k+:16] | i_data[PORT_SRC][16*j+:16];
-          end
-        end
-      end
-      default: begin
-        for (int k = 0; k < 8; k++) begin
-          for (int j = 0; j < 8; j++) begin
-            if (selected[j] && position[j] == 6'(k + 1))
-              packed_result[32*k+:32] = packed_result[32*k+:32] | i_data[PORT_SRC][32*j+:32];
-          end
-        end
-      end
-    endcase
+    end
+
+    for (int b = 0; b < DLEN_B; b++) packed_result[8*b+:8] = byte_valid[b] ? byte_data[b] : '0;
   end
 
   // result of the step
