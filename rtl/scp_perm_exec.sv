@@ -139,6 +139,7 @@ module scp_perm_exec
   // keeps the moving elements apart.
   eg_data_t packed_result;
   logic [5:0] packed_count;
+  logic [DLEN_B-1:0] packed_valid;
 
   always_comb begin
     logic [MAX_ELEMS-1:0] selected;
@@ -184,6 +185,7 @@ module scp_perm_exec
     end
 
     for (int b = 0; b < DLEN_B; b++) packed_result[8*b+:8] = byte_valid[b] ? byte_data[b] : '0;
+    packed_valid = byte_valid;
   end
 
   // result of the step
@@ -206,5 +208,14 @@ module scp_perm_exec
       default: o_data = '0;
     endcase
   end
+
+`ifndef SYNTHESIS
+  // a collision in the shift network would drop a byte or leave a hole
+  always_comb begin
+    if (i_step.kind == KIND_CSRC) begin
+      assert (packed_valid == DLEN_B'((33'd1 << ({packed_count, 2'b00} >> (2'd2 - blog2))) - 1'b1));
+    end
+  end
+`endif
 
 endmodule
