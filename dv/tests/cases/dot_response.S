@@ -14,23 +14,19 @@ _start:
   li t2, 0x7f7f7f7f
   vmv.v.x v16, t2
   li t2, 0x01010101
-  li s5, 256
 
   # a clear dot product and then a trapping one, each with the window full behind it of
-  # instructions at vl 0, which take no register
+  # scalar moves, which take no register
   csrr a4, vxsat
 dot_clear:
   SCP_VQDOT_VX(24, 16, t2, 1)
-  vsetivli x0, 0, e32, m1, ta, ma
-  .rept 19
-  vadd.vi v1, v2, 1
+  .rept 20
+  vmv.x.s x0, v2
   .endr
-  vsetvli x0, s5, e32, m8, tu, mu
 dot_trap:
   SCP_VQDOT_VX(8, 16, t2, 1)
-  vsetivli x0, 0, e32, m1, ta, ma
-  .rept 19
-  vadd.vi v3, v4, 1
+  .rept 20
+  vmv.x.s x0, v3
   .endr
 
   dump_and_exit
