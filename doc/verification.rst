@@ -314,9 +314,10 @@ This is the one list of failing tests, missed targets, features not yet built an
        ``dv/tb/test_top.py`` marks it as an expected failure only while that flag is clear.
    * - The 1x1 convolution loop reaches 43.3% of 32 MACs per cycle against 85% when ``scp_mac`` and
        ``scp_rq`` are built (``conv_throughput``).
-     - Each weight load waits about 100 cycles to dispatch for four free registers, because the
-       superseded accumulators return to the pool only at in-order retirement, so the dot products wait
-       for weight data. The release rule described under chaining above is the planned fix.
+     - Each weight load waits about 100 cycles to dispatch for four free registers, which come back
+       only as each dot product finishes reading the accumulator it supersedes. Fewer than three loads
+       are then in flight, so the dot products wait for weight data. The figure is the same on a trial
+       merge that also releases registers at the reads-done pointer.
    * - A long reader holds back the release of registers superseded by younger instructions
        (``release_long_divide``: the third of three LMUL 4 adds behind an LMUL 8 divide waits 1,134
        cycles for a register).

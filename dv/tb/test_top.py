@@ -31,8 +31,8 @@ KNOWN_ISSUES = {
     "24 registers needed against 16 shadow slots, and a load at the window head holds them all",
     "response_bound_window_full": "vset{i}vl{i} and CSR accesses need a window entry, so behind a full window "
     "their response comes 34 to 66 cycles after acceptance",
-    "conv_throughput": "with scp_mac and scp_rq built, MAC use is 0.433 against 0.85: each weight load waits about "
-    "100 cycles for four free registers, because superseded accumulators return to the pool only at in-order retirement",
+    "conv_throughput": "with scp_mac and scp_rq built, MAC use is 0.433 against 0.85, also with release at the "
+    "reads-done pointer: each weight load waits about 100 cycles for four free registers, so the dot products wait for weights",
 }
 
 
