@@ -105,12 +105,13 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        every LMUL, masks, vstart where legal, both policies, vl = 0, slide amounts past VLMAX, gather
        indices out of range), ``perm_legality`` (the register-overlap rules and the vstart rule, each
        with its instruction word as tval), ``perm_chain`` (behind ALU instructions and loads, and a load
-       trapping while a reduction is in flight), ``perm_rate``, ``random_stream_perm``,
+       trapping while a reduction is in flight), ``perm_rate`` (the span of each form's register writes
+       against its stated rate), ``random_stream_perm``,
        ``random_stream_perm_traps``
      - fail, known issue
    * - Mask instructions
      - ``mask_cover`` (every instruction of ``scp_mask`` at every SEW and LMUL, with masks, vstart where
-       legal, both policies and vl = 0), ``mask_legality``, ``mask_chain``, ``mask_rate``,
+       legal, both policies and vl = 0), ``mask_legality``, ``mask_chain``, ``mask_rate`` (as ``perm_rate``),
        ``random_stream_mask``
      - fail, known issue
    * - Traps and rollback
@@ -319,9 +320,9 @@ This is the one list of failing tests, missed targets, features not yet built an
      - Their groups are not built. Each case stops at its first check while the build flag of a group it
        needs is clear, and ``dv/tb/test_top.py`` marks it as an expected failure only in that
        configuration.
-   * - The rates of the permutation and mask instructions are logged by ``perm_rate`` and ``mask_rate``
-       but not checked.
-     - The specification states no rate for them.
+   * - The rates of ``vcpop.m`` and ``vfirst.m`` are logged by ``mask_rate`` but not checked.
+     - They write no register, so the write bus does not show their steps, and their response time
+       includes the response queue.
    * - The requantize chaining, convolution throughput and requantize accuracy targets are not measured.
      - They need ``scp_mac`` and ``scp_rq``.
    * - Timing at 400 MHz is not closed: the worst setup slack at the slow corner is -1,665 ps

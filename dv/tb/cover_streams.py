@@ -974,25 +974,26 @@ def perm_cover_stream(sew, seed, group=isa.GROUP_PERM, per_segment=5):
     return writer.write(), writer.results
 
 
-# name, vtype, instruction, EGs of its vector sources (for a gather, swept per output EG)
+# name, vtype, instruction, EGs of its vector sources (for a gather, swept per output EG), rate rule
 PERM_RATE_FORMS = [
-    ("vredsum", "e32, m8", "vredsum.vs v1, v8, v2", 32),
-    ("vwredsum", "e16, m8", "vwredsum.vs v1, v8, v2", 32),
-    ("vslideup", "e32, m8", "vslideup.vi v16, v8, 5", 32),
-    ("vslidedown", "e32, m8", "vslidedown.vx v16, v8, a1", 32),
-    ("vslide1up", "e32, m8", "vslide1up.vx v16, v8, a1", 32),
-    ("vslide1down", "e32, m8", "vslide1down.vx v16, v8, a1", 32),
-    ("vrgather.vv", "e32, m4", "vrgather.vv v16, v8, v24", 16),
-    ("vrgather.vx", "e32, m8", "vrgather.vx v16, v8, a1", 32),
-    ("vrgatherei16", "e32, m4", "vrgatherei16.vv v16, v8, v24", 16),
-    ("vcompress", "e32, m8", "vcompress.vm v16, v8, v3", 32),
-    ("vmv.s.x", "e32, m8", "vmv.s.x v16, a1", 0),
-    ("vmand", "e8, m8", "vmand.mm v16, v3, v4", 4),
-    ("vcpop", "e8, m8", "vcpop.m a5, v3", 4),
-    ("vfirst", "e8, m8", "vfirst.m a5, v3", 4),
-    ("vmsbf", "e8, m8", "vmsbf.m v16, v3", 4),
-    ("viota", "e32, m8", "viota.m v16, v3", 4),
-    ("vid", "e32, m8", "vid.v v16", 0),
+    ("vredsum", "e32, m8", "vredsum.vs v1, v8, v2", 32, "reduction"),
+    ("vwredsum", "e16, m8", "vwredsum.vs v1, v8, v2", 32, "reduction"),
+    ("vslideup", "e32, m8", "vslideup.vi v16, v8, 5", 32, "destination"),
+    ("vslidedown", "e32, m8", "vslidedown.vx v16, v8, a1", 32, "destination"),
+    ("vslide1up", "e32, m8", "vslide1up.vx v16, v8, a1", 32, "destination"),
+    ("vslide1down", "e32, m8", "vslide1down.vx v16, v8, a1", 32, "destination"),
+    ("vrgather.vv", "e32, m4", "vrgather.vv v16, v8, v24", 16, "gather"),
+    ("vrgather.vx", "e32, m8", "vrgather.vx v16, v8, a1", 32, "destination"),
+    ("vrgatherei16", "e32, m4", "vrgatherei16.vv v16, v8, v24", 16, "gather"),
+    ("vrgatherei16 e8", "e8, m2", "vrgatherei16.vv v16, v8, v24", 8, "gather"),
+    ("vcompress", "e32, m8", "vcompress.vm v16, v8, v3", 32, "compress"),
+    ("vmv.s.x", "e32, m8", "vmv.s.x v16, a1", 0, "four"),
+    ("vmand", "e8, m8", "vmand.mm v16, v3, v4", 4, "four"),
+    ("vcpop", "e8, m8", "vcpop.m a5, v3", 4, "scalar"),
+    ("vfirst", "e8, m8", "vfirst.m a5, v3", 4, "scalar"),
+    ("vmsbf", "e8, m8", "vmsbf.m v16, v3", 4, "four"),
+    ("viota", "e32, m8", "viota.m v16, v3", 4, "destination"),
+    ("vid", "e32, m8", "vid.v v16", 0, "destination"),
 ]
 
 
@@ -1006,7 +1007,7 @@ def perm_rate_stream(group=isa.GROUP_PERM):
     writer.emit("li a1, 5")
     writer.emit("vsetvli t0, x0, e16, m4, tu, mu")
     writer.emit("vand.vi v24, v24, 15")
-    for number, (_, vtype, line, _) in rate_forms(group):
+    for number, (_, vtype, line, _, _) in rate_forms(group):
         writer.emit("csrr a4, vxsat")
         writer.emit(f"vsetvli t0, x0, {vtype}, tu, mu")
         writer.label(f"rate_{number}")

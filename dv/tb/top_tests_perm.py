@@ -117,26 +117,52 @@ async def mask_chain(dut):
     log_chains(env, elf, core)
 
 
+def rate_bound(rule, sew, lmul, sources):
+    """Most cycles from the first to the last write of a form at vl = VLMAX, with no older instruction."""
+    groups = 4 * lmul
+    if rule == "destination":
+        return groups
+    if rule == "gather":
+        return groups * (sources + (1 if sew == 8 else 0))
+    if rule == "compress":
+        return sources + 4 + groups
+    if rule == "reduction":
+        return 3 + sources + 8
+    return 4
+
+
 async def rate(dut, name, group):
     env = await start(dut, name)
     path, _ = cover_streams.perm_rate_stream(group)
     elf = program.build(str(path))
     core = await env.run_program(elf, qemu=True)
     order = {entry.pc: index for index, entry in enumerate(core.history)}
+    failures = []
 
     # each form waits in decode behind a vxsat read, so its latency counts from the vsetvli response
-    for number, (form, vtype, _, sources) in cover_streams.rate_forms(group):
+    for number, (form, vtype, _, sources, rule) in cover_streams.rate_forms(group):
         index = order[elf.symbols[f"rate_{number}"]]
         entry, released = core.history[index], core.history[index - 1].responded
-        writes = sorted(w[0] for w in entry.writes)
-        if not writes:
+        writes = sorted(entry.writes)
+        if rule == "scalar":
             env.log.info("measure %s rate %s (%s): response after %d cycles, %d source EGs", group, form, vtype, entry.rose - released, sources)
             continue
-        first, last = writes[0] - released, writes[-1] - released
+        sew, lmul = (int(field.strip()[1:]) for field in vtype.split(","))
+        span = writes[-1][0] - writes[0][0] + 1
+        bound = rate_bound(rule, sew, lmul, sources)
         env.log.info(
-            "measure %s rate %s (%s): first write after %d cycles, last after %d, %d EGs written, %d source EGs, %.2f cycles per EG",
-            group, form, vtype, first, last, len(writes), sources, last / max(len(writes), sources),
+            "measure %s rate %s (%s): first write after %d cycles, %d EGs written in %d cycles (bound %d)",
+            group, form, vtype, writes[0][0] - released, len(writes), span, bound,
         )
+        if span > bound:
+            failures.append(f"{form} {span} cycles, bound {bound}")
+
+        # reductions and vmv.s.x write EGs 1 to 3 in three cycles and EG 0 last
+        if rule == "reduction" or form == "vmv.s.x":
+            if [eg for _, eg, _ in writes] != [1, 2, 3, 0] or writes[2][0] - writes[0][0] > 2:
+                failures.append(f"{form} wrote EGs {[(cycle - released, eg) for cycle, eg, _ in writes]}")
+    if failures:
+        raise CheckFailure("rates: " + "; ".join(failures))
 
 
 @cocotb.test()
