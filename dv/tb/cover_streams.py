@@ -567,6 +567,7 @@ def load_stream(count=8, lmul=8):
 
 
 LSU_FORM_SEEDS = {"strided": 0x5F0E_0001, "indexed": 0x5F0E_0002, "segment": 0x5F0E_0003}
+ELEMENT_LIMITS = {"strided": 128, "indexed": 64, "segment": 24}
 SCRATCH_POINTER = "s4"
 SOURCE_POINTER = "s5"
 INDEX_TABLE = "index_table"
@@ -619,11 +620,12 @@ class LsuForms(CoverWriter):
             self.distinct[key] = label
         return self.distinct[key]
 
-    def configure(self, sew, lmul, avl=None):
+    def configure(self, sew, lmul, limit):
+        """vl of at most limit elements, since these forms move one element per cycle."""
         rng = self.random
         vlmax = int(1024 * LMUL_VALUES[lmul]) // sew
-        if avl is None:
-            avl = rng.choice([vlmax, rng.randint(1, vlmax), rng.randint(1, 12), 0 if rng.random() < 0.1 else vlmax])
+        top = min(vlmax, limit)
+        avl = rng.choice([top, rng.randint(1, top), rng.randint(1, 12), 0 if rng.random() < 0.1 else top])
         self.emit("")
         self.vsetvli(sew, lmul, avl, ta=rng.random() < 0.5, ma=rng.random() < 0.5)
         self.vtype = (sew, lmul)
@@ -784,7 +786,7 @@ def lsu_forms_stream(kind, seed):
                     emul = LMUL_VALUES[lmul] * eew / sew
                     if fits_emul(emul) and (kind != "segment" or emul <= 2):
                         break
-                writer.configure(sew, lmul)
+                writer.configure(sew, lmul, ELEMENT_LIMITS[kind])
                 for store in (False, True):
                     try:
                         if kind == "strided":

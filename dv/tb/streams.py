@@ -216,6 +216,8 @@ class PermStreamWriter(StreamWriter):
     def vsetvli(self, lmuls=tuple(LMULS)):
         super().vsetvli(lmuls)
         self.tail_agnostic = self.lines[-1].split(",")[-2].strip() == "ta"
+        avl = int(self.lines[-2].split(",")[-1])
+        self.vl = min(avl, int(1024 * self.lmul // self.sew))
 
     def producer(self):
         """An ALU instruction or a load that writes a fresh group, whose number is returned."""
@@ -301,7 +303,9 @@ class PermStreamWriter(StreamWriter):
         store = rng.random() < 0.4
         kind = rng.choice(["strided", "indexed", "segment"])
         nf = rng.randint(2, max(2, min(8, int(8 // single)))) if kind == "segment" else 1
-        if nf * single > 8:
+
+        # these forms move one element per cycle, so long ones give way to a unit-stride access
+        if nf * single > 8 or nf * self.vl > 160:
             return self.memory()
         while True:
             vd = self.register(single)
