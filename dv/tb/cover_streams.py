@@ -567,6 +567,7 @@ def load_stream(count=8, lmul=8):
 
 
 LSU_FORM_SEEDS = {"strided": 0x5F0E_0001, "indexed": 0x5F0E_0002, "segment": 0x5F0E_0003}
+ELEMENT_LIMITS = {"strided": 128, "indexed": 64, "segment": 24}
 SCRATCH_POINTER = "s4"
 SOURCE_POINTER = "s5"
 INDEX_TABLE = "index_table"
@@ -619,11 +620,12 @@ class LsuForms(CoverWriter):
             self.distinct[key] = label
         return self.distinct[key]
 
-    def configure(self, sew, lmul, avl=None):
+    def configure(self, sew, lmul, limit):
+        """vl of at most limit elements, since these forms move one element per cycle."""
         rng = self.random
         vlmax = int(1024 * LMUL_VALUES[lmul]) // sew
-        if avl is None:
-            avl = rng.choice([vlmax, rng.randint(1, vlmax), rng.randint(1, 12), 0 if rng.random() < 0.1 else vlmax])
+        top = min(vlmax, limit)
+        avl = rng.choice([top, rng.randint(1, top), rng.randint(1, 12), 0 if rng.random() < 0.1 else top])
         self.emit("")
         self.vsetvli(sew, lmul, avl, ta=rng.random() < 0.5, ma=rng.random() < 0.5)
         self.vtype = (sew, lmul)
@@ -784,7 +786,7 @@ def lsu_forms_stream(kind, seed):
                     emul = LMUL_VALUES[lmul] * eew / sew
                     if fits_emul(emul) and (kind != "segment" or emul <= 2):
                         break
-                writer.configure(sew, lmul)
+                writer.configure(sew, lmul, ELEMENT_LIMITS[kind])
                 for store in (False, True):
                     try:
                         if kind == "strided":
@@ -974,25 +976,26 @@ def perm_cover_stream(sew, seed, group=isa.GROUP_PERM, per_segment=5):
     return writer.write(), writer.results
 
 
-# name, vtype, instruction, EGs of its vector sources (for a gather, swept per output EG)
+# name, vtype, instruction, EGs of its vector sources (for a gather, swept per output EG), rate rule
 PERM_RATE_FORMS = [
-    ("vredsum", "e32, m8", "vredsum.vs v1, v8, v2", 32),
-    ("vwredsum", "e16, m8", "vwredsum.vs v1, v8, v2", 32),
-    ("vslideup", "e32, m8", "vslideup.vi v16, v8, 5", 32),
-    ("vslidedown", "e32, m8", "vslidedown.vx v16, v8, a1", 32),
-    ("vslide1up", "e32, m8", "vslide1up.vx v16, v8, a1", 32),
-    ("vslide1down", "e32, m8", "vslide1down.vx v16, v8, a1", 32),
-    ("vrgather.vv", "e32, m4", "vrgather.vv v16, v8, v24", 16),
-    ("vrgather.vx", "e32, m8", "vrgather.vx v16, v8, a1", 32),
-    ("vrgatherei16", "e32, m4", "vrgatherei16.vv v16, v8, v24", 16),
-    ("vcompress", "e32, m8", "vcompress.vm v16, v8, v3", 32),
-    ("vmv.s.x", "e32, m8", "vmv.s.x v16, a1", 0),
-    ("vmand", "e8, m8", "vmand.mm v16, v3, v4", 4),
-    ("vcpop", "e8, m8", "vcpop.m a5, v3", 4),
-    ("vfirst", "e8, m8", "vfirst.m a5, v3", 4),
-    ("vmsbf", "e8, m8", "vmsbf.m v16, v3", 4),
-    ("viota", "e32, m8", "viota.m v16, v3", 4),
-    ("vid", "e32, m8", "vid.v v16", 0),
+    ("vredsum", "e32, m8", "vredsum.vs v1, v8, v2", 32, "reduction"),
+    ("vwredsum", "e16, m8", "vwredsum.vs v1, v8, v2", 32, "reduction"),
+    ("vslideup", "e32, m8", "vslideup.vi v16, v8, 5", 32, "destination"),
+    ("vslidedown", "e32, m8", "vslidedown.vx v16, v8, a1", 32, "destination"),
+    ("vslide1up", "e32, m8", "vslide1up.vx v16, v8, a1", 32, "destination"),
+    ("vslide1down", "e32, m8", "vslide1down.vx v16, v8, a1", 32, "destination"),
+    ("vrgather.vv", "e32, m4", "vrgather.vv v16, v8, v24", 16, "gather"),
+    ("vrgather.vx", "e32, m8", "vrgather.vx v16, v8, a1", 32, "destination"),
+    ("vrgatherei16", "e32, m4", "vrgatherei16.vv v16, v8, v24", 16, "gather"),
+    ("vrgatherei16 e8", "e8, m2", "vrgatherei16.vv v16, v8, v24", 8, "gather"),
+    ("vcompress", "e32, m8", "vcompress.vm v16, v8, v3", 32, "compress"),
+    ("vmv.s.x", "e32, m8", "vmv.s.x v16, a1", 0, "four"),
+    ("vmand", "e8, m8", "vmand.mm v16, v3, v4", 4, "four"),
+    ("vcpop", "e8, m8", "vcpop.m a5, v3", 4, "scalar"),
+    ("vfirst", "e8, m8", "vfirst.m a5, v3", 4, "scalar"),
+    ("vmsbf", "e8, m8", "vmsbf.m v16, v3", 4, "four"),
+    ("viota", "e32, m8", "viota.m v16, v3", 4, "destination"),
+    ("vid", "e32, m8", "vid.v v16", 0, "destination"),
 ]
 
 
@@ -1006,7 +1009,7 @@ def perm_rate_stream(group=isa.GROUP_PERM):
     writer.emit("li a1, 5")
     writer.emit("vsetvli t0, x0, e16, m4, tu, mu")
     writer.emit("vand.vi v24, v24, 15")
-    for number, (_, vtype, line, _) in rate_forms(group):
+    for number, (_, vtype, line, _, _) in rate_forms(group):
         writer.emit("csrr a4, vxsat")
         writer.emit(f"vsetvli t0, x0, {vtype}, tu, mu")
         writer.label(f"rate_{number}")
