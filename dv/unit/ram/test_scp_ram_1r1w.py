@@ -1,9 +1,10 @@
-import os
-import subprocess
+import sys
 from pathlib import Path
 
-ROOT = Path(__file__).resolve().parents[3]
-BUILD = ROOT / "build" / "unit" / "ram"
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from bench import run_bench  # noqa: E402
+
 SOURCES = [
     "rtl/ram/scp_ram_1r1w.sv",
     "rtl/ram/sim/fakeregfile_64x64.v",
@@ -13,15 +14,4 @@ SOURCES = [
 
 
 def test_scp_ram_1r1w():
-    BUILD.mkdir(parents=True, exist_ok=True)
-    build = subprocess.run(
-        ["verilator", "--binary", "--timing", "--assert", "-j", os.environ.get("SCP_JOBS", "2"),
-         "-Mdir", str(BUILD), "--top-module", "tb_scp_ram_1r1w", *SOURCES],
-        cwd=ROOT, capture_output=True, text=True)
-    assert build.returncode == 0, build.stderr[-4000:]
-
-    run = subprocess.run([str(BUILD / "Vtb_scp_ram_1r1w"), "+verilator+seed+1"],
-                         cwd=ROOT, capture_output=True, text=True, timeout=300)
-    print(run.stdout)
-    assert run.returncode == 0, run.stdout[-4000:] + run.stderr[-4000:]
-    assert "PASS" in run.stdout
+    run_bench("tb_scp_ram_1r1w", SOURCES, seed=1)

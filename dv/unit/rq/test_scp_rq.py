@@ -1,6 +1,4 @@
-import os
 import random
-import subprocess
 import sys
 from pathlib import Path
 
@@ -8,7 +6,9 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 BUILD = ROOT / "build" / "unit" / "rq"
 sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(HERE.parent))
 
+from bench import build_and_run  # noqa: E402
 from rq_model import INT32_MAX, INT32_MIN, RDN, RNE, RNU, ROD, run_vrq  # noqa: E402
 
 SOURCES = ["rtl/scp_pkg.sv", "rtl/scp_rq_pkg.sv", "rtl/scp_mask_elem.sv", "rtl/scp_rq_mul.sv",
@@ -429,17 +429,9 @@ def test_scp_rq():
     stimulus = BUILD / "stimulus.txt"
     stimulus.write_text("\n".join(b.stimulus() for b in batches) + "\nend\n")
 
-    build = subprocess.run(
-        ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "--x-assign", "unique",
-         "--x-initial", "unique", "-j", os.environ.get("SCP_JOBS", "2"), "-Mdir", str(BUILD),
-         "--top-module", "tb_scp_rq", *SOURCES],
-        cwd=ROOT, capture_output=True, text=True)
-    assert build.returncode == 0, build.stderr[-4000:]
-
-    run = subprocess.run([str(BUILD / "Vtb_scp_rq"), f"+stimulus={stimulus}",
-                          "+verilator+rand+reset+2", f"+verilator+seed+{SEED_SIMULATOR}"],
-                         cwd=ROOT, capture_output=True, text=True, timeout=300)
-    assert run.returncode == 0, run.stdout[-4000:] + run.stderr[-4000:]
+    run = build_and_run("tb_scp_rq", SOURCES,
+                        [f"+stimulus={stimulus}", "+verilator+rand+reset+2", f"+verilator+seed+{SEED_SIMULATOR}"],
+                        build_flags=["-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"])
     tail = [line for line in run.stdout.splitlines() if not line.startswith(("result", "dest"))]
     print("\n".join(tail))
     assert f"PASS {len(batches)} batches" in run.stdout, "\n".join(tail[-30:])
