@@ -358,6 +358,7 @@ async def custom_legality(dut):
     expected += [("illegal_dot_masked", 2, None, None), ("illegal_rq_masked", 2, None, None), ("illegal_dot_sew", 2, None, None)]
     if not built("GROUP_MAC"):
         expected.append(("legal_dot", 2, None, None))
+    expected += [("illegal_custom_funct3_2", 2, None, None), ("illegal_custom_funct3_7", 2, None, None)]
     expect_traps(env, elf, expected)
 
 

@@ -26,6 +26,11 @@ illegal_dot_sew:
   vsetvli t0, x0, e32, m1, ta, ma
 legal_dot:
   SCP_VQDOTUS_VX(2, 3, s1, 1)
+  # custom-2 operand forms that are not assigned
+illegal_custom_funct3_2:
+  .insn r 0x5B, 2, 0, x2, x3, x4
+illegal_custom_funct3_7:
+  .insn r 0x5B, 7, 0, x2, x3, x4
 
   dump_and_exit
 
