@@ -61,6 +61,9 @@ module scp_shadow
 
   logic kill_r;
 
+  // the set the preselected registers were taken from, always a subset of the pool
+  pmask_t pick_pool_r;
+  pmask_t pick_pool_nxt;
   preg_t [MAX_GRP-1:0] pick_r;
   preg_t [MAX_GRP-1:0] pick_nxt;
   pick_cnt_t pick_cnt_r;
@@ -90,13 +93,14 @@ module scp_shadow
     return mask;
   endfunction
 
-  // lowest free registers in ascending order: a register's rank is the count of free registers below it,
-  // summed per eight-register chunk to keep the adder chain short
-  function automatic void pick_free(input pmask_t avail, output preg_t [MAX_GRP-1:0] regs,
-                                    output pick_cnt_t count);
+  // lowest free registers in ascending order from the offset-th on: a register's rank is the count of
+  // free registers below it, summed per eight-register chunk to keep the adder chain short
+  function automatic void pick_free(input pmask_t avail, input logic [3:0] offset,
+                                    output preg_t [MAX_GRP-1:0] regs, output pick_cnt_t count);
     logic [CNT_W:0] base;
     logic [CNT_W:0] below;
     logic [CNT_W:0] rank;
+    logic [CNT_W:0] left;
     regs = '0;
     base = '0;
     for (int c = 0; c < NPHYS / CHUNK; c++) begin
@@ -104,16 +108,17 @@ module scp_shadow
       for (int j = 0; j < CHUNK; j++) begin
         rank = base + below;
         for (int k = 0; k < MAX_GRP; k++) begin
-          if (avail[c*CHUNK+j] && rank == (CNT_W + 1)'(k)) begin
+          if (avail[c*CHUNK+j] && rank == (CNT_W + 1)'(k) + (CNT_W + 1)'(offset)) begin
             regs[k] = regs[k] | preg_t'(c * CHUNK + j);
           end
         end
         below = below + (CNT_W + 1)'(avail[c*CHUNK+j]);
       end
       base = base + below;
-      if (base > (CNT_W + 1)'(MAX_GRP)) base = (CNT_W + 1)'(MAX_GRP);
+      if (base > (CNT_W + 1)'(2 * MAX_GRP)) base = (CNT_W + 1)'(2 * MAX_GRP);
     end
-    count = pick_cnt_t'(base);
+    left  = (base > (CNT_W + 1)'(offset)) ? base - (CNT_W + 1)'(offset) : '0;
+    count = (left > (CNT_W + 1)'(MAX_GRP)) ? pick_cnt_t'(MAX_GRP) : pick_cnt_t'(left);
   endfunction
 
   // commit decision
@@ -186,16 +191,18 @@ module scp_shadow
     end
   end
 
-  // free register preselection
+  // free register preselection; an allocation takes the lowest ranks of pick_pool_r, so the next picks
+  // start at rank need of the same set, which keeps the decoded group size off the rank adders
   always_comb begin
     preg_t [MAX_GRP-1:0] pick_idle;
     preg_t [MAX_GRP-1:0] pick_taken;
     pick_cnt_t cnt_idle;
     pick_cnt_t cnt_taken;
-    pick_free(pool_r, pick_idle, cnt_idle);
-    pick_free(pool_r & ~alloc_mask, pick_taken, cnt_taken);
+    pick_free(pool_r, 4'd0, pick_idle, cnt_idle);
+    pick_free(pick_pool_r, need, pick_taken, cnt_taken);
     pick_nxt = ren_fire ? pick_taken : pick_idle;
     pick_cnt_nxt = ren_fire ? cnt_taken : cnt_idle;
+    pick_pool_nxt = ren_fire ? pick_pool_r & ~alloc_mask : pool_r;
   end
 
   // maps
@@ -248,6 +255,7 @@ module scp_shadow
       speculative_r <= '0;
       pending_r <= '0;
       kill_r <= 1'b0;
+      pick_pool_r <= '0;
       pick_r <= '0;
       pick_cnt_r <= '0;
     end else begin
@@ -257,6 +265,7 @@ module scp_shadow
       speculative_r <= speculative_nxt;
       pending_r <= pending_nxt;
       kill_r <= o_cmt_kill;
+      pick_pool_r <= pick_pool_nxt;
       pick_r <= pick_nxt;
       pick_cnt_r <= pick_cnt_nxt;
     end
@@ -393,6 +402,8 @@ module scp_shadow
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ren_fire |-> alloc_stray == '0);
   a_alloc_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ren_fire |-> alloc_count == int'(need));
+  a_pick_pool :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick_pool_r & ~pool_r) == '0);
   a_pick_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick_mask & ~pool_r) == '0);
   a_pick_count :
