@@ -123,6 +123,26 @@ module scp_seq
         !(kill_late.valid && tag_older(kill_late.tag, tag));
   endfunction
 
+  // an entry that goes to no unit keeps its response data in the scalar field, which only units read,
+  // so the window holds no separate response word
+  function automatic ruop_t fold(ruop_t entry);
+    ruop_t folded;
+    folded = entry;
+    if (entry.u.unit == UNIT_NONE) folded.u.scalar = entry.u.ldata;
+    folded.u.ldata = '0;
+    return folded;
+  endfunction
+
+  function automatic ruop_t unfold(ruop_t folded);
+    ruop_t entry;
+    entry = folded;
+    if (folded.u.unit == UNIT_NONE) begin
+      entry.u.ldata  = folded.u.scalar;
+      entry.u.scalar = '0;
+    end
+    return entry;
+  endfunction
+
   function automatic logic [NPHYS-1:0] group_mask(logic [MAX_GRP-1:0][PREG_W-1:0] regs,
                                                   logic [3:0] count);
     logic [NPHYS-1:0] mask;
@@ -151,7 +171,7 @@ module scp_seq
   // commit candidate
   always_comb begin
     o_cand_valid = o_seq_unresp;
-    o_cand_uop = o_seq_unresp ? entry_r[cmt_idx] : '0;
+    o_cand_uop = o_seq_unresp ? unfold(entry_r[cmt_idx]) : '0;
     o_cand_st_valid = o_seq_unresp && st_valid_r[cmt_idx];
     o_cand_st_trap = st_trap_r[cmt_idx];
     o_cand_st_cause = st_cause_r[cmt_idx];
@@ -314,7 +334,7 @@ module scp_seq
 
   // the payload has no reset because every use of it is qualified by valid_r or the window pointers
   always_ff @(posedge i_clk) begin
-    if (i_ren_valid) entry_r[tail_idx] <= i_ren_uop;
+    if (i_ren_valid) entry_r[tail_idx] <= fold(i_ren_uop);
   end
 
   always_ff @(posedge i_clk) begin
@@ -453,6 +473,9 @@ module scp_seq
   ));
   a_push_not_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ren_valid |-> !full);
+  a_push_unit_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ren_valid && i_ren_uop.u.unit != UNIT_NONE |-> i_ren_uop.u.ldata == '0);
   a_push_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ren_valid |-> i_ren_uop.tag == tail_tag_r);
