@@ -97,15 +97,19 @@ link between the two units is:
 While the commit point holds a known trap, ``scp_seq`` withdraws ``disp_valid`` without a handshake,
 since every younger instruction is about to be killed, and ``scp_shadow`` renames nothing.
 
-The lowest eight free registers are preselected into a register together with their count, so
-allocation only compares ``nreg_vd`` with the count. A group of n registers takes the n lowest free
-registers in ascending order. A register released or restored in one cycle can
-be allocated from the second cycle after it. A status report is recorded in the window at the end of its
-cycle and the response is offered from the next cycle. A non-trappable instruction without a result is
-offered from the cycle after its rename, so an instruction never commits in its own rename cycle. When a
-commit and a rename name one architectural register in the same cycle, the committed map takes the
-committing instruction's register and the speculative map the renamed one's. In a kill cycle the
-speculative map is reloaded from the committed map including that cycle's commit of T. One entry
+Up to eight free registers are preselected into a register together with their count, so allocation
+only compares ``nreg_vd`` with the count, and a group of n registers takes the first n of them. In a
+cycle without an allocation the preselection is the eight lowest free registers. In the cycle of an
+allocation it is the next eight of the set the current ones came from, so that the group size does not
+feed the ranking logic. A register released or restored in one cycle can therefore be allocated from the
+second cycle after it, or later while renames follow each other without a gap.
+
+A status report is recorded in the window at the end of its cycle and the response is offered from the
+next cycle. A non-trappable instruction without a result is offered from the cycle after its rename, so
+an instruction never commits in its own rename cycle. When a commit and a rename name one architectural
+register in the same cycle, the committed map takes the committing instruction's register and the
+speculative map the renamed one's. In a kill cycle the speculative map is reloaded from the committed
+map including that cycle's commit of T. One entry
 retires per cycle, and the reads-done pointer passes at most one entry per cycle.
 
 Window, scoreboard and dispatch

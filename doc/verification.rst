@@ -203,6 +203,29 @@ The figures below were measured by ``make test`` (the test named in the last col
      - 0.868 beats per cycle at LMUL 4, 0.668 at LMUL 8
      - ``load_stream_rate``
 
+The control units were synthesized alone (``make synth UNIT=...``) and timed at the slow corner
+(``make sta UNIT=...``) against the 2,500 ps clock. Ports are timed with 750 ps of external delay.
+
+.. list-table:: Control units alone
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst setup slack
+     - Worst endpoint
+   * - ``scp_seq``
+     - 86,091
+     - 1,002 ps
+     - ``o_disp_uop`` (output)
+   * - ``scp_shadow``
+     - 21,961
+     - 399 ps
+     - ``o_ren_valid`` (output)
+   * - ``scp_issue``
+     - 10,419
+     - 94 ps
+     - ``vstart_r``
+
 Lint waivers
 ------------
 

@@ -270,7 +270,7 @@ begin
     endif;
   endif;
 
-  -- retirement no longer waits for release, only for the pointer to pass
+  -- retirement needs the pointer past the entry, so its registers are already released
   retire := win_n > 0 & rd_n > 0;
   if retire then
     retire := win[0].committed & win[0].written;
