@@ -323,7 +323,7 @@ and the other two models have a constant per rule for the same purpose.
    * - ``scp_commit_pipe``
      - 2 architectural registers, 2 shadow slots, window of 3
      - 2,593,952
-     - 200 s of processor time, 315 s elapsed at a load average of 17
+     - 169 s in ``make model``, 315 s at a load average of 17
      - No error
    * - ``scp_lsu_order``
      - 2 addresses, 3 table entries, 2 read IDs, 1 write outstanding
@@ -331,8 +331,8 @@ and the other two models have a constant per rule for the same purpose.
      - 66 s
      - No error
 
-The times were measured with two threads on a shared machine. On a loaded machine the pipeline model
-can pass the five-minute limit of ``make model``, which then fails. It runs with two architectural
+The times were measured with two threads on a shared machine. On a heavily loaded machine the
+pipeline model can pass the five-minute limit of ``make model``, which then fails. It runs with two architectural
 registers, which are enough for every collision in findings 1, 9 and 15 (a producer, a reader of its
 register, and a younger writer that supersedes it). A version with three registers and without stores,
 run before the release rule was amended, took 577 s and is not part of ``make model``. The pointer in
