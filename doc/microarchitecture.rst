@@ -476,6 +476,11 @@ with ``done_vxsat`` set if an active element saturated. ``vmv.x.s`` reports its 
 stage. On a kill, every younger slot, the execute register, write buffer entries and the divider drop
 their work in the kill cycle.
 
+Synthesized alone (``make synth UNIT=scp_mac``, then ``make sta UNIT=scp_mac``), the unit has 148,165
+cells and meets the 2,500 ps clock at the slow corner with 269 ps of slack. The worst path runs from the
+read data through the multipliers into the multiply stage register. Layout (``make pnr``) has not been
+run.
+
 Load-store unit
 ---------------
 
