@@ -15,6 +15,7 @@ SYNTH_VIEW := -DSYNTHESIS -f $(RTL_LIST) $(addprefix -v ,$(MACRO_MODELS))
 SIM_VIEW := -f $(SIM_LIST)
 
 MURPHI_MODELS := $(wildcard dv/murphi/*.m)
+FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 
 ELAB_TOP ?= $(TOP)
 ELAB_SOURCES ?= -f $(RTL_LIST) $(addprefix -v ,$(MACRO_MODELS))
@@ -23,7 +24,8 @@ FLOW_WORK := $(CURDIR)/$(BUILD)/syn
 FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(FLOW_WORK) \
   DESIGN_NAME=$(UNIT) DESIGN_NICKNAME=$(UNIT)
 
-.PHONY: all lint lint-verilator lint-slang lint-verible lint-format elab test model synth sta pnr mutants clean
+.PHONY: all lint lint-verilator lint-slang lint-verible lint-format elab test formal model synth sta pnr \
+  mutants clean
 
 all: lint test elab
 
@@ -58,6 +60,19 @@ elab:
 
 test:
 	python3 -m pytest -q -o cache_dir=$(BUILD)/pytest_cache dv
+
+# sby exits non-zero on a failed, undecided or erroring proof and on an unreached cover; a run past ten
+# minutes is stopped
+formal:
+	$(if $(FORMAL_PROOFS),,$(error no proofs in dv/formal))
+	mkdir -p $(BUILD)/formal
+	set -e; for proof in $(FORMAL_PROOFS); do for task in bmc cover; do \
+	  (cd dv/formal && timeout 600 sby -f -d $(abspath $(BUILD))/formal/$${proof}_$$task $$proof.sby $$task) \
+	    || { echo "error: $$proof $$task failed, was undecided or ran past ten minutes" >&2; exit 1; }; \
+	  grep -q '^PASS' $(BUILD)/formal/$${proof}_$$task/status \
+	    || { echo "error: $$proof $$task did not pass" >&2; exit 1; }; \
+	done; done
+	python3 -m pytest -q -o cache_dir=$(BUILD)/pytest_cache dv/formal/sim_harness.py
 
 # a model that needs more than five minutes must be cut down, so the run is stopped there
 model:

@@ -1,0 +1,314 @@
+module scp_window_env
+  import scp_pkg::*;
+  import scp_formal_pkg::*;
+(
+    input logic    i_clk,
+    input logic    i_rst_n,
+    input choice_t i_choice
+);
+
+  localparam int unsigned NGEG = MAX_GRP * EG_PER_REG;
+
+  // decode sends to these units only, so the others never report
+  localparam logic [NUNIT-1:0] ENV_UNITS = NUNIT'(1 << UNIT_ALU) | NUNIT'(1 << UNIT_LSU);
+
+  // rename and window link
+  uop_t dec_uop;
+  logic dec_ready;
+  cmt_t cmt;
+  rollback_t rollback;
+  logic win_unresp;
+  logic win_busy;
+  logic vxsat_set;
+  logic ren_valid;
+  ruop_t ren_uop;
+  logic ren_ready;
+  tag_t ren_tag;
+  logic cand_valid;
+  ruop_t cand_uop;
+  logic cand_st_valid;
+  logic cand_st_trap;
+  logic [CAUSE_W-1:0] cand_st_cause;
+  vlen_t cand_st_elem;
+  logic [XLEN-1:0] cand_st_data;
+  logic cand_st_vl_valid;
+  vlen_t cand_st_vl;
+  logic cmt_fire;
+  logic cmt_kill;
+  logic cand_rdone;
+  logic [NPHYS-1:0] release_regs;
+  logic [NPHYS-1:0] reg_written;
+  logic ret_valid;
+  logic ret_vxsat;
+  logic seq_unresp;
+  logic seq_busy;
+  logic [NUNIT-1:0] disp_valid;
+  ruop_t [NUNIT-1:0] disp_uop;
+  unit_rpt_t [NUNIT-1:0] unit_rpt;
+  vrf_wr_t [NBANK-1:0] wbus;
+  logic [NPHYS*EG_PER_REG-1:0] eg_ready;
+  kill_t seq_kill;
+  tag_t cmt_tag;
+
+  // what the environment knows of each window entry
+  tag_t [WIN-1:0] entry_tag_r;
+  unit_e [WIN-1:0] entry_unit_r;
+  logic [WIN-1:0] entry_write_r;
+  logic [WIN-1:0] entry_status_r;
+  logic [WIN-1:0][3:0] entry_count_r;
+  logic [WIN-1:0][MAX_GRP-1:0][PREG_W-1:0] entry_regs_r;
+  logic [WIN-1:0] in_window_r;
+  logic [WIN-1:0] dispatched_r;
+  logic [WIN-1:0] committed_r;
+  logic [WIN-1:0] rdone_r;
+  logic [WIN-1:0] done_r;
+  logic [WIN-1:0] st_r;
+  logic [WIN-1:0] report_ok_r;
+  logic [WIN-1:0] write_ok_r;
+  logic [WIN-1:0][NGEG-1:0] written_r;
+  tag_t head_r;
+  tag_t commit_r;
+  tag_t tail_r;
+
+  logic [WIN-1:0] younger;
+  logic [WIN-1:0] group_written;
+  logic [NUNIT-1:0] rdone_legal;
+  logic [NUNIT-1:0] done_legal;
+  logic [NUNIT-1:0] st_legal;
+  logic [NBANK-1:0] write_legal;
+  logic [NBANK-1:0][EG_W-1:0] write_eg;
+  preg_t [NBANK-1:0] write_preg;
+
+  // decoded instruction
+  always_comb begin
+    logic [3:0] count;
+    count = 4'(1 << i_choice.dec_lmul);
+    dec_uop = '0;
+    dec_uop.unit = i_choice.dec_none ? UNIT_NONE : i_choice.dec_lsu ? UNIT_LSU : UNIT_ALU;
+    dec_uop.vtype = VTYPE_RESET;
+    dec_uop.vd = i_choice.dec_vd & ~AREG_W'(count - 4'd1);
+    dec_uop.wr_vd = !i_choice.dec_none && i_choice.dec_write;
+    dec_uop.nreg_vd = count;
+    dec_uop.nreg_vs1 = 4'd1;
+    dec_uop.nreg_vs2 = 4'd1;
+    dec_uop.trappable = !i_choice.dec_none && i_choice.dec_trappable;
+    dec_uop.result = !i_choice.dec_none && i_choice.dec_result;
+    dec_uop.ltrap = i_choice.dec_none && i_choice.dec_ltrap;
+    dec_uop.lcause = dec_uop.ltrap ? CAUSE_ILLEGAL : '0;
+  end
+
+  // unit reports, each only when a unit could legally send it
+  always_comb begin
+    for (int w = 0; w < WIN; w++) begin
+      group_written[w] = 1'b1;
+      for (int k = 0; k < MAX_GRP; k++) begin
+        if (entry_write_r[w] && k < int'(entry_count_r[w]) &&
+            written_r[w][k*EG_PER_REG+:EG_PER_REG] != '1) begin
+          group_written[w] = 1'b0;
+        end
+      end
+    end
+
+    for (int u = 0; u < NUNIT; u++) begin
+      idx_t rdone_index;
+      idx_t done_index;
+      idx_t st_index;
+      rdone_index = i_choice.rdone_index[u];
+      done_index = i_choice.done_index[u];
+      st_index = i_choice.st_index[u];
+      rdone_legal[u] = ENV_UNITS[u] && i_choice.rdone_valid[u] && report_ok_r[rdone_index] &&
+          dispatched_r[rdone_index] && entry_unit_r[rdone_index] == unit_e'(u) &&
+          !rdone_r[rdone_index];
+      done_legal[u] = ENV_UNITS[u] && i_choice.done_valid[u] && report_ok_r[done_index] &&
+          dispatched_r[done_index] && entry_unit_r[done_index] == unit_e'(u) &&
+          !done_r[done_index] && group_written[done_index];
+      st_legal[u] = ENV_UNITS[u] && i_choice.st_valid[u] && report_ok_r[st_index] && dispatched_r[st_index] &&
+          entry_unit_r[st_index] == unit_e'(u) && !st_r[st_index] && entry_status_r[st_index];
+
+      unit_rpt[u] = '0;
+      unit_rpt[u].rdone_valid = rdone_legal[u];
+      unit_rpt[u].rdone_tag = entry_tag_r[rdone_index];
+      unit_rpt[u].done_valid = done_legal[u];
+      unit_rpt[u].done_tag = entry_tag_r[done_index];
+      unit_rpt[u].done_vxsat = i_choice.done_vxsat[u];
+      unit_rpt[u].st_valid = st_legal[u];
+      unit_rpt[u].st_tag = entry_tag_r[st_index];
+      unit_rpt[u].st_trap = i_choice.st_trap[u];
+      unit_rpt[u].st_cause = i_choice.st_trap[u] ? CAUSE_LD_ACCESS : '0;
+    end
+  end
+
+  // register-file writes, with the element group chosen so the bank matches the register
+  always_comb begin
+    for (int b = 0; b < NBANK; b++) begin
+      idx_t index;
+      int   k;
+      index = i_choice.write_index[b];
+      k = int'(i_choice.write_reg[b]);
+      write_preg[b] = entry_regs_r[index][k];
+      write_eg[b] = EG_W'(b) - write_preg[b][EG_W-1:0];
+      write_legal[b] = i_choice.write_valid[b] && write_ok_r[index] && dispatched_r[index] &&
+          entry_write_r[index] && k < int'(entry_count_r[index]) && !done_r[index] &&
+          !written_r[index][k*EG_PER_REG+int'(write_eg[b])];
+      wbus[b] = '0;
+      wbus[b].valid = write_legal[b];
+      wbus[b].preg = write_preg[b];
+      wbus[b].eg = write_eg[b];
+      wbus[b].tag = entry_tag_r[index];
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < WIN; w++)
+    younger[w] = in_window_r[w] && tag_older(commit_r, entry_tag_r[w]);
+  end
+
+  // window bookkeeping
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_window_r <= '0;
+      dispatched_r <= '0;
+      committed_r <= '0;
+      rdone_r <= '0;
+      done_r <= '0;
+      st_r <= '0;
+      report_ok_r <= '0;
+      write_ok_r <= '0;
+      written_r <= '0;
+      head_r <= '0;
+      commit_r <= '0;
+      tail_r <= '0;
+    end else begin
+      for (int u = 0; u < NUNIT; u++) begin
+        if (disp_valid[u] && i_choice.disp_ready[u]) begin
+          dispatched_r[disp_uop[u].tag[IDX_W-1:0]] <= 1'b1;
+        end
+        if (rdone_legal[u]) rdone_r[i_choice.rdone_index[u]] <= 1'b1;
+        if (done_legal[u]) done_r[i_choice.done_index[u]] <= 1'b1;
+        if (st_legal[u]) st_r[i_choice.st_index[u]] <= 1'b1;
+      end
+      for (int b = 0; b < NBANK; b++) begin
+        if (write_legal[b]) begin
+          written_r[i_choice.write_index[b]][int'(i_choice.write_reg[b])*EG_PER_REG+int'(write_eg[b])]
+              <= 1'b1;
+        end
+      end
+
+      if (cmt_fire) begin
+        committed_r[commit_r[IDX_W-1:0]] <= 1'b1;
+        commit_r <= commit_r + 1'b1;
+      end
+
+      // a killed entry may still report until the units see the kill, one cycle later
+      if (cmt_kill) begin
+        in_window_r <= in_window_r & ~younger;
+        write_ok_r <= write_ok_r & ~younger;
+        tail_r <= commit_r + 1'b1;
+      end
+      if (seq_kill.valid) report_ok_r <= report_ok_r & in_window_r;
+
+      if (ret_valid) begin
+        in_window_r[head_r[IDX_W-1:0]] <= 1'b0;
+        report_ok_r[head_r[IDX_W-1:0]] <= 1'b0;
+        write_ok_r[head_r[IDX_W-1:0]] <= 1'b0;
+        head_r <= head_r + 1'b1;
+      end
+
+      if (ren_valid) begin
+        in_window_r[tail_r[IDX_W-1:0]] <= 1'b1;
+        dispatched_r[tail_r[IDX_W-1:0]] <= 1'b0;
+        committed_r[tail_r[IDX_W-1:0]] <= 1'b0;
+        rdone_r[tail_r[IDX_W-1:0]] <= ren_uop.u.unit == UNIT_NONE;
+        done_r[tail_r[IDX_W-1:0]] <= ren_uop.u.unit == UNIT_NONE;
+        st_r[tail_r[IDX_W-1:0]] <= 1'b0;
+        report_ok_r[tail_r[IDX_W-1:0]] <= 1'b1;
+        write_ok_r[tail_r[IDX_W-1:0]] <= 1'b1;
+        written_r[tail_r[IDX_W-1:0]] <= '0;
+        tail_r <= tail_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ren_valid) begin
+      entry_tag_r[tail_r[IDX_W-1:0]] <= ren_uop.tag;
+      entry_unit_r[tail_r[IDX_W-1:0]] <= ren_uop.u.unit;
+      entry_write_r[tail_r[IDX_W-1:0]] <= ren_uop.u.wr_vd;
+      entry_status_r[tail_r[IDX_W-1:0]] <= ren_uop.u.trappable || ren_uop.u.result;
+      entry_count_r[tail_r[IDX_W-1:0]] <= ren_uop.u.nreg_vd;
+      entry_regs_r[tail_r[IDX_W-1:0]] <= ren_uop.pvd;
+    end
+  end
+
+  scp_shadow u_shadow (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_dec_valid       (i_choice.dec_valid),
+      .o_dec_ready       (dec_ready),
+      .i_dec_uop         (dec_uop),
+      .o_cmt             (cmt),
+      .i_cmt_ready       (i_choice.cmt_ready),
+      .o_rollback        (rollback),
+      .o_win_unresp      (win_unresp),
+      .o_win_busy        (win_busy),
+      .o_vxsat_set       (vxsat_set),
+      .o_ren_valid       (ren_valid),
+      .o_ren_uop         (ren_uop),
+      .i_ren_ready       (ren_ready),
+      .i_ren_tag         (ren_tag),
+      .i_cand_valid      (cand_valid),
+      .i_cand_uop        (cand_uop),
+      .i_cand_st_valid   (cand_st_valid),
+      .i_cand_st_trap    (cand_st_trap),
+      .i_cand_st_cause   (cand_st_cause),
+      .i_cand_st_elem    (cand_st_elem),
+      .i_cand_st_data    (cand_st_data),
+      .i_cand_st_vl_valid(cand_st_vl_valid),
+      .i_cand_st_vl      (cand_st_vl),
+      .o_cmt_fire        (cmt_fire),
+      .o_cmt_kill        (cmt_kill),
+      .i_cand_rdone      (cand_rdone),
+      .i_release         (release_regs),
+      .i_reg_written     (reg_written),
+      .i_ret_valid       (ret_valid),
+      .i_ret_vxsat       (ret_vxsat),
+      .i_seq_unresp      (seq_unresp),
+      .i_seq_busy        (seq_busy)
+  );
+
+  scp_seq u_seq (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_ren_valid       (ren_valid),
+      .i_ren_uop         (ren_uop),
+      .o_ren_ready       (ren_ready),
+      .o_ren_tag         (ren_tag),
+      .o_cand_valid      (cand_valid),
+      .o_cand_uop        (cand_uop),
+      .o_cand_st_valid   (cand_st_valid),
+      .o_cand_st_trap    (cand_st_trap),
+      .o_cand_st_cause   (cand_st_cause),
+      .o_cand_st_elem    (cand_st_elem),
+      .o_cand_st_data    (cand_st_data),
+      .o_cand_st_vl_valid(cand_st_vl_valid),
+      .o_cand_st_vl      (cand_st_vl),
+      .i_cmt_fire        (cmt_fire),
+      .i_cmt_kill        (cmt_kill),
+      .o_cand_rdone      (cand_rdone),
+      .o_release         (release_regs),
+      .o_reg_written     (reg_written),
+      .o_ret_valid       (ret_valid),
+      .o_ret_vxsat       (ret_vxsat),
+      .o_seq_unresp      (seq_unresp),
+      .o_seq_busy        (seq_busy),
+      .o_disp_valid      (disp_valid),
+      .i_disp_ready      (i_choice.disp_ready),
+      .o_disp_uop        (disp_uop),
+      .i_rpt             (unit_rpt),
+      .i_wbus            (wbus),
+      .o_eg_ready        (eg_ready),
+      .o_kill            (seq_kill),
+      .o_cmt_tag         (cmt_tag)
+  );
+
+endmodule
