@@ -24,7 +24,7 @@ FLOW_WORK := $(CURDIR)/$(BUILD)/syn
 FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(FLOW_WORK) \
   DESIGN_NAME=$(UNIT) DESIGN_NICKNAME=$(UNIT)
 
-.PHONY: all lint lint-verilator lint-slang lint-verible lint-format elab test formal model synth sta pnr \
+.PHONY: all lint lint-verilator lint-slang lint-verible lint-format elab test coverage formal model synth sta pnr \
   mutants clean
 
 all: lint test elab
@@ -60,6 +60,10 @@ elab:
 
 test:
 	python3 -m pytest -q -o cache_dir=$(BUILD)/pytest_cache dv
+
+# reads what the top-level tests of make test left, so it runs after them
+coverage:
+	python3 dv/coverage_report.py
 
 # sby exits non-zero on a failed, undecided or erroring proof and on an unreached cover; a run past ten
 # minutes is stopped

@@ -47,7 +47,7 @@ def simulator():
         cwd=ROOT,
         hdl_toplevel="tb_top",
         build_dir=BUILD / "sim",
-        build_args=["-f", str(FILELIST), "--assert", "--coverage-user", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"],
+        build_args=["-f", str(FILELIST), "--assert", "--coverage-user", "--coverage-line", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"],
         timescale=("1ns", "1ps"),
         always=False,
     )

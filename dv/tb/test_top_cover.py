@@ -95,6 +95,7 @@ def test_cover_points(request, capsys):
         [tool, "--write", str(merged), *map(str, files)], capture_output=True, text=True, check=False
     )
     assert result.returncode == 0 and merged.is_file(), f"verilator_coverage failed: {result.stderr[-800:]}"
+    (merged.parent / "merged_cases.txt").write_text("".join(f"{path.parent.name}\n" for path in files))
     hits = read_user_points(merged)
     absent = [label for label in labels if label not in hits]
     assert not absent, f"merged coverage has no data for {', '.join(absent)}"
