@@ -36,6 +36,14 @@ responses. Simulations start from random initial state with assertions enabled.
        undriven or multiply driven net, and on any inferred memory over 4,096 bits, which the flow
        would refuse.
      - CI
+   * - ``coverage``
+     - Line and branch coverage of ``rtl/`` and the test plan's cover points, from the data that
+       ``make test`` leaves, against 90%.
+     - CI, after ``test``
+   * - ``formal``
+     - SymbiYosys bounded proofs and reachability covers of the harnesses in ``dv/formal``, then a
+       Verilator run of each harness with its concurrent assertions.
+     - CI
    * - ``model``
      - The Murphi models in ``dv/murphi`` with Rumur, each stopped after five minutes.
      - outside CI
@@ -117,8 +125,8 @@ cycle, read bursts of 8 beats, read and write bursts ending at a 4 KB boundary, 
 outstanding, each AXI error response, read data out of ID order, reset with a read outstanding,
 ``o_irq_buserr`` rising, and ``o_idle`` falling and rising. The top-level build collects them with
 Verilator user coverage, and ``dv/tb/test_top_cover.py`` merges the files of the session and prints the
-hit count of each. It fails when a coverage file is missing or cannot be read, not when a point has no
-hits.
+hit count of each. It fails when a coverage file is missing or cannot be read. A point with no hits
+fails ``make coverage``, described under Coverage below.
 
 The known failing tests stay in the suite, marked as expected failures with their reason, so that
 ``make test`` stays green while they fail and turns red when one starts to pass.
@@ -289,6 +297,222 @@ never part of the design. The matching Murphi counterexamples are described in t
        ``if (1'b0) rd_tag_nxt = cmt_tag_r + 1'b1;``
      - ``release_resume_prestart``, not yet written
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``, one ``.sby`` file and one harness per
+proof. Both harnesses contain ``scp_window_env``, which connects ``scp_shadow`` and ``scp_seq`` as
+``scp_vpu`` does and stands in for decode and the units. The environment turns free choices into legal
+stimulus: instructions for the ALU, the LSU or no unit, with aligned destination groups of 1, 2, 4 or 8
+registers and traps from decode or from a unit's status report, dispatch backpressure, commit
+backpressure, and the reports and register-file writes that a unit could legally make. A unit reports
+only entries dispatched to it, each report once, and reports done only after every EG of the entry's
+group is written. Each EG of an entry's group is written once, on the bank of that register and EG. A
+killed entry may still report until the units see the kill, one cycle after the trap response, and
+may still write only in the trap-response cycle. The environment keeps its own record of the window
+(tags, groups, reports and pointers), and the properties compare the design with that record.
+
+The units are proved at full size (48 physical registers, 16 window entries, 6-bit tags), because their
+sizes are package constants and neither module has a parameter. Both proofs are bounded model checks
+from reset with the ``smtbmc`` engine and Yices, ``scp_seq_order`` 7 cycles deep and
+``scp_shadow_owner`` 6 cycles deep. The rename stage can take a writing instruction from the second
+cycle after reset. In 7 cycles the window reaches its first retirement and kill (cycle 4) and its first
+release at the reads-done pointer (cycle 6). In 6 cycles the shadow state reaches a rollback that
+returns registers (cycle 5) but no release, so the ownership properties are proved only over rename,
+commit and rollback. A run of ``scp_shadow_owner`` at 7 cycles was stopped after seven minutes in its
+last step, on a loaded machine. Each ``.sby`` file has a ``cover`` task that checks these events are
+reached at its depth, and ``make formal`` fails if one is not.
+
+The depths do not reach a full window (17 cycles), a register that waits in the pending bitmap for its
+writer, or a drained register given out again. These cases, and release in ``scp_shadow``, are checked
+only by the random simulation of the same properties described below. No unbounded proof is run,
+since k-induction on the window would need auxiliary invariants over the window payload that have not
+been written.
+
+Yosys reads only immediate assertions and single-expression clocked assertions, so every property is
+written twice in its harness: an immediate assertion (``f_`` labels) for the solver and a concurrent
+assertion (``a_`` labels, in the ``ifndef SYNTHESIS`` section) for Verilator.
+
+.. list-table:: Properties of ``scp_shadow_owner``
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Property
+     - Checked
+   * - ``owner_disjoint``, ``owner_cover``
+     - Every physical register is in exactly one of the free pool, the committed set, the superseded
+       registers awaiting release, the speculative set and the pending-release bitmap.
+   * - ``arch_is_cmt_map``, ``cmt_map_distinct``, ``spec_map_owned``
+     - The committed set is exactly the registers of the committed map, which holds 32 distinct
+       registers. The speculative map names only committed or speculative registers.
+   * - ``idle_exact``
+     - With the window empty, every register is free, committed or pending, once each.
+   * - ``alloc_free``, ``alloc_count``, ``alloc_leaves_pool``
+     - A renamed group takes exactly ``nreg_vd`` distinct registers, all from the pool, and they leave
+       the pool.
+   * - ``release_once``, ``release_held``
+     - A released register is a superseded one and is neither free nor pending already.
+   * - ``killed_not_free``, ``rollback_exact``
+     - A trap returns to the pool exactly the registers of the younger entries in the environment's
+       record of the window, none of which was free, together with the registers that drain in the
+       same cycle.
+   * - ``drain_next``
+     - A pending register whose four EGs are written is free in the next cycle.
+
+.. list-table:: Properties of ``scp_seq_order``
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Property
+     - Checked
+   * - ``window_count``, ``rename_tag``
+     - Rename is ready exactly when the window holds fewer than 16 entries, and each entry gets the
+       next tag.
+   * - ``commit_pointer``, ``commit_in_order``
+     - The commit candidate is the oldest uncommitted entry, by tag.
+   * - ``retire_in_order``
+     - Only the head retires, once it has committed and reported its last read and its completion.
+   * - ``reads_done_inside``, ``reads_done_reported``
+     - The reads-done pointer stays inside the window and never passes an entry that has not
+       reported its last read.
+   * - ``release_at_pointer``
+     - Registers are released only for the committed entry the reads-done pointer is passing.
+   * - ``dispatch_in_order``
+     - Each unit is offered its oldest undispatched entry.
+   * - ``write_once``, ``alloc_unwritten``
+     - The scoreboard marks no EG as written ahead of its write, and clears every EG of a newly
+       allocated register.
+   * - ``kill_tag``, ``kill_follows``
+     - The kill reaches the units exactly one cycle after the trap response, with its tag.
+   * - ``retire_bound``
+     - A head entry that has committed and reported everything retires within one cycle.
+
+``dv/formal/sim_harness.py``, run by ``make formal`` after the proofs, builds each harness with
+Verilator (``scp_formal_sim`` draws the choices at random, traps kept rare) and runs 200,000 cycles for
+each of three named seeds from random initial state. The concurrent copies and the RTL's own assertion
+sections are checked in every cycle. A run fails unless renames, commits, kills, retirements and
+releases all occurred.
+
+.. list-table:: Proof results (``make formal``)
+   :header-rows: 1
+   :widths: 22 30 30 18
+
+   * - Proof
+     - Mode and depth
+     - Result
+     - Run time
+   * - ``scp_shadow_owner``
+     - bmc, 6 cycles, and cover
+     - pass, rollback reached at cycle 5
+     - 84 s and 60 s
+   * - ``scp_seq_order``
+     - bmc, 7 cycles, and cover
+     - pass, retirement and kill reached at cycle 4, release at cycle 6
+     - 122 s and 60 s
+   * - ``sim_harness.py``
+     - 2 harnesses, 3 seeds, 200,000 cycles each
+     - pass, 6 runs
+     - 123 s with the two builds
+
+The whole target took 7 min 34 s on a machine shared with other builds, the proofs running one at
+a time.
+
+Coverage
+--------
+
+The top-level simulator is built with Verilator line and user coverage (``--coverage-line``,
+``--coverage-user`` in ``dv/tb/test_top.py``), so one run of ``make test`` leaves a coverage file for
+every top-level case. ``dv/tb/test_top_cover.py`` merges them with ``verilator_coverage`` into
+``build/tb/coverage/merged.dat`` and records which cases were merged. ``make coverage`` runs
+``dv/coverage_report.py`` on the merged file and needs no simulation of its own. It counts the line and
+branch points of ``rtl/`` per unit, one point per source location, hit when any instance hit it. A
+unit's row includes its submodules and package (``scp_alu`` counts every ``scp_alu*.sv`` file).
+
+The target is 90% of the line points and 90% of the branch points of the whole design, and every
+cover point of the test plan hit. The report fails below either figure, on a missed cover point, on a
+missing or unreadable coverage file, on a line it cannot parse, on data older than the RTL, on a
+top-level case missing from the merge, and on an exclusion that matches no line. It prints the table
+below and writes every point not hit to ``build/tb/coverage/summary.txt``.
+
+Exclusions are listed in ``dv/coverage_exclusions`` as a file pattern, the first and last line of the
+range, and the reason.
+
+.. list-table:: Coverage exclusions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Excluded
+     - Reason
+   * - The ``ifndef SYNTHESIS`` section of each RTL file
+     - It holds the assertions and their bookkeeping, which are not part of the synthesized design.
+   * - ``rtl/ram/sim/*.v``
+     - Simulation models of the register-file macros, which belong to the PDK.
+
+Line coverage slows the top-level simulation. On ``alu_cover_e8``, ``memory_latency_40`` and
+``random_stream_traps`` the three cases took 34.1 s without line coverage and 53.6 s with it, about
+1.6 times as long, on a shared machine (``python3 -m pytest dv/tb/test_top.py -k``, each case's time
+in its results file).
+
+.. list-table:: Coverage per unit (``make test``, then ``make coverage``)
+   :header-rows: 1
+
+   * - Unit
+     - Line points hit
+     - Lines
+     - Branch points hit
+     - Branches
+   * - ``scp_alu``
+     - 230 of 236
+     - 97.5%
+     - 163 of 164
+     - 99.4%
+   * - ``scp_issue``
+     - 208 of 270
+     - 77.0%
+     - 130 of 148
+     - 87.8%
+   * - ``scp_lsu``
+     - 89 of 89
+     - 100.0%
+     - 210 of 210
+     - 100.0%
+   * - ``scp_mask``
+     - 16 of 16
+     - 100.0%
+     - 8 of 8
+     - 100.0%
+   * - ``scp_pkg`` functions
+     - 2 of 6
+     - 33.3%
+     - none
+     -
+   * - ``scp_seq``
+     - 24 of 24
+     - 100.0%
+     - 41 of 42
+     - 97.6%
+   * - ``scp_shadow``
+     - 20 of 20
+     - 100.0%
+     - 42 of 42
+     - 100.0%
+   * - ``scp_vrf``
+     - 22 of 22
+     - 100.0%
+     - 14 of 14
+     - 100.0%
+   * - Whole design
+     - 611 of 683
+     - 89.5%
+     - 608 of 628
+     - 96.8%
+
+The figures were measured before the free-register preselection of ``scp_shadow`` took its
+registers from a tracked subset of the pool. The exclusions remove 38 line and 44 branch points. Of the 24 cover points, 21 are hit in the 48
+top-level cases. The misses are a trap handshake after ``i_resp_ready`` was low, four banks written in
+one cycle and 16 reads outstanding, all in the known issues, so ``make coverage`` fails on the line
+figure and on the cover points.
+
 Known issues
 ------------
 
@@ -340,9 +564,20 @@ This is the one list of failing tests, missed targets, features not yet built an
    * - The cover points for four banks written in one cycle and for 16 reads outstanding are not hit.
      - Only the ALU and the LSU write the register file, one EG per cycle each. Sixteen reads would
        need more loads in flight than the shadow slots allow (see the load stream rate above).
-   * - Line and branch coverage, the formal proofs and the nine mutants of the units not built are not
-       run yet.
+   * - The nine mutants of the units not built are not run yet.
      - They join CI once every unit runs at the top level.
+   * - Line coverage is 89.5%, below the 90% target (``make coverage``), so the target fails.
+     - Most of the 72 missed line points are in ``scp_issue_opv``, in the decode of instructions that go
+       to units not built (reductions, permutations, mask and multiply instructions), which no
+       top-level test sends.
+   * - The cover point for a trap handshake after ``i_resp_ready`` was low is not hit (``make test``,
+       ``test_cover_points``).
+     - Not yet traced.
+   * - The formal proofs are bounded at 7 cycles from reset for ``scp_seq`` and 6 for ``scp_shadow``
+       (``make formal``), so no release is proved in ``scp_shadow``.
+     - Deeper runs take too long for CI. Release, a full window, a register drained from the pending
+       bitmap and a drained register given out again are checked only by the random simulation of the
+       same properties.
    * - QEMU stands in for Spike and departs from the specification in three places.
      - Masked instructions that also read v0 as data are legal in RVV 1.0 but rejected by QEMU,
        ``vmv.s.x`` with 0 < vstart < vl writes element 0 in QEMU, and a source register used at two
