@@ -58,8 +58,13 @@ elab:
 	  yosys -q -l $(BUILD)/elab/$(ELAB_TOP).log -c scripts/elab.tcl \
 	  || { grep -A12 -E '^(ERROR|Warning)|error:' $(BUILD)/elab/$(ELAB_TOP).log; exit 1; }
 
+# the cases run in parallel, and the cover points are collected from all of them afterwards
 test:
-	python3 -m pytest -q -o cache_dir=$(BUILD)/pytest_cache dv
+	rm -rf $(BUILD)/tb/run $(BUILD)/tb/results
+	mkdir -p $(BUILD)/tb
+	touch $(BUILD)/tb/started
+	python3 -m pytest -q -n $(JOBS) -o cache_dir=$(BUILD)/pytest_cache --ignore=dv/tb/test_top_cover.py dv
+	python3 -m pytest -q -o cache_dir=$(BUILD)/pytest_cache dv/tb/test_top_cover.py
 
 # reads what the top-level tests of make test left, so it runs after them
 coverage:

@@ -1,3 +1,5 @@
+import fcntl
+import hashlib
 import os
 import re
 import sys
@@ -97,23 +99,46 @@ def known_issue(case):
     return None
 
 
+BUILD_ARGS = ["--assert", "--coverage-user", "--coverage-line", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
+
+
+def source_digest():
+    """Hash of every source of the top-level simulator and of its build arguments."""
+    digest = hashlib.sha256(" ".join(BUILD_ARGS).encode())
+    sources = [ROOT / line.strip() for line in FILELIST.read_text().splitlines() if line.strip()]
+    for path in [*sources, TB / "tb_top.sv"]:
+        digest.update(str(path).encode())
+        digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
 @pytest.fixture(scope="session")
 def simulator():
     from cocotb_tools import runner as cocotb_runner
 
     if not FILELIST.is_file():
         pytest.fail(f"{FILELIST} is missing, so the top level cannot be built")
-    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("SCP_JOBS", "2"))
     sim = cocotb_runner.get_runner("verilator")
-    sim.build(
-        sources=[TB / "tb_top.sv"],
-        cwd=ROOT,
-        hdl_toplevel="tb_top",
-        build_dir=BUILD / "sim",
-        build_args=["-f", str(FILELIST), "--assert", "--coverage-user", "--coverage-line", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"],
-        timescale=("1ns", "1ps"),
-        always=False,
-    )
+
+    # parallel workers share one build: the first one builds, the others wait on the lock and reuse it
+    BUILD.mkdir(parents=True, exist_ok=True)
+    stamp = BUILD / "sim" / "sources.sha256"
+    with open(BUILD / "sim.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        digest = source_digest()
+        if not stamp.is_file() or stamp.read_text() != digest:
+            stamp.unlink(missing_ok=True)
+            sim.build(
+                sources=[TB / "tb_top.sv"],
+                cwd=ROOT,
+                hdl_toplevel="tb_top",
+                build_dir=BUILD / "sim",
+                build_args=["-f", str(FILELIST), *BUILD_ARGS],
+                timescale=("1ns", "1ps"),
+                always=True,
+            )
+            stamp.write_text(digest)
     return sim
 
 
@@ -136,6 +161,7 @@ def test_case(simulator, module, case):
     try:
         simulator.test(
             hdl_toplevel="tb_top",
+            hdl_toplevel_lang="verilog",
             test_module=module,
             testcase=case,
             seed=seed,

@@ -11,8 +11,10 @@ ROOT = Path(__file__).resolve().parents[2]
 TB = ROOT / "dv" / "tb"
 BUILD = Path(os.environ.get("SCP_TB_BUILD", ROOT / "build" / "tb")).resolve()
 
-# a coverage file older than the collection of this session belongs to an earlier run
-COLLECTED_AT = time.time()
+# a coverage file older than this belongs to an earlier run: the start of the top-level tests when they
+# ran in a session of their own (make test), else the collection of this session
+STARTED = BUILD / "started"
+COLLECTED_AT = STARTED.stat().st_mtime if STARTED.is_file() else time.time()
 
 COVER_LABEL = re.compile(r"^\s*(cover_\w+)\s*:", re.MULTILINE)
 COVERAGE_LINE = re.compile(r"^C '(.*)' (\d+)$")
@@ -44,10 +46,15 @@ def read_user_points(path):
 
 
 def top_cases(session):
+    """The top-level cases of this session, or every case when they ran in a session of their own."""
     cases = []
     for item in session.items:
         if Path(str(item.fspath)).name == "test_top.py" and item.originalname == "test_case":
             cases.append(item.callspec.params["case"])
+    if not cases and STARTED.is_file():
+        from test_top import CASES
+
+        cases = [case for _, case in CASES]
     return cases
 
 
