@@ -43,6 +43,7 @@ module scp_alu_slot
   preg_t [QUEUE_DEPTH-1:0][NRP-1:0] preg_r, preg_nxt;
   logic [QUEUE_DEPTH-1:0][NRP-1:0][EG_W-1:0] eg_r, eg_nxt;
   eg_data_t [QUEUE_DEPTH-1:0][NRP-1:0] data_r, data_nxt;
+  eg_data_t [QUEUE_DEPTH-1:0][NRP-1:0] entry_data;
 
   alu_step_t fetch_step;
   logic push;
@@ -78,30 +79,38 @@ module scp_alu_slot
   assign push = valid_r && !i_kill && (fetch_r != info_r.step_count) && (count_r != 2'd2 || i_pop);
   assign push_entry = head_r ^ count_r[0];
 
+  // operand data at the end of the cycle, before a push. a waiting operand follows the write bus,
+  // which is harmless because its data is looked at only once it is captured.
+  always_comb begin
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      for (int p = 0; p < NRP; p++) begin
+        case (state_r[e][p])
+          OPERAND_WAIT:
+          entry_data[e][p] =
+              operand(i_wbus[vrf_bank(preg_r[e][p], eg_r[e][p])].data, p, step_r[e].v0_offset[7:5]);
+          OPERAND_INFLIGHT: entry_data[e][p] = operand(i_rdata[p], p, step_r[e].v0_offset[7:5]);
+          default: entry_data[e][p] = data_r[e][p];
+        endcase
+      end
+    end
+  end
+
   // operand queue entries
   always_comb begin
     step_nxt = step_r;
     state_nxt = state_r;
     preg_nxt = preg_r;
     eg_nxt = eg_r;
-    data_nxt = data_r;
+    data_nxt = entry_data;
 
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       for (int p = 0; p < NRP; p++) begin
         case (state_r[e][p])
           OPERAND_WAIT: begin
-            if (on_bus(preg_r[e][p], eg_r[e][p])) begin
-              state_nxt[e][p] = OPERAND_FULL;
-              data_nxt[e][p] = operand(i_wbus[vrf_bank(preg_r[e][p], eg_r[e][p])].data, p,
-                                       step_r[e].v0_offset[7:5]);
-            end
+            if (on_bus(preg_r[e][p], eg_r[e][p])) state_nxt[e][p] = OPERAND_FULL;
           end
           OPERAND_REQ: begin
             if (i_grant[p] && i_grant_entry[p] == 1'(e)) state_nxt[e][p] = OPERAND_INFLIGHT;
-          end
-          OPERAND_INFLIGHT: begin
-            state_nxt[e][p] = OPERAND_FULL;
-            data_nxt[e][p]  = operand(i_rdata[p], p, step_r[e].v0_offset[7:5]);
           end
           default: state_nxt[e][p] = OPERAND_FULL;
         endcase
@@ -112,15 +121,15 @@ module scp_alu_slot
       step_nxt[push_entry] = fetch_step;
       for (int p = 0; p < NRP; p++) begin
         preg_nxt[push_entry][p] = fetch_preg[p];
-        eg_nxt[push_entry][p]   = fetch_eg[p];
+        eg_nxt[push_entry][p] = fetch_eg[p];
+        data_nxt[push_entry][p] = operand(i_wbus[vrf_bank(fetch_preg[p], fetch_eg[p])].data, p,
+                                          fetch_step.v0_offset[7:5]);
         if (!fetch_step.need[p]) begin
           state_nxt[push_entry][p] = OPERAND_FULL;
         end else if (i_eg_ready[{fetch_preg[p], fetch_eg[p]}]) begin
           state_nxt[push_entry][p] = OPERAND_REQ;
         end else if (on_bus(fetch_preg[p], fetch_eg[p])) begin
           state_nxt[push_entry][p] = OPERAND_FULL;
-          data_nxt[push_entry][p] = operand(i_wbus[vrf_bank(fetch_preg[p], fetch_eg[p])].data, p,
-                                            fetch_step.v0_offset[7:5]);
         end else begin
           state_nxt[push_entry][p] = OPERAND_WAIT;
         end
@@ -181,19 +190,7 @@ module scp_alu_slot
           state_r[head_r][p] == OPERAND_INFLIGHT);
       o_head_capture = o_head_capture || capture;
       o_head_data[p] = data_r[head_r][p];
-      case (state_r[head_r][p])
-        OPERAND_INFLIGHT:
-        o_head_data_nxt[p] = operand(i_rdata[p], p, step_r[head_r].v0_offset[7:5]);
-        OPERAND_WAIT:
-        o_head_data_nxt[p] = operand(
-          i_wbus[vrf_bank(
-            preg_r[head_r][p], eg_r[head_r][p]
-          )].data,
-          p,
-          step_r[head_r].v0_offset[7:5]
-        );
-        default: o_head_data_nxt[p] = data_r[head_r][p];
-      endcase
+      o_head_data_nxt[p] = entry_data[head_r][p];
     end
   end
 
