@@ -32,131 +32,134 @@ module scp_alu
   } wb_entry_t;
 
   // slots
-  logic       [ALU_SLOTS-1:0]                 slot_valid;
-  alu_slot_t  [ALU_SLOTS-1:0]                 slot_info;
-  logic       [ALU_SLOTS-1:0]                 slot_full;
-  logic       [ALU_SLOTS-1:0]                 slot_ready;
-  logic       [ALU_SLOTS-1:0]                 slot_capture;
-  alu_step_t  [ALU_SLOTS-1:0]                 slot_step;
-  eg_data_t   [ALU_SLOTS-1:0][       NRP-1:0] slot_data;
-  eg_data_t   [ALU_SLOTS-1:0][       NRP-1:0] slot_data_nxt;
-  logic       [ALU_SLOTS-1:0]                 slot_reads_done;
-  logic       [ALU_SLOTS-1:0][       NRP-1:0] slot_req_valid;
-  logic       [ALU_SLOTS-1:0][       NRP-1:0] slot_req_entry;
-  logic       [ALU_SLOTS-1:0][       NRP-1:0] slot_req_chained;
-  vrf_rreq_t  [ALU_SLOTS-1:0][       NRP-1:0] slot_req;
-  logic       [ALU_SLOTS-1:0]                 slot_load;
-  logic       [ALU_SLOTS-1:0]                 slot_kill;
-  logic       [ALU_SLOTS-1:0]                 slot_free;
-  logic       [ALU_SLOTS-1:0]                 slot_pop;
-  logic       [ALU_SLOTS-1:0][       NRP-1:0] slot_grant;
-  logic       [ALU_SLOTS-1:0][ ALU_SLOTS-1:0] slot_older;
-  logic       [ALU_SLOTS-1:0]                 slot_div_body;
+  logic       [ALU_SLOTS-1:0]                             slot_valid;
+  alu_slot_t  [ALU_SLOTS-1:0]                             slot_info;
+  logic       [ALU_SLOTS-1:0]                             slot_full;
+  logic       [ALU_SLOTS-1:0]                             slot_ready;
+  logic       [ALU_SLOTS-1:0]                             slot_capture;
+  alu_step_t  [ALU_SLOTS-1:0]                             slot_step;
+  eg_data_t   [ALU_SLOTS-1:0][       NRP-1:0]             slot_data;
+  eg_data_t   [ALU_SLOTS-1:0][       NRP-1:0]             slot_data_nxt;
+  logic       [ALU_SLOTS-1:0]                             slot_reads_done;
+  logic       [ALU_SLOTS-1:0][           1:0][   NRP-1:0] slot_req_valid;
+  logic       [ALU_SLOTS-1:0][           1:0][   NRP-1:0] slot_req_entry;
+  logic       [ALU_SLOTS-1:0][           1:0][   NRP-1:0] slot_req_chained;
+  vrf_rreq_t  [ALU_SLOTS-1:0][           1:0][   NRP-1:0] slot_req;
+  vrf_rreq_t  [  ALU_SLOTS:0][       NRP-1:0]             scenario_rreq;
+  logic       [  ALU_SLOTS:0][       NRP-1:0][SLOT_W-1:0] scenario_slot;
+  logic       [  ALU_SLOTS:0][       NRP-1:0]             scenario_entry;
+  logic       [ALU_SLOTS-1:0]                             slot_load;
+  logic       [ALU_SLOTS-1:0]                             slot_kill;
+  logic       [ALU_SLOTS-1:0]                             slot_free;
+  logic       [ALU_SLOTS-1:0]                             slot_pop;
+  logic       [ALU_SLOTS-1:0][       NRP-1:0]             slot_grant;
+  logic       [ALU_SLOTS-1:0][ ALU_SLOTS-1:0]             slot_older;
+  logic       [ALU_SLOTS-1:0]                             slot_div_body;
 
   // read requests
-  vrf_rreq_t  [      NRP-1:0]                 rreq_r;
-  vrf_rreq_t  [      NRP-1:0]                 rreq_nxt;
-  logic       [      NRP-1:0][    SLOT_W-1:0] rreq_slot_r;
-  logic       [      NRP-1:0][    SLOT_W-1:0] rreq_slot_nxt;
-  logic       [      NRP-1:0]                 rreq_entry_r;
-  logic       [      NRP-1:0]                 rreq_entry_nxt;
+  vrf_rreq_t  [      NRP-1:0]                             rreq_r;
+  vrf_rreq_t  [      NRP-1:0]                             rreq_nxt;
+  logic       [      NRP-1:0][    SLOT_W-1:0]             rreq_slot_r;
+  logic       [      NRP-1:0][    SLOT_W-1:0]             rreq_slot_nxt;
+  logic       [      NRP-1:0]                             rreq_entry_r;
+  logic       [      NRP-1:0]                             rreq_entry_nxt;
 
   // issue select
-  logic       [ALU_SLOTS-1:0]                 issuable;
-  logic       [ALU_SLOTS-1:0]                 urgent;
-  logic       [ALU_SLOTS-1:0]                 chosen;
-  logic       [   SLOT_W-1:0]                 issue_slot;
-  logic                                       slot_issue;
-  logic                                       exec_free;
+  logic       [ALU_SLOTS-1:0]                             issuable;
+  logic       [ALU_SLOTS-1:0]                             urgent;
+  logic       [ALU_SLOTS-1:0]                             chosen;
+  logic       [   SLOT_W-1:0]                             issue_slot;
+  logic                                                   slot_issue;
+  logic                                                   exec_free;
   // the select stage and the execute register take a few fields of the slot and step, and the
   // v0 operand holds only its mask window
   /* verilator lint_off UNUSEDSIGNAL */
-  alu_slot_t                                  issue_info;
-  alu_step_t                                  issue_step;
-  eg_data_t   [      NRP-1:0]                 issue_data;
+  alu_slot_t                                              issue_info;
+  alu_step_t                                              issue_step;
+  eg_data_t   [      NRP-1:0]                             issue_data;
   /* verilator lint_on UNUSEDSIGNAL */
-  eg_data_t                                   issue_src1;
-  eg_data_t                                   issue_src2;
-  eg_data_t                                   issue_a;
-  eg_data_t                                   issue_b;
-  sew_e                                       issue_width;
-  logic       [   DLEN_B-1:0]                 issue_v0_bits;
-  logic       [    NLANE-1:0][LANE_ELEMS-1:0] issue_lane_v0;
+  eg_data_t                                               issue_src1;
+  eg_data_t                                               issue_src2;
+  eg_data_t                                               issue_a;
+  eg_data_t                                               issue_b;
+  sew_e                                                   issue_width;
+  logic       [   DLEN_B-1:0]                             issue_v0_bits;
+  logic       [    NLANE-1:0][LANE_ELEMS-1:0]             issue_lane_v0;
 
   // execute register
-  logic                                       exec_valid_r;
-  logic       [   SLOT_W-1:0]                 exec_slot_r;
+  logic                                                   exec_valid_r;
+  logic       [   SLOT_W-1:0]                             exec_slot_r;
   /* verilator lint_off UNUSEDSIGNAL */
-  alu_step_t                                  exec_step_r;
+  alu_step_t                                              exec_step_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  lane_ctrl_t                                 exec_ctrl_r;
-  eg_data_t                                   exec_a_r;
-  eg_data_t                                   exec_b_r;
-  eg_data_t                                   exec_old_r;
-  logic       [V0_WINDOW-1:0]                 exec_v0_r;
-  logic       [    NLANE-1:0][LANE_ELEMS-1:0] exec_lane_v0_r;
-  logic                                       exec_killed;
-  logic                                       exec_hold;
-  logic                                       exec_fire;
+  lane_ctrl_t                                             exec_ctrl_r;
+  eg_data_t                                               exec_a_r;
+  eg_data_t                                               exec_b_r;
+  eg_data_t                                               exec_old_r;
+  logic       [V0_WINDOW-1:0]                             exec_v0_r;
+  logic       [    NLANE-1:0][LANE_ELEMS-1:0]             exec_lane_v0_r;
+  logic                                                   exec_killed;
+  logic                                                   exec_hold;
+  logic                                                   exec_fire;
 
   // execute stage
   /* verilator lint_off UNUSEDSIGNAL */
-  alu_slot_t                                  pipe;
+  alu_slot_t                                              pipe;
   /* verilator lint_on UNUSEDSIGNAL */
-  eg_data_t                                   exec_res;
-  logic       [   DLEN/2-1:0]                 exec_narrow;
-  logic       [   DLEN_B-1:0]                 exec_flag;
-  logic       [   DLEN_B-1:0]                 exec_sat;
-  eg_data_t                                   placed;
-  eg_data_t                                   chunk;
-  eg_data_t                                   chunk_merged;
-  eg_data_t                                   policy_v0;
-  eg_data_t                                   merged_new;
-  eg_data_t                                   write_data;
-  eg_data_t                                   keep_old;
-  eg_data_t                                   policy_new;
-  eg_data_t                                   policy_ones;
-  logic                                       policy_active;
-  logic                                       policy_vm;
-  logic       [   DLEN_B-1:0]                 sat_active;
-  eg_data_t                                   sat_base;
-  logic                                       sat_any;
+  eg_data_t                                               exec_res;
+  logic       [   DLEN/2-1:0]                             exec_narrow;
+  logic       [   DLEN_B-1:0]                             exec_flag;
+  logic       [   DLEN_B-1:0]                             exec_sat;
+  eg_data_t                                               placed;
+  eg_data_t                                               chunk;
+  eg_data_t                                               chunk_merged;
+  eg_data_t                                               policy_v0;
+  eg_data_t                                               merged_new;
+  eg_data_t                                               write_data;
+  eg_data_t                                               keep_old;
+  eg_data_t                                               policy_new;
+  eg_data_t                                               policy_ones;
+  logic                                                   policy_active;
+  logic                                                   policy_vm;
+  logic       [   DLEN_B-1:0]                             sat_active;
+  eg_data_t                                               sat_base;
+  logic                                                   sat_any;
 
-  eg_data_t   [ALU_SLOTS-1:0]                 partial_r;
-  eg_data_t   [ALU_SLOTS-1:0]                 partial_nxt;
-  logic       [ALU_SLOTS-1:0]                 vxsat_r;
-  logic       [ALU_SLOTS-1:0]                 vxsat_nxt;
+  eg_data_t   [ALU_SLOTS-1:0]                             partial_r;
+  eg_data_t   [ALU_SLOTS-1:0]                             partial_nxt;
+  logic       [ALU_SLOTS-1:0]                             vxsat_r;
+  logic       [ALU_SLOTS-1:0]                             vxsat_nxt;
 
   // divider
-  logic       [ALU_SLOTS-1:0]                 div_wanted;
-  logic       [ALU_SLOTS-1:0]                 div_pick;
-  logic       [   SLOT_W-1:0]                 div_pick_slot;
-  logic                                       div_start;
-  logic                                       div_take;
-  logic                                       div_busy;
-  logic                                       div_done;
-  logic                                       div_flush;
-  eg_data_t                                   div_divisor;
-  eg_data_t                                   div_result;
-  logic       [   SLOT_W-1:0]                 div_slot_r;
+  logic       [ALU_SLOTS-1:0]                             div_wanted;
+  logic       [ALU_SLOTS-1:0]                             div_pick;
+  logic       [   SLOT_W-1:0]                             div_pick_slot;
+  logic                                                   div_start;
+  logic                                                   div_take;
+  logic                                                   div_busy;
+  logic                                                   div_done;
+  logic                                                   div_flush;
+  eg_data_t                                               div_divisor;
+  eg_data_t                                               div_result;
+  logic       [   SLOT_W-1:0]                             div_slot_r;
 
   // write buffer
-  logic       [ WB_DEPTH-1:0]                 wb_valid_r;
-  wb_entry_t  [ WB_DEPTH-1:0]                 wb_r;
-  logic       [ WB_DEPTH-1:0]                 wb_valid_nxt;
-  wb_entry_t  [ WB_DEPTH-1:0]                 wb_nxt;
-  logic                                       wb_push;
-  wb_entry_t                                  wb_new;
-  logic                                       wb_pop;
-  logic                                       wb_wait_rdone;
-  logic       [ WB_DEPTH-1:0]                 wb_killed;
+  logic       [ WB_DEPTH-1:0]                             wb_valid_r;
+  wb_entry_t  [ WB_DEPTH-1:0]                             wb_r;
+  logic       [ WB_DEPTH-1:0]                             wb_valid_nxt;
+  wb_entry_t  [ WB_DEPTH-1:0]                             wb_nxt;
+  logic                                                   wb_push;
+  wb_entry_t                                              wb_new;
+  logic                                                   wb_pop;
+  logic                                                   wb_wait_rdone;
+  logic       [ WB_DEPTH-1:0]                             wb_killed;
 
   // reports
-  logic       [ALU_SLOTS-1:0]                 rdone_sent_r;
-  logic       [ALU_SLOTS-1:0]                 rdone_sent_nxt;
-  logic       [ALU_SLOTS-1:0]                 rdone_pending;
-  unit_rpt_t                                  rpt_nxt;
-  unit_rpt_t                                  rpt_r;
+  logic       [ALU_SLOTS-1:0]                             rdone_sent_r;
+  logic       [ALU_SLOTS-1:0]                             rdone_sent_nxt;
+  logic       [ALU_SLOTS-1:0]                             rdone_pending;
+  unit_rpt_t                                              rpt_nxt;
+  unit_rpt_t                                              rpt_r;
 
   function automatic logic killed(tag_t tag);
     return i_kill.valid && tag_older(i_kill.tag, tag);
@@ -253,29 +256,46 @@ module scp_alu
 
   // read request per port, oldest first, except that an entry also waiting on the write bus goes
   // ahead. it must hold its other operands when the capture comes, or it loses its issue cycle.
-  // vmv.x.s goes ahead as well because every younger response waits for its result.
+  // vmv.x.s goes ahead as well because every younger response waits for its result. the requests
+  // are arbitrated for every slot that may pop its head in this cycle and for none, and issue select
+  // picks one of the outcomes at the end, to keep it off the long path.
+  for (genvar k = 0; k <= ALU_SLOTS; k++) begin : g_request
+    always_comb begin
+      for (int p = 0; p < NRP; p++) begin
+        scenario_rreq[k][p]  = '0;
+        scenario_slot[k][p]  = '0;
+        scenario_entry[k][p] = 1'b0;
+        for (int s = 0; s < ALU_SLOTS; s++) begin
+          logic beaten;
+          beaten = 1'b0;
+          for (int t = 0; t < ALU_SLOTS; t++) begin
+            logic chained_first;
+            logic same_rank;
+            logic ahead;
+            chained_first = slot_req_chained[t][t==k][p] && !slot_req_chained[s][s==k][p];
+            same_rank = slot_req_chained[t][t==k][p] == slot_req_chained[s][s==k][p];
+            ahead = chained_first || same_rank && slot_older[t][s];
+            if (t != s && slot_req_valid[t][t==k][p] && ahead) beaten = 1'b1;
+          end
+          if (slot_req_valid[s][s==k][p] && !beaten) begin
+            scenario_rreq[k][p]  = slot_req[s][s==k][p];
+            scenario_slot[k][p]  = SLOT_W'(s);
+            scenario_entry[k][p] = slot_req_entry[s][s==k][p];
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
-    for (int p = 0; p < NRP; p++) begin
-      rreq_nxt[p] = '0;
-      rreq_slot_nxt[p] = '0;
-      rreq_entry_nxt[p] = 1'b0;
-      for (int s = 0; s < ALU_SLOTS; s++) begin
-        logic beaten;
-        beaten = 1'b0;
-        for (int t = 0; t < ALU_SLOTS; t++) begin
-          logic chained_first;
-          logic same_rank;
-          logic ahead;
-          chained_first = slot_req_chained[t][p] && !slot_req_chained[s][p];
-          same_rank = slot_req_chained[t][p] == slot_req_chained[s][p];
-          ahead = chained_first || same_rank && slot_older[t][s];
-          if (t != s && slot_req_valid[t][p] && ahead) beaten = 1'b1;
-        end
-        if (slot_req_valid[s][p] && !beaten) begin
-          rreq_nxt[p] = slot_req[s][p];
-          rreq_slot_nxt[p] = SLOT_W'(s);
-          rreq_entry_nxt[p] = slot_req_entry[s][p];
-        end
+    rreq_nxt = scenario_rreq[ALU_SLOTS];
+    rreq_slot_nxt = scenario_slot[ALU_SLOTS];
+    rreq_entry_nxt = scenario_entry[ALU_SLOTS];
+    for (int s = 0; s < ALU_SLOTS; s++) begin
+      if (chosen[s]) begin
+        rreq_nxt = scenario_rreq[s];
+        rreq_slot_nxt = scenario_slot[s];
+        rreq_entry_nxt = scenario_entry[s];
       end
     end
   end

@@ -30,7 +30,6 @@ module scp_alu_lane
   logic       [     NBYTE-1:0][AMOUNT_W-1:0] stage_amount;
   byte_bits_t                                stage_fill;
   logic       [    LANE_W-1:0]               shifted;
-  logic       [    LANE_W-1:0]               out_bits;
   logic       [    LANE_W-1:0]               round_pick;
   logic       [    LANE_W-1:0]               sticky_pick;
   logic       [    LANE_W-1:0]               kept_pick;
@@ -56,6 +55,7 @@ module scp_alu_lane
   byte_bits_t                                add_cout;
 
   // element summaries, spread over the bytes of each element
+  logic       [    LANE_W-1:0]               out_bits;
   byte_bits_t                                carry;
   byte_bits_t                                equal;
   byte_bits_t                                a_msb;
@@ -70,10 +70,10 @@ module scp_alu_lane
   // narrowing
   logic       [    LANE_W-1:0]               narrow_src;
   logic       [LANE_ELEMS-1:0]               narrow_sat;
-  logic       [           3:0]               high_zero;
-  logic       [           3:0]               high_ones;
-  logic       [           3:0]               low_msb;
-  logic       [           3:0]               high_msb;
+  logic       [   NBYTE/2-1:0]               high_zero;
+  logic       [   NBYTE/2-1:0]               high_ones;
+  logic       [   NBYTE/2-1:0]               low_msb;
+  logic       [   NBYTE/2-1:0]               high_msb;
   logic       [  LANE_W/2-1:0]               narrow16;
   logic       [  LANE_W/2-1:0]               narrow32;
 

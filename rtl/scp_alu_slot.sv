@@ -2,31 +2,31 @@ module scp_alu_slot
   import scp_pkg::*;
   import scp_alu_pkg::*;
 (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_load,
-    input  ruop_t                            i_uop,
-    input  logic                             i_kill,
-    input  logic                             i_free,
-    input  logic                             i_pop,
-    input  vrf_wr_t   [           NBANK-1:0] i_wbus,
-    input  logic      [NPHYS*EG_PER_REG-1:0] i_eg_ready,
-    input  logic      [             NRP-1:0] i_grant,
-    input  logic      [             NRP-1:0] i_grant_entry,
-    input  eg_data_t  [             NRP-1:0] i_rdata,
-    output logic                             o_valid,
-    output alu_slot_t                        o_info,
-    output logic                             o_head_full,
-    output logic                             o_head_ready,
-    output logic                             o_head_capture,
-    output alu_step_t                        o_head_step,
-    output eg_data_t  [             NRP-1:0] o_head_data,
-    output eg_data_t  [             NRP-1:0] o_head_data_nxt,
-    output logic                             o_reads_done,
-    output logic      [             NRP-1:0] o_req_valid,
-    output logic      [             NRP-1:0] o_req_entry,
-    output logic      [             NRP-1:0] o_req_chained,
-    output vrf_rreq_t [             NRP-1:0] o_req
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_load,
+    input  ruop_t                                     i_uop,
+    input  logic                                      i_kill,
+    input  logic                                      i_free,
+    input  logic                                      i_pop,
+    input  vrf_wr_t   [           NBANK-1:0]          i_wbus,
+    input  logic      [NPHYS*EG_PER_REG-1:0]          i_eg_ready,
+    input  logic      [             NRP-1:0]          i_grant,
+    input  logic      [             NRP-1:0]          i_grant_entry,
+    input  eg_data_t  [             NRP-1:0]          i_rdata,
+    output logic                                      o_valid,
+    output alu_slot_t                                 o_info,
+    output logic                                      o_head_full,
+    output logic                                      o_head_ready,
+    output logic                                      o_head_capture,
+    output alu_step_t                                 o_head_step,
+    output eg_data_t  [             NRP-1:0]          o_head_data,
+    output eg_data_t  [             NRP-1:0]          o_head_data_nxt,
+    output logic                                      o_reads_done,
+    output logic      [                 1:0][NRP-1:0] o_req_valid,
+    output logic      [                 1:0][NRP-1:0] o_req_entry,
+    output logic      [                 1:0][NRP-1:0] o_req_chained,
+    output vrf_rreq_t [                 1:0][NRP-1:0] o_req
 );
 
   localparam operand_state_e [QUEUE_DEPTH-1:0][NRP-1:0] ALL_FULL =
@@ -47,6 +47,14 @@ module scp_alu_slot
 
   alu_step_t fetch_step;
   logic push;
+  operand_state_e [QUEUE_DEPTH-1:0][NRP-1:0] state_base;
+  operand_state_e [NRP-1:0] push_state;
+  operand_state_e [1:0][QUEUE_DEPTH-1:0][NRP-1:0] scenario_state;
+  preg_t [1:0][QUEUE_DEPTH-1:0][NRP-1:0] scenario_preg;
+  logic [1:0][QUEUE_DEPTH-1:0][NRP-1:0][EG_W-1:0] scenario_eg;
+  logic [1:0] scenario_push;
+  logic [1:0] scenario_head;
+  logic [1:0][1:0] scenario_count;
   logic push_entry;
   preg_t [NRP-1:0] fetch_preg;
   logic [NRP-1:0][EG_W-1:0] fetch_eg;
@@ -89,8 +97,37 @@ module scp_alu_slot
           entry_data[e][p] =
               operand(i_wbus[vrf_bank(preg_r[e][p], eg_r[e][p])].data, p, step_r[e].v0_offset[7:5]);
           OPERAND_INFLIGHT: entry_data[e][p] = operand(i_rdata[p], p, step_r[e].v0_offset[7:5]);
-          default: entry_data[e][p] = data_r[e][p];
+          default: entry_data[e][p] = operand(data_r[e][p], p, '0);
         endcase
+      end
+    end
+  end
+
+  // state of each entry at the end of the cycle, before a push
+  always_comb begin
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      for (int p = 0; p < NRP; p++) begin
+        case (state_r[e][p])
+          OPERAND_WAIT: begin
+            state_base[e][p] = on_bus(preg_r[e][p], eg_r[e][p]) ? OPERAND_FULL : OPERAND_WAIT;
+          end
+          OPERAND_REQ: begin
+            state_base[e][p] = i_grant[p] && i_grant_entry[p] == 1'(e) ? OPERAND_INFLIGHT :
+                OPERAND_REQ;
+          end
+          default: state_base[e][p] = OPERAND_FULL;
+        endcase
+      end
+    end
+    for (int p = 0; p < NRP; p++) begin
+      if (!fetch_step.need[p]) begin
+        push_state[p] = OPERAND_FULL;
+      end else if (i_eg_ready[{fetch_preg[p], fetch_eg[p]}]) begin
+        push_state[p] = OPERAND_REQ;
+      end else if (on_bus(fetch_preg[p], fetch_eg[p])) begin
+        push_state[p] = OPERAND_FULL;
+      end else begin
+        push_state[p] = OPERAND_WAIT;
       end
     end
   end
@@ -98,41 +135,18 @@ module scp_alu_slot
   // operand queue entries
   always_comb begin
     step_nxt = step_r;
-    state_nxt = state_r;
+    state_nxt = state_base;
     preg_nxt = preg_r;
     eg_nxt = eg_r;
     data_nxt = entry_data;
-
-    for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      for (int p = 0; p < NRP; p++) begin
-        case (state_r[e][p])
-          OPERAND_WAIT: begin
-            if (on_bus(preg_r[e][p], eg_r[e][p])) state_nxt[e][p] = OPERAND_FULL;
-          end
-          OPERAND_REQ: begin
-            if (i_grant[p] && i_grant_entry[p] == 1'(e)) state_nxt[e][p] = OPERAND_INFLIGHT;
-          end
-          default: state_nxt[e][p] = OPERAND_FULL;
-        endcase
-      end
-    end
-
     if (push) begin
       step_nxt[push_entry] = fetch_step;
       for (int p = 0; p < NRP; p++) begin
+        state_nxt[push_entry][p] = push_state[p];
         preg_nxt[push_entry][p] = fetch_preg[p];
         eg_nxt[push_entry][p] = fetch_eg[p];
         data_nxt[push_entry][p] = operand(i_wbus[vrf_bank(fetch_preg[p], fetch_eg[p])].data, p,
                                           fetch_step.v0_offset[7:5]);
-        if (!fetch_step.need[p]) begin
-          state_nxt[push_entry][p] = OPERAND_FULL;
-        end else if (i_eg_ready[{fetch_preg[p], fetch_eg[p]}]) begin
-          state_nxt[push_entry][p] = OPERAND_REQ;
-        end else if (on_bus(fetch_preg[p], fetch_eg[p])) begin
-          state_nxt[push_entry][p] = OPERAND_FULL;
-        end else begin
-          state_nxt[push_entry][p] = OPERAND_WAIT;
-        end
       end
     end
   end
@@ -210,28 +224,45 @@ module scp_alu_slot
   assign o_valid = valid_r;
   assign o_info = info_r;
 
-  // read requests for the next cycle, older entry first
-  always_comb begin
-    for (int p = 0; p < NRP; p++) begin
-      logic first;
-      first = head_nxt;
-      o_req_valid[p] = 1'b0;
-      o_req_entry[p] = first;
-      if (state_nxt[first][p] == OPERAND_REQ && count_nxt != '0) begin
-        o_req_valid[p] = 1'b1;
-      end else if (state_nxt[!first][p] == OPERAND_REQ && count_nxt == 2'd2) begin
-        o_req_valid[p] = 1'b1;
-        o_req_entry[p] = !first;
+  // read requests for the next cycle, older entry first. they are worked out both for a pop of the
+  // head in this cycle and for none, because the pop comes late from issue select.
+  for (genvar k = 0; k < 2; k++) begin : g_scenario
+    always_comb begin
+      scenario_push[k] = valid_r && !i_kill && fetch_r != info_r.step_count &&
+          (count_r != 2'd2 || k == 1);
+      scenario_head[k] = head_r ^ 1'(k);
+      scenario_count[k] = count_r + 2'(scenario_push[k]) - 2'(k);
+      scenario_state[k] = state_base;
+      scenario_preg[k] = preg_r;
+      scenario_eg[k] = eg_r;
+      if (scenario_push[k]) begin
+        scenario_state[k][push_entry] = push_state;
+        scenario_preg[k][push_entry] = fetch_preg;
+        scenario_eg[k][push_entry] = fetch_eg;
       end
-      o_req_valid[p]   = o_req_valid[p] && valid_r && !i_kill && !i_free;
-      o_req_chained[p] = info_r.kind == KIND_MVXS;
-      for (int q = 0; q < NRP; q++) begin
-        if (state_nxt[o_req_entry[p]][q] == OPERAND_WAIT) o_req_chained[p] = 1'b1;
+    end
+
+    always_comb begin
+      for (int p = 0; p < NRP; p++) begin
+        o_req_valid[k][p] = 1'b0;
+        o_req_entry[k][p] = scenario_head[k];
+        if (scenario_state[k][scenario_head[k]][p] == OPERAND_REQ && scenario_count[k] != '0) begin
+          o_req_valid[k][p] = 1'b1;
+        end else if (scenario_state[k][!scenario_head[k]][p] == OPERAND_REQ &&
+                     scenario_count[k] == 2'd2) begin
+          o_req_valid[k][p] = 1'b1;
+          o_req_entry[k][p] = !scenario_head[k];
+        end
+        o_req_valid[k][p]   = o_req_valid[k][p] && valid_r && !i_kill && !i_free;
+        o_req_chained[k][p] = info_r.kind == KIND_MVXS;
+        for (int q = 0; q < NRP; q++) begin
+          if (scenario_state[k][o_req_entry[k][p]][q] == OPERAND_WAIT) o_req_chained[k][p] = 1'b1;
+        end
+        o_req[k][p].valid = o_req_valid[k][p];
+        o_req[k][p].preg = scenario_preg[k][o_req_entry[k][p]][p];
+        o_req[k][p].eg = scenario_eg[k][o_req_entry[k][p]][p];
+        o_req[k][p].tag = info_r.tag;
       end
-      o_req[p].valid = o_req_valid[p];
-      o_req[p].preg = preg_nxt[o_req_entry[p]][p];
-      o_req[p].eg = eg_nxt[o_req_entry[p]][p];
-      o_req[p].tag = info_r.tag;
     end
   end
 
