@@ -171,9 +171,10 @@ The figures below were measured by ``make test`` (the test named in the last col
    * - Dependent ALU instruction, first EG written after its producer's first EG
      - 3 cycles
      - 2 cycles for ALU producers at LMUL 1 to 4, with and without an instruction between, and in
-       three-deep chains, and at LMUL 8 back to back; 2 to 3 cycles for load producers at LMUL 1 and 2.
-       Missed: 64 to 70 cycles at LMUL 8 with an instruction between, 4 cycles for a load producer at
-       LMUL 4 with an instruction between, 17 cycles at LMUL 2 when the free pool is exhausted
+       three-deep chains, and at LMUL 8 back to back; 2 to 3 cycles for load producers, except at
+       LMUL 1 and 8 with an instruction between. Missed: 57 to 71 cycles at LMUL 8 with an instruction between, 4
+       cycles for a load producer at LMUL 1 with an instruction between, 16 cycles at LMUL 2 and 32 at
+       LMUL 8 when the free pool is exhausted
      - ``chain_random``, ``alu_chain_timing``
    * - Fused requantize, first EG written after the dot product that feeds it
      - 9 cycles
@@ -275,14 +276,15 @@ This is the one list of failing tests, missed targets, features not yet built an
        at most two LMUL-8 loads, which cannot cover 40 cycles of latency.
    * - The requantize chaining, convolution throughput and requantize accuracy targets are not measured.
      - They need ``scp_mac`` and ``scp_rq``.
-   * - Timing at 400 MHz is not closed: the worst setup slack at the slow corner is -1,665 ps
-       (``make synth``, then ``make sta``), on paths that all end in ``scp_alu``. The other units have
-       positive slack. ``make pnr`` has not been run.
-     - The ALU's single stage runs issue select, operand muxing, the scaling shifter, the split adder,
-       saturation and the merge in one cycle, and its inputs include the kill broadcast, which comes from
-       the commit decision through the window. A register between issue select and execute, and a
-       registered kill, are the planned fixes. The ALU's four instruction slots also make it 270,049 of
-       the block's 485,712 cells, too large for layout in one piece.
+   * - Timing at 400 MHz is not closed for the whole block: the worst setup slack at the slow corner
+       was -1,665 ps (``make synth``, then ``make sta``), on paths that all end in ``scp_alu``, with
+       the earlier ALU. The ALU of this commit alone meets the clock with +170 ps (``make synth
+       UNIT=scp_alu``, then ``make sta UNIT=scp_alu``). The block has not been timed again, and
+       ``make pnr`` has not been run.
+     - The ALU registers its select stage and arbitrates its read requests for every possible pop, so
+       its worst path runs from the write bus through issue select into the operand queues. It is
+       248,912 cells, about 43,000 in each of its four slots, because every operand queue entry can
+       capture off the four-bank write bus.
    * - ``scp.vrq`` at LMUL 8 with vd equal to vs2 is illegal.
      - The rule that vd may overlap only the lowest register of the vs2 group is applied literally, although
        the narrowing rule of the vector specification would allow this overlap.

@@ -65,16 +65,27 @@ The targets are the customer's; misses are in the known-issues list of doc/verif
 
 | target | required | measured |
 |---|---|---|
-| dependent ALU instruction writes its first EG after the producer's first EG | 3 cycles | 2 cycles for ALU producers at LMUL 1 to 4 with and without an instruction between, three-deep chains, and LMUL 8 back to back (`chain_random`); missed when the shadow pool runs short: up to 70 cycles at LMUL 8 with an instruction between, 17 cycles in `alu_chain_timing` |
+| dependent ALU instruction writes its first EG after the producer's first EG | 3 cycles | 2 cycles for ALU producers at LMUL 1 to 4 with and without an instruction between, three-deep chains, and LMUL 8 back to back (`chain_random`); missed when the shadow pool runs short: up to 71 cycles at LMUL 8 with an instruction between, 16 cycles at LMUL 2 and 32 at LMUL 8 in `alu_chain_timing` |
 | clear-or-trap response after the instruction's last EG | 12 cycles | at most 4 cycles in every top-level test |
 | first handler instruction accepted after a trap response | 8 cycles | 2 cycles (every trap test) |
 | unit-stride load stream at 40-cycle memory latency | 1 beat per cycle | 0.868 at LMUL 4, 0.668 at LMUL 8 (`load_stream_rate`) |
 | requantize chaining, convolution throughput, requantize accuracy | 9 cycles, 85%, 99.9% | not measured: scp_mac and scp_rq are not built |
 
-Timing at 400 MHz on ASAP7 has not been closed. After `make synth` (the stock OpenROAD flow, unit by
-unit), `make sta` gives a worst setup slack of -1,665 ps at the slow corner, on paths that all end in
-scp_alu; the other units meet the clock. The synthesized block has 485,712 cells, 270,049 of them in
-scp_alu, so layout will have to go unit by unit once the ALU is cut down. `make pnr` has not been run.
+Timing at 400 MHz on ASAP7 has not been closed for the whole block. After `make synth` (the stock
+OpenROAD flow, unit by unit), `make sta` gave a worst setup slack of -1,665 ps at the slow corner, on
+paths that all end in scp_alu, and the other units meet the clock. That block had 485,712 cells,
+270,049 of them in scp_alu. Both figures were taken with the earlier ALU, which ran issue select and
+execute in one cycle and built its datapath once per element width. `make pnr` has not been run.
+
+The ALU alone, synthesized with `make synth UNIT=scp_alu` and timed with `make sta UNIT=scp_alu`:
+
+| scp_alu | cells | worst setup slack, slow corner |
+|---|---|---|
+| earlier ALU | 269,126 | -1,706 ps |
+| this commit | 248,912 | +170 ps |
+
+The four instruction slots are about 43,000 cells each, most of them in the operand queues that
+capture any operand off the four-bank write bus.
 
 ## What was run
 
