@@ -237,6 +237,7 @@ module scp_perm
         end else begin
           plan.kind = KIND_CSRC;
           plan.policy_vm = 1'b1;
+          plan.limit = inst_r.evl - (vlen_t'(s) << elog2);
           read_eg[PORT_AUX] = mask_eg(s, inst_r.sew);
           need[PORT_AUX] = 1'b1;
         end
@@ -483,13 +484,12 @@ module scp_perm
   logic [5:0] exec_count;
 
   scp_perm_exec u_exec (
-      .i_step      (step),
-      .i_data      (head_data),
-      .i_policy_new(policy_new),
-      .i_reduced   (red_result),
-      .o_data      (exec_data),
-      .o_match     (exec_match),
-      .o_count     (exec_count)
+      .i_step   (step),
+      .i_data   (head_data),
+      .i_reduced(red_result),
+      .o_data   (exec_data),
+      .o_match  (exec_match),
+      .o_count  (exec_count)
   );
 
   logic wb_room;

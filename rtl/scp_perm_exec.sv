@@ -7,7 +7,6 @@ module scp_perm_exec
     input  perm_step_t                 i_step,
     /* verilator lint_on UNUSEDSIGNAL */
     input  eg_data_t   [      NRP-1:0] i_data,
-    input  eg_data_t                   i_policy_new,
     input  logic       [     XLEN-1:0] i_reduced,
     output eg_data_t                   o_data,
     output logic       [MAX_ELEMS-1:0] o_match,
@@ -149,7 +148,9 @@ module scp_perm_exec
     logic [DLEN_B-1:0] byte_valid;
     logic [DLEN_B-1:0][4:0] byte_distance;
     logic [DLEN_B-1:0][7:0] byte_data;
-    body = gather_flags(i_policy_new, i_step.sew);
+    // the planner gives the body elements of the eg as a count, which keeps the policy logic off
+    // this path
+    for (int j = 0; j < MAX_ELEMS; j++) body[j] = i_step.limit > vlen_t'(j);
     case (i_step.sew)
       SEW8: selected = i_data[PORT_AUX][32*i_step.src[2:0]+:32];
       SEW16: selected = MAX_ELEMS'(i_data[PORT_AUX][16*i_step.src[3:0]+:16]);
