@@ -328,7 +328,8 @@ EG, so its element stays zero. ``vrgather.vx`` and ``vrgather.vi`` read only the
 selected element, or none when the index is out of range. No step searches for an index.
 
 A ``vcompress.vm`` step packs the selected elements of one source EG to the bottom of an EG and counts
-them. The merge stage appends them to a carry register, and whenever the carry reaches a full EG that EG
+them. Each selected element moves down by the number of unselected elements below it, in five shift
+stages that take one bit of that distance each, lowest bit first, so no two elements ever meet. The merge stage appends them to a carry register, and whenever the carry reaches a full EG that EG
 is written. Once the last source step has passed the merge stage, the planner resumes at the first
 destination EG that has not been written and writes the partly filled EG and the tail.
 
