@@ -257,8 +257,8 @@ a new instruction.
 Permutation unit
 ----------------
 
-``scp_perm`` takes one instruction at a time from its dispatch port. A step planner turns the
-instruction into steps, one per cycle. A step names up to four EG reads and at most one destination EG,
+``scp_perm`` takes one instruction at a time from its dispatch port. A step planner
+(``scp_perm_plan``) turns the instruction into steps, one per cycle. A step names up to four EG reads and at most one destination EG,
 and waits in a four-entry fetch queue (``scp_perm_fetch``) until its reads have returned. Each read port
 sends one request per cycle from a register, for the oldest step that still needs that port. A request
 waits in the register-file arbiter until its EG is ready, so the unit never captures from the write bus.

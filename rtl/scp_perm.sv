@@ -30,26 +30,8 @@ module scp_perm
 
   localparam int unsigned STEP_INFO_W = $bits(perm_step_t);
 
-  typedef logic signed [GEG_W+1:0] eg_offset_t;
-
   function automatic logic killed(tag_t tag);
     return i_kill.valid && tag_older(i_kill.tag, tag);
-  endfunction
-
-  function automatic logic is_reduction(perm_op_e op);
-    return op inside {[PERM_REDSUM : PERM_WREDSUM]};
-  endfunction
-
-  function automatic logic is_slide(perm_op_e op);
-    return op inside {PERM_SLIDEUP, PERM_SLIDEDOWN, PERM_SLIDE1UP, PERM_SLIDE1DOWN};
-  endfunction
-
-  function automatic logic is_slide1(perm_op_e op);
-    return op inside {PERM_SLIDE1UP, PERM_SLIDE1DOWN};
-  endfunction
-
-  function automatic logic is_up(perm_op_e op);
-    return op inside {PERM_SLIDEUP, PERM_SLIDE1UP};
   endfunction
 
   // dispatch: derive the offsets and counts once per instruction
@@ -150,204 +132,20 @@ module scp_perm
   assign inst_killed = inst_valid_r && killed(inst_r.tag);
   assign push = inst_valid_r && !inst_killed && fetch_room && phase_r != PHASE_WAIT;
 
-  always_comb begin
-    logic [GEG_W-1:0] d;
-    logic [GEG_W-1:0] s;
-    logic [2:0] elog2;
-    logic [1:0] blog2;
-    logic body;
-    eg_offset_t low;
-    eg_offset_t high;
-    logic [GEG_W-1:0] index_eg;
-    logic [GEG_W-1:0] second_index_eg;
-    logic [GEG_W-1:0] gather_eg;
-
-    d = GEG_W'(dest_r);
-    s = GEG_W'(sweep_r);
-    elog2 = elem_log2(inst_r.sew);
-    blog2 = byte_log2(inst_r.sew);
-    body = dest_r < inst_r.body_egs;
-    low = '0;
-    high = '0;
-    gather_eg = '0;
-    index_eg = d;
-    second_index_eg = d;
-
-    need = '0;
-    read_preg[PORT_SRC] = inst_r.pvs2[s[GEG_W-1:EG_W]];
-    read_eg[PORT_SRC] = s[EG_W-1:0];
-    read_preg[PORT_AUX] = inst_r.pvs1[0];
-    read_eg[PORT_AUX] = '0;
-    read_preg[PORT_OLD] = inst_r.pvd_old[d[GEG_W-1:EG_W]];
-    read_eg[PORT_OLD] = d[EG_W-1:0];
-    read_preg[PORT_V0] = inst_r.pv0;
-    read_eg[PORT_V0] = mask_eg(d, inst_r.sew);
-
-    plan = '0;
-    plan.op = inst_r.op;
-    plan.sew = inst_r.sew;
-    plan.eew_vd = inst_r.eew_vd;
-    plan.policy_eew = inst_r.eew_vd;
-    plan.policy_eg = d;
-    plan.policy_evl = inst_r.evl;
-    plan.policy_vstart = inst_r.vstart;
-    plan.policy_vm = inst_r.vm;
-    plan.vta = inst_r.vta;
-    plan.vma = inst_r.vma;
-    plan.dest = d;
-    plan.src = s;
-    plan.limit = inst_r.slide_limit;
-    plan.scalar = inst_r.scalar;
-    plan.vlmax = inst_r.vlmax;
-    plan.pvd = inst_r.pvd;
-    plan.sweep_first = sweep_r == '0;
-    plan.sweep_last = sweep_r == inst_r.body_egs - 1'b1;
-
-    phase_nxt = phase_r;
-    dest_nxt = dest_r;
-    sweep_nxt = sweep_r;
-
-    case (phase_r)
-      // reduction and vmv.s.x tail egs, written before eg 0
-      PHASE_TAIL: begin
-        plan.kind = KIND_TAIL;
-        plan.policy_evl = vlen_t'(1);
-        plan.policy_vm = 1'b1;
-        if (is_reduction(inst_r.op)) plan.policy_vstart = '0;
-        plan.write = 1'b1;
-        need[PORT_OLD] = inst_r.rd_vd;
-        dest_nxt = dest_r + 1'b1;
-        if (dest_r == eg_count_t'(EG_PER_REG - 1)) begin
-          phase_nxt = is_reduction(inst_r.op) ? PHASE_SRC : PHASE_HEAD;
-          dest_nxt  = '0;
-        end
-      end
-
-      // one source eg per step
-      PHASE_SRC: begin
-        plan.policy_eew = inst_r.sew;
-        plan.policy_eg = s;
-        plan.policy_vstart = '0;
-        read_eg[PORT_V0] = mask_eg(s, inst_r.sew);
-        need[PORT_SRC] = 1'b1;
-        if (is_reduction(inst_r.op)) begin
-          plan.kind = KIND_RSRC;
-          need[PORT_AUX] = sweep_r == '0;
-          need[PORT_V0] = !inst_r.vm;
-        end else begin
-          plan.kind = KIND_CSRC;
-          plan.policy_vm = 1'b1;
-          plan.limit = inst_r.evl - (vlen_t'(s) << elog2);
-          read_eg[PORT_AUX] = mask_eg(s, inst_r.sew);
-          need[PORT_AUX] = 1'b1;
-        end
-        sweep_nxt = sweep_r + 1'b1;
-        if (plan.sweep_last) begin
-          phase_nxt = is_reduction(inst_r.op) ? PHASE_HEAD : PHASE_WAIT;
-          sweep_nxt = '0;
-        end
-      end
-
-      // eg 0 of a reduction or vmv.s.x
-      PHASE_HEAD: begin
-        plan.kind = inst_r.op == PERM_MVSX ? KIND_MVSX : KIND_RHEAD;
-        plan.policy_evl = vlen_t'(1);
-        plan.policy_vm = 1'b1;
-        if (is_reduction(inst_r.op)) plan.policy_vstart = '0;
-        plan.write = 1'b1;
-        plan.last = 1'b1;
-        need[PORT_OLD] = inst_r.rd_vd;
-      end
-
-      // destination egs in order
-      default: begin
-        plan.write = 1'b1;
-        plan.last = dest_r == inst_r.dest_egs - 1'b1;
-        need[PORT_OLD] = inst_r.rd_vd;
-        need[PORT_V0] = body && !inst_r.vm;
-        dest_nxt = dest_r + 1'b1;
-
-        if (is_slide(inst_r.op)) begin
-          plan.kind = KIND_SLIDE;
-          plan.policy_vstart = inst_r.slide_start;
-          if (is_up(inst_r.op)) begin
-            high = eg_offset_t'(d) - eg_offset_t'(inst_r.eg_shift);
-            low = high - eg_offset_t'(1);
-            plan.byte_shift = 6'(DLEN_B) - 6'({inst_r.elem_shift, 2'b00} >> (2'd2 - blog2));
-          end else begin
-            low = eg_offset_t'(d) + eg_offset_t'(inst_r.eg_shift);
-            high = low + eg_offset_t'(1);
-            plan.byte_shift = 6'({inst_r.elem_shift, 2'b00} >> (2'd2 - blog2));
-          end
-          plan.low_valid = body && !inst_r.beyond && low >= 0 && low < eg_offset_t'(inst_r.src_egs);
-          plan.high_valid = body && !inst_r.beyond &&
-              high >= 0 && high < eg_offset_t'(inst_r.src_egs);
-          need[PORT_SRC] = plan.low_valid;
-          need[PORT_AUX] = plan.high_valid;
-          read_preg[PORT_SRC] = inst_r.pvs2[low[GEG_W-1:EG_W]];
-          read_eg[PORT_SRC] = low[EG_W-1:0];
-          read_preg[PORT_AUX] = inst_r.pvs2[high[GEG_W-1:EG_W]];
-          read_eg[PORT_AUX] = high[EG_W-1:0];
-          plan.insert = is_slide1(inst_r.op) && (inst_r.insert_at >> elog2) == vlen_t'(d);
-          plan.insert_elem = elem_idx_t'(inst_r.insert_at & ((vlen_t'(1) << elog2) - 1'b1));
-        end else if (inst_r.op == PERM_COMPRESS) begin
-          plan.kind = KIND_CDEST;
-          need[PORT_V0] = 1'b0;
-        end else if (scalar_index_r) begin
-          plan.kind = KIND_SPLAT;
-          gather_eg = GEG_W'(inst_r.scalar >> elog2);
-          plan.low_valid = body && !inst_r.beyond;
-          need[PORT_SRC] = plan.low_valid;
-          read_preg[PORT_SRC] = inst_r.pvs2[gather_eg[GEG_W-1:EG_W]];
-          read_eg[PORT_SRC] = gather_eg[EG_W-1:0];
-        end else if (body && sweep_r < inst_r.sweep_egs) begin
-          // one source eg per step against the indices of destination eg d
-          plan.kind = KIND_SWEEP;
-          plan.write = 1'b0;
-          plan.last = 1'b0;
-          need = '0;
-          need[PORT_SRC] = 1'b1;
-          need[PORT_AUX] = 1'b1;
-          if (inst_r.op == PERM_RGATHEREI16) begin
-            case (inst_r.sew)
-              SEW8: begin
-                index_eg = {d[GEG_W-2:0], 1'b0};
-                second_index_eg = {d[GEG_W-2:0], 1'b1};
-                need[PORT_OLD] = 1'b1;
-              end
-              SEW32: begin
-                index_eg = {1'b0, d[GEG_W-1:1]};
-                plan.index_half = d[0];
-              end
-              default: ;
-            endcase
-          end
-          read_preg[PORT_AUX] = inst_r.pvs1[index_eg[GEG_W-1:EG_W]];
-          read_eg[PORT_AUX] = index_eg[EG_W-1:0];
-          read_preg[PORT_OLD] = inst_r.pvs1[second_index_eg[GEG_W-1:EG_W]];
-          read_eg[PORT_OLD] = second_index_eg[EG_W-1:0];
-          dest_nxt = dest_r;
-          sweep_nxt = sweep_r + 1'b1;
-
-          // the last sweep also writes, except where the second index eg takes the old-value port
-          if (sweep_r == inst_r.sweep_egs - 1'b1 &&
-              !(inst_r.op == PERM_RGATHEREI16 && inst_r.sew == SEW8)) begin
-            plan.write = 1'b1;
-            plan.last = dest_r == inst_r.dest_egs - 1'b1;
-            need[PORT_OLD] = inst_r.rd_vd;
-            need[PORT_V0] = !inst_r.vm;
-            read_preg[PORT_OLD] = inst_r.pvd_old[d[GEG_W-1:EG_W]];
-            read_eg[PORT_OLD] = d[EG_W-1:0];
-            dest_nxt = dest_r + 1'b1;
-            sweep_nxt = '0;
-          end
-        end else begin
-          plan.kind = KIND_GWRITE;
-          sweep_nxt = '0;
-        end
-      end
-    endcase
-  end
+  scp_perm_plan u_plan (
+      .i_inst        (inst_r),
+      .i_scalar_index(scalar_index_r),
+      .i_phase       (phase_r),
+      .i_dest        (dest_r),
+      .i_sweep       (sweep_r),
+      .o_step        (plan),
+      .o_need        (need),
+      .o_preg        (read_preg),
+      .o_eg          (read_eg),
+      .o_phase       (phase_nxt),
+      .o_dest        (dest_nxt),
+      .o_sweep       (sweep_nxt)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

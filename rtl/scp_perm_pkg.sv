@@ -96,6 +96,24 @@ package scp_perm_pkg;
     logic [MAX_GRP-1:0][PREG_W-1:0] pvd;
   } perm_step_t;
 
+  typedef logic signed [GEG_W+1:0] eg_offset_t;
+
+  function automatic logic is_reduction(perm_op_e op);
+    return op inside {[PERM_REDSUM : PERM_WREDSUM]};
+  endfunction
+
+  function automatic logic is_slide(perm_op_e op);
+    return op inside {PERM_SLIDEUP, PERM_SLIDEDOWN, PERM_SLIDE1UP, PERM_SLIDE1DOWN};
+  endfunction
+
+  function automatic logic is_slide1(perm_op_e op);
+    return op inside {PERM_SLIDE1UP, PERM_SLIDE1DOWN};
+  endfunction
+
+  function automatic logic is_up(perm_op_e op);
+    return op inside {PERM_SLIDEUP, PERM_SLIDE1UP};
+  endfunction
+
   // element width in bytes, as a shift
   function automatic logic [1:0] byte_log2(sew_e sew);
     case (sew)

@@ -26,6 +26,7 @@ rtl/scp_mask_elem.sv
 rtl/scp_perm.sv
 rtl/scp_perm_exec.sv
 rtl/scp_perm_fetch.sv
+rtl/scp_perm_plan.sv
 rtl/scp_perm_reduce.sv
 rtl/scp_perm_wbuf.sv
 rtl/scp_seq.sv
