@@ -370,7 +370,6 @@ The count of ``vcpop.m`` and ``viota.m`` and the found flag of ``vfirst.m`` and 
 instructions run across steps in registers of the compute stage, cleared by the first step of each
 instruction. A step adds the population count of its active bits, or for ``viota.m`` the prefix counts of
 its E mask bits, to the running count. ``vmsbf.m``, ``vmsif.m`` and ``vmsof.m`` find the first set bit of
-an EG with a prefix OR. ``vcpop.m`` and ``vfirst.m`` report their result through ``st`` in the
-cycle after their last step, taken from the running registers so that the population count stays off the
-report path, and ``done`` from the write buffer. ``rdone`` and kills are handled
+an EG with a prefix OR. ``vcpop.m`` and ``vfirst.m`` report their result through ``st`` with
+``st_data`` from the last step, and then ``done`` from the write buffer. ``rdone`` and kills are handled
 as in the permutation unit.

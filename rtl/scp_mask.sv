@@ -495,26 +495,9 @@ module scp_mask
       .o_done_tag  (wb_done_tag)
   );
 
-  // reports; the scalar result leaves a cycle after the last step, from the running registers, to
-  // keep the population count off the report path
+  // reports
   unit_rpt_t rpt_nxt;
   unit_rpt_t rpt_r;
-  logic result_pending_r;
-  logic result_first_r;
-  tag_t result_tag_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      result_pending_r <= 1'b0;
-    end else begin
-      result_pending_r <= pop && step.last && is_scalar(step.op);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    result_first_r <= step.op == MASK_FIRST;
-    result_tag_r   <= head_tag;
-  end
 
   always_comb begin
     rpt_nxt = '0;
@@ -526,13 +509,13 @@ module scp_mask
       rpt_nxt.done_valid = 1'b1;
       rpt_nxt.done_tag   = wb_done_tag;
     end
-    if (result_pending_r && !killed(result_tag_r)) begin
+    if (pop && step.last && is_scalar(step.op)) begin
       rpt_nxt.st_valid = 1'b1;
-      rpt_nxt.st_tag   = result_tag_r;
-      if (result_first_r) begin
-        rpt_nxt.st_data = seen_r ? XLEN'(first_index_r) : '1;
+      rpt_nxt.st_tag   = head_tag;
+      if (step.op == MASK_CPOP) begin
+        rpt_nxt.st_data = XLEN'(count_nxt);
       end else begin
-        rpt_nxt.st_data = XLEN'(count_r);
+        rpt_nxt.st_data = seen_nxt ? XLEN'(first_index_nxt) : '1;
       end
     end
   end
