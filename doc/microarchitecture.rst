@@ -622,8 +622,8 @@ registered read requests. The operand queue is 33% of the unit's area and the ei
 Permutation unit
 ----------------
 
-``scp_perm`` takes one instruction at a time from its dispatch port. A step planner turns the
-instruction into steps, one per cycle. A step names up to four EG reads and at most one destination EG,
+``scp_perm`` takes one instruction at a time from its dispatch port. A step planner
+(``scp_perm_plan``) turns the instruction into steps, one per cycle. A step names up to four EG reads and at most one destination EG,
 and waits in a four-entry fetch queue (``scp_perm_fetch``) until its reads have returned. Each read port
 sends one request per cycle from a register, for the oldest step that still needs that port. A request
 waits in the register-file arbiter until its EG is ready, so the unit never captures from the write bus.
@@ -719,7 +719,8 @@ EG, so its element stays zero. ``vrgather.vx`` and ``vrgather.vi`` read only the
 selected element, or none when the index is out of range. No step searches for an index.
 
 A ``vcompress.vm`` step packs the selected elements of one source EG to the bottom of an EG and counts
-them. The merge stage appends them to a carry register, and whenever the carry reaches a full EG that EG
+them. Each selected element moves down by the number of unselected elements below it, in five shift
+stages that take one bit of that distance each, lowest bit first, so no two elements ever meet. The merge stage appends them to a carry register, and whenever the carry reaches a full EG that EG
 is written. Once the last source step has passed the merge stage, the planner resumes at the first
 destination EG that has not been written and writes the partly filled EG and the tail.
 
