@@ -63,6 +63,7 @@ module scp_lsu
   localparam int unsigned BYTE_W = VL_W + 2;
   localparam int unsigned POS_W = GEG_W + 1;
   localparam int unsigned GRAN_W = AXI_ADDR_W - 5;
+  localparam int unsigned STRIDE_W = AXI_ADDR_W + VL_W + 2;
 
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [PTR_W-1:0] ptr_t;
@@ -93,6 +94,15 @@ module scp_lsu
     logic                           trap;
     vlen_t                          cut;
     logic                           empty;
+    logic                           elem;
+    logic                           indexed;
+    logic                           fast;
+    logic                           defer;
+    logic [2:0]                     nf;
+    logic [1:0]                     rlog;
+    logic [1:0]                     ishift;
+    logic [AXI_ADDR_W-1:0]          stride;
+    logic [MAX_GRP-1:0][PREG_W-1:0] pvs2;
   } entry_t;
 
   // derived fields seen by one pipeline
@@ -118,6 +128,8 @@ module scp_lsu
   logic   [DEPTH-1:0] b_done_r;
   logic   [DEPTH-1:0] st_go_r;
   logic   [DEPTH-1:0] responded_r;
+  logic   [DEPTH-1:0] rdone_sent_r;
+  logic   [DEPTH-1:0] done_sent_r;
 
   ptr_t               head_r;
   ptr_t               tail_r;
@@ -189,6 +201,36 @@ module scp_lsu
   end
 
 
+  // unit-stride paths, muxed with the element engine at the ports
+  vrf_rreq_t [NRP-1:0] unit_rreq;
+  logic [NRP-1:0] unit_rgnt;
+  logic [NRP-1:0] unit_rvalid;
+  logic rob_arvalid;
+  logic rob_arready;
+  logic [AXI_ID_W-1:0] rob_arid;
+  logic [AXI_ADDR_W-1:0] rob_araddr;
+  logic [7:0] rob_arlen;
+  logic [2:0] rob_arsize;
+  logic [1:0] rob_arburst;
+  logic rob_rvalid;
+  logic rob_rready;
+  logic st_awvalid;
+  logic st_awready;
+  logic [AXI_ID_W-1:0] st_awid;
+  logic [AXI_ADDR_W-1:0] st_awaddr;
+  logic [7:0] st_awlen;
+  logic [2:0] st_awsize;
+  logic [1:0] st_awburst;
+  logic st_wvalid;
+  logic st_wready;
+  logic [AXI_DATA_W-1:0] st_wdata;
+  logic [AXI_STRB_W-1:0] st_wstrb;
+  logic st_wlast;
+  logic st_bvalid;
+  logic st_bready;
+  vrf_wr_t drain_wreq;
+  logic drain_wgnt;
+
   // ordering against older accesses
   logic ar_blocked;
   logic st_blocked;
@@ -207,18 +249,18 @@ module scp_lsu
       meets_ar[j] = ranges_meet(
         entry_r[j].lo,
         entry_r[j].last,
-        entry_r[j].wrap,
+        entry_r[j].wrap || entry_r[j].elem,
         ar_view.e.lo,
         ar_view.e.last,
-        ar_view.e.wrap
+        ar_view.e.wrap || ar_view.e.elem
       );
       meets_st[j] = ranges_meet(
         entry_r[j].lo,
         entry_r[j].last,
-        entry_r[j].wrap,
+        entry_r[j].wrap || entry_r[j].elem,
         st_view.e.lo,
         st_view.e.last,
-        st_view.e.wrap
+        st_view.e.wrap || st_view.e.elem
       );
       store_open[j] = entry_r[j].store && !b_done_r[j] && !entry_r[j].empty;
       load_open[j] = !entry_r[j].store && !ld_done_r[j] && !entry_r[j].empty;
@@ -248,6 +290,7 @@ module scp_lsu
   vlen_t res_cut;
   logic [AXI_ADDR_W-1:0] res_last;
   logic res_empty;
+  logic res_defer;
   logic chk_idle;
   logic st_valid;
   tag_t st_tag;
@@ -281,6 +324,8 @@ module scp_lsu
       .i_lo         (chk_view.e.lo),
       .i_last       (chk_view.e.last),
       .i_wrap       (chk_view.e.wrap),
+      .i_elem       (chk_view.e.elem),
+      .i_fast       (chk_view.e.fast),
       .i_regions    (i_regions),
       .i_kill       (i_kill),
       .o_advance    (chk_advance),
@@ -299,6 +344,7 @@ module scp_lsu
       .o_res_cut    (res_cut),
       .o_res_last   (res_last),
       .o_res_empty  (res_empty),
+      .o_res_defer  (res_defer),
       .o_st_valid   (st_valid),
       .o_st_tag     (st_tag),
       .o_st_trap    (st_trap),
@@ -323,7 +369,7 @@ module scp_lsu
   logic rob_idle;
 
   assign ar_take = ar_view.present && ar_view.checked && !ar_view.e.store && !ar_view.e.empty &&
-      !ar_blocked;
+      !ar_view.e.elem && !ar_blocked;
 
   scp_lsu_rob u_rob (
       .i_clk        (i_clk),
@@ -333,15 +379,15 @@ module scp_lsu
       .i_ar_first   (ar_view.beat_first),
       .i_ar_last    (ar_view.beat_last),
       .o_ar_next    (ar_next),
-      .o_axi_arvalid(o_axi_arvalid),
-      .i_axi_arready(i_axi_arready),
-      .o_axi_arid   (o_axi_arid),
-      .o_axi_araddr (o_axi_araddr),
-      .o_axi_arlen  (o_axi_arlen),
-      .o_axi_arsize (o_axi_arsize),
-      .o_axi_arburst(o_axi_arburst),
-      .i_axi_rvalid (i_axi_rvalid),
-      .o_axi_rready (o_axi_rready),
+      .o_axi_arvalid(rob_arvalid),
+      .i_axi_arready(rob_arready),
+      .o_axi_arid   (rob_arid),
+      .o_axi_araddr (rob_araddr),
+      .o_axi_arlen  (rob_arlen),
+      .o_axi_arsize (rob_arsize),
+      .o_axi_arburst(rob_arburst),
+      .i_axi_rvalid (rob_rvalid),
+      .o_axi_rready (rob_rready),
       .i_axi_rid    (i_axi_rid),
       .i_axi_rdata  (i_axi_rdata),
       .i_axi_rresp  (i_axi_rresp),
@@ -356,6 +402,8 @@ module scp_lsu
       .o_rerr_addr  (rerr_addr),
       .o_idle       (rob_idle)
   );
+
+  logic fe_next;
 
   // register-file reads, one queue per port
   logic old_push;
@@ -394,6 +442,14 @@ module scp_lsu
   logic sv_pop;
   logic sv_owner_unused;
   logic sv_empty;
+  logic old_last_valid;
+  idx_t old_last_idx;
+  logic v0_last_valid;
+  idx_t v0_last_idx;
+  logic sd_last_unused;
+  idx_t sd_mark_unused;
+  logic sv_last_unused;
+  idx_t sv_mark_unused;
 
   scp_lsu_fetch u_fetch_old (
       .i_clk       (i_clk),
@@ -402,19 +458,23 @@ module scp_lsu
       .o_push_ready(old_ready),
       .i_push_skip (old_skip),
       .i_push_owner(1'b0),
+      .i_push_last (fe_next),
+      .i_push_mark (fe_view.idx),
       .i_push_preg (old_preg),
       .i_push_eg   (old_eg),
       .i_push_tag  (fe_tag),
-      .o_rreq      (o_rreq[0]),
-      .i_rgnt      (i_rgnt[0]),
-      .i_rvalid    (i_rvalid[0]),
+      .o_rreq      (unit_rreq[0]),
+      .i_rgnt      (unit_rgnt[0]),
+      .i_rvalid    (unit_rvalid[0]),
       .i_rdata     (i_rdata[0]),
       .o_valid     (old_valid),
       .o_owner     (old_owner_unused),
       .o_data      (old_data),
       .i_pop       (old_pop),
       .i_kill      (i_kill),
-      .o_empty     (old_empty)
+      .o_empty     (old_empty),
+      .o_last_valid(old_last_valid),
+      .o_last_mark (old_last_idx)
   );
 
   // The check stepper shares the load mask port. It queues a read only once v0 is written,
@@ -430,19 +490,23 @@ module scp_lsu
       .o_push_ready(v0_ready),
       .i_push_skip (1'b0),
       .i_push_owner(chk_push_go),
+      .i_push_last (!chk_push_go && fe_next),
+      .i_push_mark (fe_view.idx),
       .i_push_preg (chk_push_go ? chk_push_preg : fe_view.e.pv0),
       .i_push_eg   (chk_push_go ? chk_push_eg : ld_v0_eg),
       .i_push_tag  (chk_push_go ? chk_push_tag : fe_tag),
-      .o_rreq      (o_rreq[1]),
-      .i_rgnt      (i_rgnt[1]),
-      .i_rvalid    (i_rvalid[1]),
+      .o_rreq      (unit_rreq[1]),
+      .i_rgnt      (unit_rgnt[1]),
+      .i_rvalid    (unit_rvalid[1]),
       .i_rdata     (i_rdata[1]),
       .o_valid     (v0_fetch_valid),
       .o_owner     (v0_fetch_owner),
       .o_data      (v0_fetch_data),
       .i_pop       (chk_pop || ld_v0_pop),
       .i_kill      (i_kill),
-      .o_empty     (v0_empty)
+      .o_empty     (v0_empty),
+      .o_last_valid(v0_last_valid),
+      .o_last_mark (v0_last_idx)
   );
 
   // stores enter these queues only after they have responded, so no kill applies
@@ -453,19 +517,23 @@ module scp_lsu
       .o_push_ready(sd_ready),
       .i_push_skip (sd_skip),
       .i_push_owner(1'b0),
+      .i_push_last (1'b0),
+      .i_push_mark ('0),
       .i_push_preg (sd_preg),
       .i_push_eg   (sd_eg),
       .i_push_tag  (st_view.e.tag),
-      .o_rreq      (o_rreq[2]),
-      .i_rgnt      (i_rgnt[2]),
-      .i_rvalid    (i_rvalid[2]),
+      .o_rreq      (unit_rreq[2]),
+      .i_rgnt      (unit_rgnt[2]),
+      .i_rvalid    (unit_rvalid[2]),
       .i_rdata     (i_rdata[2]),
       .o_valid     (sd_valid),
       .o_owner     (sd_owner_unused),
       .o_data      (sd_data),
       .i_pop       (sd_pop),
       .i_kill      ('0),
-      .o_empty     (sd_empty)
+      .o_empty     (sd_empty),
+      .o_last_valid(sd_last_unused),
+      .o_last_mark (sd_mark_unused)
   );
 
   scp_lsu_fetch u_fetch_mask (
@@ -475,24 +543,27 @@ module scp_lsu
       .o_push_ready(sv_ready),
       .i_push_skip (1'b0),
       .i_push_owner(1'b0),
+      .i_push_last (1'b0),
+      .i_push_mark ('0),
       .i_push_preg (sv_preg),
       .i_push_eg   (sv_eg),
       .i_push_tag  (st_view.e.tag),
-      .o_rreq      (o_rreq[3]),
-      .i_rgnt      (i_rgnt[3]),
-      .i_rvalid    (i_rvalid[3]),
+      .o_rreq      (unit_rreq[3]),
+      .i_rgnt      (unit_rgnt[3]),
+      .i_rvalid    (unit_rvalid[3]),
       .i_rdata     (i_rdata[3]),
       .o_valid     (sv_valid),
       .o_owner     (sv_owner_unused),
       .o_data      (sv_data),
       .i_pop       (sv_pop),
       .i_kill      ('0),
-      .o_empty     (sv_empty)
+      .o_empty     (sv_empty),
+      .o_last_valid(sv_last_unused),
+      .o_last_mark (sv_mark_unused)
   );
 
   // load drain
   logic fe_take;
-  logic fe_next;
   logic dr_take;
   logic dr_next;
   logic ld_done_valid;
@@ -500,8 +571,8 @@ module scp_lsu
   idx_t ld_done_idx;
   logic drain_idle;
 
-  assign fe_take = fe_view.present && fe_view.checked && !fe_view.e.store;
-  assign dr_take = dr_view.present && dr_view.checked && !dr_view.e.store;
+  assign fe_take = fe_view.present && fe_view.checked && !fe_view.e.store && !fe_view.e.elem;
+  assign dr_take = dr_view.present && dr_view.checked && !dr_view.e.store && !dr_view.e.elem;
 
   scp_lsu_drain #(
       .IDX_W(IDX_W)
@@ -515,6 +586,9 @@ module scp_lsu
 
       .i_fe_eew      (fe_view.e.eew),
       .i_fe_vm       (fe_view.e.vm),
+      .i_fe_vma      (fe_view.e.vma),
+      .i_fe_vta      (fe_view.e.vta || fe_view.e.mask_layout),
+      .i_fe_trap     (fe_view.e.trap),
       .i_fe_egs      (fe_view.e.egs),
       .i_fe_new_lo   (fe_view.byte_lo),
       .i_fe_new_hi   (fe_view.byte_hi),
@@ -557,8 +631,8 @@ module scp_lsu
       .o_rob_beat    (rob_beat),
       .i_rob_ready   (rob_ready),
       .i_rob_data    (rob_data),
-      .o_wreq        (o_wreq),
-      .i_wgnt        (i_wgnt),
+      .o_wreq        (drain_wreq),
+      .i_wgnt        (drain_wgnt),
       .o_done_valid  (ld_done_valid),
       .o_done_tag    (ld_done_tag),
       .o_done_idx    (ld_done_idx),
@@ -583,7 +657,7 @@ module scp_lsu
 
   // a store killed in the cycle it would start never starts
   assign st_kill_now = i_kill.valid && tag_older(i_kill.tag, st_view.e.tag);
-  assign st_take = st_view.present && st_view.checked && st_view.e.store &&
+  assign st_take = st_view.present && st_view.checked && st_view.e.store && !st_view.e.elem &&
       (st_go_r[st_view.idx] || (st_commit_ok && !st_blocked && !st_kill_now));
 
   assign st_rd_first = pos_t'(st_view.byte_lo >> 5);
@@ -638,23 +712,217 @@ module scp_lsu
       .o_berr_resp  (berr_resp),
       .o_berr_addr  (berr_addr),
       .o_idle       (st_idle),
-      .o_axi_awvalid(o_axi_awvalid),
-      .i_axi_awready(i_axi_awready),
-      .o_axi_awid   (o_axi_awid),
-      .o_axi_awaddr (o_axi_awaddr),
-      .o_axi_awlen  (o_axi_awlen),
-      .o_axi_awsize (o_axi_awsize),
-      .o_axi_awburst(o_axi_awburst),
-      .o_axi_wvalid (o_axi_wvalid),
-      .i_axi_wready (i_axi_wready),
-      .o_axi_wdata  (o_axi_wdata),
-      .o_axi_wstrb  (o_axi_wstrb),
-      .o_axi_wlast  (o_axi_wlast),
-      .i_axi_bvalid (i_axi_bvalid),
-      .o_axi_bready (o_axi_bready),
+      .o_axi_awvalid(st_awvalid),
+      .i_axi_awready(st_awready),
+      .o_axi_awid   (st_awid),
+      .o_axi_awaddr (st_awaddr),
+      .o_axi_awlen  (st_awlen),
+      .o_axi_awsize (st_awsize),
+      .o_axi_awburst(st_awburst),
+      .o_axi_wvalid (st_wvalid),
+      .i_axi_wready (st_wready),
+      .o_axi_wdata  (st_wdata),
+      .o_axi_wstrb  (st_wstrb),
+      .o_axi_wlast  (st_wlast),
+      .i_axi_bvalid (st_bvalid),
+      .o_axi_bready (st_bready),
       .i_axi_bid    (i_axi_bid),
       .i_axi_bresp  (i_axi_bresp)
   );
+
+  // element engine, run on the entry at the head once everything older has finished
+  idx_t head_idx;
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t head_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic el_start;
+  logic el_busy;
+  logic el_own_old;
+  logic el_own_st;
+  logic el_store_r;
+  logic el_chk_valid;
+  logic el_chk_ready;
+  logic el_chk_fault;
+  logic el_chk_trap;
+  logic [CAUSE_W-1:0] el_chk_cause;
+  vlen_t el_chk_elem;
+  logic [XLEN-1:0] el_chk_data;
+  logic el_go;
+  logic el_rd_done;
+  logic el_issued;
+  logic el_bdone;
+  logic el_ld_done;
+  logic [DEPTH-1:0] el_started_r;
+  vrf_rreq_t el_old_rreq;
+  vrf_rreq_t el_a_rreq;
+  vrf_rreq_t el_b_rreq;
+  vrf_wr_t el_wreq;
+  logic el_arvalid;
+  logic [AXI_ID_W-1:0] el_arid;
+  logic [AXI_ADDR_W-1:0] el_araddr;
+  logic [2:0] el_arsize;
+  logic el_rready;
+  logic el_awvalid;
+  logic [AXI_ADDR_W-1:0] el_awaddr;
+  logic [2:0] el_awsize;
+  logic el_wvalid;
+  logic [AXI_DATA_W-1:0] el_wdata;
+  logic [AXI_STRB_W-1:0] el_wstrb;
+  logic el_bready;
+  logic el_rerr_valid;
+  logic [1:0] el_rerr_resp;
+  logic [AXI_ADDR_W-1:0] el_rerr_addr;
+  logic el_berr_valid;
+  logic [1:0] el_berr_resp;
+  logic [AXI_ADDR_W-1:0] el_berr_addr;
+
+  assign head_idx = idx_t'(head_r);
+  assign head_entry = entry_r[head_idx];
+  assign el_start = count != '0 && head_entry.elem && checked_r[head_idx] &&
+      !entry_killed[head_idx] && !el_started_r[head_idx] && !el_busy && sd_empty && sv_empty &&
+      (head_entry.store ? st_idle : (rob_idle && drain_idle && old_empty));
+  assign el_chk_ready = !st_valid;
+
+  scp_lsu_elem u_elem (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_kill       (i_kill),
+      .i_start      (el_start),
+      .i_tag        (head_entry.tag),
+      .i_store      (head_entry.store),
+      .i_ff         (head_entry.ff),
+      .i_indexed    (head_entry.indexed),
+      .i_defer      (head_entry.defer),
+      .i_dshift     (head_entry.wshift),
+      .i_ishift     (head_entry.ishift),
+      .i_nf         (head_entry.nf),
+      .i_rlog       (head_entry.rlog),
+      .i_base       (head_entry.base),
+      .i_stride     (head_entry.stride),
+      .i_vstart     (head_entry.vstart),
+      .i_evl        (head_entry.evl),
+      .i_vm         (head_entry.vm),
+      .i_vta        (head_entry.vta),
+      .i_vma        (head_entry.vma),
+      .i_pvd        (head_entry.pvd),
+      .i_pvd_old    (head_entry.pvd_old),
+      .i_pvs2       (head_entry.pvs2),
+      .i_pv0        (head_entry.pv0),
+      .i_commit_ok  (!tag_older(i_cmt_tag, head_entry.tag)),
+      .i_regions    (i_regions),
+      .o_busy       (el_busy),
+      .o_chk_valid  (el_chk_valid),
+      .i_chk_ready  (el_chk_ready),
+      .o_chk_fault  (el_chk_fault),
+      .o_chk_trap   (el_chk_trap),
+      .o_chk_cause  (el_chk_cause),
+      .o_chk_elem   (el_chk_elem),
+      .o_chk_data   (el_chk_data),
+      .o_go         (el_go),
+      .o_rd_done    (el_rd_done),
+      .o_issued     (el_issued),
+      .o_bdone      (el_bdone),
+      .o_ld_done    (el_ld_done),
+      .o_old_rreq   (el_old_rreq),
+      .i_old_rgnt   (el_own_old && i_rgnt[0]),
+      .i_old_rvalid (el_own_old && i_rvalid[0]),
+      .i_old_rdata  (i_rdata[0]),
+      .o_a_rreq     (el_a_rreq),
+      .i_a_rgnt     (el_busy && i_rgnt[2]),
+      .i_a_rvalid   (el_busy && i_rvalid[2]),
+      .i_a_rdata    (i_rdata[2]),
+      .o_b_rreq     (el_b_rreq),
+      .i_b_rgnt     (el_busy && i_rgnt[3]),
+      .i_b_rvalid   (el_busy && i_rvalid[3]),
+      .i_b_rdata    (i_rdata[3]),
+      .o_wreq       (el_wreq),
+      .i_wgnt       (el_own_old && i_wgnt),
+      .o_axi_arvalid(el_arvalid),
+      .i_axi_arready(el_own_old && i_axi_arready),
+      .o_axi_arid   (el_arid),
+      .o_axi_araddr (el_araddr),
+      .o_axi_arsize (el_arsize),
+      .i_axi_rvalid (i_axi_rvalid && el_own_old),
+      .o_axi_rready (el_rready),
+      .i_axi_rid    (i_axi_rid),
+      .i_axi_rdata  (i_axi_rdata),
+      .i_axi_rresp  (i_axi_rresp),
+      .o_axi_awvalid(el_awvalid),
+      .i_axi_awready(el_own_st && i_axi_awready),
+      .o_axi_awaddr (el_awaddr),
+      .o_axi_awsize (el_awsize),
+      .o_axi_wvalid (el_wvalid),
+      .i_axi_wready (el_own_st && i_axi_wready),
+      .o_axi_wdata  (el_wdata),
+      .o_axi_wstrb  (el_wstrb),
+      .i_axi_bvalid (i_axi_bvalid && el_own_st),
+      .o_axi_bready (el_bready),
+      .i_axi_bresp  (i_axi_bresp),
+      .o_rerr_valid (el_rerr_valid),
+      .o_rerr_resp  (el_rerr_resp),
+      .o_rerr_addr  (el_rerr_addr),
+      .o_berr_valid (el_berr_valid),
+      .o_berr_resp  (el_berr_resp),
+      .o_berr_addr  (el_berr_addr)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      el_store_r <= 1'b0;
+    end else if (el_start) begin
+      el_store_r <= head_entry.store;
+    end
+  end
+
+  assign el_own_old = el_busy && !el_store_r;
+  assign el_own_st  = el_busy && el_store_r;
+
+  // ports: the engine takes the old-value, data and store mask ports while it runs
+  always_comb begin
+    o_rreq = unit_rreq;
+    unit_rgnt = i_rgnt;
+    unit_rvalid = i_rvalid;
+    if (el_own_old) begin
+      o_rreq[0] = el_old_rreq;
+      unit_rgnt[0] = 1'b0;
+      unit_rvalid[0] = 1'b0;
+    end
+    if (el_busy) begin
+      o_rreq[2] = el_a_rreq;
+      o_rreq[3] = el_b_rreq;
+      unit_rgnt[3:2] = '0;
+      unit_rvalid[3:2] = '0;
+    end
+  end
+
+  assign o_wreq = el_own_old ? el_wreq : drain_wreq;
+  assign drain_wgnt = !el_own_old && i_wgnt;
+
+  // axi channels
+  assign o_axi_arvalid = el_own_old ? el_arvalid : rob_arvalid;
+  assign o_axi_arid = el_own_old ? el_arid : rob_arid;
+  assign o_axi_araddr = el_own_old ? el_araddr : rob_araddr;
+  assign o_axi_arlen = el_own_old ? 8'd0 : rob_arlen;
+  assign o_axi_arsize = el_own_old ? el_arsize : rob_arsize;
+  assign o_axi_arburst = rob_arburst;
+  assign rob_arready = !el_own_old && i_axi_arready;
+  assign rob_rvalid = !el_own_old && i_axi_rvalid;
+  assign o_axi_rready = el_own_old ? el_rready : rob_rready;
+
+  assign o_axi_awvalid = el_own_st ? el_awvalid : st_awvalid;
+  assign o_axi_awid = st_awid;
+  assign o_axi_awaddr = el_own_st ? el_awaddr : st_awaddr;
+  assign o_axi_awlen = el_own_st ? 8'd0 : st_awlen;
+  assign o_axi_awsize = el_own_st ? el_awsize : st_awsize;
+  assign o_axi_awburst = st_awburst;
+  assign st_awready = !el_own_st && i_axi_awready;
+  assign o_axi_wvalid = el_own_st ? el_wvalid : st_wvalid;
+  assign o_axi_wdata = el_own_st ? el_wdata : st_wdata;
+  assign o_axi_wstrb = el_own_st ? el_wstrb : st_wstrb;
+  assign o_axi_wlast = el_own_st ? 1'b1 : st_wlast;
+  assign st_wready = !el_own_st && i_axi_wready;
+  assign st_bvalid = !el_own_st && i_axi_bvalid;
+  assign o_axi_bready = el_own_st ? el_bready : st_bready;
 
   // pointer moves: each pipeline passes over entries of the other kind
   logic head_retire;
@@ -667,14 +935,20 @@ module scp_lsu
 
 
   assign head_retire = count != '0 && checked_r[idx_t'(head_r)] &&
-      !entry_killed[idx_t'(head_r)] && (entry_r[idx_t'(head_r)].store ?
+      !entry_killed[idx_t'(head_r)] && rdone_sent_r[idx_t'(head_r)] &&
+      done_sent_r[idx_t'(head_r)] && (entry_r[idx_t'(head_r)].store ?
       (st_done_r[idx_t'(head_r)] && b_done_r[idx_t'(head_r)]) : ld_done_r[idx_t'(head_r)]);
   assign chk_move = chk_advance;
-  assign ar_move = ar_view.present && ar_view.checked &&
-      (ar_view.e.store || ar_view.e.empty || ar_next);
-  assign fe_move = fe_view.present && fe_view.checked && (fe_view.e.store || fe_next);
-  assign dr_move = dr_view.present && dr_view.checked && (dr_view.e.store || dr_next);
-  assign st_move = st_view.present && st_view.checked && (!st_view.e.store || st_next);
+  assign ar_move = ar_view.present && ar_view.checked && (ar_view.e.elem ?
+      (ar_view.e.store || ld_done_r[ar_view.idx]) :
+      (ar_view.e.store || ar_view.e.empty || ar_next));
+  assign fe_move = fe_view.present && fe_view.checked && (fe_view.e.elem ?
+      (fe_view.e.store || ld_done_r[fe_view.idx]) : (fe_view.e.store || fe_next));
+  assign dr_move = dr_view.present && dr_view.checked && (dr_view.e.elem ?
+      (dr_view.e.store || ld_done_r[dr_view.idx]) : (dr_view.e.store || dr_next));
+  assign st_move = st_view.present && st_view.checked && (st_view.e.elem ?
+      (!st_view.e.store || (st_done_r[st_view.idx] && b_done_r[st_view.idx])) :
+      (!st_view.e.store || st_next));
 
   function automatic ptr_t clamp(ptr_t ptr, logic move, ptr_t head, ptr_t kept, logic kill);
     ptr_t moved;
@@ -690,6 +964,15 @@ module scp_lsu
   logic disp_take;
   idx_t disp_idx;
   logic [AXI_ADDR_W:0] disp_end;
+  logic signed [3:0] disp_emul;
+  logic [AXI_ADDR_W-1:0] disp_field_bytes;
+  logic signed [STRIDE_W-1:0] disp_first_off;
+  logic signed [STRIDE_W-1:0] disp_last_off;
+  logic signed [STRIDE_W-1:0] disp_first_addr;
+  logic signed [STRIDE_W-1:0] disp_last_addr;
+  logic signed [STRIDE_W-1:0] disp_low;
+  logic signed [STRIDE_W-1:0] disp_high;
+  logic disp_aligned;
 
   assign o_disp_ready = count != ptr_t'(DEPTH) && i_rst_n;
   assign disp_take = i_disp_valid && o_disp_ready;
@@ -725,6 +1008,43 @@ module scp_lsu
     disp_entry.wrap = disp_end[AXI_ADDR_W];
     disp_entry.cut = i_disp_uop.u.evl;
     disp_entry.empty = i_disp_uop.u.vstart >= i_disp_uop.u.evl;
+
+    // strided, indexed and segment accesses go element by element
+    disp_entry.indexed = i_disp_uop.u.lsu_mode == LSU_INDEXED_U ||
+        i_disp_uop.u.lsu_mode == LSU_INDEXED_O;
+    disp_entry.nf = i_disp_uop.u.nf;
+    disp_entry.elem = disp_entry.indexed || i_disp_uop.u.lsu_mode == LSU_STRIDED ||
+        ((i_disp_uop.u.lsu_mode == LSU_UNIT || i_disp_uop.u.lsu_mode == LSU_FF) &&
+         i_disp_uop.u.nf != '0);
+    case (i_disp_uop.u.eew_vs2)
+      SEW8: disp_entry.ishift = 2'd0;
+      SEW16: disp_entry.ishift = 2'd1;
+      default: disp_entry.ishift = 2'd2;
+    endcase
+    disp_emul = $signed({i_disp_uop.u.vtype.vlmul[2], i_disp_uop.u.vtype.vlmul}) +
+        $signed({2'b00, disp_entry.wshift}) - $signed({1'b0, i_disp_uop.u.vtype.vsew});
+    disp_entry.rlog = (disp_emul > 4'sd0) ? 2'(disp_emul) : 2'd0;
+    disp_field_bytes = AXI_ADDR_W'({1'b0, i_disp_uop.u.nf} + 4'd1) << disp_entry.wshift;
+    disp_entry.stride = (i_disp_uop.u.lsu_mode == LSU_STRIDED) ? i_disp_uop.u.opb : disp_field_bytes;
+
+    // bounding range of a strided or segment access, checked whole when every element is aligned
+    disp_first_off = $signed({1'b0, i_disp_uop.u.vstart}) * $signed(disp_entry.stride);
+    disp_last_off = $signed({1'b0, i_disp_uop.u.evl - 1'b1}) * $signed(disp_entry.stride);
+    disp_first_addr = $signed(STRIDE_W'(i_disp_uop.u.scalar)) + disp_first_off;
+    disp_last_addr = $signed(STRIDE_W'(i_disp_uop.u.scalar)) + disp_last_off;
+    disp_low = (disp_first_addr < disp_last_addr) ? disp_first_addr : disp_last_addr;
+    disp_high = ((disp_first_addr < disp_last_addr) ? disp_last_addr : disp_first_addr) +
+        $signed(STRIDE_W'(disp_field_bytes)) - $signed(STRIDE_W'(1));
+    disp_aligned = ((i_disp_uop.u.scalar | disp_entry.stride) &
+        ((AXI_ADDR_W'(1) << disp_entry.wshift) - 1'b1)) == '0;
+    disp_entry.fast = !disp_entry.indexed && disp_aligned &&
+        disp_low[STRIDE_W-1:AXI_ADDR_W] == '0 && disp_high[STRIDE_W-1:AXI_ADDR_W] == '0;
+    disp_entry.pvs2 = i_disp_uop.pvs2;
+    if (disp_entry.elem) begin
+      disp_entry.lo = disp_low[AXI_ADDR_W-1:0];
+      disp_entry.last = disp_high[AXI_ADDR_W-1:0];
+      disp_entry.wrap = !disp_entry.fast;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -737,6 +1057,7 @@ module scp_lsu
       dr_r <= '0;
       st_r <= '0;
       checked_r <= '0;
+      el_started_r <= '0;
       ld_done_r <= '0;
       st_done_r <= '0;
       b_done_r <= '0;
@@ -777,7 +1098,23 @@ module scp_lsu
       if (bdone) begin
         b_done_r[bdone_idx] <= 1'b1;
       end
+      if (el_start) begin
+        el_started_r[head_idx] <= 1'b1;
+      end
+      if (el_go) begin
+        st_go_r[head_idx] <= 1'b1;
+      end
+      if (el_issued) begin
+        st_done_r[head_idx] <= 1'b1;
+      end
+      if (el_bdone) begin
+        b_done_r[head_idx] <= 1'b1;
+      end
+      if (el_ld_done) begin
+        ld_done_r[head_idx] <= 1'b1;
+      end
       if (disp_take) begin
+        el_started_r[disp_idx] <= 1'b0;
         checked_r[disp_idx] <= 1'b0;
         ld_done_r[disp_idx] <= 1'b0;
         st_done_r[disp_idx] <= 1'b0;
@@ -795,55 +1132,143 @@ module scp_lsu
       entry_r[res_idx].cut   <= res_cut;
       entry_r[res_idx].last  <= res_last;
       entry_r[res_idx].empty <= res_empty;
+      entry_r[res_idx].defer <= res_defer;
+    end
+    if (el_chk_valid && el_chk_ready) begin
+      entry_r[head_idx].fault <= el_chk_fault;
+      entry_r[head_idx].trap  <= el_chk_trap;
+      entry_r[head_idx].cut   <= el_chk_elem;
     end
     if (disp_take) begin
       entry_r[disp_idx] <= disp_entry;
     end
   end
 
-  // reports; a store finishing with a load waits one cycle
-  // A store reports only after it has responded, so no kill applies to its reports.
-  logic rd_pend_r;
-  tag_t rd_pend_tag_r;
-  logic rd_out_r;
-  tag_t rd_out_tag_r;
-  logic ld_killed;
+  // last-read and completion reports
+  // A load whose old values and mask are never read reports its last read once its check is
+  // clear. Any other load reports when the reads of its last eg have returned.
+  logic [DEPTH-1:0] early_r;
+  logic [DEPTH-1:0] old_read_r;
+  logic [DEPTH-1:0] v0_read_r;
+  logic [DEPTH-1:0] st_read_r;
+  logic [DEPTH-1:0] el_read_r;
+  logic [DEPTH-1:0] rdone_due;
+  logic [DEPTH-1:0] done_due;
+  logic res_early;
+  logic [BYTE_W:0] res_body_end;
+  logic rdone_pick_valid;
+  idx_t rdone_pick;
+  logic done_pick_valid;
+  idx_t done_pick;
+  logic rdone_out_r;
+  tag_t rdone_out_tag_r;
+  logic done_out_r;
+  tag_t done_out_tag_r;
 
-  assign ld_killed = i_kill.valid && tag_older(i_kill.tag, ld_done_tag);
+  assign res_body_end = (BYTE_W + 1)'(res_cut) << entry_r[res_idx].wshift;
+  assign res_early = !entry_r[res_idx].elem && entry_r[res_idx].vm && entry_r[res_idx].vstart == '0 && !res_trap &&
+      (entry_r[res_idx].vta || entry_r[res_idx].mask_layout ||
+       res_body_end == (BYTE_W + 1)'({entry_r[res_idx].egs, 5'd0}));
+
+  always_comb begin
+    for (int j = 0; j < DEPTH; j++) begin
+      if (entry_r[j].store) begin
+        rdone_due[j] = st_read_r[j];
+        done_due[j]  = st_read_r[j];
+      end else begin
+        rdone_due[j] = checked_r[j] && (early_r[j] || el_read_r[j] ||
+            (old_read_r[j] && (entry_r[j].vm || v0_read_r[j])));
+        done_due[j] = ld_done_r[j];
+      end
+      rdone_due[j] = rdone_due[j] && entry_live[j] && !entry_killed[j] && !rdone_sent_r[j];
+      done_due[j]  = done_due[j] && entry_live[j] && !entry_killed[j] && !done_sent_r[j];
+    end
+  end
+
+  // oldest due report first
+  always_comb begin
+    rdone_pick_valid = 1'b0;
+    rdone_pick = '0;
+    done_pick_valid = 1'b0;
+    done_pick = '0;
+    for (int r = DEPTH - 1; r >= 0; r--) begin
+      if (rdone_due[idx_t'(head_r) + idx_t'(r)]) begin
+        rdone_pick_valid = 1'b1;
+        rdone_pick = idx_t'(head_r) + idx_t'(r);
+      end
+      if (done_due[idx_t'(head_r) + idx_t'(r)]) begin
+        done_pick_valid = 1'b1;
+        done_pick = idx_t'(head_r) + idx_t'(r);
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_pend_r <= 1'b0;
-      rd_out_r <= 1'b0;
-      rd_pend_tag_r <= '0;
-      rd_out_tag_r <= '0;
+      early_r <= '0;
+      old_read_r <= '0;
+      v0_read_r <= '0;
+      st_read_r <= '0;
+      el_read_r <= '0;
+      rdone_sent_r <= '0;
+      done_sent_r <= '0;
+      rdone_out_r <= 1'b0;
+      done_out_r <= 1'b0;
+      rdone_out_tag_r <= '0;
+      done_out_tag_r <= '0;
     end else begin
-      rd_out_r <= 1'b0;
-      if (ld_done_valid && !ld_killed) begin
-        rd_out_r <= 1'b1;
-        rd_out_tag_r <= ld_done_tag;
-        if (sd_done) begin
-          rd_pend_r <= 1'b1;
-          rd_pend_tag_r <= sd_done_tag;
+      if (res_valid && res_early) begin
+        early_r[res_idx] <= 1'b1;
+      end
+      if (old_last_valid) begin
+        old_read_r[old_last_idx] <= 1'b1;
+      end
+      if (old_push && old_skip && fe_next) begin
+        old_read_r[fe_view.idx] <= 1'b1;
+      end
+      if (v0_last_valid) begin
+        v0_read_r[v0_last_idx] <= 1'b1;
+      end
+      if (sd_done) begin
+        st_read_r[st_view.idx] <= 1'b1;
+      end
+      if (el_rd_done) begin
+        if (el_store_r) begin
+          st_read_r[head_idx] <= 1'b1;
+        end else begin
+          el_read_r[head_idx] <= 1'b1;
         end
-      end else if (rd_pend_r) begin
-        rd_out_r <= 1'b1;
-        rd_out_tag_r <= rd_pend_tag_r;
-        rd_pend_r <= sd_done;
-        rd_pend_tag_r <= sd_done_tag;
-      end else if (sd_done) begin
-        rd_out_r <= 1'b1;
-        rd_out_tag_r <= sd_done_tag;
+      end
+
+      rdone_out_r <= rdone_pick_valid;
+      done_out_r  <= done_pick_valid;
+      if (rdone_pick_valid) begin
+        rdone_sent_r[rdone_pick] <= 1'b1;
+        rdone_out_tag_r <= entry_r[rdone_pick].tag;
+      end
+      if (done_pick_valid) begin
+        done_sent_r[done_pick] <= 1'b1;
+        done_out_tag_r <= entry_r[done_pick].tag;
+      end
+
+      if (disp_take) begin
+        early_r[disp_idx] <= 1'b0;
+        old_read_r[disp_idx] <= 1'b0;
+        v0_read_r[disp_idx] <= 1'b0;
+        st_read_r[disp_idx] <= 1'b0;
+        el_read_r[disp_idx] <= 1'b0;
+        rdone_sent_r[disp_idx] <= 1'b0;
+        done_sent_r[disp_idx] <= 1'b0;
       end
     end
   end
 
   always_comb begin
     o_rpt = '0;
-    o_rpt.rdone_valid = rd_out_r;
-    o_rpt.rdone_tag = rd_out_tag_r;
-    o_rpt.done_valid = rd_out_r;
-    o_rpt.done_tag = rd_out_tag_r;
+    o_rpt.rdone_valid = rdone_out_r;
+    o_rpt.rdone_tag = rdone_out_tag_r;
+    o_rpt.done_valid = done_out_r;
+    o_rpt.done_tag = done_out_tag_r;
     o_rpt.st_valid = st_valid;
     o_rpt.st_tag = st_tag;
     o_rpt.st_trap = st_trap;
@@ -852,6 +1277,16 @@ module scp_lsu
     o_rpt.st_data = st_data;
     o_rpt.st_vl_valid = st_vl_valid;
     o_rpt.st_vl = st_vl;
+    if (!st_valid && el_chk_valid) begin
+      o_rpt.st_valid = 1'b1;
+      o_rpt.st_tag = head_entry.tag;
+      o_rpt.st_trap = el_chk_trap;
+      o_rpt.st_cause = el_chk_cause;
+      o_rpt.st_elem = el_chk_fault ? el_chk_elem : '0;
+      o_rpt.st_data = el_chk_data;
+      o_rpt.st_vl_valid = el_chk_fault && !el_chk_trap;
+      o_rpt.st_vl = el_chk_elem;
+    end
   end
 
   // bus errors, the read side first
@@ -859,10 +1294,15 @@ module scp_lsu
     if (!i_rst_n) begin
       o_buserr <= '0;
     end else begin
-      o_buserr.valid <= rerr_valid || berr_valid;
-      o_buserr.write <= !rerr_valid;
-      o_buserr.resp  <= rerr_valid ? rerr_resp : berr_resp;
-      o_buserr.addr  <= rerr_valid ? rerr_addr : berr_addr;
+      o_buserr.valid <= rerr_valid || berr_valid || el_rerr_valid || el_berr_valid;
+      o_buserr.write <= !rerr_valid && !el_rerr_valid;
+      if (rerr_valid || el_rerr_valid) begin
+        o_buserr.resp <= rerr_valid ? rerr_resp : el_rerr_resp;
+        o_buserr.addr <= rerr_valid ? rerr_addr : el_rerr_addr;
+      end else begin
+        o_buserr.resp <= berr_valid ? berr_resp : el_berr_resp;
+        o_buserr.addr <= berr_valid ? berr_addr : el_berr_addr;
+      end
     end
   end
 
@@ -872,13 +1312,14 @@ module scp_lsu
       o_idle <= 1'b1;
     end else begin
       o_idle <= count == '0 && !disp_take && rob_idle && st_idle && drain_idle && chk_idle &&
-          old_empty && v0_empty && sd_empty && sv_empty && !rd_out_r && !rd_pend_r;
+          old_empty && v0_empty && sd_empty && sv_empty && !rdone_out_r && !done_out_r && !el_busy;
     end
   end
 
 `ifndef SYNTHESIS
   logic owners_unused;
-  assign owners_unused = old_owner_unused ^ sd_owner_unused ^ sv_owner_unused;
+  assign owners_unused = old_owner_unused ^ sd_owner_unused ^ sv_owner_unused ^ sd_last_unused ^
+      sv_last_unused ^ (|sd_mark_unused) ^ (|sv_mark_unused) ^ (|ld_done_tag) ^ (|sd_done_tag);
 
   pointers_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -890,8 +1331,10 @@ module scp_lsu
     ar_r - head_r <= chk_r - head_r && fe_r - head_r <= chk_r - head_r &&
       dr_r - head_r <= chk_r - head_r && st_r - head_r <= chk_r - head_r);
 
-  report_not_lost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_pend_r && ld_done_valid |-> !sd_done);
+  load_done_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_pick_valid && !entry_r[done_pick].store |-> rdone_sent_r[done_pick] ||
+      (rdone_pick_valid && rdone_pick == done_pick));
 
   store_after_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_awvalid |-> count != '0);

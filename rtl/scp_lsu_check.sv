@@ -19,6 +19,8 @@ module scp_lsu_check
     input  logic     [AXI_ADDR_W-1:0] i_lo,
     input  logic     [AXI_ADDR_W-1:0] i_last,
     input  logic                      i_wrap,
+    input  logic                      i_elem,
+    input  logic                      i_fast,
     input  region_t  [   NREGION-1:0] i_regions,
     input  kill_t                     i_kill,
     output logic                      o_advance,
@@ -37,6 +39,7 @@ module scp_lsu_check
     output vlen_t                     o_res_cut,
     output logic     [AXI_ADDR_W-1:0] o_res_last,
     output logic                      o_res_empty,
+    output logic                      o_res_defer,
     output logic                      o_st_valid,
     output tag_t                      o_st_tag,
     output logic                      o_st_trap,
@@ -89,6 +92,7 @@ module scp_lsu_check
   logic                        finish;
   logic                        finish_fault;
   logic                        finish_misalign;
+  logic                        finish_defer;
 
   assign killed = i_kill.valid && tag_older(i_kill.tag, i_tag);
   assign elem_bytes = AXI_ADDR_W'(1) << i_wshift;
@@ -150,12 +154,17 @@ module scp_lsu_check
     finish = 1'b0;
     finish_fault = 1'b0;
     finish_misalign = 1'b0;
+    finish_defer = 1'b0;
     o_fetch_push = 1'b0;
     o_fetch_pop = 1'b0;
     case (state_r)
       CHK_IDLE: begin
         if (i_valid && !killed) begin
-          if (empty || (range_inside && aligned && !i_wrap)) begin
+          // an element access outside the fast check is checked element by element at the head
+          if (i_elem) begin
+            finish = 1'b1;
+            finish_defer = !empty && !(i_fast && range_inside);
+          end else if (empty || (range_inside && aligned && !i_wrap)) begin
             finish = 1'b1;
           end else begin
             state_nxt = CHK_STEP;
@@ -227,7 +236,7 @@ module scp_lsu_check
         mask_eg_r <= elem_r[9:8];
       end
       o_res_valid <= o_advance;
-      o_st_valid  <= o_advance;
+      o_st_valid  <= o_advance && !finish_defer;
     end
   end
 
@@ -243,6 +252,7 @@ module scp_lsu_check
       o_res_cut <= finish_fault ? fault_elem : i_evl;
       o_res_last <= finish_fault ? {fault_addr[AXI_ADDR_W-1:5], 5'd0} - 1'b1 : i_last;
       o_res_empty <= empty || (finish_fault && fault_addr[AXI_ADDR_W-1:5] == i_lo[AXI_ADDR_W-1:5]);
+      o_res_defer <= finish_defer;
       o_st_tag <= i_tag;
       o_st_trap <= finish_fault && (!i_ff || fault_elem == '0);
       o_st_cause <= i_store ? (finish_misalign ? CAUSE_ST_MISALIGN : CAUSE_ST_ACCESS) :

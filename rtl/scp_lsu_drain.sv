@@ -12,6 +12,9 @@ module scp_lsu_drain
 
     input  sew_e                               i_fe_eew,
     input  logic                               i_fe_vm,
+    input  logic                               i_fe_vma,
+    input  logic                               i_fe_vta,
+    input  logic                               i_fe_trap,
     input  logic     [    GEG_W:0]             i_fe_egs,
     input  logic     [   VL_W+1:0]             i_fe_new_lo,
     input  logic     [   VL_W+1:0]             i_fe_new_hi,
@@ -74,19 +77,21 @@ module scp_lsu_drain
   // old-value and mask fetch, one entry per destination eg
   pos_t fe_eg_r;
   logic [BYTE_W-1:0] fe_eg_lo;
-  logic fe_full_new;
+  logic fe_old_unused;
   logic fe_killed;
   logic fe_advance;
 
   assign fe_killed = i_kill.valid && tag_older(i_kill.tag, i_fe_tag);
   assign fe_eg_lo = BYTE_W'({fe_eg_r, 5'd0});
-  assign fe_full_new = i_fe_vm && fe_eg_lo >= i_fe_new_lo &&
-      fe_eg_lo + BYTE_W'(DLEN_B) <= i_fe_new_hi;
+  // Skip the old-value read wherever no element of the eg keeps its old value, so that a load
+  // reporting its last read early never reads its superseded register afterwards.
+  assign fe_old_unused = fe_eg_lo >= i_fe_new_lo && (i_fe_vm || i_fe_vma) &&
+      (fe_eg_lo + BYTE_W'(DLEN_B) <= i_fe_new_hi || (i_fe_vta && !i_fe_trap));
   assign fe_advance = i_fe_valid && !fe_killed && i_old_ready && (i_fe_vm || i_v0_ready);
   assign o_fe_next = fe_advance && fe_eg_r == i_fe_egs - 1'b1;
 
   assign o_old_push = fe_advance;
-  assign o_old_skip = fe_full_new;
+  assign o_old_skip = fe_old_unused;
   assign o_old_preg = i_fe_pvd_old[fe_eg_r[GEG_W-1:EG_W]];
   assign o_old_eg = fe_eg_r[EG_W-1:0];
   assign o_v0_push = fe_advance && !i_fe_vm;

@@ -1,7 +1,8 @@
 module scp_lsu_fetch
   import scp_pkg::*;
 #(
-    parameter int unsigned DEPTH = 4
+    parameter int unsigned DEPTH  = 4,
+    parameter int unsigned MARK_W = 3
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
@@ -9,6 +10,8 @@ module scp_lsu_fetch
     output logic                 o_push_ready,
     input  logic                 i_push_skip,
     input  logic                 i_push_owner,
+    input  logic                 i_push_last,
+    input  logic    [MARK_W-1:0] i_push_mark,
     input  preg_t                i_push_preg,
     input  logic      [EG_W-1:0] i_push_eg,
     input  tag_t                 i_push_tag,
@@ -21,7 +24,9 @@ module scp_lsu_fetch
     output eg_data_t             o_data,
     input  logic                 i_pop,
     input  kill_t                i_kill,
-    output logic                 o_empty
+    output logic                 o_empty,
+    output logic                 o_last_valid,
+    output logic    [MARK_W-1:0] o_last_mark
 );
 
   localparam int unsigned IDX_W = $clog2(DEPTH);
@@ -35,6 +40,8 @@ module scp_lsu_fetch
   logic     [DEPTH-1:0] granted_r;
   logic     [DEPTH-1:0] filled_r;
   logic     [DEPTH-1:0] owner_r;
+  logic     [DEPTH-1:0] last_r;
+  logic     [MARK_W-1:0] mark_r        [DEPTH];
   tag_t                 tag_r          [DEPTH];
   preg_t                preg_r         [DEPTH];
   logic     [ EG_W-1:0] eg_r           [DEPTH];
@@ -89,6 +96,7 @@ module scp_lsu_fetch
       granted_r <= '0;
       filled_r <= '0;
       owner_r <= '0;
+      last_r <= '0;
       head_r <= '0;
       tail_r <= '0;
       next_r <= '0;
@@ -127,6 +135,7 @@ module scp_lsu_fetch
         granted_r[tail_r] <= 1'b0;
         filled_r[tail_r] <= i_push_skip;
         owner_r[tail_r] <= i_push_owner;
+        last_r[tail_r] <= i_push_last;
         tail_r <= tail_r + 1'b1;
       end
 
@@ -140,6 +149,7 @@ module scp_lsu_fetch
       tag_r[tail_r]  <= i_push_tag;
       preg_r[tail_r] <= i_push_preg;
       eg_r[tail_r]   <= i_push_eg;
+      mark_r[tail_r] <= i_push_mark;
       if (i_push_skip) begin
         data_r[tail_r] <= '0;
       end
@@ -148,6 +158,10 @@ module scp_lsu_fetch
       data_r[inflight_idx_r] <= i_rdata;
     end
   end
+
+  // the read of an entry marked last has returned
+  assign o_last_valid = inflight_r && i_rvalid && last_r[inflight_idx_r] && !dead_r[inflight_idx_r];
+  assign o_last_mark  = mark_r[inflight_idx_r];
 
 `ifndef SYNTHESIS
   data_follows_grant :

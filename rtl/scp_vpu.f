@@ -16,6 +16,7 @@ rtl/scp_issue_vset.sv
 rtl/scp_lsu.sv
 rtl/scp_lsu_check.sv
 rtl/scp_lsu_drain.sv
+rtl/scp_lsu_elem.sv
 rtl/scp_lsu_fetch.sv
 rtl/scp_lsu_region.sv
 rtl/scp_lsu_rob.sv
