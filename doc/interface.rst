@@ -400,8 +400,7 @@ known-issues list carries them:
 * ``scp.vqdot``, ``scp.vqdotus``, ``scp.vqdotu`` and ``scp.vrq``,
 * reductions (14.1, 14.2), ``vmv.s.x``, slides, gathers and ``vcompress`` (16.1, 16.3 to 16.5),
 * mask-register logical instructions, ``vcpop.m``, ``vfirst.m``, ``vmsbf.m``, ``vmsif.m``,
-  ``vmsof.m``, ``viota.m`` and ``vid.v`` (15.1 to 15.6, 15.8, 15.9),
-* strided, indexed and segment loads and stores (7.5, 7.6, 7.8).
+  ``vmsof.m``, ``viota.m`` and ``vid.v`` (15.1 to 15.6, 15.8, 15.9).
 
 vtype and vl
 ~~~~~~~~~~~~
@@ -525,6 +524,12 @@ element width used for misalignment, region checks and tval are:
    * - Unit-stride, fault-only-first
      - vl
      - EEW of the instruction
+   * - Strided, segment (counted in segments, each of nf elements)
+     - vl
+     - EEW of the instruction
+   * - Indexed, indexed segment
+     - vl
+     - SEW (the index takes the EEW of the instruction)
    * - ``vlm.v``, ``vsm.v``
      - ceil(vl / 8)
      - 8 bits
@@ -534,6 +539,13 @@ element width used for misalignment, region checks and tval are:
    * - ``vs{n}r.v``
      - n x 128
      - 8 bits
+
+Element i of a strided access is at base + i x x[rs2], with the stride signed. Element i of an indexed
+access is at base + index[i], with the index zero-extended from its EEW. Field f of a segment is at
+f x EEW/8 above the segment's address, and segment i of a unit-stride segment access is at base + i x nf
+x EEW/8. Addresses wrap modulo 2^32, and the wrapped address is checked like any other. A segment is
+checked whole, every field in order, before any of it is accessed, so a trap leaves vstart at the
+faulting segment and no field of it loaded or stored.
 
 Whole-register loads and stores and ``vmv{n}r.v`` ignore vl and vtype and work while vill is set. Their
 elements are never inactive or tail. ``vmv{n}r.v`` counts vstart in elements of SEW (8 bits while vill
@@ -866,7 +878,10 @@ Bursts
 
 A load reads only beats that hold a byte of one of its body elements, and never a beat at or past the one
 that holds its first faulting element. Reads may include inactive elements, which are discarded, and
-loads may read before older instructions have received their responses.
+loads may read before older instructions have received their responses. A strided, indexed or segment
+load reads only active body elements below its first fault, and a segment load reads them field by
+field, so its reads are not in element order. A store of these forms writes its elements in element
+order, segment by segment.
 
 A store sends nothing on AW or W until the response of every older instruction has been decided
 (see `CSRs`_ for the term), so no older instruction can still trap. ``o_axi_wstrb``

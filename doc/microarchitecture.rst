@@ -193,9 +193,12 @@ Load-store unit
 ``scp_lsu`` keeps up to eight dispatched loads and stores in an instruction table in program order.
 Five pointers walk the table: the address check, the read-address generator, the old-value fetch, the
 load drain and the store path. Each pointer passes over entries of the other kind, so loads and stores
-proceed independently of each other except where their byte ranges meet. An entry leaves the table
-from its head once a load has written its last EG, or once a store has sent its last beat and received
-its last B response.
+proceed independently of each other except where their byte ranges meet. Unit-stride, mask,
+whole-register and fault-only-first accesses move whole 32-byte beats through these pipelines.
+Strided, indexed and segment accesses (element accesses) are run one element per cycle by the element
+engine ``scp_lsu_elem``. An entry leaves the table from its head once a load has written its last EG,
+or once a store has sent its last beat and received its last B response, and once both its reports
+have been sent.
 
 Address check
   At dispatch the unit computes the byte range of the body elements (vstart to evl). In the next cycle
@@ -218,8 +221,9 @@ Reads
 Drain
   ``scp_lsu_drain`` walks the beat positions of a load and forms each destination EG from two
   consecutive beats rotated by the base address bits [4:0]. It merges the EG with the old destination
-  value and v0 through ``scp_mask_elem`` and writes it from a four-entry write buffer. Old values are read
-  only for EGs that are not entirely new.
+  value and v0 through ``scp_mask_elem`` and writes it from a four-entry write buffer. The old value of
+  an EG is read only when one of its elements keeps its old value (prestart, masked off under ``mu``,
+  tail under ``tu``, or cut by a trap).
 Stores
   ``scp_lsu_st`` starts a store once the response of every older instruction has been decided
   (``cmt_tag``). It reads the store data and v0 EG by EG, rotates them into beats with byte strobes for
@@ -237,19 +241,63 @@ Stores
    * - ``rreq[1]``
      - v0 of loads, shared with the address check
    * - ``rreq[2]``
-     - store data EGs
+     - store data EGs, and indices of element loads
    * - ``rreq[3]``
-     - v0 of stores
+     - v0 of stores, v0 of element accesses and indices of element stores
 
-A load sends no AR until every older store whose byte range overlaps it has received its last B
-response, and a store sends nothing until every older overlapping load has written its destination. Ranges
-that wrap past the top of the address space are treated as overlapping everything. Reports of
-``rdone`` and ``done`` are given together, after the last EG write of a load or the last data read of a
-store.
+Element accesses
+~~~~~~~~~~~~~~~~
+
+The bounding range of a strided or unit-stride segment access runs from the lower to the higher of
+base + vstart x stride and base + (evl - 1) x stride, plus the segment size less one. It is computed at
+dispatch with two 11 x 32 multiplies. The address check clears the access in one step only when this
+range lies inside one permitting region, does not wrap, and base and stride are both multiples of the
+element size. Every other element access, and every indexed access, is checked element by element by
+the engine and reports its ``st`` from there.
+
+The engine runs an element access only at the head of the table, once the unit-stride paths it shares
+have drained: the reorder buffer, the drain and the old-value queue for a load, the store path for a
+store. While it runs it owns the AXI read channels and ``rreq[0]`` and the write port (loads), or the
+AXI write channels (stores), and ``rreq[2]`` and ``rreq[3]`` in both cases. The pointers of the load
+pipelines stop at an element load until it has written its last EG, and the store pointer stops at an
+element store until its last B response. For ordering, an element access is treated as covering all
+memory.
+
+An access goes through up to three phases:
+
+#. The mask. For a masked access the v0 EGs up to evl are read into the engine (at most four).
+#. The element check, for an access that the address check did not clear. Segments are walked in order
+   from vstart, every field of an active segment in turn, and the address of each is tested for
+   alignment and against the regions. The first fault ends the walk, and the segment number becomes the
+   cut. A fault at segment i > 0 of a fault-only-first load trims vl to i instead.
+#. The access. A store waits for ``cmt_tag`` as in the store path, then walks the active segments below
+   the cut in order and sends each field as one single transfer on AWID 0, its data read from the EG
+   that holds it. A load walks its destination field by field and EG by EG, sends one read per active
+   body element below the cut, and writes each EG once all its reads have returned, merged with the old
+   value through ``scp_mask_elem``.
+
+The element address is base + i x stride + f x EEW/8 for element i and field f, with the stride of a
+unit-stride segment access being the segment size, or base + index[i] + f x EEW/8 for an indexed access
+(the index zero-extended from its EEW). It wraps modulo 2^32, and the wrapped address is checked like
+any other. A descriptor queue of four entries separates the element walk, which requests the index and
+data EGs, from the address stage, which waits for them. Each read in flight takes the next of 16 ARIDs in
+turn, and its data is parked under its ID, so responses can return in any order and are taken into the
+EG in issue order. The engine holds at most 16 reads and 8 writes outstanding.
+
+Reports
+~~~~~~~
+
+``rdone`` and ``done`` are separate events. A load reports ``rdone`` in the cycle after its address
+check when it reads no old value and no v0: it is unmasked, has vstart 0, does not trap, and has no
+tail or a tail under ``ta``. Any other unit-stride load reports it once the reads of its last EG (old
+value and v0) have returned, which for a trapping load includes its cut EGs. ``done`` follows the
+write of the last EG. An element load reports both when it has finished. A store reports both once it
+has read its last data EG. Reports are picked oldest first, one of each kind per cycle.
 
 On a kill, younger entries leave the table in the same cycle. A burst of a killed load that is still
 outstanding keeps its slot, which is freed when the last beat arrives, so the ID is never reused while a
-response for it can still come. The AR channel completes a handshake that is already offered. An entry
-whose instruction has responded ignores kills from then on. This matters because a store or a finished
-load can stay in the table, behind an older store's B response, after the window has handed its tag to
-a new instruction.
+response for it can still come. The element engine stops at once for a killed access and takes the
+responses of its reads in flight before it lets go of the channels. The AR channel completes a
+handshake that is already offered. An entry whose instruction has responded ignores kills from then on.
+This matters because a store or a finished load can stay in the table, behind an older store's B
+response, after the window has handed its tag to a new instruction.

@@ -253,14 +253,19 @@ This is the one list of failing tests, missed targets, features not yet built an
      - Their instructions, including both custom instructions, answer with an illegal-instruction trap.
    * - Only the element-policy logic of ``scp_mask`` is built.
      - The other mask instructions answer with an illegal-instruction trap.
-   * - Strided, indexed and segment accesses are not built.
-     - They answer with an illegal-instruction trap.
+   * - Strided, indexed and segment accesses run at most 16 element reads in flight.
+     - Each single-element read takes its own ARID, so at 40 cycles of read latency an element load
+       moves about 0.4 elements per cycle, not one.
+   * - An indexed access is always checked element by element, and so is a strided access that is not
+       clear in one step.
+     - The per-EG minimum and maximum check of indexed accesses is not built. Such an access runs only at
+       the head of the LSU table, so its response waits for every older access to finish.
    * - Chaining misses 3 cycles when the free pool runs short (``alu_chain_timing``, ``chain_random``).
      - A superseded register returns to the pool only at in-order retirement, so a load or divide at
        the window head holds every younger superseded register and a dependent instruction waits in
        rename. At LMUL 8 an instruction between producer and consumer needs 24 registers against 16
        shadow slots. Releasing at the reads-done pointer once the register's own writer has finished
-       would remove the first cause; the load path also reports its last read only at its last write.
+       would remove the first cause.
    * - The response bound counted from acceptance fails for ``vset{i}vl{i}`` and CSR accesses behind a
        full window (``response_bound_window_full``, 34 cycles).
      - These instructions take a window entry to keep responses in order, and the window may be full

@@ -68,7 +68,7 @@ package scp_pkg;
     LSU_BUILT, MASK_BUILT, PERM_BUILT, RQ_BUILT, MAC_BUILT, ALU_BUILT
   };
   // strided, indexed and segment accesses
-  localparam bit LSU_FULL_BUILT = 1'b0;
+  localparam bit LSU_FULL_BUILT = 1'b1;
 
   typedef enum logic [2:0] {
     SEW8  = 3'd0,

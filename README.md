@@ -22,10 +22,9 @@ one response per instruction, in program order. Memory is reached through one 25
 | scp_shadow, scp_seq | built: rename into 16 shadow slots, 16-entry window, element-group scoreboard, per-unit dispatch, in-order commit and retirement, single-cycle rollback |
 | scp_vrf | built: 48 physical registers in four banks, each two fakeregfile_64x64 macros per 64-bit lane (two read ports, one write port), oldest-first arbitration |
 | scp_alu | built: every integer ALU instruction at SEW 8, 16 and 32 on SIMD-split adders, fixed-point with all vxrm modes, iterative divider |
-| scp_lsu | built: unit-stride, mask, whole-register and fault-only-first loads and stores, region checks, precise faults, 16 read bursts in a 128-beat reorder buffer, 8 writes outstanding |
+| scp_lsu | built: unit-stride, mask, whole-register, fault-only-first, strided, indexed and segment loads and stores, region checks, precise faults, 16 read bursts in a 128-beat reorder buffer, 8 writes outstanding |
 | scp_mask | element-policy logic only |
 | scp_mac, scp_rq, scp_perm | not built; their instructions, including scp.vqdot and scp.vrq, answer with an illegal-instruction trap |
-| strided, indexed and segment accesses | not built; illegal-instruction trap |
 
 ## Documents
 
