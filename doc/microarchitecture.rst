@@ -249,14 +249,15 @@ Element accesses
 ~~~~~~~~~~~~~~~~
 
 The bounding range of a strided or unit-stride segment access runs from the lower to the higher of
-base + vstart x stride and base + (evl - 1) x stride, plus the segment size less one. It is computed at
-dispatch with two 11 x 32 multiplies. The address check clears the access in one step only when this
-range lies inside one permitting region, does not wrap, and base and stride are both multiples of the
-element size. Every other element access, and every indexed access, is checked element by element by
-the engine and reports its ``st`` from there.
+base + vstart x stride and base + (evl - 1) x stride, plus the segment size less one. The address check
+computes it in three registered steps (two 11 x 32 multiplies, the four adds, then the region compare),
+so the ``st`` report of such an access leaves 5 cycles after dispatch when the checker is free. The
+check clears the access only when this range lies inside one permitting region, does not wrap, and
+base and stride are both multiples of the element size. Every other element access, and every indexed access,
+is checked element by element by the engine and reports its ``st`` from there.
 
-The engine runs an element access only at the head of the table, once the unit-stride paths it shares
-have drained: the reorder buffer, the drain and the old-value queue for a load, the store path for a
+The engine runs an element access only at the head of the table, from a copy of the entry taken one
+cycle before it starts, once the unit-stride paths it shares have drained: the reorder buffer, the drain and the old-value queue for a load, the store path for a
 store. While it runs it owns the AXI read channels and ``rreq[0]`` and the write port (loads), or the
 AXI write channels (stores), and ``rreq[2]`` and ``rreq[3]`` in both cases. The pointers of the load
 pipelines stop at an element load until it has written its last EG, and the store pointer stops at an

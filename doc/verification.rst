@@ -310,16 +310,14 @@ This is the one list of failing tests, missed targets, features not yet built an
    * - ``trap_consumer_shadowed`` fails.
      - A faulting load traps before it writes any EG, so no younger consumer can have written shadow
        copies. The dot-product form of the case needs ``scp_mac``.
-   * - The unit-stride load stream reaches 0.868 beats per cycle at LMUL 4 and 0.668 at LMUL 8, against
-       one beat per cycle (``load_stream_rate``). ``load_stream_rate_target`` checks the target and fails
-       with 0.892 and 0.729, measured with LMUL 4 first.
-     - Each load renames its whole destination group, so the 16 shadow slots hold the destinations of
-       at most two LMUL-8 loads, which cannot cover 40 cycles of latency.
-   * - The cases of strided, indexed and segment accesses and of ``scp_perm`` and ``scp_mask`` fail
-       (``lsu_strided``, ``lsu_indexed``, ``lsu_segment``, ``lsu_fault_forms``, ``lsu_legality``,
-       ``lsu_bus_error_strided``, ``lsu_reset_strided``, ``lsu_reads_outstanding``,
-       ``random_stream_memory_forms``, ``perm_cover_e8``, ``perm_cover_e16``, ``perm_cover_e32``,
-       ``perm_legality``, ``perm_chain``, ``perm_rate``, ``random_stream_perm``,
+   * - The unit-stride load stream misses one beat per cycle. ``load_stream_rate_target`` checks the
+       target and fails with 0.883 at LMUL 4 and 0.723 at LMUL 8, measured with LMUL 4 first.
+     - Superseded registers return to the pool only at in-order retirement, which waits for each load's
+       last write, so too few loads are in flight to cover 40 cycles. Independently, the reorder buffer
+       frees its slots in program order while the memory model returns the bursts of different IDs in
+       any order, so a late head burst holds every slot behind it.
+   * - The cases of ``scp_perm`` and ``scp_mask`` fail (``perm_cover_e8``, ``perm_cover_e16``,
+       ``perm_cover_e32``, ``perm_legality``, ``perm_chain``, ``perm_rate``, ``random_stream_perm``,
        ``random_stream_perm_traps``, ``mask_cover``, ``mask_legality``, ``mask_chain``, ``mask_rate``,
        ``random_stream_mask``).
      - Their groups are not built. Each case stops at its first check while the build flag of a group it

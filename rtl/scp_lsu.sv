@@ -63,7 +63,6 @@ module scp_lsu
   localparam int unsigned BYTE_W = VL_W + 2;
   localparam int unsigned POS_W = GEG_W + 1;
   localparam int unsigned GRAN_W = AXI_ADDR_W - 5;
-  localparam int unsigned STRIDE_W = AXI_ADDR_W + VL_W + 2;
 
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [PTR_W-1:0] ptr_t;
@@ -96,7 +95,6 @@ module scp_lsu
     logic                           empty;
     logic                           elem;
     logic                           indexed;
-    logic                           fast;
     logic                           defer;
     logic [2:0]                     nf;
     logic [1:0]                     rlog;
@@ -325,7 +323,9 @@ module scp_lsu
       .i_last       (chk_view.e.last),
       .i_wrap       (chk_view.e.wrap),
       .i_elem       (chk_view.e.elem),
-      .i_fast       (chk_view.e.fast),
+      .i_indexed    (chk_view.e.indexed),
+      .i_stride     (chk_view.e.stride),
+      .i_seg_bytes  (({3'b000, chk_view.e.nf} + 6'd1) << chk_view.e.wshift),
       .i_regions    (i_regions),
       .i_kill       (i_kill),
       .o_advance    (chk_advance),
@@ -451,7 +451,9 @@ module scp_lsu
   logic sv_last_unused;
   idx_t sv_mark_unused;
 
-  scp_lsu_fetch u_fetch_old (
+  scp_lsu_fetch #(
+      .MARK_W(IDX_W)
+  ) u_fetch_old (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push      (old_push),
@@ -483,7 +485,9 @@ module scp_lsu
   assign chk_push_go = chk_push && chk_push_ready;
   assign ld_v0_ready = v0_ready && !chk_push_go;
 
-  scp_lsu_fetch u_fetch_v0 (
+  scp_lsu_fetch #(
+      .MARK_W(IDX_W)
+  ) u_fetch_v0 (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push      (chk_push_go || ld_v0_push),
@@ -510,7 +514,9 @@ module scp_lsu
   );
 
   // stores enter these queues only after they have responded, so no kill applies
-  scp_lsu_fetch u_fetch_data (
+  scp_lsu_fetch #(
+      .MARK_W(IDX_W)
+  ) u_fetch_data (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push      (sd_push),
@@ -536,7 +542,9 @@ module scp_lsu
       .o_last_mark (sd_mark_unused)
   );
 
-  scp_lsu_fetch u_fetch_mask (
+  scp_lsu_fetch #(
+      .MARK_W(IDX_W)
+  ) u_fetch_mask (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push      (sv_push),
@@ -732,10 +740,13 @@ module scp_lsu
 
   // element engine, run on the entry at the head once everything older has finished
   idx_t head_idx;
-  /* verilator lint_off UNUSEDSIGNAL */
   entry_t head_entry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t el_entry_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic el_start;
+  logic el_start_r;
+  logic head_kill;
   logic el_busy;
   logic el_own_old;
   logic el_own_st;
@@ -779,7 +790,8 @@ module scp_lsu
   assign head_idx = idx_t'(head_r);
   assign head_entry = entry_r[head_idx];
   assign el_start = count != '0 && head_entry.elem && checked_r[head_idx] &&
-      !entry_killed[head_idx] && !el_started_r[head_idx] && !el_busy && sd_empty && sv_empty &&
+      !entry_killed[head_idx] && !el_started_r[head_idx] && !el_busy && !el_start_r && sd_empty &&
+      sv_empty &&
       (head_entry.store ? st_idle : (rob_idle && drain_idle && old_empty));
   assign el_chk_ready = !st_valid;
 
@@ -787,28 +799,28 @@ module scp_lsu
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_kill       (i_kill),
-      .i_start      (el_start),
-      .i_tag        (head_entry.tag),
-      .i_store      (head_entry.store),
-      .i_ff         (head_entry.ff),
-      .i_indexed    (head_entry.indexed),
-      .i_defer      (head_entry.defer),
-      .i_dshift     (head_entry.wshift),
-      .i_ishift     (head_entry.ishift),
-      .i_nf         (head_entry.nf),
-      .i_rlog       (head_entry.rlog),
-      .i_base       (head_entry.base),
-      .i_stride     (head_entry.stride),
-      .i_vstart     (head_entry.vstart),
-      .i_evl        (head_entry.evl),
-      .i_vm         (head_entry.vm),
-      .i_vta        (head_entry.vta),
-      .i_vma        (head_entry.vma),
-      .i_pvd        (head_entry.pvd),
-      .i_pvd_old    (head_entry.pvd_old),
-      .i_pvs2       (head_entry.pvs2),
-      .i_pv0        (head_entry.pv0),
-      .i_commit_ok  (!tag_older(i_cmt_tag, head_entry.tag)),
+      .i_start      (el_start_r),
+      .i_tag        (el_entry_r.tag),
+      .i_store      (el_entry_r.store),
+      .i_ff         (el_entry_r.ff),
+      .i_indexed    (el_entry_r.indexed),
+      .i_defer      (el_entry_r.defer),
+      .i_dshift     (el_entry_r.wshift),
+      .i_ishift     (el_entry_r.ishift),
+      .i_nf         (el_entry_r.nf),
+      .i_rlog       (el_entry_r.rlog),
+      .i_base       (el_entry_r.base),
+      .i_stride     (el_entry_r.stride),
+      .i_vstart     (el_entry_r.vstart),
+      .i_evl        (el_entry_r.evl),
+      .i_vm         (el_entry_r.vm),
+      .i_vta        (el_entry_r.vta),
+      .i_vma        (el_entry_r.vma),
+      .i_pvd        (el_entry_r.pvd),
+      .i_pvd_old    (el_entry_r.pvd_old),
+      .i_pvs2       (el_entry_r.pvs2),
+      .i_pv0        (el_entry_r.pv0),
+      .i_commit_ok  (!tag_older(i_cmt_tag, el_entry_r.tag)),
       .i_regions    (i_regions),
       .o_busy       (el_busy),
       .o_chk_valid  (el_chk_valid),
@@ -866,16 +878,30 @@ module scp_lsu
       .o_berr_addr  (el_berr_addr)
   );
 
+  // The engine takes its access from a register one cycle after the start, to keep the table
+  // read off its walk and address paths.
+  assign head_kill = i_kill.valid && tag_older(i_kill.tag, head_entry.tag);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       el_store_r <= 1'b0;
-    end else if (el_start) begin
-      el_store_r <= head_entry.store;
+      el_start_r <= 1'b0;
+    end else begin
+      el_start_r <= el_start && !head_kill;
+      if (el_start) begin
+        el_store_r <= head_entry.store;
+      end
     end
   end
 
-  assign el_own_old = el_busy && !el_store_r;
-  assign el_own_st  = el_busy && el_store_r;
+  always_ff @(posedge i_clk) begin
+    if (el_start) begin
+      el_entry_r <= head_entry;
+    end
+  end
+
+  assign el_own_old = (el_busy || el_start_r) && !el_store_r;
+  assign el_own_st  = (el_busy || el_start_r) && el_store_r;
 
   // ports: the engine takes the old-value, data and store mask ports while it runs
   always_comb begin
@@ -966,13 +992,6 @@ module scp_lsu
   logic [AXI_ADDR_W:0] disp_end;
   logic signed [3:0] disp_emul;
   logic [AXI_ADDR_W-1:0] disp_field_bytes;
-  logic signed [STRIDE_W-1:0] disp_first_off;
-  logic signed [STRIDE_W-1:0] disp_last_off;
-  logic signed [STRIDE_W-1:0] disp_first_addr;
-  logic signed [STRIDE_W-1:0] disp_last_addr;
-  logic signed [STRIDE_W-1:0] disp_low;
-  logic signed [STRIDE_W-1:0] disp_high;
-  logic disp_aligned;
 
   assign o_disp_ready = count != ptr_t'(DEPTH) && i_rst_n;
   assign disp_take = i_disp_valid && o_disp_ready;
@@ -1025,26 +1044,10 @@ module scp_lsu
         $signed({2'b00, disp_entry.wshift}) - $signed({1'b0, i_disp_uop.u.vtype.vsew});
     disp_entry.rlog = (disp_emul > 4'sd0) ? 2'(disp_emul) : 2'd0;
     disp_field_bytes = AXI_ADDR_W'({1'b0, i_disp_uop.u.nf} + 4'd1) << disp_entry.wshift;
-    disp_entry.stride = (i_disp_uop.u.lsu_mode == LSU_STRIDED) ? i_disp_uop.u.opb : disp_field_bytes;
+    disp_entry.stride = (i_disp_uop.u.lsu_mode == LSU_STRIDED) ? i_disp_uop.u.opb :
+        disp_field_bytes;
 
-    // bounding range of a strided or segment access, checked whole when every element is aligned
-    disp_first_off = $signed({1'b0, i_disp_uop.u.vstart}) * $signed(disp_entry.stride);
-    disp_last_off = $signed({1'b0, i_disp_uop.u.evl - 1'b1}) * $signed(disp_entry.stride);
-    disp_first_addr = $signed(STRIDE_W'(i_disp_uop.u.scalar)) + disp_first_off;
-    disp_last_addr = $signed(STRIDE_W'(i_disp_uop.u.scalar)) + disp_last_off;
-    disp_low = (disp_first_addr < disp_last_addr) ? disp_first_addr : disp_last_addr;
-    disp_high = ((disp_first_addr < disp_last_addr) ? disp_last_addr : disp_first_addr) +
-        $signed(STRIDE_W'(disp_field_bytes)) - $signed(STRIDE_W'(1));
-    disp_aligned = ((i_disp_uop.u.scalar | disp_entry.stride) &
-        ((AXI_ADDR_W'(1) << disp_entry.wshift) - 1'b1)) == '0;
-    disp_entry.fast = !disp_entry.indexed && disp_aligned &&
-        disp_low[STRIDE_W-1:AXI_ADDR_W] == '0 && disp_high[STRIDE_W-1:AXI_ADDR_W] == '0;
     disp_entry.pvs2 = i_disp_uop.pvs2;
-    if (disp_entry.elem) begin
-      disp_entry.lo = disp_low[AXI_ADDR_W-1:0];
-      disp_entry.last = disp_high[AXI_ADDR_W-1:0];
-      disp_entry.wrap = !disp_entry.fast;
-    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -1166,7 +1169,8 @@ module scp_lsu
   tag_t done_out_tag_r;
 
   assign res_body_end = (BYTE_W + 1)'(res_cut) << entry_r[res_idx].wshift;
-  assign res_early = !entry_r[res_idx].elem && entry_r[res_idx].vm && entry_r[res_idx].vstart == '0 && !res_trap &&
+  assign res_early = !entry_r[res_idx].elem && entry_r[res_idx].vm &&
+      entry_r[res_idx].vstart == '0 && !res_trap &&
       (entry_r[res_idx].vta || entry_r[res_idx].mask_layout ||
        res_body_end == (BYTE_W + 1)'({entry_r[res_idx].egs, 5'd0}));
 
@@ -1192,11 +1196,11 @@ module scp_lsu
     done_pick_valid = 1'b0;
     done_pick = '0;
     for (int r = DEPTH - 1; r >= 0; r--) begin
-      if (rdone_due[idx_t'(head_r) + idx_t'(r)]) begin
+      if (rdone_due[idx_t'(head_r)+idx_t'(r)]) begin
         rdone_pick_valid = 1'b1;
         rdone_pick = idx_t'(head_r) + idx_t'(r);
       end
-      if (done_due[idx_t'(head_r) + idx_t'(r)]) begin
+      if (done_due[idx_t'(head_r)+idx_t'(r)]) begin
         done_pick_valid = 1'b1;
         done_pick = idx_t'(head_r) + idx_t'(r);
       end

@@ -20,7 +20,9 @@ module scp_lsu_check
     input  logic     [AXI_ADDR_W-1:0] i_last,
     input  logic                      i_wrap,
     input  logic                      i_elem,
-    input  logic                      i_fast,
+    input  logic                      i_indexed,
+    input  logic     [AXI_ADDR_W-1:0] i_stride,
+    input  logic     [           5:0] i_seg_bytes,
     input  region_t  [   NREGION-1:0] i_regions,
     input  kill_t                     i_kill,
     output logic                      o_advance,
@@ -53,46 +55,107 @@ module scp_lsu_check
 
 
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     CHK_IDLE,
     CHK_STEP,
     CHK_MASK_REQ,
-    CHK_MASK_WAIT
+    CHK_MASK_WAIT,
+    CHK_PRODUCT,
+    CHK_SUM,
+    CHK_BOUND
   } chk_state_e;
+
+  localparam int unsigned WIDE_W = AXI_ADDR_W + VL_W + 2;
 
   localparam int unsigned STEP_MAX = DLEN_B;
   localparam int unsigned STEP_W = $clog2(STEP_MAX);
 
-  chk_state_e                  state_r;
-  chk_state_e                  state_nxt;
-  vlen_t                       elem_r;
-  vlen_t                       elem_nxt;
-  logic       [AXI_ADDR_W-1:0] addr_r;
-  logic       [AXI_ADDR_W-1:0] addr_nxt;
-  eg_data_t                    mask_r;
-  logic       [           1:0] mask_eg_r;
-  logic                        mask_ok_r;
+  chk_state_e                   state_r;
+  chk_state_e                   state_nxt;
+  vlen_t                        elem_r;
+  vlen_t                        elem_nxt;
+  logic        [AXI_ADDR_W-1:0] addr_r;
+  logic        [AXI_ADDR_W-1:0] addr_nxt;
+  eg_data_t                     mask_r;
+  logic        [           1:0] mask_eg_r;
+  logic                         mask_ok_r;
 
-  logic                        killed;
-  logic                        aligned;
-  logic                        empty;
-  logic                        range_inside;
-  logic                        elem_inside;
-  logic                        mask_missing;
-  logic       [           4:0] granule_left;
-  vlen_t                       step_last;
-  logic       [      STEP_W:0] step_count;
-  logic       [  STEP_MAX-1:0] step_window;
-  logic       [  STEP_MAX-1:0] step_active;
-  logic       [    STEP_W-1:0] step_first;
-  vlen_t                       fault_elem;
-  logic       [AXI_ADDR_W-1:0] fault_addr;
-  logic       [AXI_ADDR_W-1:0] elem_bytes;
+  logic                         killed;
+  logic                         aligned;
+  logic                         empty;
+  logic                         range_inside;
+  logic                         elem_inside;
+  logic                         mask_missing;
+  logic        [           4:0] granule_left;
+  vlen_t                        step_last;
+  logic        [      STEP_W:0] step_count;
+  logic        [  STEP_MAX-1:0] step_window;
+  logic        [  STEP_MAX-1:0] step_active;
+  logic        [    STEP_W-1:0] step_first;
+  vlen_t                        fault_elem;
+  logic        [AXI_ADDR_W-1:0] fault_addr;
+  logic        [AXI_ADDR_W-1:0] elem_bytes;
 
-  logic                        finish;
-  logic                        finish_fault;
-  logic                        finish_misalign;
-  logic                        finish_defer;
+  logic                         finish;
+  logic                         finish_fault;
+  logic                         finish_misalign;
+  logic                         finish_defer;
+
+  // Bounding range of a strided access over three registered steps, so that the 11 x 32
+  // multiplies and the wide adds each take a cycle of their own.
+  logic signed [    WIDE_W-1:0] first_off_r;
+  logic signed [    WIDE_W-1:0] last_off_r;
+  logic signed [    WIDE_W-1:0] first_addr_r;
+  logic signed [    WIDE_W-1:0] first_end_r;
+  logic signed [    WIDE_W-1:0] last_addr_r;
+  logic signed [    WIDE_W-1:0] last_end_r;
+  // the granule bits are all the region check needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [    WIDE_W-1:0] bound_lo;
+  logic signed [    WIDE_W-1:0] bound_hi;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         bound_inside;
+  logic                         bound_ok;
+  logic                         stride_aligned;
+
+  assign stride_aligned = ((i_base | i_stride) & (elem_bytes - 1'b1)) == '0;
+  assign bound_lo = (first_addr_r < last_addr_r) ? first_addr_r : last_addr_r;
+  assign bound_hi = (first_addr_r < last_addr_r) ? last_end_r : first_end_r;
+  assign bound_ok = bound_lo[WIDE_W-1:AXI_ADDR_W] == '0 && bound_hi[WIDE_W-1:AXI_ADDR_W] == '0 &&
+      bound_inside;
+
+  scp_lsu_region u_bound (
+      .i_regions(i_regions),
+      .i_first  (bound_lo[AXI_ADDR_W-1:5]),
+      .i_last   (bound_hi[AXI_ADDR_W-1:5]),
+      .i_write  (i_store),
+      .o_inside (bound_inside)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == CHK_PRODUCT) begin
+      first_off_r <= $signed({1'b0, i_vstart}) * $signed(i_stride);
+      last_off_r  <= $signed({1'b0, i_evl - 1'b1}) * $signed(i_stride);
+    end
+    if (state_r == CHK_SUM) begin
+      first_addr_r <= $signed(WIDE_W'(i_base)) + first_off_r;
+      first_end_r <= $signed(
+          WIDE_W'(i_base)
+      ) + first_off_r + $signed(
+          WIDE_W'(i_seg_bytes)
+      ) - $signed(
+          WIDE_W'(1)
+      );
+      last_addr_r <= $signed(WIDE_W'(i_base)) + last_off_r;
+      last_end_r <= $signed(
+          WIDE_W'(i_base)
+      ) + last_off_r + $signed(
+          WIDE_W'(i_seg_bytes)
+      ) - $signed(
+          WIDE_W'(1)
+      );
+    end
+  end
 
   assign killed = i_kill.valid && tag_older(i_kill.tag, i_tag);
   assign elem_bytes = AXI_ADDR_W'(1) << i_wshift;
@@ -162,8 +225,12 @@ module scp_lsu_check
         if (i_valid && !killed) begin
           // an element access outside the fast check is checked element by element at the head
           if (i_elem) begin
-            finish = 1'b1;
-            finish_defer = !empty && !(i_fast && range_inside);
+            if (empty || i_indexed || !stride_aligned) begin
+              finish = 1'b1;
+              finish_defer = !empty;
+            end else begin
+              state_nxt = CHK_PRODUCT;
+            end
           end else if (empty || (range_inside && aligned && !i_wrap)) begin
             finish = 1'b1;
           end else begin
@@ -186,6 +253,12 @@ module scp_lsu_check
           elem_nxt = step_last + 1'b1;
           addr_nxt = addr_r + (AXI_ADDR_W'(step_count) << i_wshift);
         end
+      end
+      CHK_PRODUCT: state_nxt = CHK_SUM;
+      CHK_SUM: state_nxt = CHK_BOUND;
+      CHK_BOUND: begin
+        finish = 1'b1;
+        finish_defer = !bound_ok;
       end
       CHK_MASK_REQ: begin
         o_fetch_push = 1'b1;

@@ -1,86 +1,86 @@
 module scp_lsu_elem
   import scp_pkg::*;
 (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  kill_t                                 i_kill,
-    input  logic                                  i_start,
-    input  tag_t                                  i_tag,
-    input  logic                                  i_store,
-    input  logic                                  i_ff,
-    input  logic                                  i_indexed,
-    input  logic                                  i_defer,
-    input  logic     [           1:0]             i_dshift,
-    input  logic     [           1:0]             i_ishift,
-    input  logic     [           2:0]             i_nf,
-    input  logic     [           1:0]             i_rlog,
-    input  logic     [AXI_ADDR_W-1:0]             i_base,
-    input  logic     [AXI_ADDR_W-1:0]             i_stride,
-    input  vlen_t                                 i_vstart,
-    input  vlen_t                                 i_evl,
-    input  logic                                  i_vm,
-    input  logic                                  i_vta,
-    input  logic                                  i_vma,
-    input  logic     [   MAX_GRP-1:0][PREG_W-1:0] i_pvd,
-    input  logic     [   MAX_GRP-1:0][PREG_W-1:0] i_pvd_old,
-    input  logic     [   MAX_GRP-1:0][PREG_W-1:0] i_pvs2,
-    input  preg_t                                 i_pv0,
-    input  logic                                  i_commit_ok,
-    input  region_t  [   NREGION-1:0]             i_regions,
-    output logic                                  o_busy,
-    output logic                                  o_chk_valid,
-    input  logic                                  i_chk_ready,
-    output logic                                  o_chk_fault,
-    output logic                                  o_chk_trap,
-    output logic     [   CAUSE_W-1:0]             o_chk_cause,
-    output vlen_t                                 o_chk_elem,
-    output logic     [      XLEN-1:0]             o_chk_data,
-    output logic                                  o_go,
-    output logic                                  o_rd_done,
-    output logic                                  o_issued,
-    output logic                                  o_bdone,
-    output logic                                  o_ld_done,
-    output vrf_rreq_t                             o_old_rreq,
-    input  logic                                  i_old_rgnt,
-    input  logic                                  i_old_rvalid,
-    input  eg_data_t                              i_old_rdata,
-    output vrf_rreq_t                             o_a_rreq,
-    input  logic                                  i_a_rgnt,
-    input  logic                                  i_a_rvalid,
-    input  eg_data_t                              i_a_rdata,
-    output vrf_rreq_t                             o_b_rreq,
-    input  logic                                  i_b_rgnt,
-    input  logic                                  i_b_rvalid,
-    input  eg_data_t                              i_b_rdata,
-    output vrf_wr_t                               o_wreq,
-    input  logic                                  i_wgnt,
-    output logic                                  o_axi_arvalid,
-    input  logic                                  i_axi_arready,
-    output logic     [  AXI_ID_W-1:0]             o_axi_arid,
-    output logic     [AXI_ADDR_W-1:0]             o_axi_araddr,
-    output logic     [           2:0]             o_axi_arsize,
-    input  logic                                  i_axi_rvalid,
-    output logic                                  o_axi_rready,
-    input  logic     [  AXI_ID_W-1:0]             i_axi_rid,
-    input  logic     [AXI_DATA_W-1:0]             i_axi_rdata,
-    input  logic     [           1:0]             i_axi_rresp,
-    output logic                                  o_axi_awvalid,
-    input  logic                                  i_axi_awready,
-    output logic     [AXI_ADDR_W-1:0]             o_axi_awaddr,
-    output logic     [           2:0]             o_axi_awsize,
-    output logic                                  o_axi_wvalid,
-    input  logic                                  i_axi_wready,
-    output logic     [AXI_DATA_W-1:0]             o_axi_wdata,
-    output logic     [AXI_STRB_W-1:0]             o_axi_wstrb,
-    input  logic                                  i_axi_bvalid,
-    output logic                                  o_axi_bready,
-    input  logic     [           1:0]             i_axi_bresp,
-    output logic                                  o_rerr_valid,
-    output logic     [           1:0]             o_rerr_resp,
-    output logic     [AXI_ADDR_W-1:0]             o_rerr_addr,
-    output logic                                  o_berr_valid,
-    output logic     [           1:0]             o_berr_resp,
-    output logic     [AXI_ADDR_W-1:0]             o_berr_addr
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  kill_t                                  i_kill,
+    input  logic                                   i_start,
+    input  tag_t                                   i_tag,
+    input  logic                                   i_store,
+    input  logic                                   i_ff,
+    input  logic                                   i_indexed,
+    input  logic                                   i_defer,
+    input  logic      [           1:0]             i_dshift,
+    input  logic      [           1:0]             i_ishift,
+    input  logic      [           2:0]             i_nf,
+    input  logic      [           1:0]             i_rlog,
+    input  logic      [AXI_ADDR_W-1:0]             i_base,
+    input  logic      [AXI_ADDR_W-1:0]             i_stride,
+    input  vlen_t                                  i_vstart,
+    input  vlen_t                                  i_evl,
+    input  logic                                   i_vm,
+    input  logic                                   i_vta,
+    input  logic                                   i_vma,
+    input  logic      [   MAX_GRP-1:0][PREG_W-1:0] i_pvd,
+    input  logic      [   MAX_GRP-1:0][PREG_W-1:0] i_pvd_old,
+    input  logic      [   MAX_GRP-1:0][PREG_W-1:0] i_pvs2,
+    input  preg_t                                  i_pv0,
+    input  logic                                   i_commit_ok,
+    input  region_t   [   NREGION-1:0]             i_regions,
+    output logic                                   o_busy,
+    output logic                                   o_chk_valid,
+    input  logic                                   i_chk_ready,
+    output logic                                   o_chk_fault,
+    output logic                                   o_chk_trap,
+    output logic      [   CAUSE_W-1:0]             o_chk_cause,
+    output vlen_t                                  o_chk_elem,
+    output logic      [      XLEN-1:0]             o_chk_data,
+    output logic                                   o_go,
+    output logic                                   o_rd_done,
+    output logic                                   o_issued,
+    output logic                                   o_bdone,
+    output logic                                   o_ld_done,
+    output vrf_rreq_t                              o_old_rreq,
+    input  logic                                   i_old_rgnt,
+    input  logic                                   i_old_rvalid,
+    input  eg_data_t                               i_old_rdata,
+    output vrf_rreq_t                              o_a_rreq,
+    input  logic                                   i_a_rgnt,
+    input  logic                                   i_a_rvalid,
+    input  eg_data_t                               i_a_rdata,
+    output vrf_rreq_t                              o_b_rreq,
+    input  logic                                   i_b_rgnt,
+    input  logic                                   i_b_rvalid,
+    input  eg_data_t                               i_b_rdata,
+    output vrf_wr_t                                o_wreq,
+    input  logic                                   i_wgnt,
+    output logic                                   o_axi_arvalid,
+    input  logic                                   i_axi_arready,
+    output logic      [  AXI_ID_W-1:0]             o_axi_arid,
+    output logic      [AXI_ADDR_W-1:0]             o_axi_araddr,
+    output logic      [           2:0]             o_axi_arsize,
+    input  logic                                   i_axi_rvalid,
+    output logic                                   o_axi_rready,
+    input  logic      [  AXI_ID_W-1:0]             i_axi_rid,
+    input  logic      [AXI_DATA_W-1:0]             i_axi_rdata,
+    input  logic      [           1:0]             i_axi_rresp,
+    output logic                                   o_axi_awvalid,
+    input  logic                                   i_axi_awready,
+    output logic      [AXI_ADDR_W-1:0]             o_axi_awaddr,
+    output logic      [           2:0]             o_axi_awsize,
+    output logic                                   o_axi_wvalid,
+    input  logic                                   i_axi_wready,
+    output logic      [AXI_DATA_W-1:0]             o_axi_wdata,
+    output logic      [AXI_STRB_W-1:0]             o_axi_wstrb,
+    input  logic                                   i_axi_bvalid,
+    output logic                                   o_axi_bready,
+    input  logic      [           1:0]             i_axi_bresp,
+    output logic                                   o_rerr_valid,
+    output logic      [           1:0]             o_rerr_resp,
+    output logic      [AXI_ADDR_W-1:0]             o_rerr_addr,
+    output logic                                   o_berr_valid,
+    output logic      [           1:0]             o_berr_resp,
+    output logic      [AXI_ADDR_W-1:0]             o_berr_addr
 );
 
   localparam int unsigned DQ_DEPTH = 4;
@@ -164,7 +164,7 @@ module scp_lsu_elem
   vlen_t vl_eff;
 
   assign body_end = cut_r;
-  assign vl_eff = (fault_r && !trap_r) ? cut_r : i_evl;
+  assign vl_eff   = (fault_r && !trap_r) ? cut_r : i_evl;
 
   // mask register, read whole before any element is walked
   logic [V0_EGS-1:0][DLEN-1:0] v0_r;
@@ -358,7 +358,9 @@ module scp_lsu_elem
   assign w_blocked = (w_emit && dq_full) || (w_need_idx && !(pass_store ? b_ready : a_ready)) ||
       (w_need_data && !a_ready) || (w_need_old && !old_ready);
   assign walk_stop = walking && !pass_load && w_elem_r >= walk_end;
-  assign w_step = walking && !walk_stop && !w_blocked && !flush_r && !d_fault_found;
+  // The walk may emit one element past a fault, which the flush then discards, so that the
+  // address stage's region check does not gate the walk in the same cycle.
+  assign w_step = walking && !walk_stop && !w_blocked && !flush_r;
   assign dq_push = w_step && w_emit;
 
   // register-file addresses of the element's index, data and old destination eg
@@ -369,26 +371,26 @@ module scp_lsu_elem
   always_comb begin
     a_push = 1'b0;
     a_preg = '0;
-    a_eg = '0;
+    a_eg   = '0;
     b_push = 1'b0;
     b_preg = '0;
-    b_eg = '0;
+    b_eg   = '0;
     if (state_r == EL_MASK) begin
       b_push = v0_req_r < v0_need;
       b_preg = i_pv0;
-      b_eg = v0_req_r[EG_W-1:0];
+      b_eg   = v0_req_r[EG_W-1:0];
     end else if (w_step) begin
       if (pass_store) begin
         a_push = w_need_data;
-        a_preg = i_pvd_old[(3'(w_desc.field) << i_rlog) + 3'(data_eg[4:2])];
-        a_eg = data_eg[1:0];
+        a_preg = i_pvd_old[(3'(w_desc.field)<<i_rlog)+3'(data_eg[4:2])];
+        a_eg   = data_eg[1:0];
         b_push = w_need_idx;
         b_preg = i_pvs2[idx_eg_pos[4:2]];
-        b_eg = idx_eg_pos[1:0];
+        b_eg   = idx_eg_pos[1:0];
       end else begin
         a_push = w_need_idx;
         a_preg = i_pvs2[idx_eg_pos[4:2]];
-        a_eg = idx_eg_pos[1:0];
+        a_eg   = idx_eg_pos[1:0];
       end
     end
   end
@@ -397,22 +399,22 @@ module scp_lsu_elem
   assign old_push = w_step && w_need_old;
   assign old_skip = eg_lo >= i_vstart && (i_vm || i_vma) &&
       (eg_hi <= body_end || (i_vta && !trap_r));
-  assign old_preg = i_pvd_old[(3'(w_field_r) << i_rlog) + 3'(w_geg_r[GEG_W-1:EG_W])];
+  assign old_preg = i_pvd_old[(3'(w_field_r)<<i_rlog)+3'(w_geg_r[GEG_W-1:EG_W])];
   assign old_eg = w_geg_r[EG_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      w_elem_r <= '0;
+      w_elem_r  <= '0;
       w_field_r <= '0;
-      w_geg_r <= '0;
+      w_geg_r   <= '0;
       w_in_eg_r <= 1'b0;
-      w_done_r <= 1'b0;
+      w_done_r  <= 1'b0;
     end else if (state_r != EL_CHECK && state_r != EL_ACCESS) begin
-      w_elem_r <= i_vstart;
+      w_elem_r  <= i_vstart;
       w_field_r <= '0;
-      w_geg_r <= '0;
+      w_geg_r   <= '0;
       w_in_eg_r <= 1'b0;
-      w_done_r <= 1'b0;
+      w_done_r  <= 1'b0;
     end else if (walk_stop) begin
       w_done_r <= 1'b1;
     end else if (w_step) begin
@@ -420,9 +422,9 @@ module scp_lsu_elem
         if (w_desc.eg_last) begin
           w_in_eg_r <= 1'b0;
           if ({1'b0, w_geg_r} + 1'b1 == field_egs) begin
-            w_geg_r <= '0;
+            w_geg_r   <= '0;
             w_field_r <= w_field_r + 1'b1;
-            w_done_r <= w_field_r == i_nf;
+            w_done_r  <= w_field_r == i_nf;
           end else begin
             w_geg_r <= w_geg_r + 1'b1;
           end
@@ -486,8 +488,7 @@ module scp_lsu_elem
   assign d_need_idx = d.active && i_indexed;
   assign d_need_data = d.active && pass_store;
   assign idx_eg = pass_store ? b_data : a_data;
-  assign d_inputs = (!d_need_idx || (pass_store ? b_valid : a_valid)) &&
-      (!d_need_data || a_valid);
+  assign d_inputs = (!d_need_idx || (pass_store ? b_valid : a_valid)) && (!d_need_data || a_valid);
 
   always_comb begin
     logic [4:0] idx_pos;
@@ -500,7 +501,8 @@ module scp_lsu_elem
     endcase
   end
 
-  assign d_addr = i_base + (i_indexed ? index_value : d.product) + (AXI_ADDR_W'(d.field) << i_dshift);
+  assign d_addr = i_base + (i_indexed ? index_value : d.product) +
+      (AXI_ADDR_W'(d.field) << i_dshift);
   assign d_misaligned = (d_addr & (elem_bytes - 1'b1)) != '0;
   assign d_pos = 5'(d.elem << i_dshift);
 
@@ -549,8 +551,8 @@ module scp_lsu_elem
   end
 
   assign dq_pop = d_go || (state_r == EL_ABORT && dq_valid);
-  assign a_pop = d_go && (pass_store ? d_need_data : d_need_idx);
-  assign b_pop = (state_r == EL_MASK) ? b_valid : (d_go && pass_store && d_need_idx);
+  assign a_pop  = d_go && (pass_store ? d_need_data : d_need_idx);
+  assign b_pop  = (state_r == EL_MASK) ? b_valid : (d_go && pass_store && d_need_idx);
 
   logic d_ar;
   logic d_aw;
@@ -621,11 +623,11 @@ module scp_lsu_elem
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       aw_valid_r <= 1'b0;
-      aw_addr_r <= '0;
-      w_valid_r <= 1'b0;
-      w_data_r <= '0;
-      w_strb_r <= '0;
-      bt_head_r <= '0;
+      aw_addr_r  <= '0;
+      w_valid_r  <= 1'b0;
+      w_data_r   <= '0;
+      w_strb_r   <= '0;
+      bt_head_r  <= '0;
       bt_count_r <= '0;
     end else begin
       if (aw_valid_r && i_axi_awready) begin
@@ -636,10 +638,10 @@ module scp_lsu_elem
       end
       if (d_aw) begin
         aw_valid_r <= 1'b1;
-        aw_addr_r <= d_addr;
-        w_valid_r <= 1'b1;
-        w_data_r <= store_elem << {d_addr[4:0], 3'd0};
-        w_strb_r <= ((AXI_STRB_W'(1) << elem_bytes[2:0]) - 1'b1) << d_addr[4:0];
+        aw_addr_r  <= d_addr;
+        w_valid_r  <= 1'b1;
+        w_data_r   <= store_elem << {d_addr[4:0], 3'd0};
+        w_strb_r   <= ((AXI_STRB_W'(1) << elem_bytes[2:0]) - 1'b1) << d_addr[4:0];
       end
       if (b_take) begin
         bt_head_r <= bt_head_r + 1'b1;
@@ -686,7 +688,7 @@ module scp_lsu_elem
   always_ff @(posedge i_clk) begin
     if (gq_push) begin
       gq_r[GQ_W'(gq_head_r+GQ_W'(gq_count_r))] <= '{
-          preg: i_pvd[(3'(d.field) << i_rlog) + 3'(d.geg[GEG_W-1:EG_W])],
+          preg: i_pvd[(3'(d.field)<<i_rlog)+3'(d.geg[GEG_W-1:EG_W])],
           eg: d.geg[EG_W-1:0],
           geg: d.geg,
           count: eg_count_r + 6'(d_ar)
@@ -816,7 +818,7 @@ module scp_lsu_elem
   logic walk_finished;
   logic rd_done_sent_r;
 
-  assign queues_empty = a_empty && b_empty && old_empty;
+  assign queues_empty  = a_empty && b_empty && old_empty;
   assign walk_finished = w_done_r && !dq_valid;
 
   always_ff @(posedge i_clk) begin
@@ -838,7 +840,7 @@ module scp_lsu_elem
     end else begin
       case (state_r)
         EL_IDLE: begin
-          if (i_start) begin
+          if (i_start && !(i_kill.valid && tag_older(i_kill.tag, i_tag))) begin
             state_r <= EL_MASK;
             tag_r <= i_tag;
             v0_req_r <= '0;
@@ -886,7 +888,7 @@ module scp_lsu_elem
         end
         EL_REPORT: begin
           if (i_chk_ready) begin
-            state_r <= i_store ? EL_COMMIT : EL_ACCESS;
+            state_r   <= i_store ? EL_COMMIT : EL_ACCESS;
             pass_load <= !i_store;
           end
         end
@@ -974,11 +976,15 @@ module scp_lsu_elem
 
   ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(o_axi_araddr));
+    o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
+      o_axi_araddr
+  ));
 
   aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(o_axi_awaddr));
+    o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
+      o_axi_awaddr
+  ));
 
   eg_responses_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

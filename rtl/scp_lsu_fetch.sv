@@ -4,29 +4,29 @@ module scp_lsu_fetch
     parameter int unsigned DEPTH  = 4,
     parameter int unsigned MARK_W = 3
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  logic                 i_push,
-    output logic                 o_push_ready,
-    input  logic                 i_push_skip,
-    input  logic                 i_push_owner,
-    input  logic                 i_push_last,
-    input  logic    [MARK_W-1:0] i_push_mark,
-    input  preg_t                i_push_preg,
-    input  logic      [EG_W-1:0] i_push_eg,
-    input  tag_t                 i_push_tag,
-    output vrf_rreq_t            o_rreq,
-    input  logic                 i_rgnt,
-    input  logic                 i_rvalid,
-    input  eg_data_t             i_rdata,
-    output logic                 o_valid,
-    output logic                 o_owner,
-    output eg_data_t             o_data,
-    input  logic                 i_pop,
-    input  kill_t                i_kill,
-    output logic                 o_empty,
-    output logic                 o_last_valid,
-    output logic    [MARK_W-1:0] o_last_mark
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_push,
+    output logic                   o_push_ready,
+    input  logic                   i_push_skip,
+    input  logic                   i_push_owner,
+    input  logic                   i_push_last,
+    input  logic      [MARK_W-1:0] i_push_mark,
+    input  preg_t                  i_push_preg,
+    input  logic      [  EG_W-1:0] i_push_eg,
+    input  tag_t                   i_push_tag,
+    output vrf_rreq_t              o_rreq,
+    input  logic                   i_rgnt,
+    input  logic                   i_rvalid,
+    input  eg_data_t               i_rdata,
+    output logic                   o_valid,
+    output logic                   o_owner,
+    output eg_data_t               o_data,
+    input  logic                   i_pop,
+    input  kill_t                  i_kill,
+    output logic                   o_empty,
+    output logic                   o_last_valid,
+    output logic      [MARK_W-1:0] o_last_mark
 );
 
   localparam int unsigned IDX_W = $clog2(DEPTH);
@@ -35,30 +35,30 @@ module scp_lsu_fetch
   typedef logic [IDX_W-1:0] idx_t;
 
   // entry state
-  logic     [DEPTH-1:0] valid_r;
-  logic     [DEPTH-1:0] dead_r;
-  logic     [DEPTH-1:0] granted_r;
-  logic     [DEPTH-1:0] filled_r;
-  logic     [DEPTH-1:0] owner_r;
-  logic     [DEPTH-1:0] last_r;
-  logic     [MARK_W-1:0] mark_r        [DEPTH];
-  tag_t                 tag_r          [DEPTH];
-  preg_t                preg_r         [DEPTH];
-  logic     [ EG_W-1:0] eg_r           [DEPTH];
-  eg_data_t             data_r         [DEPTH];
+  logic     [ DEPTH-1:0] valid_r;
+  logic     [ DEPTH-1:0] dead_r;
+  logic     [ DEPTH-1:0] granted_r;
+  logic     [ DEPTH-1:0] filled_r;
+  logic     [ DEPTH-1:0] owner_r;
+  logic     [ DEPTH-1:0] last_r;
+  logic     [MARK_W-1:0] mark_r         [DEPTH];
+  tag_t                  tag_r          [DEPTH];
+  preg_t                 preg_r         [DEPTH];
+  logic     [  EG_W-1:0] eg_r           [DEPTH];
+  eg_data_t              data_r         [DEPTH];
 
-  idx_t                 head_r;
-  idx_t                 tail_r;
-  idx_t                 next_r;
-  logic     [CNT_W-1:0] count_r;
-  logic                 inflight_r;
-  idx_t                 inflight_idx_r;
+  idx_t                  head_r;
+  idx_t                  tail_r;
+  idx_t                  next_r;
+  logic     [ CNT_W-1:0] count_r;
+  logic                  inflight_r;
+  idx_t                  inflight_idx_r;
 
-  logic                 head_drop;
-  logic                 head_take;
-  logic                 next_skip;
-  logic                 next_req;
-  logic     [DEPTH-1:0] killed;
+  logic                  head_drop;
+  logic                  head_take;
+  logic                  next_skip;
+  logic                  next_req;
+  logic     [ DEPTH-1:0] killed;
 
   assign o_push_ready = count_r != CNT_W'(DEPTH);
   assign o_empty = count_r == '0;
@@ -161,7 +161,7 @@ module scp_lsu_fetch
 
   // the read of an entry marked last has returned
   assign o_last_valid = inflight_r && i_rvalid && last_r[inflight_idx_r] && !dead_r[inflight_idx_r];
-  assign o_last_mark  = mark_r[inflight_idx_r];
+  assign o_last_mark = mark_r[inflight_idx_r];
 
 `ifndef SYNTHESIS
   data_follows_grant :
