@@ -317,6 +317,10 @@ module scp_lsu_elem
   logic dq_push;
   logic flush_r;
   logic d_fault_found;
+  logic hit_r;
+  vlen_t hit_elem_r;
+  logic [AXI_ADDR_W-1:0] hit_addr_r;
+  logic hit_misaligned_r;
 
   assign walking = (state_r == EL_CHECK || state_r == EL_ACCESS) && !w_done_r;
   assign walk_end = pass_check ? i_evl : body_end;
@@ -557,7 +561,25 @@ module scp_lsu_elem
   logic d_ar;
   logic d_aw;
 
-  assign d_fault_found = d_go && !flush_r && pass_check && d.active && d_fault;
+  // A fault found in the check is recorded a cycle later, to keep the region compare off the
+  // result registers. The elements checked in between are discarded by the flush.
+  assign d_fault_found = d_go && !flush_r && !hit_r && pass_check && d.active && d_fault;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hit_r <= 1'b0;
+    end else begin
+      hit_r <= d_fault_found;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (d_fault_found) begin
+      hit_elem_r <= d.elem;
+      hit_addr_r <= d_addr;
+      hit_misaligned_r <= d_misaligned;
+    end
+  end
   assign d_ar = d_go && !flush_r && pass_load && d.active;
   assign d_aw = d_go && !flush_r && pass_store && d.active;
 
@@ -871,16 +893,16 @@ module scp_lsu_elem
           end
         end
         EL_CHECK: begin
-          if (d_fault_found) begin
+          if (hit_r) begin
             flush_r <= 1'b1;
             fault_r <= 1'b1;
-            trap_r <= !i_ff || d.elem == '0;
-            cut_r <= d.elem;
-            cause_r <= i_store ? (d_misaligned ? CAUSE_ST_MISALIGN : CAUSE_ST_ACCESS) :
-                (d_misaligned ? CAUSE_LD_MISALIGN : CAUSE_LD_ACCESS);
-            fault_addr_r <= d_addr;
+            trap_r <= !i_ff || hit_elem_r == '0;
+            cut_r <= hit_elem_r;
+            cause_r <= i_store ? (hit_misaligned_r ? CAUSE_ST_MISALIGN : CAUSE_ST_ACCESS) :
+                (hit_misaligned_r ? CAUSE_LD_MISALIGN : CAUSE_LD_ACCESS);
+            fault_addr_r <= hit_addr_r;
           end
-          if ((walk_finished || (flush_r && !dq_valid)) && !d_fault_found) begin
+          if ((walk_finished || (flush_r && !dq_valid)) && !d_fault_found && !hit_r) begin
             state_r <= EL_REPORT;
             pass_check <= 1'b0;
             flush_r <= 1'b0;
