@@ -93,6 +93,7 @@ module scp_lsu
     logic                           trap;
     vlen_t                          cut;
     logic                           empty;
+    logic                           aligned;
     logic                           elem;
     logic                           indexed;
     logic                           defer;
@@ -322,6 +323,7 @@ module scp_lsu
       .i_lo         (chk_view.e.lo),
       .i_last       (chk_view.e.last),
       .i_wrap       (chk_view.e.wrap),
+      .i_aligned    (chk_view.e.aligned),
       .i_elem       (chk_view.e.elem),
       .i_indexed    (chk_view.e.indexed),
       .i_stride     (chk_view.e.stride),
@@ -1048,6 +1050,10 @@ module scp_lsu
         disp_field_bytes;
 
     disp_entry.pvs2 = i_disp_uop.pvs2;
+
+    // base alignment, and for a strided access the stride's as well, known before the check
+    disp_entry.aligned = (((disp_entry.elem ? disp_entry.stride : '0) | disp_entry.base) &
+        ((AXI_ADDR_W'(1) << disp_entry.wshift) - 1'b1)) == '0;
   end
 
   always_ff @(posedge i_clk) begin

@@ -19,6 +19,7 @@ module scp_lsu_check
     input  logic     [AXI_ADDR_W-1:0] i_lo,
     input  logic     [AXI_ADDR_W-1:0] i_last,
     input  logic                      i_wrap,
+    input  logic                      i_aligned,
     input  logic                      i_elem,
     input  logic                      i_indexed,
     input  logic     [AXI_ADDR_W-1:0] i_stride,
@@ -94,7 +95,6 @@ module scp_lsu_check
   logic        [    STEP_W-1:0] step_first;
   vlen_t                        fault_elem;
   logic        [AXI_ADDR_W-1:0] fault_addr;
-  logic        [AXI_ADDR_W-1:0] elem_bytes;
 
   logic                         finish;
   logic                         finish_fault;
@@ -116,9 +116,7 @@ module scp_lsu_check
   /* verilator lint_on UNUSEDSIGNAL */
   logic                         bound_inside;
   logic                         bound_ok;
-  logic                         stride_aligned;
 
-  assign stride_aligned = ((i_base | i_stride) & (elem_bytes - 1'b1)) == '0;
   assign bound_lo = (first_addr_r < last_addr_r) ? first_addr_r : last_addr_r;
   assign bound_hi = (first_addr_r < last_addr_r) ? last_end_r : first_end_r;
   assign bound_ok = bound_lo[WIDE_W-1:AXI_ADDR_W] == '0 && bound_hi[WIDE_W-1:AXI_ADDR_W] == '0 &&
@@ -157,10 +155,9 @@ module scp_lsu_check
     end
   end
 
-  assign killed = i_kill.valid && tag_older(i_kill.tag, i_tag);
-  assign elem_bytes = AXI_ADDR_W'(1) << i_wshift;
-  assign aligned = (i_base & (elem_bytes - 1'b1)) == '0;
-  assign empty = i_vstart >= i_evl;
+  assign killed  = i_kill.valid && tag_older(i_kill.tag, i_tag);
+  assign aligned = i_aligned;
+  assign empty   = i_vstart >= i_evl;
 
   // whole range and single element against the regions
   scp_lsu_region u_range (
@@ -225,7 +222,7 @@ module scp_lsu_check
         if (i_valid && !killed) begin
           // an element access outside the fast check is checked element by element at the head
           if (i_elem) begin
-            if (empty || i_indexed || !stride_aligned) begin
+            if (empty || i_indexed || !aligned) begin
               finish = 1'b1;
               finish_defer = !empty;
             end else begin

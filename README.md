@@ -67,7 +67,7 @@ The targets are the customer's; misses are in the known-issues list of doc/verif
 | dependent ALU instruction writes its first EG after the producer's first EG | 3 cycles | 2 cycles for ALU producers at LMUL 1 to 4 with and without an instruction between, three-deep chains, and LMUL 8 back to back (`chain_random`); missed when the shadow pool runs short: up to 70 cycles at LMUL 8 with an instruction between, 17 cycles in `alu_chain_timing` |
 | clear-or-trap response after the instruction's last EG | 12 cycles | at most 4 cycles in every top-level test |
 | first handler instruction accepted after a trap response | 8 cycles | 2 cycles (every trap test) |
-| unit-stride load stream at 40-cycle memory latency | 1 beat per cycle | 0.868 at LMUL 4, 0.668 at LMUL 8 (`load_stream_rate`) |
+| unit-stride load stream at 40-cycle memory latency | 1 beat per cycle | 0.883 at LMUL 4, 0.723 at LMUL 8 (`load_stream_rate_target`) |
 | requantize chaining, convolution throughput, requantize accuracy | 9 cycles, 85%, 99.9% | not measured: scp_mac and scp_rq are not built |
 
 Timing at 400 MHz on ASAP7 has not been closed. After `make synth` (the stock OpenROAD flow, unit by
