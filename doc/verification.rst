@@ -329,8 +329,11 @@ This is the one list of failing tests, missed targets, features not yet built an
    * - The requantize chaining, convolution throughput and requantize accuracy targets are not measured.
      - They need ``scp_mac`` and ``scp_rq``.
    * - Timing at 400 MHz is not closed: the worst setup slack at the slow corner is -1,665 ps
-       (``make synth``, then ``make sta``), on paths that all end in ``scp_alu``. The other units have
-       positive slack. ``make pnr`` has not been run.
+       (``make synth``, then ``make sta``), on paths that all end in ``scp_alu``. ``scp_lsu`` alone
+       (``make synth UNIT=scp_lsu``, then ``make sta UNIT=scp_lsu``) misses by 16 ps, on the strided
+       bounding-range multiply of the address check, whose operands come through the table read, and
+       on the empty flag of the stepped check. The other units have positive slack. ``make pnr`` has
+       not been run.
      - The ALU's single stage runs issue select, operand muxing, the scaling shifter, the split adder,
        saturation and the merge in one cycle, and its inputs include the kill broadcast, which comes from
        the commit decision through the window. A register between issue select and execute, and a

@@ -72,7 +72,7 @@ The targets are the customer's; misses are in the known-issues list of doc/verif
 
 Timing at 400 MHz on ASAP7 has not been closed. After `make synth` (the stock OpenROAD flow, unit by
 unit), `make sta` gives a worst setup slack of -1,665 ps at the slow corner, on paths that all end in
-scp_alu; the other units meet the clock. The synthesized block has 485,712 cells, 270,049 of them in
+scp_alu. scp_lsu alone misses by 16 ps (`make sta UNIT=scp_lsu`); the other units meet the clock. The synthesized block has 485,712 cells, 270,049 of them in
 scp_alu, so layout will have to go unit by unit once the ALU is cut down. `make pnr` has not been run.
 
 ## What was run
