@@ -19,6 +19,11 @@ module scp_lsu_check
     input  logic     [AXI_ADDR_W-1:0] i_lo,
     input  logic     [AXI_ADDR_W-1:0] i_last,
     input  logic                      i_wrap,
+    input  logic                      i_aligned,
+    input  logic                      i_elem,
+    input  logic                      i_indexed,
+    input  logic     [AXI_ADDR_W-1:0] i_stride,
+    input  logic     [           5:0] i_seg_bytes,
     input  region_t  [   NREGION-1:0] i_regions,
     input  kill_t                     i_kill,
     output logic                      o_advance,
@@ -37,6 +42,7 @@ module scp_lsu_check
     output vlen_t                     o_res_cut,
     output logic     [AXI_ADDR_W-1:0] o_res_last,
     output logic                      o_res_empty,
+    output logic                      o_res_defer,
     output logic                      o_st_valid,
     output tag_t                      o_st_tag,
     output logic                      o_st_trap,
@@ -50,50 +56,108 @@ module scp_lsu_check
 
 
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     CHK_IDLE,
     CHK_STEP,
     CHK_MASK_REQ,
-    CHK_MASK_WAIT
+    CHK_MASK_WAIT,
+    CHK_PRODUCT,
+    CHK_SUM,
+    CHK_BOUND
   } chk_state_e;
+
+  localparam int unsigned WIDE_W = AXI_ADDR_W + VL_W + 2;
 
   localparam int unsigned STEP_MAX = DLEN_B;
   localparam int unsigned STEP_W = $clog2(STEP_MAX);
 
-  chk_state_e                  state_r;
-  chk_state_e                  state_nxt;
-  vlen_t                       elem_r;
-  vlen_t                       elem_nxt;
-  logic       [AXI_ADDR_W-1:0] addr_r;
-  logic       [AXI_ADDR_W-1:0] addr_nxt;
-  eg_data_t                    mask_r;
-  logic       [           1:0] mask_eg_r;
-  logic                        mask_ok_r;
+  chk_state_e                   state_r;
+  chk_state_e                   state_nxt;
+  vlen_t                        elem_r;
+  vlen_t                        elem_nxt;
+  logic        [AXI_ADDR_W-1:0] addr_r;
+  logic        [AXI_ADDR_W-1:0] addr_nxt;
+  eg_data_t                     mask_r;
+  logic        [           1:0] mask_eg_r;
+  logic                         mask_ok_r;
 
-  logic                        killed;
-  logic                        aligned;
-  logic                        empty;
-  logic                        range_inside;
-  logic                        elem_inside;
-  logic                        mask_missing;
-  logic       [           4:0] granule_left;
-  vlen_t                       step_last;
-  logic       [      STEP_W:0] step_count;
-  logic       [  STEP_MAX-1:0] step_window;
-  logic       [  STEP_MAX-1:0] step_active;
-  logic       [    STEP_W-1:0] step_first;
-  vlen_t                       fault_elem;
-  logic       [AXI_ADDR_W-1:0] fault_addr;
-  logic       [AXI_ADDR_W-1:0] elem_bytes;
+  logic                         killed;
+  logic                         aligned;
+  logic                         empty;
+  logic                         range_inside;
+  logic                         elem_inside;
+  logic                         mask_missing;
+  logic        [           4:0] granule_left;
+  vlen_t                        step_last;
+  logic        [      STEP_W:0] step_count;
+  logic        [  STEP_MAX-1:0] step_window;
+  logic        [  STEP_MAX-1:0] step_active;
+  logic        [    STEP_W-1:0] step_first;
+  vlen_t                        fault_elem;
+  logic        [AXI_ADDR_W-1:0] fault_addr;
 
-  logic                        finish;
-  logic                        finish_fault;
-  logic                        finish_misalign;
+  logic                         finish;
+  logic                         finish_fault;
+  logic                         finish_misalign;
+  logic                         finish_defer;
 
-  assign killed = i_kill.valid && tag_older(i_kill.tag, i_tag);
-  assign elem_bytes = AXI_ADDR_W'(1) << i_wshift;
-  assign aligned = (i_base & (elem_bytes - 1'b1)) == '0;
-  assign empty = i_vstart >= i_evl;
+  // Bounding range of a strided access over three registered steps, so that the 11 x 32
+  // multiplies and the wide adds each take a cycle of their own.
+  logic signed [    WIDE_W-1:0] first_off_r;
+  logic signed [    WIDE_W-1:0] last_off_r;
+  logic signed [    WIDE_W-1:0] first_addr_r;
+  logic signed [    WIDE_W-1:0] first_end_r;
+  logic signed [    WIDE_W-1:0] last_addr_r;
+  logic signed [    WIDE_W-1:0] last_end_r;
+  // the granule bits are all the region check needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [    WIDE_W-1:0] bound_lo;
+  logic signed [    WIDE_W-1:0] bound_hi;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         bound_inside;
+  logic                         bound_ok;
+
+  assign bound_lo = (first_addr_r < last_addr_r) ? first_addr_r : last_addr_r;
+  assign bound_hi = (first_addr_r < last_addr_r) ? last_end_r : first_end_r;
+  assign bound_ok = bound_lo[WIDE_W-1:AXI_ADDR_W] == '0 && bound_hi[WIDE_W-1:AXI_ADDR_W] == '0 &&
+      bound_inside;
+
+  scp_lsu_region u_bound (
+      .i_regions(i_regions),
+      .i_first  (bound_lo[AXI_ADDR_W-1:5]),
+      .i_last   (bound_hi[AXI_ADDR_W-1:5]),
+      .i_write  (i_store),
+      .o_inside (bound_inside)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == CHK_PRODUCT) begin
+      first_off_r <= $signed({1'b0, i_vstart}) * $signed(i_stride);
+      last_off_r  <= $signed({1'b0, i_evl - 1'b1}) * $signed(i_stride);
+    end
+    if (state_r == CHK_SUM) begin
+      first_addr_r <= $signed(WIDE_W'(i_base)) + first_off_r;
+      first_end_r <= $signed(
+          WIDE_W'(i_base)
+      ) + first_off_r + $signed(
+          WIDE_W'(i_seg_bytes)
+      ) - $signed(
+          WIDE_W'(1)
+      );
+      last_addr_r <= $signed(WIDE_W'(i_base)) + last_off_r;
+      last_end_r <= $signed(
+          WIDE_W'(i_base)
+      ) + last_off_r + $signed(
+          WIDE_W'(i_seg_bytes)
+      ) - $signed(
+          WIDE_W'(1)
+      );
+    end
+  end
+
+  assign killed  = i_kill.valid && tag_older(i_kill.tag, i_tag);
+  assign aligned = i_aligned;
+  assign empty   = i_vstart >= i_evl;
 
   // whole range and single element against the regions
   scp_lsu_region u_range (
@@ -150,12 +214,21 @@ module scp_lsu_check
     finish = 1'b0;
     finish_fault = 1'b0;
     finish_misalign = 1'b0;
+    finish_defer = 1'b0;
     o_fetch_push = 1'b0;
     o_fetch_pop = 1'b0;
     case (state_r)
       CHK_IDLE: begin
         if (i_valid && !killed) begin
-          if (empty || (range_inside && aligned && !i_wrap)) begin
+          // an element access outside the fast check is checked element by element at the head
+          if (i_elem) begin
+            if (empty || i_indexed || !aligned) begin
+              finish = 1'b1;
+              finish_defer = !empty;
+            end else begin
+              state_nxt = CHK_PRODUCT;
+            end
+          end else if (empty || (range_inside && aligned && !i_wrap)) begin
             finish = 1'b1;
           end else begin
             state_nxt = CHK_STEP;
@@ -177,6 +250,12 @@ module scp_lsu_check
           elem_nxt = step_last + 1'b1;
           addr_nxt = addr_r + (AXI_ADDR_W'(step_count) << i_wshift);
         end
+      end
+      CHK_PRODUCT: state_nxt = CHK_SUM;
+      CHK_SUM: state_nxt = CHK_BOUND;
+      CHK_BOUND: begin
+        finish = 1'b1;
+        finish_defer = !bound_ok;
       end
       CHK_MASK_REQ: begin
         o_fetch_push = 1'b1;
@@ -227,7 +306,7 @@ module scp_lsu_check
         mask_eg_r <= elem_r[9:8];
       end
       o_res_valid <= o_advance;
-      o_st_valid  <= o_advance;
+      o_st_valid  <= o_advance && !finish_defer;
     end
   end
 
@@ -243,6 +322,7 @@ module scp_lsu_check
       o_res_cut <= finish_fault ? fault_elem : i_evl;
       o_res_last <= finish_fault ? {fault_addr[AXI_ADDR_W-1:5], 5'd0} - 1'b1 : i_last;
       o_res_empty <= empty || (finish_fault && fault_addr[AXI_ADDR_W-1:5] == i_lo[AXI_ADDR_W-1:5]);
+      o_res_defer <= finish_defer;
       o_st_tag <= i_tag;
       o_st_trap <= finish_fault && (!i_ff || fault_elem == '0);
       o_st_cause <= i_store ? (finish_misalign ? CAUSE_ST_MISALIGN : CAUSE_ST_ACCESS) :

@@ -22,7 +22,7 @@ one response per instruction, in program order. Memory is reached through one 25
 | scp_shadow, scp_seq | built: rename into 16 shadow slots, 16-entry window, element-group scoreboard, per-unit dispatch, in-order commit and retirement, single-cycle rollback |
 | scp_vrf | built: 48 physical registers in four banks, each two fakeregfile_64x64 macros per 64-bit lane (two read ports, one write port), oldest-first arbitration |
 | scp_alu | built: every integer ALU instruction at SEW 8, 16 and 32 on SIMD-split adders, fixed-point with all vxrm modes, iterative divider |
-| scp_lsu | built: unit-stride, mask, whole-register and fault-only-first loads and stores, region checks, precise faults, 16 read bursts in a 128-beat reorder buffer, 8 writes outstanding |
+| scp_lsu | built: unit-stride, mask, whole-register, fault-only-first, strided, indexed and segment loads and stores, region checks, precise faults, 16 read bursts in a 128-beat reorder buffer, 8 writes outstanding |
 | scp_mask | element-policy logic only |
 | scp_mac | built: 32 signed 9x9 multipliers with a carry-save tree, one EG per cycle at SEW 8 and for scp.vqdot, dot-product overflow trap |
 | scp_rq, scp_perm | not built; their instructions, including scp.vrq, answer with an illegal-instruction trap |
@@ -69,7 +69,7 @@ The targets are the customer's; misses are in the known-issues list of doc/verif
 | dependent ALU instruction writes its first EG after the producer's first EG | 3 cycles | 2 cycles for ALU producers at LMUL 1 to 4 with and without an instruction between, three-deep chains, and LMUL 8 back to back (`chain_random`); missed when the shadow pool runs short: up to 71 cycles at LMUL 8 with an instruction between, 16 cycles at LMUL 2 and 32 at LMUL 8 in `alu_chain_timing` |
 | clear-or-trap response after the instruction's last EG | 12 cycles | at most 4 cycles in every top-level test |
 | first handler instruction accepted after a trap response | 8 cycles | 2 cycles (every trap test) |
-| unit-stride load stream at 40-cycle memory latency | 1 beat per cycle | 0.868 at LMUL 4, 0.668 at LMUL 8 (`load_stream_rate`) |
+| unit-stride load stream at 40-cycle memory latency | 1 beat per cycle | 0.883 at LMUL 4, 0.723 at LMUL 8 (`load_stream_rate_target`) |
 | requantize chaining, convolution throughput, requantize accuracy | 9 cycles, 85%, 99.9% | not measured: scp_mac and scp_rq are not built |
 
 Timing at 400 MHz on ASAP7 has not been closed for the whole block. After `make synth` (the stock
