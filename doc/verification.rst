@@ -350,8 +350,13 @@ This is the one list of failing tests, missed targets, features not yet built an
      - Their instructions, including both custom instructions, answer with an illegal-instruction trap.
    * - Only the element-policy logic of ``scp_mask`` is built.
      - The other mask instructions answer with an illegal-instruction trap.
-   * - Strided, indexed and segment accesses are not built.
-     - They answer with an illegal-instruction trap.
+   * - Strided, indexed and segment accesses run at most 16 element reads in flight.
+     - Each single-element read takes its own ARID, so at 40 cycles of read latency an element load
+       moves about 0.4 elements per cycle, not one.
+   * - An indexed access is always checked element by element, and so is a strided access that is not
+       clear in one step.
+     - The per-EG minimum and maximum check of indexed accesses is not built. Such an access runs only at
+       the head of the LSU table, so its response waits for every older access to finish.
    * - Chaining misses 3 cycles in ``chain_random`` (LMUL 8 with an instruction between, load producer
        at LMUL 4 with an instruction between).
      - At LMUL 8 three register groups in flight need 24 registers against 16 shadow slots, so the
