@@ -27,10 +27,12 @@ CASES = [(module, case) for module in TEST_MODULES for case in TEST_FUNCTION.fin
 
 # failing tests kept in the suite, each a line of the known-issues list in doc/verification.rst
 KNOWN_ISSUES = {
-    "alu_chain_timing": "17 cycles at LMUL 2 and 32 at LMUL 8 with release at the reads-done pointer; the "
-    "consumers' second sources are still being loaded by init_vregs, the likely cause, not yet traced",
-    "chain_random": "at LMUL 8 three groups in flight need 24 registers against 16 shadow slots, so the "
-    "third waits for a release; a load producer at LMUL 4 with an instruction between takes 4 cycles",
+    "alu_chain_timing_three_groups": "32 and 64 cycles: at LMUL 8 the head load or the instruction between, the producer "
+    "and the consumer need 24 registers against 16 shadow slots, so the consumer is renamed after the producer's first "
+    "write, reads that EG instead of capturing it and waits for the older instruction to finish in the ALU",
+    "chain_random": "32 to 67 cycles at LMUL 8 with three groups in flight, as in alu_chain_timing_three_groups; 4 cycles "
+    "for a load producer at LMUL 1 and 8 with an ALU instruction between (seed 0xc4a10001), where the older "
+    "instruction still takes the ALU issue slot after the consumer has captured the load's first EG",
     "load_stream_rate_target": "0.892 beats per cycle at LMUL 4 and 0.729 at LMUL 8 against one, because each load renames "
     "its whole destination group and the 16 shadow slots cannot hold enough loads to cover 40 cycles",
     "conv_throughput": "with scp_mac and scp_rq built, MAC use is 0.433 against 0.85, also with release at the "

@@ -94,26 +94,97 @@ def chain_distance(by_pc, elf, producer_label, consumer_label):
     return min(w[0] for w in consumer.writes) - min(w[0] for w in producer.writes)
 
 
-@cocotb.test()
-async def alu_chain_timing(dut):
+def group_size(entry):
+    return max(1, len(entry.writes) // 4)
+
+
+def source_groups(entry):
+    """First register of each vector group an unmasked OPIVV, OPIVX, OPIVI or OPMVV instruction reads."""
+    decoded = entry.decoded
+    groups = {decoded.rs2}
+    if decoded.funct3 in (0, 2):
+        groups.add(decoded.rs1)
+    return sorted(groups)
+
+
+def chain_sources(history, elf, producer_label, consumer_label):
+    """Acceptance, writes around the pair and the write of each source's EG0, in cycles from the producer's first write.
+
+    Writes of one instruction are in increasing EG order, so EG0 of register r is the 4 x (r - vd)-th write of its writer.
+    """
+    names = {address: name for name, address in elf.symbols.items()}
+    position = {entry.pc: index for index, entry in enumerate(history)}
+    producer = history[position[elf.symbols[producer_label]]]
+    consumer = history[position[elf.symbols[consumer_label]]]
+    origin = min(w[0] for w in producer.writes)
+    parts = [f"producer accepted {producer.accepted - origin:+d}", f"consumer accepted {consumer.accepted - origin:+d}"]
+
+    # the head load, the producer, anything between and the consumer
+    for entry in history[max(0, position[producer.pc] - 1) : position[consumer.pc] + 1]:
+        if entry.writes:
+            cycles = [w[0] - origin for w in entry.writes]
+            responded = "-" if entry.responded is None else f"{entry.responded - origin:+d}"
+            parts.append(f"{names.get(entry.pc, hex(entry.pc))} response {responded} writes {min(cycles):+d} to {max(cycles):+d}")
+    late = []
+    for register in source_groups(consumer):
+        writer = next(
+            (entry for entry in reversed(history[: position[consumer.pc]])
+             if entry.writes and entry.decoded.opcode in (0x07, 0x57, 0x5B) and entry.decoded.rd <= register < entry.decoded.rd + group_size(entry)),
+            None,
+        )
+        if writer is None:
+            parts.append(f"v{register} not written by the program")
+            continue
+        writes = sorted(w[0] for w in writer.writes)
+        first, last = writes[4 * (register - writer.decoded.rd)] - origin, writes[-1] - origin
+        name = names.get(writer.pc, f"pc {writer.pc:#x}")
+        parts.append(f"v{register} EG0 written {first:+d} (group done {last:+d}) by {name}")
+        if writer is not producer and first > 0:
+            late.append(f"v{register} by {name} at {first:+d}")
+    return ", ".join(parts), late
+
+
+# LMUL 8 pairs with a third group in flight (an independent instruction or the head load), which need
+# 24 registers against 16 shadow slots
+THREE_GROUP_PAIRS = ["m8_between", "m8_head", "m8_between_head"]
+
+
+async def chain_program_timing(dut, name, pairs):
     # the window-head loads need the 40-cycle memory
-    env = await start(dut, "alu_chain_timing", profile="lat40")
+    env = await start(dut, name, profile="lat40")
     elf = program.build("chain")
     core = await env.run_program(elf, qemu=True)
     by_pc = {entry.pc: entry for entry in core.history}
-    pairs = [("m1", "chain_m1_producer", "chain_m1_consumer"), ("m1 third", "chain_m1_consumer", "chain_m1_third")]
-    pairs += [(f"m{n}", f"chain_m{n}_producer", f"chain_m{n}_consumer") for n in (2, 4, 8)]
-    pairs += [("narrowing", "chain_narrow_producer", "chain_narrow_consumer"), ("load", "chain_load_producer", "chain_load_consumer")]
-    pairs += [(name.replace("_", " "), f"pair_{name}_producer", f"pair_{name}_consumer") for name in CHAIN_PAIRS]
     failures = []
-    for name, producer_label, consumer_label in pairs:
+    for pair, producer_label, consumer_label in pairs:
         distance = chain_distance(by_pc, elf, producer_label, consumer_label)
+        sources, late = chain_sources(core.history, elf, producer_label, consumer_label)
+        env.log.info("chain %s: %s", pair, sources)
+
+        # a consumer that also waits for another source measures that source, not chaining
+        if late:
+            failures.append(f"chain {pair}: a second source is written after the producer's first write: {', '.join(late)}")
         try:
-            env.measure(f"chain {name}", distance, bound=3)
+            env.measure(f"chain {pair}", distance, bound=3)
         except CheckFailure as error:
             failures.append(str(error))
     if failures:
         raise CheckFailure("; ".join(failures))
+
+
+@cocotb.test()
+async def alu_chain_timing(dut):
+    pairs = [("m1", "chain_m1_producer", "chain_m1_consumer"), ("m1 third", "chain_m1_consumer", "chain_m1_third")]
+    pairs += [(f"m{n}", f"chain_m{n}_producer", f"chain_m{n}_consumer") for n in (2, 4, 8)]
+    pairs += [("narrowing", "chain_narrow_producer", "chain_narrow_consumer"), ("load", "chain_load_producer", "chain_load_consumer")]
+    pairs += [(name.replace("_", " "), f"pair_{name}_producer", f"pair_{name}_consumer") for name in CHAIN_PAIRS if name not in THREE_GROUP_PAIRS]
+    await chain_program_timing(dut, "alu_chain_timing", pairs)
+
+
+@cocotb.test()
+async def alu_chain_timing_three_groups(dut):
+    pairs = [(name.replace("_", " "), f"pair_{name}_producer", f"pair_{name}_consumer") for name in THREE_GROUP_PAIRS]
+    await chain_program_timing(dut, "alu_chain_timing_three_groups", pairs)
 
 
 async def run_with_profile(dut, name, profile, case="mem_basic"):
@@ -650,6 +721,7 @@ async def load_stream_rate(dut):
 async def chain_random(dut):
     env = await start(dut, "chain_random")
     worst = {}
+    flaws = []
     runs = [(seed, "fast", cover_streams.chain_stream) for seed in CHAIN_SEEDS]
     runs += [(seed, "lat40", streams.chain_head_stream) for seed in streams.CHAIN_HEAD_SEEDS]
     for seed, profile, maker in runs:
@@ -660,10 +732,15 @@ async def chain_random(dut):
         by_pc = {entry.pc: entry for entry in core.history}
         for name, producer_label, consumer_label in pairs:
             distance = chain_distance(by_pc, elf, producer_label, consumer_label)
+            sources, late = chain_sources(core.history, elf, producer_label, consumer_label)
+            if late:
+                flaws.append(f"{name} (seed {seed:#x}, {consumer_label}): {', '.join(late)}")
+            if distance > CHAIN_BOUND:
+                env.log.info("chain %s, seed %#x, %d cycles: %s", name, seed, distance, sources)
             if distance > worst.get(name, (-1,))[0]:
                 worst[name] = (distance, seed, consumer_label)
         await env.reset()
-    failures = []
+    failures = [f"a second source is written after the producer's first write in {flaw}" for flaw in flaws]
     for name, (distance, seed, label) in sorted(worst.items()):
         env.log.info("measure chain %s: worst %d cycles (seed %#x, %s), bound %d", name, distance, seed, label, CHAIN_BOUND)
         if distance > CHAIN_BOUND:

@@ -5,6 +5,9 @@
 _start:
   init_vregs
 
+  # a vxsat read waits for every older instruction to complete, so no consumer below waits for a
+  # source other than its producer
+  csrr a4, vxsat
   vsetvli t0, x0, e32, m1, ta, ma
 chain_m1_producer:
   vadd.vv v1, v5, v9
@@ -13,6 +16,7 @@ chain_m1_consumer:
 chain_m1_third:
   vsub.vv v3, v2, v1
 
+  csrr a4, vxsat
   vsetvli t0, x0, e16, m2, tu, mu
 chain_m2_producer:
   vxor.vv v10, v12, v14
@@ -20,18 +24,21 @@ chain_m2_producer:
 chain_m2_consumer:
   vand.vv v22, v10, v18
 
+  csrr a4, vxsat
   vsetvli t0, x0, e8, m4, ta, ma
 chain_m4_producer:
   vsll.vi v4, v8, 2
 chain_m4_consumer:
   vsaddu.vv v12, v4, v24
 
+  csrr a4, vxsat
   vsetvli t0, x0, e32, m8, ta, ma
 chain_m8_producer:
   vmax.vv v16, v24, v8
 chain_m8_consumer:
   vadd.vi v0, v16, -3
 
+  csrr a4, vxsat
   vsetvli t0, x0, e16, m1, tu, mu
 chain_narrow_producer:
   vadd.vv v8, v10, v11
@@ -40,6 +47,7 @@ chain_narrow_consumer:
 
   # a load as the producer
   la s1, pattern
+  csrr a4, vxsat
   vsetvli t0, x0, e32, m2, ta, ma
 chain_load_producer:
   vle32.v v20, (s1)
