@@ -46,6 +46,7 @@ PROFILES = {
     "busy0": MemoryProfile(latency=0, jitter=3, ar_pause=0.3, r_pause=0.3, aw_pause=0.3, w_pause=0.3, b_pause=0.3),
     "busy100": MemoryProfile(latency=100, jitter=20, ar_pause=0.2, r_pause=0.2, aw_pause=0.2, w_pause=0.2, b_pause=0.2),
     "steady40": MemoryProfile(latency=40),
+    "fixed40": MemoryProfile(latency=40, reorder=False),
     "ordered": MemoryProfile(latency=10, reorder=False),
     "aw_after_w": MemoryProfile(latency=4, aw_waits_w=1.0),
     "aw_after_w_some": MemoryProfile(latency=12, jitter=8, aw_waits_w=0.5, aw_pause=0.2, w_pause=0.3, b_pause=0.2),

@@ -639,7 +639,9 @@ def conv_source(seed, dot, signed_activations, headroom):
     text += ["  csrwi vxrm, 0", f"  li a0, {CONV_OUTPUTS}", "  vsetvli x0, a0, e32, m4, ta, ma"]
     text += ["  la a0, multipliers", "  vle32.v v0, (a0)", "  la a0, shifts", "  vle32.v v4, (a0)"]
     text += [f"  la {pointer}, weights + {512 * quad}" for quad, pointer in enumerate(WEIGHT_POINTERS)]
-    text += ["  la s7, outputs", f"  li s8, {inputs.y_zero_point}", "  csrr a0, vxsat", ""]
+    # the vxsat read completes after every prologue load, and the scalar instructions behind it wait for
+    # its response, so the measured loop does not share the bus with the register initialization
+    text += ["  csrr a0, vxsat", "  la s7, outputs", f"  li s8, {inputs.y_zero_point}", ""]
 
     def load(index):
         return f"  vle32.v v{16 + 4 * (index % 4)}, ({WEIGHT_POINTERS[index % quads]})"

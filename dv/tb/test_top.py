@@ -35,8 +35,6 @@ KNOWN_ISSUES = {
     "instruction still takes the ALU issue slot after the consumer has captured the load's first EG",
     "load_stream_rate_target": "0.892 beats per cycle at LMUL 4 and 0.729 at LMUL 8 against one, because each load renames "
     "its whole destination group and the 16 shadow slots cannot hold enough loads to cover 40 cycles",
-    "conv_throughput": "with scp_mac and scp_rq built, MAC use is 0.433 against 0.85, also with release at the "
-    "reads-done pointer: each weight load waits about 100 cycles for four free registers, so the dot products wait for weights",
 }
 
 # cases that stay expected failures while an instruction group they need is not built

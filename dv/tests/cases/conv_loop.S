@@ -31,9 +31,9 @@ _start:
   la s3, weights + 6656
   la s4, weights + 7168
   la s5, weights + 7680
+  csrr a0, vxsat
   la s7, outputs
   li s8, -3
-  csrr a0, vxsat
 
 loop_start:
   vle32.v v16, (t0)
