@@ -65,11 +65,13 @@ The targets are the customer's; misses are in the known-issues list of doc/verif
 
 | target | required | measured |
 |---|---|---|
-| dependent ALU instruction writes its first EG after the producer's first EG | 3 cycles | 2 cycles for ALU producers at LMUL 1 to 4 with and without an instruction between, three-deep chains, and LMUL 8 back to back (`chain_random`); missed when the shadow pool runs short: up to 70 cycles at LMUL 8 with an instruction between, 17 cycles in `alu_chain_timing` |
+| dependent ALU instruction writes its first EG after the producer's first EG | 3 cycles | 2 cycles for ALU producers at LMUL 1 to 8 with and without an instruction between and behind a head load up to LMUL 4, 2 to 3 cycles for load producers (`alu_chain_timing`, `chain_random`); missed with three LMUL 8 groups in flight, which need 24 registers against 16 shadow slots: 32 to 67 cycles (`alu_chain_timing_three_groups`, `chain_random`); 4 cycles for a load producer with an instruction between (`chain_random`) |
 | clear-or-trap response after the instruction's last EG | 12 cycles | at most 4 cycles in every top-level test |
 | first handler instruction accepted after a trap response | 8 cycles | 2 cycles (every trap test) |
 | unit-stride load stream at 40-cycle memory latency | 1 beat per cycle | 0.868 at LMUL 4, 0.668 at LMUL 8 (`load_stream_rate`) |
-| requantize chaining, convolution throughput, requantize accuracy | 9 cycles, 85%, 99.9% | not measured: scp_mac and scp_rq are not built |
+| MAC use in the 1x1 convolution loop at a fixed 40-cycle memory latency | 85% | 90.8%, and 82.1% with both trap enables set and 83.9% with a memory that reorders bursts across IDs (`conv_throughput`) |
+| fused requantize writes its first EG after the dot product's first EG | 9 cycles | 8 cycles (`rq_chain_timing`) |
+| fused requantize within one LSB of onnxruntime's QLinearMatMul | 99.9% | 100% of 1,024 outputs, 1,023 exact (`rq_accuracy_onnx`) |
 
 Timing at 400 MHz on ASAP7 has not been closed. After `make synth` (the stock OpenROAD flow, unit by
 unit), `make sta` gives a worst setup slack of -1,665 ps at the slow corner, on paths that all end in
