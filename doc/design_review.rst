@@ -77,8 +77,8 @@ Findings
      - Chaining test with a producer on every unit and a dependent ALU instruction, LMUL 1 to 8,
        random register allocation, with and without an independent ALU instruction in between, and a
        three-deep ALU chain.
-     - ``alu_chain_timing``,
-       ``chain_random`` (both known issues, see the verification document)
+     - ``alu_chain_timing``, ``alu_chain_timing_three_groups`` and ``chain_random`` (the last two are
+       known issues at LMUL 8, where three groups in flight need 24 registers against 16 shadow slots)
    * - 5
      - Reductions and ``vmv.s.x`` wrote only EG0 of a renamed four-EG destination. At e32 m1,
        ``vredsum.vs v4, v8, v12`` then ``vadd.vv v5, v4, v4`` waits forever for EGs 1 to 3, and under
