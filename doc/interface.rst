@@ -453,7 +453,6 @@ following holds, checked against the vtype, vl and vstart that are in force for 
 9. A CSR instruction names a CSR that is not the unit's, or would write a read-only CSR. ``csrrw`` and
    ``csrrwi`` always write. ``csrrs`` and ``csrrc`` with rs1 = x0, and ``csrrsi`` and ``csrrci`` with a zero
    immediate, do not.
-10. The instruction belongs to a group that is not built (see above).
 
 An illegal instruction changes nothing, not even vstart.
 
