@@ -353,8 +353,7 @@ pointer one entry per cycle on earlier reports and looks at the ready bits from 
        passes I2 and I0's register is released and freed. I0's write then lands in a free register. At the top level: e32 m1 ``vdivu.vv v1, v2, v3`` (commits at once and
        writes its EGs over about 140 cycles), ``vmv.v.i v1, 0``, then ``vadd.vv v4, v5, v6`` with every
        other shadow slot held, so that it takes the divide's register, and a check of v1 and v4.
-     - Assertions ``a_write_owner`` and ``a_write_once`` of ``scp_seq`` in every test. The top-level
-       test of the case is not written yet.
+     - ``release_writer_late``, which stops on ``a_write_once`` of ``scp_vrf``
    * - Pointer moved back on a kill (copy in which the pointer stays where it is)
      - T writes v0 merging its old value and may trap. Y writes v1. Both make their reads and the
        pointer passes both. T traps, Y is killed, and T retires. The next instruction takes Y's window
@@ -364,7 +363,7 @@ pointer one entry per cycle on earlier reports and looks at the ready bits from 
        finding 15: two ``vle32.v`` loads that report at dispatch, a fault at element 16 of the first,
        the handler opening the region, the resumed load's prestart merge of elements 0 to 15 and a
        younger writer that takes the freed register.
-     - ``release_resume_prestart`` (not yet written)
+     - ``release_resume_prestart``, which does not catch it (see the known issues)
    * - No rename in the trap-response cycle (copy that renames in it)
      - An instruction renamed in the cycle of a trap takes a register from the pool, but the bulk
        restore returns only the registers of instructions already in the window, so the register is

@@ -94,7 +94,7 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - fail, known issue
    * - Shadow slots and release
      - ``slots_full_widening``, ``slots_full_load``, ``release_after_readers``,
-       ``release_store_backpressure``, ``release_trap_kills_reader``
+       ``release_store_backpressure``, ``release_trap_kills_reader``, ``release_writer_late``
      - pass
    * - CSR ordering and responses
      - ``csr_order``, ``vxsat_order``, ``reduction_and_vl_zero``
@@ -269,25 +269,35 @@ Deliberate test bugs
 
 Two rules of register release are each removed by a one-line change to check that a test catches the
 loss. The changes are deliberate test bugs, applied only to a copy of the tree like the mutants, and
-never part of the design. The matching Murphi counterexamples are described in the design review.
+never part of the design. The matching Murphi counterexamples are described in the design review. Each
+test was run with ``python3 -m pytest -q dv/tb/test_top.py -k CASE`` in the copy and passes on the
+unchanged tree.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 50 30
+   :widths: 16 34 20 30
 
    * - Rule removed
      - Change in ``rtl/scp_seq.sv``
      - Test
+     - Result on the copy
    * - Writer condition
      - ``o_reg_written[p] = &eg_ready_r[p*EG_PER_REG+:EG_PER_REG];`` becomes
        ``o_reg_written[p] = 1'b1;``
-     - The writer case of the design review (a divide still writing when its superseder commits),
-       not yet written as a top-level test. The assertions ``a_write_owner`` and ``a_write_once``
-       of ``scp_seq`` catch the late write in any test that reaches it.
+     - ``release_writer_late``
+     - Fails. The add writes the divide's register p16 first, and the divide's last write at cycle
+       302 stops the simulation on ``a_write_once`` of ``scp_vrf``.
    * - Pointer moved back on a kill
      - ``if (tag_older(cmt_tag_r + 1'b1, rd_tag_nxt)) rd_tag_nxt = cmt_tag_r + 1'b1;`` becomes
        ``if (1'b0) rd_tag_nxt = cmt_tag_r + 1'b1;``
-     - ``release_resume_prestart``, not yet written
+     - ``release_resume_prestart``
+     - Passes, with the same tags as on the unchanged tree. The case is not caught (see the known
+       issues).
+
+In ``release_writer_late`` the other 15 shadow slots are held by the destinations of an m8 divide and
+three moves behind it, whose superseded registers stay unreleased while the divide holds the reads-done
+pointer. On the unchanged tree the add is accepted at cycle 196, while the divide writes p16 from cycle
+200 to 302, and is given p16 with its first write at cycle 310.
 
 Known issues
 ------------
@@ -318,6 +328,12 @@ This is the one list of failing tests, missed targets, features not yet built an
      - A divide at LMUL 8 or a ``vrgather`` at LMUL 8 keeps every register superseded by a younger
        instruction out of the pool until its last read, about 1,000 cycles for the divide. This delays
        release and never deadlocks. It is accepted because neither is on the inference path.
+   * - No top-level test catches a reads-done pointer left ahead after a kill.
+     - ``release_resume_prestart`` passes with the move back removed. The resumed load commits only
+       after its data has returned, after its prestart reads, so an early release cannot land under
+       them. A late fault with every younger entry read-done did not change this. The case needs an
+       instruction that commits at once and reads its old destination late as the first entry after the
+       kill.
    * - ``trap_consumer_shadowed`` fails.
      - A faulting load traps before it writes any EG, so no younger consumer can have written shadow
        copies. The dot-product form of the case needs ``scp_mac``.
