@@ -329,11 +329,12 @@ This is the one list of failing tests, missed targets, features not yet built an
        instruction out of the pool until its last read, about 1,000 cycles for the divide. This delays
        release and never deadlocks. It is accepted because neither is on the inference path.
    * - No top-level test catches a reads-done pointer left ahead after a kill.
-     - ``release_resume_prestart`` passes with the move back removed. The resumed load commits only
-       after its data has returned, after its prestart reads, so an early release cannot land under
-       them. A late fault with every younger entry read-done did not change this. The case needs an
-       instruction that commits at once and reads its old destination late as the first entry after the
-       kill.
+     - ``release_resume_prestart`` passes with the move back removed, with the same tags and registers
+       as on the unchanged tree. Two variants were also run on the copy and passed: a load faulting at
+       element 960 with only read-done entries behind it, and a handler divide under tu that reuses a
+       killed tag while two m8 moves ask for every free register. In each run the old destination was
+       given out only after its last read, so the pointer had not passed the reused tag at the kill. A
+       testbench view of the pointer is needed to aim the case.
    * - ``trap_consumer_shadowed`` fails.
      - A faulting load traps before it writes any EG, so no younger consumer can have written shadow
        copies. The dot-product form of the case needs ``scp_mac``.
