@@ -134,14 +134,8 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - ``trap_consumer_shadowed``
      - fail until ``scp_mac`` is built, known issue
    * - Shadow slots and release
-     - ``slots_full_widening``, ``slots_full_load``, ``slots_full_divide_load100`` (an 8-register
-       destination behind a divide and behind a load at 100 cycles), ``release_after_readers``,
-       ``release_store_backpressure``, ``release_trap_kills_reader``, ``release_ff_tail`` (a
-       fault-only-first load keeps its old tail while younger instructions allocate),
-       ``release_resume_prestart`` (a load resumed from vstart 16 with a reused tag keeps its prestart
-       elements), ``release_long_divide``, ``release_rollback_same_cycle`` (kills swept across the cycle
-       in which a superseded register becomes releasable), ``kill_reallocate_earliest`` (the handler's
-       first instruction takes the registers of a killed writer that was still writing)
+     - ``slots_full_widening``, ``slots_full_load``, ``release_after_readers``,
+       ``release_store_backpressure``, ``release_trap_kills_reader``, ``release_writer_late``
      - pass
    * - CSR ordering and responses
      - ``csr_order``, ``vxsat_order``, ``reduction_and_vl_zero``
@@ -348,25 +342,35 @@ Deliberate test bugs
 
 Two rules of register release are each removed by a one-line change to check that a test catches the
 loss. The changes are deliberate test bugs, applied only to a copy of the tree like the mutants, and
-never part of the design. The matching Murphi counterexamples are described in the design review.
+never part of the design. The matching Murphi counterexamples are described in the design review. Each
+test was run with ``python3 -m pytest -q dv/tb/test_top.py -k CASE`` in the copy and passes on the
+unchanged tree.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 50 30
+   :widths: 16 34 20 30
 
    * - Rule removed
      - Change in ``rtl/scp_seq.sv``
      - Test
+     - Result on the copy
    * - Writer condition
      - ``o_reg_written[p] = &eg_ready_r[p*EG_PER_REG+:EG_PER_REG];`` becomes
        ``o_reg_written[p] = 1'b1;``
-     - The writer case of the design review (a divide still writing when its superseder commits),
-       not yet written as a top-level test. The assertions ``a_write_owner`` and ``a_write_once``
-       of ``scp_seq`` catch the late write in any test that reaches it.
+     - ``release_writer_late``
+     - Fails. The add writes the divide's register p16 first, and the divide's last write at cycle
+       302 stops the simulation on ``a_write_once`` of ``scp_vrf``.
    * - Pointer moved back on a kill
      - ``if (tag_older(cmt_tag_r + 1'b1, rd_tag_nxt)) rd_tag_nxt = cmt_tag_r + 1'b1;`` becomes
        ``if (1'b0) rd_tag_nxt = cmt_tag_r + 1'b1;``
-     - ``release_resume_prestart``, not yet written
+     - ``release_resume_prestart``
+     - Passes, with the same tags as on the unchanged tree. The case is not caught (see the known
+       issues).
+
+In ``release_writer_late`` the other 15 shadow slots are held by the destinations of an m8 divide and
+three moves behind it, whose superseded registers stay unreleased while the divide holds the reads-done
+pointer. On the unchanged tree the add is accepted at cycle 196, while the divide writes p16 from cycle
+200 to 302, and is given p16 with its first write at cycle 310.
 
 Formal proofs
 -------------
@@ -613,6 +617,13 @@ This is the one list of failing tests, missed targets, features not yet built an
      - A divide at LMUL 8 or a ``vrgather`` at LMUL 8 keeps every register superseded by a younger
        instruction out of the pool until its last read, about 1,000 cycles for the divide. This delays
        release and never deadlocks. It is accepted because neither is on the inference path.
+   * - No top-level test catches a reads-done pointer left ahead after a kill.
+     - ``release_resume_prestart`` passes with the move back removed, with the same tags and registers
+       as on the unchanged tree. Two variants were also run on the copy and passed: a load faulting at
+       element 960 with only read-done entries behind it, and a handler divide under tu that reuses a
+       killed tag while two m8 moves ask for every free register. In each run the old destination was
+       given out only after its last read, so the pointer had not passed the reused tag at the kill. A
+       testbench view of the pointer is needed to aim the case.
    * - ``trap_consumer_shadowed`` fails.
      - A faulting load traps before it writes any EG, so no younger consumer can have written shadow
        copies. The test uses the dot-product form once ``scp_mac`` is built.
