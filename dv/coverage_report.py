@@ -10,6 +10,7 @@ BUILD = ROOT / "build" / "tb"
 MERGED = BUILD / "coverage" / "merged.dat"
 CASES_FILE = BUILD / "coverage" / "merged_cases.txt"
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions"
+KNOWN = ROOT / "dv" / "coverage_known"
 REPORT = BUILD / "coverage" / "summary.txt"
 TB = ROOT / "dv" / "tb"
 TARGET = 90.0
@@ -181,17 +182,37 @@ def main():
     print("\n".join(rows))
     print(f"points not hit are listed in {REPORT}")
 
-    failures = []
+    # each miss is keyed, so that a known miss, listed with its reason, is reported but does not fail
+    misses = {}
     if line_percent < TARGET:
-        failures.append(f"line coverage {line_percent:.1f}% is below {TARGET:.0f}%")
+        misses["line"] = f"line coverage {line_percent:.1f}% is below {TARGET:.0f}%"
     if branch_percent < TARGET:
-        failures.append(f"branch coverage {branch_percent:.1f}% is below {TARGET:.0f}%")
+        misses["branch"] = f"branch coverage {branch_percent:.1f}% is below {TARGET:.0f}%"
+    for label in unhit + absent:
+        misses[label] = f"cover point {label} is not hit"
     if not labels:
-        failures.append("tb_top.sv holds no labelled cover property")
-    if unhit or absent:
-        failures.append(f"{len(unhit) + len(absent)} cover points are not hit")
+        misses["labels"] = "tb_top.sv holds no labelled cover property"
+
+    known = read_known()
+    failures = [text for key, text in misses.items() if key not in known]
+    for key, text in misses.items():
+        if key in known:
+            print(f"known issue: {text} ({known[key]})")
+    failures += [f"{key} is listed in {KNOWN.relative_to(ROOT)} but no longer missed" for key in known if key not in misses]
     return failures
 
+
+def read_known():
+    """Accepted misses, one 'key | reason' a line, each also in the known-issues list."""
+    known = {}
+    for number, line in enumerate(KNOWN.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        key, _, reason = (part.strip() for part in line.partition("|"))
+        if not key or not reason:
+            raise CoverageError(f"{KNOWN}:{number} needs a key and a reason")
+        known[key] = reason
+    return known
 
 if __name__ == "__main__":
     try:
