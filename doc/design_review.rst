@@ -51,7 +51,7 @@ Findings
        ``scp.vrq`` followed by a vxrm write, resumed and compared with the unfused sequence.
      - ``csr_order``,
        ``dot_overflow_trap``,
-       ``requantize_saturation_trap`` (the last two answer cause 2 until ``scp_mac`` and ``scp_rq`` are built)
+       ``requantize_saturation_trap``
    * - 3
      - CSR writes overtook older instructions. A ``vsadd.vv`` at m8 saturates and completes 35 cycles
        later, ``csrwi vxsat, 0`` executes at decode before that, and ``csrr vxsat`` returns 1. A
@@ -91,7 +91,7 @@ Findings
        is complete.
      - Top-level tests of a reduction and of ``vmv.s.x`` under tu and ta followed by a consumer, and of
        vl = 0. Assertion that every allocated EG is written before its instruction completes.
-     - ``reduction_and_vl_zero`` (reductions and ``vmv.s.x`` answer cause 2 until ``scp_perm`` is built)
+     - ``reduction_and_vl_zero``, ``perm_cover_e8``, ``perm_cover_e16``, ``perm_cover_e32``
    * - 6
      - The throughput budget did not hold. With each ``vle32.v`` just before its ``scp.vqdot``, the 44
        to 51 cycles of load lead need four live accumulator versions (12 slots) and two loads (8), 20
@@ -105,7 +105,7 @@ Findings
        of its ``scp.vqdot``. Recounted, the loop needs at most 16 slots, about 8 window entries and
        gives about 64 cycles of lead.
      - The throughput test, with both trap enables clear (target) and set (reported).
-     - Not built yet (needs ``scp_mac`` and ``scp_rq``)
+     - ``conv_throughput``
    * - 7
      - With responses in order, a trap-enabled ``scp.vqdot`` at LMUL 1 behind a ``vle32.v`` at LMUL 8
        checked one beat per cycle responds about 25 cycles after its last EG.
@@ -126,7 +126,8 @@ Findings
        compressor and a 64-bit compound adder that picks sum or sum + 1 at bit 31 by vxrm (about
        1.8 ns). The requantize chain then writes in c7 against a target of 9.
      - ``make synth`` timing report for ``scp_rq``, requantize chaining test.
-     - Not built yet (needs ``scp_rq``)
+     - ``make synth UNIT=scp_rq`` and ``make sta UNIT=scp_rq`` (+234 ps), ``rq_chain_timing`` (8
+       cycles), the ``chain_*`` batches of ``dv/unit/rq``
    * - 9
      - A superseded register was released before its own writer had finished. ``vdivu.vv v1, v2, v3``
        has made its last read but still writes its EGs when ``vmv.v.i v1, 0`` supersedes v1 and

@@ -282,6 +282,74 @@ The top-level tests observe two internal nets of ``scp_vpu`` to measure timing, 
 ``vrf_wbus`` (``vrf_wr_t [NBANK]``, the write bus of each bank) and ``seq_kill`` (``kill_t``), which is
 valid one cycle after the window sends the trap response to ``scp_issue``.
 
+Integer ALU
+-----------
+
+``scp_alu`` holds up to four instructions in slots and issues one EG per cycle from any of them. Each
+slot fetches its steps in order into a two-entry operand queue, one entry per step, with four operands
+per entry. An operand that is not yet written waits in its entry and is captured off the write bus in
+the cycle it is written. An entry that also waits for a capture gets its remaining reads ahead of older
+requests, so that it is complete when the capture comes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Use
+   * - ``rreq[0]``
+     - vs1 EGs
+   * - ``rreq[1]``
+     - vs2 EGs, and the source of ``vmv.x.s`` ahead of every other request
+   * - ``rreq[2]``
+     - old destination EGs while ``rd_vd`` is set
+   * - ``rreq[3]``
+     - v0 EGs of masked instructions
+
+A step is one destination EG, except that a narrowing instruction takes two steps per destination EG
+(one per source EG) and a mask-producing instruction one step per source EG. The v0 operand of a step
+keeps only the 32-bit window of v0 that holds the mask bits of the step's elements. A mask-producing
+instruction therefore merges its mask EG step by step: each step merges its own chunk of mask bits with
+the old value and accumulates it, and the step that completes the mask EG writes it with its tail set.
+It reads the old mask EG at every body step, and writes the mask EGs past the last body step as all
+ones without reading them.
+
+Pipeline
+  The select stage works on the head entries of the slots as they will stand at the end of the cycle,
+  counting an operand captured off the write bus in that cycle and one whose read was granted in the
+  cycle before. A slot whose head completes by capture goes first, then a ``vmv.x.s``, then the
+  oldest. The chosen step, its decoded lane controls and its operands, with scalars replicated and
+  widened halves extended, are registered at the end of the cycle. The execute stage computes the EG,
+  merges it with the old value through ``scp_mask_elem`` and pushes it into a two-entry write buffer.
+  It holds its step while the buffer is full, and the select stage then chooses nothing.
+Chaining
+  A producer writes EG0 in c0. A dependent instruction captures it at the end of c0, is selected in
+  c0, executes in c1 and is written in c2. A narrowing consumer needs the producer's EG1 and is written
+  in c3.
+Datapath
+  The EG is computed in four 64-bit lanes, each with one segmented shifter, one split adder and one set
+  of result logic, all cut at the element boundaries of the current element width (8, 16 or 32 bits,
+  twice SEW for widening and narrowing steps). The adder is the SIMD-split adder of "Implementasi FFT
+  Integer FPGA" (section "Penghancur"): one gap bit below each byte either passes the carry on or
+  injects the element's carry-in, and a carry-save stage in front adds the extra unit that averaging
+  subtraction needs. Left shifts run on the bit-reversed lane through the right shifter. The rounding
+  bit, sticky bits and kept bit of a right shift are found from the shift amount beside the shifter
+  and enter the adder as the carry-in.
+Divider
+  Divide and remainder EGs go through one restoring divider beside the pipe, one EG per SEW + 3 cycles.
+  The divider takes the oldest slot whose head is a divide step with body elements. The step stays at
+  the head of its slot until the quotient or remainder is ready, then passes through the execute stage
+  like any other step, so the old value and v0 of the EG are read once and held in the operand queue.
+  A negative divisor is added instead of subtracted, so one adder serves the negations and the
+  iterations.
+
+``rdone`` is reported once a slot has fetched every step and every read it requested has been granted.
+Operands that still wait for a capture are taken off the write bus and never read from a bank, and the
+register they come from cannot be released before it is written. The last EG of an instruction leaves
+the write buffer only after its ``rdone`` has been reported. ``done`` follows the write of the last EG,
+with ``done_vxsat`` set if an active element saturated. ``vmv.x.s`` reports its ``st`` from the execute
+stage. On a kill, every younger slot, the execute register, write buffer entries and the divider drop
+their work in the kill cycle.
+
 Multiply unit
 -------------
 
@@ -293,15 +361,6 @@ requests the EG's operands on the unit's four read ports and captures any operan
 written from the write bus, as the ALU slots do. The queue head is issued once per pass into the
 multiply stage, then the sum stage forms the result, merges it with the old destination value and places
 it in a three-entry write buffer.
-
-Integer ALU
------------
-
-``scp_alu`` holds up to four instructions in slots and issues one EG per cycle from any of them. Each
-slot fetches its steps in order into a two-entry operand queue, one entry per step, with four operands
-per entry. An operand that is not yet written waits in its entry and is captured off the write bus in
-the cycle it is written. An entry that also waits for a capture gets its remaining reads ahead of older
-requests, so that it is complete when the capture comes.
 
 .. list-table::
    :header-rows: 1
@@ -421,65 +480,231 @@ operands still waits for a read grant. ``done`` follows the grant of the last EG
 unit drops younger instructions from the table, the queue, the multiply stage and the write buffer, and
 pushes nothing into the queue.
 
-     - Use
-   * - ``rreq[0]``
-     - vs1 EGs
-   * - ``rreq[1]``
-     - vs2 EGs, and the source of ``vmv.x.s`` ahead of every other request
-   * - ``rreq[2]``
-     - old destination EGs while ``rd_vd`` is set
-   * - ``rreq[3]``
-     - v0 EGs of masked instructions
-
-A step is one destination EG, except that a narrowing instruction takes two steps per destination EG
-(one per source EG) and a mask-producing instruction one step per source EG. The v0 operand of a step
-keeps only the 32-bit window of v0 that holds the mask bits of the step's elements. A mask-producing
-instruction therefore merges its mask EG step by step: each step merges its own chunk of mask bits with
-the old value and accumulates it, and the step that completes the mask EG writes it with its tail set.
-It reads the old mask EG at every body step, and writes the mask EGs past the last body step as all
-ones without reading them.
-
-Pipeline
-  The select stage works on the head entries of the slots as they will stand at the end of the cycle,
-  counting an operand captured off the write bus in that cycle and one whose read was granted in the
-  cycle before. A slot whose head completes by capture goes first, then a ``vmv.x.s``, then the
-  oldest. The chosen step, its decoded lane controls and its operands, with scalars replicated and
-  widened halves extended, are registered at the end of the cycle. The execute stage computes the EG,
-  merges it with the old value through ``scp_mask_elem`` and pushes it into a two-entry write buffer.
-  It holds its step while the buffer is full, and the select stage then chooses nothing.
-Chaining
-  A producer writes EG0 in c0. A dependent instruction captures it at the end of c0, is selected in
-  c0, executes in c1 and is written in c2. A narrowing consumer needs the producer's EG1 and is written
-  in c3.
-Datapath
-  The EG is computed in four 64-bit lanes, each with one segmented shifter, one split adder and one set
-  of result logic, all cut at the element boundaries of the current element width (8, 16 or 32 bits,
-  twice SEW for widening and narrowing steps). The adder is the SIMD-split adder of "Implementasi FFT
-  Integer FPGA" (section "Penghancur"): one gap bit below each byte either passes the carry on or
-  injects the element's carry-in, and a carry-save stage in front adds the extra unit that averaging
-  subtraction needs. Left shifts run on the bit-reversed lane through the right shifter. The rounding
-  bit, sticky bits and kept bit of a right shift are found from the shift amount beside the shifter
-  and enter the adder as the carry-in.
-Divider
-  Divide and remainder EGs go through one restoring divider beside the pipe, one EG per SEW + 3 cycles.
-  The divider takes the oldest slot whose head is a divide step with body elements. The step stays at
-  the head of its slot until the quotient or remainder is ready, then passes through the execute stage
-  like any other step, so the old value and v0 of the EG are read once and held in the operand queue.
-  A negative divisor is added instead of subtracted, so one adder serves the negations and the
-  iterations.
-
-``rdone`` is reported once a slot has fetched every step and every read it requested has been granted.
-Operands that still wait for a capture are taken off the write bus and never read from a bank, and the
-register they come from cannot be released before it is written. The last EG of an instruction leaves
-the write buffer only after its ``rdone`` has been reported. ``done`` follows the write of the last EG,
-with ``done_vxsat`` set if an active element saturated. ``vmv.x.s`` reports its ``st`` from the execute
-stage. On a kill, every younger slot, the execute register, write buffer entries and the divider drop
-their work in the kill cycle.
-
 Synthesized alone (``make synth UNIT=scp_mac``, then ``make sta UNIT=scp_mac``), the unit has 148,165
 cells and meets the 2,500 ps clock at the slow corner with 269 ps of slack. The worst path runs from the
 read data through the multipliers into the multiply stage register. Layout (``make pnr``) has not been
 run.
+
+Requantize unit
+---------------
+
+``scp_rq`` executes ``scp.vrq`` in one pass over its register groups. It reads one input EG per
+cycle from each of the accumulator group (vs2), the multiplier group (vs1) and the shift group
+(``pvs3``), and turns the eight int32 elements of the EG into eight int8 results. Four input EGs fill
+one output EG, which is merged with the old destination value and written from a two-entry write
+buffer. Two instructions can be in the unit at once, one still fetching and one draining the pipe, so
+back-to-back instructions keep the rate of one input EG per cycle.
+
+Fetch
+  The oldest instruction that has not fetched all its steps sends one step per cycle into a
+  three-entry operand queue. A step is either an input EG with body elements (input EGs wholly below
+  vstart or at or past vl are skipped), an output EG without body elements, or a read of v0 EG 0 that
+  a masked instruction makes before its first step. Each queue entry holds its operands on four
+  ports, read from the register file or captured from the write bus as in the ALU. An operand that is
+  not ready when its step enters the queue waits for its EG on the write bus. While the accumulators
+  are chained, the third entry fetches the multiplier and shift EGs two cycles before they are
+  needed, so one lost read arbitration against an older unit costs no cycle.
+Stage A
+  All four 17 x 17 partial products of each element. The accumulator and the multiplier are split
+  into a signed high half and a low half with a zero sign bit, as in the wide multiplier of
+  *Implementasi FFT Integer FPGA*, section Implementasi pengganda "lebar". The operand pair
+  -2^31 x -2^31 is flagged here.
+Stage B
+  A 4:2 compressor and a compound adder. The result keeps product bits 62 to 31, as in the sections
+  Pemotongan kedalaman bit dari atas and Pemotongan bit dari bawah of the same article. Bit 63
+  differs from bit 62 only for -2^31 x -2^31, which the article avoids by never using the most
+  negative coefficient. Here that pair is allowed and is saturated to 2^31 - 1 from the stage A flag.
+  The low 31 bits give the carry into bit 31 and the vxrm rounding bit, and these pick the sum, the
+  sum + 1 or the sum + 2 of the high bits.
+Stage S
+  The arithmetic shift by the low five bits of the shift element, with its rounding bit as the
+  carry-in of a 34-bit add of the zero point. The sum cannot overflow, so the vsadd saturation and both
+  vnclip steps reduce to one clamp of the sum to -128..127. Operand ranges are not limited in advance,
+  unlike the fixed-point FFT of *FFT Algoritmalarının FPGA Üzerinde Gerçeklenmesi*, section 4.2.2, so
+  the adder is wide enough for any zero point. The stage then applies the element policy through
+  ``scp_mask_elem``, finds the first saturating active element, merges the result bytes with the old
+  destination EG and pushes the output EG into the write buffer.
+
+.. list-table:: Pipeline, counted from a source EG on the write bus in cycle c
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - c
+     - The operand queue captures the EG.
+   * - c+1
+     - Stage A.
+   * - c+2
+     - Stage B.
+   * - c+3
+     - Stage S, the output EG enters the write buffer.
+   * - c+4
+     - Write request, granted in the same cycle when the bank is free.
+
+A source EG read from the register file is granted one cycle earlier than it would be captured, so
+the latency from read grant to write grant is 4 cycles. Behind a producer that writes one accumulator
+EG per cycle from c0, the first output EG is written in c7 (``make test``, unit testbench batches
+``chain_lmul1``, ``chain_lmul4`` and ``chain_lmul8``). The producer's own write of its EG 7 falls in
+c7, and when both writes go to one bank the older producer wins and the output EG is written in c8
+(batch ``chain_bank_conflict``). The pipe stops only while stage S holds an
+output EG and the write buffer is full. Two LMUL 4 instructions dispatched back to back, 32 input EGs
+in all, finish 38 cycles after the first dispatch (batch ``throughput``).
+
+``make synth UNIT=scp_rq`` followed by ``make sta UNIT=scp_rq`` gives 129,784 cells and a worst setup
+slack of +234 ps at the slow corner, on the path from ``i_kill`` through the operand queue to its
+registered read requests. The operand queue is 33% of the unit's area and the eight multiplier blocks 38%.
+
+.. list-table:: Read ports
+   :header-rows: 1
+
+   * - Port
+     - Use
+   * - ``rreq[0]``
+     - accumulator EGs (vs2)
+   * - ``rreq[1]``
+     - multiplier EGs (vs1)
+   * - ``rreq[2]``
+     - shift EGs (``pvs3``)
+   * - ``rreq[3]``
+     - v0 EG 0, then the old destination EG of each output EG when ``rd_vd`` is set
+
+Saturation and traps
+  An element saturates when the multiply, the zero-point add or either narrowing saturates. Only
+  active elements count. With ``rqsat_en`` clear, saturation sets ``done_vxsat``. With it set, the
+  first saturating active element is reported on ``st`` with cause 24, tval 0 and its index in
+  ``st_elem``, and the instruction reports ``done_vxsat`` clear. Elements from the trapping element
+  on are cut and keep their old values, including the rest of the output EG being assembled. The unit
+  goes on writing every remaining output EG as a copy of the old destination EG and then reports
+  ``done``. Steps fetched after the trap read no sources. An instruction with ``rqsat_en`` set that
+  does not saturate reports a clear ``st`` when its last step leaves stage S.
+Reports
+  ``rdone`` is reported when the last step leaves the operand queue. Every read of the instruction,
+  including the old destination EGs that cut elements need, is made by then, because decode sets
+  ``rd_vd`` for every trappable instruction. ``done`` follows the write grant of the last output EG.
+Kill
+  In the kill cycle, instructions younger than the kill tag leave their slots, and their steps leave
+  the operand queue, stages A and B, and the write buffer. No report of a killed instruction is
+  registered from that cycle on.
+
+Permutation unit
+----------------
+
+``scp_perm`` takes one instruction at a time from its dispatch port. A step planner
+(``scp_perm_plan``) turns the instruction into steps, one per cycle. A step names up to four EG reads and at most one destination EG,
+and waits in a four-entry fetch queue (``scp_perm_fetch``) until its reads have returned. Each read port
+sends one request per cycle from a register, for the oldest step that still needs that port. A request
+waits in the register-file arbiter until its EG is ready, so the unit never captures from the write bus.
+A step leaves the queue when all its operands are held, passes a datapath stage (``scp_perm_exec`` and
+the element policy of ``scp_mask_elem``) and a merge stage, and reaches a two-entry write buffer
+(``scp_perm_wbuf``). The queue, both stages and the write buffer advance together whenever the write
+buffer has room. Dispatch is accepted again in the cycle after the last step of the previous instruction
+has been planned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Use
+   * - ``rreq[0]``
+     - vs2 EGs: reduction sources, the lower EG of a slide pair, gather and compress sources
+   * - ``rreq[1]``
+     - vs1 EG 0 of a reduction, the upper EG of a slide pair, gather indices, the compress selector
+   * - ``rreq[2]``
+     - old destination EGs, and the second index EG of ``vrgatherei16.vv`` at SEW 8
+   * - ``rreq[3]``
+     - v0
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instructions
+     - Steps
+   * - Reductions, ``vmv.s.x``
+     - Destination EGs 1 to 3 (tail), then for a reduction one step per source EG below vl, then EG 0
+   * - Slides
+     - One step per destination EG, reading the two source EGs that its elements come from
+   * - ``vrgather.vx``, ``vrgather.vi``
+     - One step per destination EG, reading the single source EG that the index selects
+   * - ``vrgather.vv``, ``vrgatherei16.vv``
+     - For each destination EG with a body element, one step per source EG, the last of which also writes
+   * - ``vcompress.vm``
+     - One step per source EG below vl, then one per destination EG not yet written
+
+Reductions
+~~~~~~~~~~
+
+Every element of a source EG is widened to 32 bits, sign-extended for ``vredmin``, ``vredmax`` and
+``vwredsum`` and zero-extended otherwise, and inactive or tail elements are replaced by the identity of the
+operation. ``scp_perm_reduce`` combines the 32 values in a tree with one level per pipeline stage and
+then folds the tree result into an accumulator that starts from vs1[0]. The result is truncated to the
+destination width. The EG 0 step waits at the head of the fetch queue until the result is valid, and the
+next instruction's steps wait behind it, so the reduction pipeline holds one instruction at a time.
+
+Slides
+~~~~~~
+
+An offset of r elements within an EG and q whole EGs is split at dispatch. Destination EG d takes source
+EGs d - q - 1 and d - q for a slide up (d + q and d + q + 1 for a slide down) through a 64-byte funnel. A
+source EG outside the vs2 group is not read and counts as zero. Offsets at or above VLMAX are detected on
+the full 32-bit value: ``vslideup`` then writes no body element, and ``vslidedown`` writes zeros.
+``vslideup`` keeps the old value of every element below its offset by raising the policy vstart to
+min(max(vstart, offset), vl). ``vslidedown`` zeroes the elements whose source index reaches VLMAX.
+``vslide1up`` and ``vslide1down`` are slides by one with x[rs1] placed in element 0 or element vl - 1.
+
+Gathers and compress
+~~~~~~~~~~~~~~~~~~~~
+
+A ``vrgather.vv`` step compares every index of destination EG d with the source EG being swept and keeps
+the matching elements in an accumulator of the merge stage. An index at or above VLMAX matches no source
+EG, so its element stays zero. ``vrgather.vx`` and ``vrgather.vi`` read only the source EG that holds the
+selected element, or none when the index is out of range. No step searches for an index.
+
+A ``vcompress.vm`` step packs the selected elements of one source EG to the bottom of an EG and counts
+them. Each selected element moves down by the number of unselected elements below it, in five shift
+stages that take one bit of that distance each, lowest bit first, so no two elements ever meet. The merge stage appends them to a carry register, and whenever the carry reaches a full EG that EG
+is written. Once the last source step has passed the merge stage, the planner resumes at the first
+destination EG that has not been written and writes the partly filled EG and the tail.
+
+Reports and kills
+~~~~~~~~~~~~~~~~~
+
+``rdone`` is reported when the last step of an instruction leaves the fetch queue, since every read of
+the instruction belongs to one of its steps. ``done`` is reported when the last entry of the instruction
+leaves the write buffer. Every step that writes or is the last of its instruction enters the write buffer,
+so an instruction whose last destination EG was written by an earlier step still reports ``done`` in
+order. The unit reports no status. On a kill, the planned instruction, queue entries, stage registers,
+reduction pipeline entries and write-buffer entries with younger tags are dropped in the kill cycle.
+
+Mask unit
+---------
+
+``scp_mask`` uses the same step planner structure, fetch queue and write buffer as ``scp_perm``, with a
+single compute stage between them. Mask-register destinations (logical instructions, ``vmsbf.m``,
+``vmsif.m``, ``vmsof.m``) take four steps, one per EG of the destination register, and their tail bits are
+written as ones. ``viota.m`` and ``vid.v`` take one step per destination EG. ``vcpop.m`` and ``vfirst.m``
+take one step per mask EG below vl and write nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Use
+   * - ``rreq[0]``
+     - vs2 EG
+   * - ``rreq[1]``
+     - vs1 EG of a logical instruction
+   * - ``rreq[2]``
+     - old destination EG
+   * - ``rreq[3]``
+     - v0
+
+The count of ``vcpop.m`` and ``viota.m`` and the found flag of ``vfirst.m`` and the set-first
+instructions run across steps in registers of the compute stage, cleared by the first step of each
+instruction. A step adds the population count of its active bits, or for ``viota.m`` the prefix counts of
+its E mask bits, to the running count. ``vmsbf.m``, ``vmsif.m`` and ``vmsof.m`` find the first set bit of
+an EG with a prefix OR. ``vcpop.m`` and ``vfirst.m`` report their result through ``st`` with
+``st_data`` from the last step, and then ``done`` from the write buffer. ``rdone`` and kills are handled
+as in the permutation unit.
 
 Load-store unit
 ---------------
@@ -591,228 +816,6 @@ has read its last data EG. Reports are picked oldest first, one of each kind per
 
 On a kill, younger entries leave the table in the same cycle. A burst of a killed load that is still
 outstanding keeps its slot, which is freed when the last beat arrives, so the ID is never reused while a
-response for it can still come. The AR channel completes a handshake that is already offered. An entry
-whose instruction has responded ignores kills from then on. This matters because a store or a finished
-load can stay in the table, behind an older store's B response, after the window has handed its tag to
-a new instruction.
-
-Requantize unit
----------------
-
-``scp_rq`` executes ``scp.vrq`` in one pass over its register groups. It reads one input EG per
-cycle from each of the accumulator group (vs2), the multiplier group (vs1) and the shift group
-(``pvs3``), and turns the eight int32 elements of the EG into eight int8 results. Four input EGs fill
-one output EG, which is merged with the old destination value and written from a two-entry write
-buffer. Two instructions can be in the unit at once, one still fetching and one draining the pipe, so
-back-to-back instructions keep the rate of one input EG per cycle.
-
-Fetch
-  The oldest instruction that has not fetched all its steps sends one step per cycle into a
-  three-entry operand queue. A step is either an input EG with body elements (input EGs wholly below
-  vstart or at or past vl are skipped), an output EG without body elements, or a read of v0 EG 0 that
-  a masked instruction makes before its first step. Each queue entry holds its operands on four
-  ports, read from the register file or captured from the write bus as in the ALU. An operand that is
-  not ready when its step enters the queue waits for its EG on the write bus. While the accumulators
-  are chained, the third entry fetches the multiplier and shift EGs two cycles before they are
-  needed, so one lost read arbitration against an older unit costs no cycle.
-Stage A
-  All four 17 x 17 partial products of each element. The accumulator and the multiplier are split
-  into a signed high half and a low half with a zero sign bit, as in the wide multiplier of
-  *Implementasi FFT Integer FPGA*, section Implementasi pengganda "lebar". The operand pair
-  -2^31 x -2^31 is flagged here.
-Stage B
-  A 4:2 compressor and a compound adder. The result keeps product bits 62 to 31, as in the sections
-  Pemotongan kedalaman bit dari atas and Pemotongan bit dari bawah of the same article. Bit 63
-  differs from bit 62 only for -2^31 x -2^31, which the article avoids by never using the most
-  negative coefficient. Here that pair is allowed and is saturated to 2^31 - 1 from the stage A flag.
-  The low 31 bits give the carry into bit 31 and the vxrm rounding bit, and these pick the sum, the
-  sum + 1 or the sum + 2 of the high bits.
-Stage S
-  The arithmetic shift by the low five bits of the shift element, with its rounding bit as the
-  carry-in of a 34-bit add of the zero point. The sum cannot overflow, so the vsadd saturation and both
-  vnclip steps reduce to one clamp of the sum to -128..127. Operand ranges are not limited in advance,
-  unlike the fixed-point FFT of *FFT Algoritmalarının FPGA Üzerinde Gerçeklenmesi*, section 4.2.2, so
-  the adder is wide enough for any zero point. The stage then applies the element policy through
-  ``scp_mask_elem``, finds the first saturating active element, merges the result bytes with the old
-  destination EG and pushes the output EG into the write buffer.
-
-.. list-table:: Pipeline, counted from a source EG on the write bus in cycle c
-   :header-rows: 1
-
-   * - Cycle
-     - Work
-   * - c
-     - The operand queue captures the EG.
-   * - c+1
-     - Stage A.
-   * - c+2
-     - Stage B.
-   * - c+3
-     - Stage S, the output EG enters the write buffer.
-   * - c+4
-     - Write request, granted in the same cycle when the bank is free.
-
-A source EG read from the register file is granted one cycle earlier than it would be captured, so
-the latency from read grant to write grant is 4 cycles. Behind a producer that writes one accumulator
-EG per cycle from c0, the first output EG is written in c7 (``make test``, unit testbench batches
-``chain_lmul1``, ``chain_lmul4`` and ``chain_lmul8``). The producer's own write of its EG 7 falls in
-c7, and when both writes go to one bank the older producer wins and the output EG is written in c8
-(batch ``chain_bank_conflict``). The pipe stops only while stage S holds an
-output EG and the write buffer is full. Two LMUL 4 instructions dispatched back to back, 32 input EGs
-in all, finish 38 cycles after the first dispatch (batch ``throughput``).
-
-``make synth UNIT=scp_rq`` followed by ``make sta UNIT=scp_rq`` gives 129,784 cells and a worst setup
-slack of +234 ps at the slow corner, on the path from ``i_kill`` through the operand queue to its
-registered read requests. The operand queue is 33% of the unit's area and the eight multiplier blocks 38%.
-
-.. list-table:: Read ports
-
-Permutation unit
-----------------
-
-``scp_perm`` takes one instruction at a time from its dispatch port. A step planner
-(``scp_perm_plan``) turns the instruction into steps, one per cycle. A step names up to four EG reads and at most one destination EG,
-and waits in a four-entry fetch queue (``scp_perm_fetch``) until its reads have returned. Each read port
-sends one request per cycle from a register, for the oldest step that still needs that port. A request
-waits in the register-file arbiter until its EG is ready, so the unit never captures from the write bus.
-A step leaves the queue when all its operands are held, passes a datapath stage (``scp_perm_exec`` and
-the element policy of ``scp_mask_elem``) and a merge stage, and reaches a two-entry write buffer
-(``scp_perm_wbuf``). The queue, both stages and the write buffer advance together whenever the write
-buffer has room. Dispatch is accepted again in the cycle after the last step of the previous instruction
-has been planned.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Use
-   * - ``rreq[0]``
-     - accumulator EGs (vs2)
-   * - ``rreq[1]``
-     - multiplier EGs (vs1)
-   * - ``rreq[2]``
-     - shift EGs (``pvs3``)
-   * - ``rreq[3]``
-     - v0 EG 0, then the old destination EG of each output EG when ``rd_vd`` is set
-
-Saturation and traps
-  An element saturates when the multiply, the zero-point add or either narrowing saturates. Only
-  active elements count. With ``rqsat_en`` clear, saturation sets ``done_vxsat``. With it set, the
-  first saturating active element is reported on ``st`` with cause 24, tval 0 and its index in
-  ``st_elem``, and the instruction reports ``done_vxsat`` clear. Elements from the trapping element
-  on are cut and keep their old values, including the rest of the output EG being assembled. The unit
-  goes on writing every remaining output EG as a copy of the old destination EG and then reports
-  ``done``. Steps fetched after the trap read no sources. An instruction with ``rqsat_en`` set that
-  does not saturate reports a clear ``st`` when its last step leaves stage S.
-Reports
-  ``rdone`` is reported when the last step leaves the operand queue. Every read of the instruction,
-  including the old destination EGs that cut elements need, is made by then, because decode sets
-  ``rd_vd`` for every trappable instruction. ``done`` follows the write grant of the last output EG.
-Kill
-  In the kill cycle, instructions younger than the kill tag leave their slots, and their steps leave
-  the operand queue, stages A and B, and the write buffer. No report of a killed instruction is
-  registered from that cycle on.
-
-     - vs2 EGs: reduction sources, the lower EG of a slide pair, gather and compress sources
-   * - ``rreq[1]``
-     - vs1 EG 0 of a reduction, the upper EG of a slide pair, gather indices, the compress selector
-   * - ``rreq[2]``
-     - old destination EGs, and the second index EG of ``vrgatherei16.vv`` at SEW 8
-   * - ``rreq[3]``
-     - v0
-
-.. list-table::
-   :header-rows: 1
-
-   * - Instructions
-     - Steps
-   * - Reductions, ``vmv.s.x``
-     - Destination EGs 1 to 3 (tail), then for a reduction one step per source EG below vl, then EG 0
-   * - Slides
-     - One step per destination EG, reading the two source EGs that its elements come from
-   * - ``vrgather.vx``, ``vrgather.vi``
-     - One step per destination EG, reading the single source EG that the index selects
-   * - ``vrgather.vv``, ``vrgatherei16.vv``
-     - For each destination EG with a body element, one step per source EG, the last of which also writes
-   * - ``vcompress.vm``
-     - One step per source EG below vl, then one per destination EG not yet written
-
-Reductions
-~~~~~~~~~~
-
-Every element of a source EG is widened to 32 bits, sign-extended for ``vredmin``, ``vredmax`` and
-``vwredsum`` and zero-extended otherwise, and inactive or tail elements are replaced by the identity of the
-operation. ``scp_perm_reduce`` combines the 32 values in a tree with one level per pipeline stage and
-then folds the tree result into an accumulator that starts from vs1[0]. The result is truncated to the
-destination width. The EG 0 step waits at the head of the fetch queue until the result is valid, and the
-next instruction's steps wait behind it, so the reduction pipeline holds one instruction at a time.
-
-Slides
-~~~~~~
-
-An offset of r elements within an EG and q whole EGs is split at dispatch. Destination EG d takes source
-EGs d - q - 1 and d - q for a slide up (d + q and d + q + 1 for a slide down) through a 64-byte funnel. A
-source EG outside the vs2 group is not read and counts as zero. Offsets at or above VLMAX are detected on
-the full 32-bit value: ``vslideup`` then writes no body element, and ``vslidedown`` writes zeros.
-``vslideup`` keeps the old value of every element below its offset by raising the policy vstart to
-min(max(vstart, offset), vl). ``vslidedown`` zeroes the elements whose source index reaches VLMAX.
-``vslide1up`` and ``vslide1down`` are slides by one with x[rs1] placed in element 0 or element vl - 1.
-
-Gathers and compress
-~~~~~~~~~~~~~~~~~~~~
-
-A ``vrgather.vv`` step compares every index of destination EG d with the source EG being swept and keeps
-the matching elements in an accumulator of the merge stage. An index at or above VLMAX matches no source
-EG, so its element stays zero. ``vrgather.vx`` and ``vrgather.vi`` read only the source EG that holds the
-selected element, or none when the index is out of range. No step searches for an index.
-
-A ``vcompress.vm`` step packs the selected elements of one source EG to the bottom of an EG and counts
-them. Each selected element moves down by the number of unselected elements below it, in five shift
-stages that take one bit of that distance each, lowest bit first, so no two elements ever meet. The merge stage appends them to a carry register, and whenever the carry reaches a full EG that EG
-is written. Once the last source step has passed the merge stage, the planner resumes at the first
-destination EG that has not been written and writes the partly filled EG and the tail.
-
-Reports and kills
-~~~~~~~~~~~~~~~~~
-
-``rdone`` is reported when the last step of an instruction leaves the fetch queue, since every read of
-the instruction belongs to one of its steps. ``done`` is reported when the last entry of the instruction
-leaves the write buffer. Every step that writes or is the last of its instruction enters the write buffer,
-so an instruction whose last destination EG was written by an earlier step still reports ``done`` in
-order. The unit reports no status. On a kill, the planned instruction, queue entries, stage registers,
-reduction pipeline entries and write-buffer entries with younger tags are dropped in the kill cycle.
-
-Mask unit
----------
-
-``scp_mask`` uses the same step planner structure, fetch queue and write buffer as ``scp_perm``, with a
-single compute stage between them. Mask-register destinations (logical instructions, ``vmsbf.m``,
-``vmsif.m``, ``vmsof.m``) take four steps, one per EG of the destination register, and their tail bits are
-written as ones. ``viota.m`` and ``vid.v`` take one step per destination EG. ``vcpop.m`` and ``vfirst.m``
-take one step per mask EG below vl and write nothing.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Use
-   * - ``rreq[0]``
-     - vs2 EG
-   * - ``rreq[1]``
-     - vs1 EG of a logical instruction
-   * - ``rreq[2]``
-     - old destination EG
-   * - ``rreq[3]``
-     - v0
-
-The count of ``vcpop.m`` and ``viota.m`` and the found flag of ``vfirst.m`` and the set-first
-instructions run across steps in registers of the compute stage, cleared by the first step of each
-instruction. A step adds the population count of its active bits, or for ``viota.m`` the prefix counts of
-its E mask bits, to the running count. ``vmsbf.m``, ``vmsif.m`` and ``vmsof.m`` find the first set bit of
-an EG with a prefix OR. ``vcpop.m`` and ``vfirst.m`` report their result through ``st`` with
-``st_data`` from the last step, and then ``done`` from the write buffer. ``rdone`` and kills are handled
-as in the permutation unit.
-
 response for it can still come. The element engine stops at once for a killed access and takes the
 responses of its reads in flight before it lets go of the channels. The AR channel completes a
 handshake that is already offered. An entry whose instruction has responded ignores kills from then on.

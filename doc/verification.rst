@@ -107,7 +107,7 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        alignment rules), ``lsu_bus_error_strided``, ``lsu_reset_strided`` (reset with indexed traffic
        outstanding, then a strided load in the second cycle after reset, behind the ``vsetivli`` that the
        reset vtype needs), ``lsu_reads_outstanding``, ``random_stream_memory_forms``
-     - fail, known issue
+     - pass
    * - Unit-stride load stream against one beat per cycle
      - ``load_stream_rate_target`` (LMUL 4 and 8 at 40-cycle latency)
      - fail, known issue
@@ -119,23 +119,32 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        trapping while a reduction is in flight), ``perm_rate`` (the span of each form's register writes
        against its stated rate), ``random_stream_perm``,
        ``random_stream_perm_traps``
-     - fail, known issue
+     - pass
    * - Mask instructions
      - ``mask_cover`` (every instruction of ``scp_mask`` at every SEW and LMUL, with masks, vstart where
        legal, both policies and vl = 0), ``mask_legality``, ``mask_chain``, ``mask_rate`` (as ``perm_rate``),
        ``random_stream_mask``
-     - fail, known issue
+     - pass
    * - Traps and rollback
      - ``trap_first_element``, ``trap_last_element``, ``trap_resume_mid_group``,
        ``trap_store_mid_group``, ``trap_misaligned_masked``, ``trap_timing_older_load``,
        ``random_stream_traps``
      - pass
    * - Trap with shadowed consumer
-     - ``trap_consumer_shadowed``
-     - fail until ``scp_mac`` is built, known issue
+     - ``trap_consumer_shadowed`` (a trapping ``scp.vqdot`` whose younger consumer has written shadow
+       copies)
+     - pass
    * - Shadow slots and release
      - ``slots_full_widening``, ``slots_full_load``, ``release_after_readers``,
-       ``release_store_backpressure``, ``release_trap_kills_reader``, ``release_writer_late``
+       ``release_store_backpressure``, ``release_trap_kills_reader``, ``release_writer_late``, and the
+       cases of the review of the release rule: ``release_ff_tail`` (a fault-only-first load trimmed at
+       element 16 under tu, then an allocation and a read of its tail), ``release_resume_prestart`` (a
+       load resumed at vstart 16 with a reused tag while younger instructions allocate),
+       ``release_long_divide``, ``release_rollback_same_cycle`` (the kill swept from one cycle before to
+       three after the cycle a register becomes releasable), ``slots_full_divide_load100`` (an
+       8-register destination with every slot held, behind a divide and behind a load at 100-cycle
+       latency), ``kill_reallocate_earliest`` (a rolled-back register given out again at the earliest
+       cycle while a killed write is in flight)
      - pass
    * - CSR ordering and responses
      - ``csr_order``, ``vxsat_order``, ``reduction_and_vl_zero``
@@ -147,27 +156,28 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - ``reset_mid_traffic``, ``reset_then_load`` (a load in the first cycle after reset)
      - pass
    * - Custom instructions
-     - ``custom_legality``, ``dot_overflow_trap``, ``requantize_saturation_trap``
-     - pass, with cause 2 until ``scp_mac`` and ``scp_rq`` are built
+     - ``custom_legality`` (including unassigned custom-2 operand forms), ``dot_overflow_trap``,
+       ``requantize_saturation_trap``
+     - pass
    * - Integer multiply
      - ``mac_cover_e8``, ``mac_cover_e16``, ``mac_cover_e32`` (every standard multiply instruction, .vv
        and .vx, LMUL 1 to 8, masked and unmasked, all policies and vxrm modes, vstart inside a group,
        against the model and QEMU), ``mac_vsmul_most_negative`` (at every SEW, masked and unmasked),
        ``random_stream_mac``
-     - fail until ``scp_mac`` is built, known issue
+     - pass
    * - Dot product
      - ``dot_numpy`` (every form against NumPy, the most negative byte by itself in every form),
        ``random_stream_dot``, ``dot_trap_first_element``, ``dot_trap_last_element`` (LMUL 8),
        ``dot_trap_resume_mid_group``, ``dot_trap_masked_inactive``, ``dot_response_full_window``,
        ``dot_chain_timing`` (behind a load and an ALU producer, four back to back at LMUL 4)
-     - fail until ``scp_mac`` is built, known issue
+     - pass
    * - Fused requantize
      - ``rq_unfused_qemu`` (against the five-instruction sequence on QEMU, LMUL 1 to 8, every vxrm
        mode, masked and unmasked), ``rq_trap_first_element``, ``rq_trap_last_element``,
        ``rq_trap_resume_mid_group``, ``rq_trap_consumer_shadowed``, ``rq_legality`` (every reserved
        encoding and register-group rule), ``rq_chain_timing``, ``rq_accuracy_onnx``,
        ``random_stream_rq``
-     - fail until ``scp_rq`` (and ``scp_mac`` for the last three) is built, known issue
+     - pass
    * - Convolution loop
      - ``conv_throughput`` (the 1x1 convolution at a fixed 40-cycle memory latency, with the trap enables
        clear and set, and with a memory that reorders bursts across IDs). The loop starts after the
@@ -221,6 +231,13 @@ The known failing tests stay in the suite, marked as expected failures with thei
        streams of 500 instructions (traps, pool pressure, slow units, response stalls), a full window, a
        full pool with an 8-register writer released while the oldest writer never finishes,
        back-to-back traps, a trap after younger writes, resets in traffic
+     - pass
+   * - ``scp_rq``
+     - ``dv/unit/rq``: 230 directed and random batches on named seeds against a plain-integer model of
+       the five-step sequence written from the specification, every vxrm mode, shifts 0 to 31, zero
+       points at the limits, the most negative multiplier and accumulator, masks, vstart inside an EG,
+       both policies, the trap enable set and clear, write and read backpressure, kills, traps followed
+       by kills, reset in mid-traffic, chaining and throughput
      - pass
    * - ``scp_ram_1r1w``
      - ``dv/unit/ram``: random reads and masked writes against a golden array in five configurations
@@ -591,7 +608,7 @@ figure and on the cover points.
 Known issues
 ------------
 
-This is the one list of failing tests, missed targets, features not yet built and weaknesses found.
+This is the one list of failing tests, missed targets, weaknesses found and limitations accepted.
 
 .. list-table::
    :header-rows: 1
@@ -599,88 +616,83 @@ This is the one list of failing tests, missed targets, features not yet built an
 
    * - Issue
      - Reason
-   * - ``scp_mac``, ``scp_rq`` and ``scp_perm`` are not built.
-     - Their instructions, including both custom instructions, answer with an illegal-instruction trap.
-   * - Only the element-policy logic of ``scp_mask`` is built.
-     - The other mask instructions answer with an illegal-instruction trap.
-   * - Strided, indexed and segment accesses are not built.
-     - They answer with an illegal-instruction trap.
-   * - Chaining misses 3 cycles in ``chain_random`` (LMUL 8 with an instruction between, load producer
-       at LMUL 4 with an instruction between).
-     - At LMUL 8 three register groups in flight need 24 registers against 16 shadow slots, so the
-       third waits for a release. The LMUL 4 load case has not been traced.
-   * - ``alu_chain_timing`` misses 3 cycles at LMUL 2 (17) and LMUL 8 (32).
-     - Release at the reads-done pointer did not change these figures, so the pool is not the cause.
-       The consumers' second sources are still being loaded by the program's first loads, which is the
-       likely cause. It has not been traced.
-   * - A long reader holds the reads-done pointer.
-     - A divide at LMUL 8 or a ``vrgather`` at LMUL 8 keeps every register superseded by a younger
-       instruction out of the pool until its last read, about 1,000 cycles for the divide. This delays
-       release and never deadlocks. It is accepted because neither is on the inference path.
-   * - No top-level test catches a reads-done pointer left ahead after a kill.
-     - ``release_resume_prestart`` passes with the move back removed, with the same tags and registers
-       as on the unchanged tree. Two variants were also run on the copy and passed: a load faulting at
-       element 960 with only read-done entries behind it, and a handler divide under tu that reuses a
-       killed tag while two m8 moves ask for every free register. In each run the old destination was
-       given out only after its last read, so the pointer had not passed the reused tag at the kill. A
-       testbench view of the pointer is needed to aim the case.
-   * - ``trap_consumer_shadowed`` fails.
-     - A faulting load traps before it writes any EG, so no younger consumer can have written shadow
-       copies. The test uses the dot-product form once ``scp_mac`` is built.
-   * - The unit-stride load stream reaches 0.868 beats per cycle at LMUL 4 and 0.668 at LMUL 8, against
-       one beat per cycle (``load_stream_rate``). ``load_stream_rate_target`` checks the target and fails
-       with 0.892 and 0.729, measured with LMUL 4 first.
-     - Each load renames its whole destination group, so the 16 shadow slots hold the destinations of
-       at most two LMUL-8 loads, which cannot cover 40 cycles of latency.
-   * - The cases of strided, indexed and segment accesses and of ``scp_perm`` and ``scp_mask`` fail
-       (``lsu_strided``, ``lsu_indexed``, ``lsu_segment``, ``lsu_fault_forms``, ``lsu_legality``,
-       ``lsu_bus_error_strided``, ``lsu_reset_strided``, ``lsu_reads_outstanding``,
-       ``random_stream_memory_forms``, ``perm_cover_e8``, ``perm_cover_e16``, ``perm_cover_e32``,
-       ``perm_legality``, ``perm_chain``, ``perm_rate``, ``random_stream_perm``,
-       ``random_stream_perm_traps``, ``mask_cover``, ``mask_legality``, ``mask_chain``, ``mask_rate``,
-       ``random_stream_mask``).
-     - Their groups are not built. Each case stops at its first check while the build flag of a group it
-       needs is clear, and ``dv/tb/test_top.py`` marks it as an expected failure only in that
-       configuration.
-   * - The rates of ``vcpop.m`` and ``vfirst.m`` are logged by ``mask_rate`` but not checked.
-     - They write no register, so the write bus does not show their steps, and their response time
-       includes the response queue.
-   * - Timing at 400 MHz is not closed: the worst setup slack at the slow corner is -1,665 ps
-       (``make synth``, then ``make sta``), on paths that all end in ``scp_alu``. ``scp_lsu`` alone
-       (``make synth UNIT=scp_lsu``, then ``make sta UNIT=scp_lsu``) misses by 16 ps, on the strided
-       bounding-range multiply of the address check, whose operands come through the table read, and
-       on the empty flag of the stepped check. The other units have positive slack. ``make pnr`` has
-       not been run.
-     - The ALU's single stage runs issue select, operand muxing, the scaling shifter, the split adder,
-       saturation and the merge in one cycle. The kill broadcast now comes from a register. A register
-       between issue select and execute is the planned fix. The ALU's four instruction slots also make it 270,049 of
-       the block's 485,712 cells, too large for layout in one piece.
+   * - Chaining misses 3 cycles where three LMUL 8 groups are in flight: 32 cycles behind a load at
+       the window head and 64 with an instruction between (``alu_chain_timing_three_groups``), 32 to
+       67 cycles in ``chain_random``.
+     - The head load or the instruction between, the producer and the consumer need 24 registers
+       against 16 shadow slots. The consumer is renamed only after a release, which comes after the
+       producer's first write, so it reads that EG instead of capturing it and then waits for the older
+       instruction in the ALU.
+   * - A load producer with an ALU instruction between chains in 4 cycles (``chain_random``, seed
+       0xc4a10001, pair ``chain_9``: ``vle8.v v24``, ``vminu.vv v21,v30,v19``,
+       ``vminu.vv v6,v24,v5``).
+     - The consumer captures the load's first EG, but the older independent instruction still takes
+       the ALU issue slot for its next two EGs.
+   * - The unit-stride load stream misses one beat per cycle at 40-cycle latency
+       (``load_stream_rate_target``: @LOADSTREAM@).
+     - The reorder buffer frees its slots in program order, and the memory model returns bursts of
+       different IDs out of order, so a late burst holds every slot behind it and the eight-entry load
+       table fills. A 16-entry table would exceed the 4,096-bit limit on inferred memories.
+   * - Strided, indexed and segment accesses move at most 16 elements in flight, one read ID each,
+       which is about 0.4 elements per cycle at 40-cycle latency, not one.
+     - Each element is a single narrow transfer with its own ID.
+   * - Indexed accesses are always checked element by element, and strided accesses that fail the
+       one-step range check respond only once they reach the head of the load-store table.
+     - The per-EG minimum and maximum check of indexed addresses is not built.
+   * - An element address that wraps past 2^32 is not a fault of its own: the address wraps modulo
+       2^32 and is checked against the regions like any other (``lsu_fault_forms``, ``strided_wrap``).
+     - The specification and the reference model define the wrap this way.
+   * - ``vcompress.vm`` takes the source EGs plus the destination EGs the packed elements did not fill,
+       plus about four cycles, near two cycles per EG for a sparse selection, against one EG per cycle.
+     - The tail EGs are only known after the sweep over the source.
+   * - ``vrgatherei16.vv`` at SEW 8 takes one more cycle per output EG than the other gathers.
+     - It reads two index EGs.
+   * - ``scp_perm`` and ``scp_mask`` read every operand from the register file and never capture from
+       the write bus, and each holds one instruction at a time with a one-cycle gap.
+     - A chained permutation or mask consumer waits one cycle longer than an ALU consumer.
+   * - A long reader holds the reads-done pointer (``release_long_divide``: the third of three LMUL 4
+       adds behind an LMUL 8 divide waits 1,134 cycles for a register).
+     - The pointer is in order, so registers superseded by younger instructions wait for the divide's
+       last read. It never deadlocks. This is accepted because divides and gathers are not on the
+       inference path, and the test checks the results and a bound of 4,000 cycles only.
+   * - A divide takes one EG per SEW + 3 cycles, against SEW + 2 in the plan.
+     - The divide step stays at the head of its ALU slot while it divides, so the divider keeps no copy
+       of the old value and v0.
+   * - No top-level test catches a reads-done pointer left ahead after a kill (see Deliberate test
+       bugs).
+     - ``release_resume_prestart`` and two stronger variants pass on the copy with the move back
+       removed. The old destination was given out only after its last read in every run, so the
+       pointer had not passed the reused tag at the kill. A testbench view of the pointer is needed.
+   * - Timing at 400 MHz is closed unit by unit but not for the whole block, and ``make pnr`` has not
+       been run. ``scp_lsu`` alone misses by 15.5 ps (``make synth UNIT=scp_lsu``, then
+       ``make sta UNIT=scp_lsu``), after four attempts, and ``scp_mask`` meets it by 0.25 ps.
+     - The ``scp_lsu`` paths are the strided range multiply, whose operands come through the table
+       read, and the empty flag of the stepped check. Registering the multiply operands when the
+       checker leaves idle is the next fix. The whole block was last timed with the old ALU
+       (-1,665 ps).
+   * - ``scp_alu`` (248,912 cells), ``scp_mac`` (148,165), ``scp_rq`` (129,784), ``scp_perm`` (about
+       112,900), ``scp_seq`` (86,091) and ``scp_mask`` (45,020) are each above 40,000 cells.
+     - Layout must go unit by unit at reduced size. In the ALU every operand-queue entry can capture
+       off the four-bank write bus, about 43,000 cells per slot. ``scp_mask_elem`` works out classes
+       for 256 elements where ``scp_rq`` needs 32.
    * - ``scp.vrq`` at LMUL 8 with vd equal to vs2 is illegal.
-     - The rule that vd may overlap only the lowest register of the vs2 group is applied literally, although
-       the narrowing rule of the vector specification would allow this overlap.
-   * - The cover point for four banks written in one cycle is not hit.
-     - Only the ALU and the LSU write the register file, one EG per cycle each.
-   * - Line and branch coverage, the formal proofs and the nine mutants of the units not built are not
-       run yet.
-
-   * - The cover points for four banks written in one cycle and for 16 reads outstanding are not hit.
-     - Only the ALU and the LSU write the register file, one EG per cycle each. Sixteen reads would
-       need more loads in flight than the shadow slots allow (see the load stream rate above).
-   * - The nine mutants of the units not built are not run yet.
-     - They join CI once every unit runs at the top level.
-   * - Line coverage is 89.5%, below the 90% target (``make coverage``), so the target fails.
-     - Most of the 72 missed line points are in ``scp_issue_opv``, in the decode of instructions that go
-       to units not built (reductions, permutations, mask and multiply instructions), which no
-       top-level test sends.
-   * - The cover point for a trap handshake after ``i_resp_ready`` was low is not hit (``make test``,
-       ``test_cover_points``).
-     - Not yet traced.
+     - The rule that vd may overlap only the lowest register of the vs2 group is applied literally,
+       although the narrowing rule of the vector specification would allow this overlap.
+   * - @COVERMISSES@
    * - The formal proofs are bounded at 7 cycles from reset for ``scp_seq`` and 6 for ``scp_shadow``
        (``make formal``), so no release is proved in ``scp_shadow``.
      - Deeper runs take too long for CI. Release, a full window, a register drained from the pending
        bitmap and a drained register given out again are checked only by the random simulation of the
        same properties.
-   * - QEMU stands in for Spike and departs from the specification in three places.
+   * - A planted off-by-one in the model's ``vslidedown`` was caught by ``perm_cover_e16`` but not by
+       ``perm_cover_e8`` or ``random_stream_perm``.
+     - The slide amounts of those streams do not reach the faulty case at every SEW.
+   * - ``make model`` can run past its five-minute limit on a loaded machine (``scp_commit_pipe``:
+       169 s idle, 315 s at a load average of 17).
+     - The pipeline model with the pending bitmap, the writer condition and tag reuse has 2.6 million
+       states.
+   * - QEMU stands in for Spike and departs from the specification in four places.
      - Masked instructions that also read v0 as data are legal in RVV 1.0 but rejected by QEMU,
-       ``vmv.s.x`` with 0 < vstart < vl writes element 0 in QEMU, and a source register used at two
-       element widths is rejected by QEMU. The random streams avoid these cases.
+       ``vmv.s.x`` with 0 < vstart < vl writes element 0 in QEMU, ``vmv.s.x`` under ta does not write
+       the tail as ones in QEMU 10, and a source register used at two element widths is rejected by
+       QEMU. The programs compared with QEMU avoid these cases.

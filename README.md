@@ -4,98 +4,107 @@ Scarp-VPU is a RISC-V vector coprocessor for an edge inference SoC, written in S
 vector registers of 1,024 bits and a 256-bit datapath in four 64-bit lanes, executes the integer
 instructions of the RISC-V "V" extension 1.0 at element widths 8, 16 and 32, and keeps traps precise
 by renaming every destination into one of 16 shadow registers that become architectural only when every
-older instruction is clear. A scalar core sends it committed instructions over an issue port and gets
-one response per instruction, in program order. Memory is reached through one 256-bit AXI4 master.
+older instruction is clear. Two custom instructions sit in the custom-2 opcode space: a four-way int8
+dot product accumulating into int32 (`scp.vqdot`, `scp.vqdotus`, `scp.vqdotu`) and a fused requantize
+(`scp.vrq`). A scalar core sends committed instructions over an issue port and gets one response per
+instruction, in program order. Memory is reached through one 256-bit AXI4 master.
 
 ```
- issue  --> scp_issue --> scp_shadow --> scp_seq ---> scp_alu    scp_lsu <--> AXI4
- resp   <--  (queue,       (maps, pool,   (window,       |           |
-              decode,       commit,        scoreboard,   v           v
-              CSRs)         rollback)      dispatch)    scp_vrf: 4 banks x (2 read, 1 write) ports
+ issue --> scp_issue --> scp_shadow --> scp_seq --+--> scp_alu    scp_mac    scp_rq
+ resp  <--  (queue,       (maps, pool,   (window,  +--> scp_perm   scp_mask   scp_lsu <--> AXI4
+             decode,       commit,        scoreboard,        |  read and write requests  |
+             CSRs)         release,       reads-done         v                           v
+                           rollback)      pointer)      scp_vrf: 4 banks x (2 read, 1 write) ports
 ```
 
-## Status
+## Features
 
-| unit | state |
+| unit | contents |
 |---|---|
-| scp_issue | built: issue queue, decode and legality checks of the whole integer subset and both custom instructions, vset{i}vl{i}, CSRs, response queue |
-| scp_shadow, scp_seq | built: rename into 16 shadow slots, 16-entry window, element-group scoreboard, per-unit dispatch, in-order commit and retirement, single-cycle rollback |
-| scp_vrf | built: 48 physical registers in four banks, each two fakeregfile_64x64 macros per 64-bit lane (two read ports, one write port), oldest-first arbitration |
-| scp_alu | built: every integer ALU instruction at SEW 8, 16 and 32 on SIMD-split adders, fixed-point with all vxrm modes, iterative divider |
-| scp_lsu | built: unit-stride, mask, whole-register, fault-only-first, strided, indexed and segment loads and stores, region checks, precise faults, 16 read bursts in a 128-beat reorder buffer, 8 writes outstanding |
-| scp_mask | element-policy logic only |
-| scp_mac | built: 32 signed 9x9 multipliers with a carry-save tree, one EG per cycle at SEW 8 and for scp.vqdot, dot-product overflow trap |
-| scp_rq, scp_perm | not built; their instructions, including scp.vrq, answer with an illegal-instruction trap |
-| strided, indexed and segment accesses | not built; illegal-instruction trap |
+| scp_issue | four-entry issue queue, decode and legality checks of the whole integer subset and both custom instructions, vset{i}vl{i}, CSRs, in-order responses (vset and CSR accesses answered from decode) |
+| scp_shadow, scp_seq | rename into 16 shadow slots, 16-entry window, element-group scoreboard, per-unit dispatch, in-order commit, release of superseded registers at the reads-done pointer through a 48-bit pending bitmap, single-cycle rollback with a registered kill |
+| scp_vrf | 48 physical registers in four banks, each two fakeregfile_64x64 macros per 64-bit lane (two read ports, one write port), oldest-first arbitration |
+| scp_alu | every integer ALU instruction at SEW 8, 16 and 32 on one SIMD-split datapath per lane, fixed point with all vxrm modes, four instruction slots with write-bus capture, iterative divider |
+| scp_mac | 32 signed 9x9 multipliers with a carry-save tree: multiplies, multiply-adds, widening forms, vsmul, the dot products with the overflow trap (cause 25) |
+| scp_rq | scp.vrq in three stages (four 17x17 partial products, compound rounding add, shift, zero point, saturation and narrowing) with the saturation trap (cause 24) |
+| scp_perm | reductions, slides, vrgather, vrgatherei16, vcompress, vmv.s.x |
+| scp_mask | mask logic, vcpop, vfirst, vmsbf, vmsif, vmsof, viota, vid, and the element policy shared by every unit |
+| scp_lsu | unit-stride, mask, whole-register, fault-only-first, strided, indexed and segment loads and stores, eight region checks with precise faults, 16 read bursts in a 128-beat reorder buffer, 8 writes outstanding, imprecise bus-error interrupt |
 
 ## Documents
 
 | document | contents |
 |---|---|
-| doc/interface.rst | ports, protocol, instruction set, CSRs, traps, ordering rules: the specification |
+| doc/interface.rst | ports, protocol, instruction set, CSRs, traps, ordering rules and rates: the specification |
 | doc/microarchitecture.rst | units and the interfaces between them |
-| doc/verification.rst | test plan, measured targets and the known-issues list |
+| doc/verification.rst | test plan, measured targets, mutants, proofs, coverage and the known-issues list |
 | doc/design_review.rst | faults found in the plan, their fixes and the tests that cover them |
 | sw/include/scp_vpu.h | CSR numbers and fields, cause codes, macros for the custom instructions |
 
 ## Running
 
-The checks need Verilator 5, slang, Yosys, eqy, Verible, cocotb 2.1, cocotbext-axi, NumPy, pytest,
-`gcc-riscv64-unknown-elf` and `qemu-user`. `.ci/run` installs the Python and Debian packages, checks that
-the other tools are on PATH, and runs the CI targets.
+The checks need Verilator 5, slang, Yosys, SymbiYosys with Yices, eqy, Verible, cocotb 2.1,
+cocotbext-axi, NumPy, onnx, onnxruntime, pytest with pytest-xdist, `gcc-riscv64-unknown-elf` and
+`qemu-user`. `.ci/run` installs the Python and Debian packages, checks that the other tools are on PATH,
+and runs the CI targets.
 
 ```
-make lint     # Verilator -Wall, slang, Verible
-make test     # python3 -m pytest -q dv
-make elab     # Yosys: no latch, loop, undriven or multiply driven net
-make mutants  # deliberate test bugs in copies of the RTL, each against its test
-make model    # Murphi models of commit and rollback (outside CI)
-make synth    # OpenROAD flow synthesis for ASAP7 (outside CI)
-make sta      # slow-corner timing of the synthesized netlist (outside CI)
+make lint      # Verilator -Wall, slang, Verible
+make test      # python3 -m pytest -n JOBS dv, then the cover points of the top-level tests
+make coverage  # line, branch and cover-point coverage from the data make test leaves
+make elab      # Yosys: no latch, loop, undriven or multiply driven net
+make formal    # SymbiYosys bounded proofs of scp_shadow and scp_seq
+make mutants   # deliberate test bugs in copies of the RTL, each against its test
+make model     # Murphi models of commit, release and rollback, and of load-store ordering (outside CI)
+make synth     # OpenROAD flow synthesis for ASAP7, whole block or UNIT=scp_<unit> (outside CI)
+make sta       # slow-corner timing of the synthesized netlist (outside CI)
 ```
 
 The standard instructions are checked against QEMU (`qemu-riscv32` with `v=true,vlen=1024` and
-agnostic elements written as ones) as the independent implementation. Spike, which the
-verification plan names, is not served by the package registries available to this project, and QEMU
-is the nearest served implementation of RVV 1.0.
+agnostic elements written as ones) as the independent implementation. Spike, which the verification
+plan names, is not served by the package registries available to this project, and QEMU is the nearest
+served implementation of RVV 1.0.
 
 ## Measured results
 
-All figures come from `make test` (the cocotb test named in brackets) on the RTL of this commit.
+The figures below come from `make test` (the cocotb test named in brackets) on the RTL of this commit.
 The targets are the customer's; misses are in the known-issues list of doc/verification.rst.
 
 | target | required | measured |
 |---|---|---|
-| dependent ALU instruction writes its first EG after the producer's first EG | 3 cycles | 2 cycles for ALU producers at LMUL 1 to 4 with and without an instruction between, three-deep chains, and LMUL 8 back to back (`chain_random`); missed when the shadow pool runs short: up to 71 cycles at LMUL 8 with an instruction between, 16 cycles at LMUL 2 and 32 at LMUL 8 in `alu_chain_timing` |
+| dependent ALU instruction writes its first EG after the producer's first EG | 3 cycles | 2 cycles for ALU producers at LMUL 1 to 8 with and without an instruction between and behind a 40-cycle load at the window head up to LMUL 4, 3 for a narrowing consumer (`alu_chain_timing`); missed with three LMUL 8 groups in flight, which need 24 registers against 16 shadow slots: 32 to 67 cycles (`alu_chain_timing_three_groups`, `chain_random`), and 4 cycles for a load producer with an ALU instruction between (`chain_random`) |
+| fused requantize writes its first EG after the dot product's first EG | 9 cycles | 8 cycles (`rq_chain_timing`) |
+| MAC use in the 1x1 convolution loop, 64 channels, LMUL 4, 40-cycle memory latency | 85% | 90.8% with both trap enables clear on a memory that answers in order; 82.1% with them set, 83.9% on a memory that reorders bursts across IDs (`conv_throughput`) |
 | clear-or-trap response after the instruction's last EG | 12 cycles | at most 4 cycles in every top-level test |
 | first handler instruction accepted after a trap response | 8 cycles | 2 cycles (every trap test) |
-| unit-stride load stream at 40-cycle memory latency | 1 beat per cycle | 0.883 at LMUL 4, 0.723 at LMUL 8 (`load_stream_rate_target`) |
-| requantize chaining, convolution throughput, requantize accuracy | 9 cycles, 85%, 99.9% | not measured: scp_mac and scp_rq are not built |
+| fused requantize within one LSB of onnxruntime's QLinearMatMul | 99.9% of outputs | 100% of 1,024 outputs, 1,023 exact (`rq_accuracy_onnx`) |
+| unit-stride load stream at 40-cycle memory latency | 1 beat per cycle | @LOADSTREAM@ (`load_stream_rate_target`) |
 
-Timing at 400 MHz on ASAP7 has not been closed for the whole block. After `make synth` (the stock
-OpenROAD flow, unit by unit), `make sta` gave a worst setup slack of -1,665 ps at the slow corner, on
-paths that all end in scp_alu, and the other units meet the clock. That block had 485,712 cells,
-270,049 of them in scp_alu. Both figures were taken with the earlier ALU, which ran issue select and
-execute in one cycle and built its datapath once per element width. `make pnr` has not been run.
+Each unit was synthesized alone with `make synth UNIT=scp_<unit>` and timed at the slow corner
+against the 2,500 ps clock with `make sta UNIT=scp_<unit>`, with 750 ps of external delay on its ports.
+The whole block has not been synthesized and timed again since these units changed, and `make pnr`
+has not been run.
 
-The ALU alone, synthesized with `make synth UNIT=scp_alu` and timed with `make sta UNIT=scp_alu`:
-
-| scp_alu | cells | worst setup slack, slow corner |
+| unit | cells | worst setup slack |
 |---|---|---|
-| earlier ALU | 269,126 | -1,706 ps |
-| this commit | 248,912 | +170 ps |
-
-The four instruction slots are about 43,000 cells each, most of them in the operand queues that
-capture any operand off the four-bank write bus.
+| scp_alu, before the pipeline register and the lane datapath | 269,126 | -1,706 ps |
+| scp_alu | 248,912 | +170 ps |
+| scp_mac | 148,165 | +269 ps |
+| scp_rq | 129,784 | +234 ps |
+| scp_perm | about 112,900 | +610 ps |
+| scp_seq | 86,091 | +1,002 ps |
+| scp_mask | 45,020 | +0.25 ps |
+| scp_lsu | 31,844 | -15.5 ps |
+| scp_shadow | 21,961 | +399 ps |
+| scp_issue | 10,419 | +94 ps |
 
 ## What was run
 
-CI (`.ci/run`) runs `make lint`, `make test`, `make elab` and `make mutants` on a clean checkout.
-`make test` runs the
-reference model's self-tests against QEMU and NumPy, the unit testbenches of scp_shadow, scp_seq and
-the RAM wrapper, and the top-level tests, with assertions on and random initial state. `make model`
-runs the Murphi models outside CI. Failing tests stay in the suite as expected failures, each listed in
-the known-issues list. The test plan's cover points are collected in the top-level tests and printed
-at the end of `make test`. `make mutants` runs the 21 deliberate one-line faults drawn so far, three per
-built unit (16 killed, 3 proved equivalent with eqy, 2 waived with reasons). Line and branch coverage,
-formal proofs and layout (`make pnr`) have not been run yet.
+CI (`.ci/run`) runs `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and
+`make mutants` on a clean checkout. `make test` runs the reference model's self-tests against QEMU and
+NumPy, the unit testbenches of scp_shadow, scp_seq, scp_rq, the scp_shadow and scp_seq pair and the RAM
+wrapper, and the top-level tests, with assertions on and random initial state. Failing tests stay in the
+suite as expected failures, each listed in the known-issues list. `make coverage` reports line and
+branch coverage (@COVERAGE@) and the test plan's cover points. `make formal` runs two bounded proofs.
+`make mutants` runs the 30 deliberate one-line faults (see doc/verification.rst for the results).
+`make model` runs the Murphi models outside CI. Layout (`make pnr`) has not been run.
