@@ -63,8 +63,10 @@ test:
 	rm -rf $(BUILD)/tb/run $(BUILD)/tb/results
 	mkdir -p $(BUILD)/tb
 	touch $(BUILD)/tb/started
-	python3 -m pytest -q -n $(JOBS) -o cache_dir=$(BUILD)/pytest_cache --ignore=dv/tb/test_top_cover.py dv
-	python3 -m pytest -q -o cache_dir=$(BUILD)/pytest_cache dv/tb/test_top_cover.py
+	status=0; \
+	  python3 -m pytest -q -n $(JOBS) -o cache_dir=$(BUILD)/pytest_cache --ignore=dv/tb/test_top_cover.py dv || status=1; \
+	  python3 -m pytest -q -o cache_dir=$(BUILD)/pytest_cache dv/tb/test_top_cover.py || status=1; \
+	  exit $$status
 
 # reads what the top-level tests of make test left, so it runs after them
 coverage:

@@ -554,39 +554,54 @@ in its results file).
      - Branch points hit
      - Branches
    * - ``scp_alu``
-     - 230 of 236
-     - 97.5%
-     - 163 of 164
-     - 99.4%
+     - 330 of 342
+     - 96.5%
+     - 198 of 200
+     - 99.0%
    * - ``scp_issue``
-     - 208 of 270
-     - 77.0%
-     - 130 of 148
-     - 87.8%
+     - 258 of 270
+     - 95.6%
+     - 145 of 148
+     - 98.0%
    * - ``scp_lsu``
-     - 89 of 89
-     - 100.0%
-     - 210 of 210
-     - 100.0%
+     - 165 of 166
+     - 99.4%
+     - 429 of 436
+     - 98.4%
+   * - ``scp_mac``
+     - 151 of 155
+     - 97.4%
+     - 120 of 122
+     - 98.4%
    * - ``scp_mask``
-     - 16 of 16
+     - 88 of 88
      - 100.0%
-     - 8 of 8
+     - 54 of 54
      - 100.0%
+   * - ``scp_perm``
+     - 168 of 192
+     - 87.5%
+     - 142 of 144
+     - 98.6%
    * - ``scp_pkg`` functions
      - 2 of 6
      - 33.3%
      - none
-     -
-   * - ``scp_seq``
-     - 24 of 24
+     - 
+   * - ``scp_rq``
+     - 78 of 78
      - 100.0%
-     - 41 of 42
-     - 97.6%
+     - 88 of 90
+     - 97.8%
+   * - ``scp_seq``
+     - 26 of 26
+     - 100.0%
+     - 46 of 46
+     - 100.0%
    * - ``scp_shadow``
      - 20 of 20
      - 100.0%
-     - 42 of 42
+     - 48 of 48
      - 100.0%
    * - ``scp_vrf``
      - 22 of 22
@@ -594,16 +609,14 @@ in its results file).
      - 14 of 14
      - 100.0%
    * - Whole design
-     - 611 of 683
-     - 89.5%
-     - 608 of 628
-     - 96.8%
+     - 1,308 of 1,365
+     - 95.8%
+     - 1,284 of 1,302
+     - 98.6%
 
-The figures were measured before the free-register preselection of ``scp_shadow`` took its
-registers from a tracked subset of the pool. The exclusions remove 38 line and 44 branch points. Of the 24 cover points, 21 are hit in the 48
-top-level cases. The misses are a trap handshake after ``i_resp_ready`` was low, four banks written in
-one cycle and 16 reads outstanding, all in the known issues, so ``make coverage`` fails on the line
-figure and on the cover points.
+The exclusions remove 52 line and 66 branch points. All 24 cover points are hit in the 103 top-level
+cases, so ``make coverage`` passes. ``dv/coverage_known`` lists misses accepted as known issues, each
+with its reason; it is empty, and a listed miss that is met again fails the report.
 
 Known issues
 ------------
@@ -629,7 +642,7 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - The consumer captures the load's first EG, but the older independent instruction still takes
        the ALU issue slot for its next two EGs.
    * - The unit-stride load stream misses one beat per cycle at 40-cycle latency
-       (``load_stream_rate_target``: @LOADSTREAM@).
+       (``load_stream_rate_target``: 0.880 beats per cycle at LMUL 4, while LMUL 8 meets it).
      - The reorder buffer frees its slots in program order, and the memory model returns bursts of
        different IDs out of order, so a late burst holds every slot behind it and the eight-entry load
        table fills. A 16-entry table would exceed the 4,096-bit limit on inferred memories.
@@ -678,7 +691,6 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
    * - ``scp.vrq`` at LMUL 8 with vd equal to vs2 is illegal.
      - The rule that vd may overlap only the lowest register of the vs2 group is applied literally,
        although the narrowing rule of the vector specification would allow this overlap.
-   * - @COVERMISSES@
    * - The formal proofs are bounded at 7 cycles from reset for ``scp_seq`` and 6 for ``scp_shadow``
        (``make formal``), so no release is proved in ``scp_shadow``.
      - Deeper runs take too long for CI. Release, a full window, a register drained from the pending

@@ -776,7 +776,7 @@ async def store_b_delay_tag_wrap(dut):
     env.watchdog_limit = 3000
     elf = program.build("store_b_delay")
     buffer = elf.symbols["buffer"]
-    env.axi.hold_b(buffer, buffer + 127, 200)
+    env.axi.hold_b(buffer, buffer + 127, 400)
     responses = []
 
     async def watch_b():

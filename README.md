@@ -78,7 +78,7 @@ The targets are the customer's; misses are in the known-issues list of doc/verif
 | clear-or-trap response after the instruction's last EG | 12 cycles | at most 4 cycles in every top-level test |
 | first handler instruction accepted after a trap response | 8 cycles | 2 cycles (every trap test) |
 | fused requantize within one LSB of onnxruntime's QLinearMatMul | 99.9% of outputs | 100% of 1,024 outputs, 1,023 exact (`rq_accuracy_onnx`) |
-| unit-stride load stream at 40-cycle memory latency | 1 beat per cycle | @LOADSTREAM@ (`load_stream_rate_target`) |
+| unit-stride load stream at 40-cycle memory latency | 1 beat per cycle | 0.880 beats per cycle at LMUL 4; LMUL 8 meets it (`load_stream_rate_target`) |
 
 Each unit was synthesized alone with `make synth UNIT=scp_<unit>` and timed at the slow corner
 against the 2,500 ps clock with `make sta UNIT=scp_<unit>`, with 750 ps of external delay on its ports.
@@ -105,6 +105,6 @@ CI (`.ci/run`) runs `make lint`, `make test`, `make coverage`, `make elab`, `mak
 NumPy, the unit testbenches of scp_shadow, scp_seq, scp_rq, the scp_shadow and scp_seq pair and the RAM
 wrapper, and the top-level tests, with assertions on and random initial state. Failing tests stay in the
 suite as expected failures, each listed in the known-issues list. `make coverage` reports line and
-branch coverage (@COVERAGE@) and the test plan's cover points. `make formal` runs two bounded proofs.
+branch coverage (95.8% of lines and 98.6% of branches) and the test plan's cover points. `make formal` runs two bounded proofs.
 `make mutants` runs the 30 deliberate one-line faults (see doc/verification.rst for the results).
 `make model` runs the Murphi models outside CI. Layout (`make pnr`) has not been run.
