@@ -507,56 +507,24 @@ module scp_perm
   assign o_rpt = rpt_r;
 
 `ifndef SYNTHESIS
-  // destination egs written by each instruction, for the write-once checks
-  typedef struct packed {
-    logic                           wr_vd;
-    logic [3:0]                     nreg;
-    logic [MAX_GRP-1:0][PREG_W-1:0] pvd;
-  } group_t;
-
-  group_t [2**TAG_W-1:0] issued;
-  logic [NPHYS*EG_PER_REG-1:0] written;
-
-  always_ff @(posedge i_clk) begin
-    if (accept) begin
-      issued[i_disp_uop.tag] <= '{
-          wr_vd: i_disp_uop.u.wr_vd,
-          nreg: i_disp_uop.u.nreg_vd,
-          pvd: i_disp_uop.pvd
-      };
-      for (int r = 0; r < MAX_GRP; r++) begin
-        if (r < int'(i_disp_uop.u.nreg_vd) && i_disp_uop.u.wr_vd) begin
-          for (int e = 0; e < EG_PER_REG; e++) written[{i_disp_uop.pvd[r], EG_W'(e)}] <= 1'b0;
-        end
-      end
-    end
-    if (o_wreq.valid && i_wgnt) written[{o_wreq.preg, o_wreq.eg}] <= 1'b1;
-  end
-
-  function automatic logic group_written(group_t group);
-    logic complete;
-    complete = 1'b1;
-    for (int r = 0; r < MAX_GRP; r++) begin
-      if (r < int'(group.nreg) && group.wr_vd) begin
-        for (int e = 0; e < EG_PER_REG; e++) begin
-          complete = complete && written[{group.pvd[r], EG_W'(e)}];
-        end
-      end
-    end
-    return complete;
-  endfunction
+  scp_unit_check u_check (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_accept      (accept),
+      .i_accept_tag  (i_disp_uop.tag),
+      .i_accept_wr_vd(i_disp_uop.u.wr_vd),
+      .i_accept_nreg (i_disp_uop.u.nreg_vd),
+      .i_accept_pvd  (i_disp_uop.pvd),
+      .i_write       (o_wreq.valid && i_wgnt),
+      .i_write_preg  (o_wreq.preg),
+      .i_write_eg    (o_wreq.eg),
+      .i_done_valid  (rpt_r.done_valid),
+      .i_done_tag    (rpt_r.done_tag)
+  );
 
   a_disp_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |->
       perm_op_e'(i_disp_uop.u.op) inside {[PERM_REDSUM:PERM_MVSX]});
-  a_write_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wreq.valid && i_wgnt |-> !written[{
-    o_wreq.preg, o_wreq.eg
-  }]);
-  a_done_complete :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rpt_r.done_valid |-> group_written(
-      issued[rpt_r.done_tag]
-  ));
   a_pop_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> !killed(head_tag));
   a_idle_empty :

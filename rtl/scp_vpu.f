@@ -43,5 +43,6 @@ rtl/scp_rq_queue.sv
 rtl/scp_rq_sum.sv
 rtl/scp_seq.sv
 rtl/scp_shadow.sv
+rtl/scp_unit_check.sv
 rtl/scp_vpu.sv
 rtl/scp_vrf.sv
