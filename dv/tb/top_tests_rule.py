@@ -3,14 +3,7 @@ import cocotb
 import program
 from core import CheckFailure
 from top_tests import start
-
-
-def entry_at(entries, elf, label):
-    address = elf.symbols[label]
-    found = [entry for entry in entries if entry.pc == address]
-    if not found:
-        raise CheckFailure(f"no instruction at {label} was accepted")
-    return found[0]
+from top_tests_release import entry_at
 
 
 @cocotb.test()
