@@ -63,6 +63,18 @@ async def start(dut, name, profile="fast", resp_ready_pause=0.0):
     return env
 
 
+async def hold_reset(env, cycles):
+    """Hold reset mid-run and drop the memories and any failure seen before it."""
+    dut = env.dut
+    dut.rst_n.value = 0
+    dut.issue_valid.value = 0
+    await ClockCycles(dut.clk, cycles)
+    env.axi.reset()
+    env.bus_memory.pages.clear()
+    env.model_memory.pages.clear()
+    env.failure = None
+
+
 @cocotb.test()
 async def alu_smoke(dut):
     env = await start(dut, "alu_smoke")
@@ -262,13 +274,7 @@ async def reset_mid_traffic(dut):
     if not any(outstanding) and int(dut.idle.value):
         raise CheckFailure("the unit was idle when reset was asserted, so the reset did not meet traffic")
 
-    dut.rst_n.value = 0
-    dut.issue_valid.value = 0
-    await ClockCycles(dut.clk, 6)
-    env.axi.reset()
-    env.bus_memory.pages.clear()
-    env.model_memory.pages.clear()
-    env.failure = None
+    await hold_reset(env, 6)
 
     # the first instruction is offered in the first cycle after reset and taken at its end
     dut.rst_n.value = 1
@@ -666,13 +672,7 @@ async def reset_then_load(dut):
     )
     env.core.stop()
     task.cancel()
-    dut.rst_n.value = 0
-    dut.issue_valid.value = 0
-    await ClockCycles(dut.clk, 5)
-    env.axi.reset()
-    env.bus_memory.pages.clear()
-    env.model_memory.pages.clear()
-    env.failure = None
+    await hold_reset(env, 5)
 
     # the load is offered in the first cycle after reset, with every region still disabled
     elf = program.build("reset_load")

@@ -1,5 +1,5 @@
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import RisingEdge
 
 import cover_streams
 import program
@@ -7,7 +7,7 @@ import streams
 from axi_memory import RESP_DECERR, RESP_SLVERR
 from core import CheckFailure
 from env import PERM_R, PERM_W, WHOLE_MEMORY, unbuilt_groups
-from top_tests import expect_traps, expect_words, start
+from top_tests import expect_traps, expect_words, hold_reset, start
 
 RW = PERM_R | PERM_W
 FORMS = ("strided", "indexed", "segment")
@@ -129,13 +129,7 @@ async def lsu_reset_strided(dut):
     )
     env.core.stop()
     task.cancel()
-    dut.rst_n.value = 0
-    dut.issue_valid.value = 0
-    await ClockCycles(dut.clk, 5)
-    env.axi.reset()
-    env.bus_memory.pages.clear()
-    env.model_memory.pages.clear()
-    env.failure = None
+    await hold_reset(env, 5)
 
     # vsetivli in the first cycle after reset and the strided load in the next, every region disabled
     elf = program.build("lsu_reset_strided")
