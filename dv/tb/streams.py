@@ -162,34 +162,36 @@ def alu_stream(seed, length=60):
     return writer.write()
 
 
+def random_steps(writer, length, period, steps, lmuls=tuple(LMULS)):
+    """Emit length steps, each the first of (bound, step) whose bound is above one roll, with a vsetvli every period steps."""
+    for index in range(length):
+        if index % period == 0:
+            writer.vsetvli(lmuls)
+        roll = writer.random.random()
+        next(step for bound, step in steps if roll < bound)()
+
+
 def memory_stream(seed, length=50):
     writer = StreamWriter(seed, f"memory_{seed:08x}")
     writer.scalars()
-    for index in range(length):
-        if index % 10 == 0:
-            writer.vsetvli()
-        if writer.random.random() < 0.5:
-            writer.memory()
-        else:
-            writer.alu()
+    random_steps(writer, length, 10, [(0.5, writer.memory), (1, writer.alu)])
     return writer.write()
+
+
+def guarded_memory(writer, *followers):
+    """A load or store that may reach the guard page, then followers, then the write that closes the page again."""
+    writer.memory(guard=True)
+    for follower in followers:
+        follower()
+    writer.emit("csrw SCP_CSR_SCPRPERM(2), x0")
 
 
 def trap_stream(seed, length=40):
     """Loads and stores that may reach the guard page, which the handler opens before resuming."""
     writer = StreamWriter(seed, f"trap_{seed:08x}")
     writer.scalars()
-    for index in range(length):
-        if index % 10 == 0:
-            writer.vsetvli()
-        roll = writer.random.random()
-        if roll < 0.15:
-            writer.memory(guard=True)
-            writer.emit("csrw SCP_CSR_SCPRPERM(2), x0")
-        elif roll < 0.45:
-            writer.memory()
-        else:
-            writer.alu()
+    steps = [(0.15, lambda: guarded_memory(writer)), (0.45, writer.memory), (1, writer.alu)]
+    random_steps(writer, length, 10, steps)
     return writer.write(handler=True)
 
 
@@ -343,32 +345,15 @@ PERM_TRAP_SEEDS = [0x7A95_0001]
 def perm_stream(seed, length=50, forms=PERM_FORMS + MASK_FORMS):
     writer = PermStreamWriter(seed, f"perm_{seed:08x}", forms)
     writer.scalars()
-    for index in range(length):
-        if index % 10 == 0:
-            writer.vsetvli()
-        roll = writer.random.random()
-        if roll < 0.45:
-            writer.permutation(writer.producer())
-        elif roll < 0.7:
-            writer.permutation()
-        else:
-            writer.alu()
+    steps = [(0.45, lambda: writer.permutation(writer.producer())), (0.7, writer.permutation), (1, writer.alu)]
+    random_steps(writer, length, 10, steps)
     return writer.write()
 
 
 def memory_forms_stream(seed, length=40):
     writer = PermStreamWriter(seed, f"memory_forms_{seed:08x}")
     writer.scalars()
-    for index in range(length):
-        if index % 8 == 0:
-            writer.vsetvli()
-        roll = writer.random.random()
-        if roll < 0.5:
-            writer.memory_form()
-        elif roll < 0.65:
-            writer.memory()
-        else:
-            writer.alu()
+    random_steps(writer, length, 8, [(0.5, writer.memory_form), (0.65, writer.memory), (1, writer.alu)])
     return writer.write()
 
 
@@ -376,19 +361,12 @@ def perm_trap_stream(seed, length=36):
     """Guard-page loads with permutations behind them, so a trap meets reductions in flight."""
     writer = PermStreamWriter(seed, f"perm_trap_{seed:08x}")
     writer.scalars()
-    for index in range(length):
-        if index % 8 == 0:
-            writer.vsetvli(("m1", "m2", "m4"))
-        roll = writer.random.random()
-        if roll < 0.25:
-            writer.memory(guard=True)
-            writer.permutation()
-            writer.permutation()
-            writer.emit("csrw SCP_CSR_SCPRPERM(2), x0")
-        elif roll < 0.6:
-            writer.permutation(writer.producer())
-        else:
-            writer.alu()
+    steps = [
+        (0.25, lambda: guarded_memory(writer, writer.permutation, writer.permutation)),
+        (0.6, lambda: writer.permutation(writer.producer())),
+        (1, writer.alu),
+    ]
+    random_steps(writer, length, 8, steps, ("m1", "m2", "m4"))
     return writer.write(handler=True)
 
 
