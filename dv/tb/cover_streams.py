@@ -373,15 +373,19 @@ class ChainWriter(CoverWriter):
             first, second = second, first
         self.emit(f"{mnemonic} v{vd}, v{first}, v{second}")
 
-    def case(self, kind, lmul, between, depth=2):
-        rng = self.random
-        sew = rng.choice([8, 16, 32])
-        number = len(self.cases)
-        name = f"{kind} m{lmul}{' between' if between else ''}{' three-deep' if depth == 3 else ''}"
+    def open_case(self, name, lmul):
+        sew = self.random.choice([8, 16, 32])
         self.emit("")
         self.emit(f"# {name}")
         self.barrier()
         self.emit(f"vsetvli t0, x0, e{sew}, m{lmul}, ta, ma")
+        return sew
+
+    def case(self, kind, lmul, between, depth=2):
+        rng = self.random
+        number = len(self.cases)
+        name = f"{kind} m{lmul}{' between' if between else ''}{' three-deep' if depth == 3 else ''}"
+        sew = self.open_case(name, lmul)
         producer = self.group(lmul)
         busy = [(producer, lmul)]
         if kind == "alu older":

@@ -381,13 +381,9 @@ class HeadLoadChainWriter(ChainWriter):
 
     def head_case(self, lmul, between):
         rng = self.random
-        sew = rng.choice([8, 16, 32])
         number = len(self.cases)
         name = f"alu m{lmul} behind load{' between' if between else ''}"
-        self.emit("")
-        self.emit(f"# {name}")
-        self.barrier()
-        self.emit(f"vsetvli t0, x0, e{sew}, m{lmul}, ta, ma")
+        sew = self.open_case(name, lmul)
         head = self.group(lmul)
         self.emit(f"vle{sew}.v v{head}, (s0)")
         busy = [(head, lmul)]
