@@ -188,11 +188,17 @@ class StreamGenerator:
         if entry.form == "mv_s_x" and (self.model.vta or self.model.vstart):
             # qemu leaves the tail of vmv.s.x undisturbed under ta and writes element 0 below vstart
             return False
+        return self._operand_op(mnemonic, entry, {})
+
+    def _operand_op(self, mnemonic, entry, fixed):
+        """Draw operands until the instruction is legal, keeping the registers given in fixed by operand name."""
         for _ in range(40):
             operands = []
             opa = 0
             for name in entry.syntax:
-                if name in ("vd", "vs1", "vs2"):
+                if name in fixed:
+                    operands.append(fixed[name])
+                elif name in ("vd", "vs1", "vs2"):
                     operands.append(self._register())
                 elif name == "rs1":
                     reg = self.random.choice(OPERAND_REGS)
@@ -266,30 +272,7 @@ class StreamGenerator:
         if entry.form == "mv_s_x" and (self.model.vta or self.model.vstart):
             return False
         source = "vs2" if "vs2" in entry.syntax else "vd"
-        for _ in range(40):
-            operands = []
-            opa = 0
-            for name in entry.syntax:
-                if name == source:
-                    operands.append(produced)
-                elif name in ("vd", "vs1", "vs2"):
-                    operands.append(self._register())
-                elif name == "rs1":
-                    reg = self.random.choice(OPERAND_REGS)
-                    operands.append(reg)
-                    opa = self.scalars[reg]
-                elif name == "rd":
-                    operands.append(qemu.SCRATCH)
-                else:
-                    operands.append(self.random.randrange(32))
-            vm = 0 if entry.vm is None and self.random.random() < 0.4 else 1
-            if self._mixed_widths(entry, operands, vm):
-                continue
-            word = asm.encode(mnemonic, *operands, vm=vm)
-            line = asm.text(mnemonic, *operands, vm=vm)
-            if self._emit(word, line, opa=opa, result="rd" in entry.syntax, label=mnemonic):
-                return True
-        return False
+        return self._operand_op(mnemonic, entry, {source: produced})
 
     def generate(self, count, memory_share=0.2, permutation_share=0.0):
         self.vset()
