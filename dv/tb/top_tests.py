@@ -29,6 +29,13 @@ def built(group):
     return getattr(isa, group) not in unbuilt_groups()
 
 
+def require_groups(noun, *groups):
+    """Fail at once, before any simulation time is spent, when a group the case needs is not built."""
+    missing = sorted(set(groups) & unbuilt_groups())
+    if missing:
+        raise CheckFailure(f"{', '.join(missing)} {noun} are not built in this configuration")
+
+
 def trap_log(env, elf):
     """The handler's log as (label offset, cause, tval, vstart) from the unit's memory."""
     base = elf.symbols["traplog"]

@@ -1,3 +1,5 @@
+from functools import partial
+
 import cocotb
 from cocotb.triggers import RisingEdge
 
@@ -6,18 +8,12 @@ import program
 import streams
 from axi_memory import RESP_DECERR, RESP_SLVERR
 from core import CheckFailure
-from env import PERM_R, PERM_W, WHOLE_MEMORY, unbuilt_groups
-from top_tests import expect_traps, expect_words, hold_reset, start
+from env import PERM_R, PERM_W, WHOLE_MEMORY
+from top_tests import expect_traps, expect_words, hold_reset, require_groups, start
 
 RW = PERM_R | PERM_W
 FORMS = ("strided", "indexed", "segment")
-
-
-def require(*groups):
-    """Fail at once, before any simulation time is spent, when a group the case needs is not built."""
-    missing = sorted(set(groups) & unbuilt_groups())
-    if missing:
-        raise CheckFailure(f"{', '.join(missing)} accesses are not built in this configuration")
+require = partial(require_groups, "accesses")
 
 
 async def forms_cover(dut, name, kind, profile):

@@ -1,20 +1,16 @@
+from functools import partial
+
 import cocotb
 
 import cover_streams
 import program
 import streams
 from core import CheckFailure
-from env import WHOLE_MEMORY, unbuilt_groups
-from top_tests import expect_traps, guarded, start
+from env import WHOLE_MEMORY
+from top_tests import expect_traps, guarded, require_groups, start
 
 PERM_GROUPS = ("perm", "mask")
-
-
-def require(*groups):
-    """Fail at once, before any simulation time is spent, when a group the case needs is not built."""
-    missing = sorted(set(groups) & unbuilt_groups())
-    if missing:
-        raise CheckFailure(f"{', '.join(missing)} instructions are not built in this configuration")
+require = partial(require_groups, "instructions")
 
 
 async def perm_cover(dut, sew):
