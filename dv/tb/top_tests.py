@@ -70,6 +70,15 @@ async def start(dut, name, profile="fast", resp_ready_pause=0.0):
     return env
 
 
+def stop_mid_run(env, task):
+    env.log.info(
+        "reset at cycle %d with %d reads and %d writes outstanding",
+        env.cycle, env.checker.reads_outstanding, env.checker.writes_outstanding,
+    )
+    env.core.stop()
+    task.cancel()
+
+
 async def hold_reset(env, cycles):
     """Hold reset mid-run and drop the memories and any failure seen before it."""
     dut = env.dut
@@ -673,12 +682,7 @@ async def reset_then_load(dut):
             break
     if task.done() or not env.checker.reads_outstanding:
         raise CheckFailure("no read burst was outstanding when reset was asserted")
-    env.log.info(
-        "reset at cycle %d with %d reads and %d writes outstanding",
-        env.cycle, env.checker.reads_outstanding, env.checker.writes_outstanding,
-    )
-    env.core.stop()
-    task.cancel()
+    stop_mid_run(env, task)
     await hold_reset(env, 5)
 
     # the load is offered in the first cycle after reset, with every region still disabled

@@ -9,7 +9,7 @@ import streams
 from axi_memory import RESP_DECERR, RESP_SLVERR
 from core import CheckFailure
 from env import PERM_R, PERM_W, WHOLE_MEMORY
-from top_tests import expect_traps, expect_words, hold_reset, require_groups, start
+from top_tests import expect_traps, expect_words, hold_reset, require_groups, start, stop_mid_run
 
 RW = PERM_R | PERM_W
 FORMS = ("strided", "indexed", "segment")
@@ -119,12 +119,7 @@ async def lsu_reset_strided(dut):
             break
     if task.done() or not env.checker.reads_outstanding:
         raise CheckFailure("no read was outstanding when reset was asserted")
-    env.log.info(
-        "reset at cycle %d with %d reads and %d writes outstanding",
-        env.cycle, env.checker.reads_outstanding, env.checker.writes_outstanding,
-    )
-    env.core.stop()
-    task.cancel()
+    stop_mid_run(env, task)
     await hold_reset(env, 5)
 
     # vsetivli in the first cycle after reset and the strided load in the next, every region disabled
