@@ -29,6 +29,13 @@ def built(group):
     return getattr(isa, group) not in unbuilt_groups()
 
 
+def require_groups(noun, *groups):
+    """Fail at once, before any simulation time is spent, when a group the case needs is not built."""
+    missing = sorted(set(groups) & unbuilt_groups())
+    if missing:
+        raise CheckFailure(f"{', '.join(missing)} {noun} are not built in this configuration")
+
+
 def trap_log(env, elf):
     """The handler's log as (label offset, cause, tval, vstart) from the unit's memory."""
     base = elf.symbols["traplog"]
@@ -61,6 +68,27 @@ async def start(dut, name, profile="fast", resp_ready_pause=0.0):
     env = Env(dut, seed=sum(name.encode()), profile=profile, resp_ready_pause=resp_ready_pause)
     await env.reset()
     return env
+
+
+def stop_mid_run(env, task):
+    env.log.info(
+        "reset at cycle %d with %d reads and %d writes outstanding",
+        env.cycle, env.checker.reads_outstanding, env.checker.writes_outstanding,
+    )
+    env.core.stop()
+    task.cancel()
+
+
+async def hold_reset(env, cycles):
+    """Hold reset mid-run and drop the memories and any failure seen before it."""
+    dut = env.dut
+    dut.rst_n.value = 0
+    dut.issue_valid.value = 0
+    await ClockCycles(dut.clk, cycles)
+    env.axi.reset()
+    env.bus_memory.pages.clear()
+    env.model_memory.pages.clear()
+    env.failure = None
 
 
 @cocotb.test()
@@ -262,13 +290,7 @@ async def reset_mid_traffic(dut):
     if not any(outstanding) and int(dut.idle.value):
         raise CheckFailure("the unit was idle when reset was asserted, so the reset did not meet traffic")
 
-    dut.rst_n.value = 0
-    dut.issue_valid.value = 0
-    await ClockCycles(dut.clk, 6)
-    env.axi.reset()
-    env.bus_memory.pages.clear()
-    env.model_memory.pages.clear()
-    env.failure = None
+    await hold_reset(env, 6)
 
     # the first instruction is offered in the first cycle after reset and taken at its end
     dut.rst_n.value = 1
@@ -660,19 +682,8 @@ async def reset_then_load(dut):
             break
     if task.done() or not env.checker.reads_outstanding:
         raise CheckFailure("no read burst was outstanding when reset was asserted")
-    env.log.info(
-        "reset at cycle %d with %d reads and %d writes outstanding",
-        env.cycle, env.checker.reads_outstanding, env.checker.writes_outstanding,
-    )
-    env.core.stop()
-    task.cancel()
-    dut.rst_n.value = 0
-    dut.issue_valid.value = 0
-    await ClockCycles(dut.clk, 5)
-    env.axi.reset()
-    env.bus_memory.pages.clear()
-    env.model_memory.pages.clear()
-    env.failure = None
+    stop_mid_run(env, task)
+    await hold_reset(env, 5)
 
     # the load is offered in the first cycle after reset, with every region still disabled
     elf = program.build("reset_load")

@@ -1,23 +1,19 @@
+from functools import partial
+
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import RisingEdge
 
 import cover_streams
 import program
 import streams
 from axi_memory import RESP_DECERR, RESP_SLVERR
 from core import CheckFailure
-from env import PERM_R, PERM_W, WHOLE_MEMORY, unbuilt_groups
-from top_tests import expect_traps, expect_words, start
+from env import PERM_R, PERM_W, WHOLE_MEMORY
+from top_tests import expect_traps, expect_words, hold_reset, require_groups, start, stop_mid_run
 
 RW = PERM_R | PERM_W
 FORMS = ("strided", "indexed", "segment")
-
-
-def require(*groups):
-    """Fail at once, before any simulation time is spent, when a group the case needs is not built."""
-    missing = sorted(set(groups) & unbuilt_groups())
-    if missing:
-        raise CheckFailure(f"{', '.join(missing)} accesses are not built in this configuration")
+require = partial(require_groups, "accesses")
 
 
 async def forms_cover(dut, name, kind, profile):
@@ -123,19 +119,8 @@ async def lsu_reset_strided(dut):
             break
     if task.done() or not env.checker.reads_outstanding:
         raise CheckFailure("no read was outstanding when reset was asserted")
-    env.log.info(
-        "reset at cycle %d with %d reads and %d writes outstanding",
-        env.cycle, env.checker.reads_outstanding, env.checker.writes_outstanding,
-    )
-    env.core.stop()
-    task.cancel()
-    dut.rst_n.value = 0
-    dut.issue_valid.value = 0
-    await ClockCycles(dut.clk, 5)
-    env.axi.reset()
-    env.bus_memory.pages.clear()
-    env.model_memory.pages.clear()
-    env.failure = None
+    stop_mid_run(env, task)
+    await hold_reset(env, 5)
 
     # vsetivli in the first cycle after reset and the strided load in the next, every region disabled
     elf = program.build("lsu_reset_strided")
