@@ -27,8 +27,9 @@ responses. Simulations start from random initial state with assertions enabled.
        lint, and the Verible format check of ``rtl/``.
      - CI
    * - ``test``
-     - ``python3 -m pytest -q dv``: model self-tests, unit testbenches and top-level tests. A run that
-       collects no test fails.
+     - ``python3 -m pytest -q -n JOBS dv``: model self-tests, unit testbenches and top-level tests, in
+       parallel on one shared build of the top-level simulator, then ``dv/tb/test_top_cover.py``, which
+       collects the cover points of every top-level case. A run that collects no test fails.
      - CI
    * - ``elab``
      - slang data-flow checks (inferred latch, never-assigned variable, unconnected input port), then
@@ -334,10 +335,13 @@ not build counts as no build, not as killed. A failing test (assertion, check or
 the same test must pass on an unchanged copy first. A row whose test is ``eqy`` is run as an equivalence
 proof of the named module with the other modules as black boxes.
 
-The table holds three rows for each unit with its own passing tests: ``scp_issue``, ``scp_shadow``,
-``scp_seq``, ``scp_vrf``, ``scp_alu``, ``scp_lsu`` and the element-policy file of ``scp_mask``. The rows
-are deliberate test bugs, never part of the design. Of the 21, 14 are in control logic and 7 in
-datapath.
+The table holds three rows for each of the ten units: ``scp_issue``, ``scp_shadow``, ``scp_seq``,
+``scp_vrf``, ``scp_alu``, ``scp_mac``, ``scp_rq``, ``scp_perm``, ``scp_lsu`` and ``scp_mask`` (its
+element-policy file). The rows are deliberate test bugs, never part of the design. Of the 30, 15 are in
+control logic and 15 in datapath. Two ALU rows (m013 and m015) left the table because the rewritten ALU
+no longer holds their lines, and two new rows (m028, m029) were drawn in their place. The equivalence
+proof of m002 held only while the custom units were not built, so it is now run against
+``custom_legality``, which sends the unassigned custom-2 operand forms.
 
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1
@@ -345,10 +349,10 @@ datapath.
    * - Result
      - Rows
    * - Killed by a test
-     - 16
+     - 25
    * - Proved equivalent with eqy
-     - 3 (m002: the instruction stays illegal while ``scp_mac`` is not built; m017: the changed input is
-       never read; m020: the changed output only feeds an assertion)
+     - 3 (m017: the changed input is never read; m020: the changed output only feeds an assertion; m031:
+       a minimum that takes the first operand on a tie returns the same value)
    * - Waived
      - 2 (m001 and m012, each with its reason in the table)
    * - Survived
