@@ -530,9 +530,9 @@ element width used for misalignment, region checks and tval are:
 Element i of a strided access is at base + i x x[rs2], with the stride signed. Element i of an indexed
 access is at base + index[i], with the index zero-extended from its EEW. Field f of a segment is at
 f x EEW/8 above the segment's address, and segment i of a unit-stride segment access is at base + i x nf
-x EEW/8. Addresses wrap modulo 2^32, and the wrapped address is checked like any other. A segment is
-checked whole, every field in order, before any of it is accessed, so a trap leaves vstart at the
-faulting segment and no field of it loaded or stored.
+x EEW/8. These sums are taken without wrapping. A segment is checked whole, every field in order, before
+any of it is accessed, so a trap leaves vstart at the faulting segment and no field of it loaded or
+stored.
 
 Whole-register loads and stores and ``vmv{n}r.v`` ignore vl and vtype and work while vill is set. Their
 elements are never inactive or tail. ``vmv{n}r.v`` counts vstart in elements of SEW (8 bits while vill
@@ -541,11 +541,12 @@ is set). ``vlm.v`` writes the bytes at and past ceil(vl / 8) of its destination 
 An element of a load or store faults when it is active, it is at or past vstart, and either:
 
 * its address is not a multiple of its width in bytes (cause 4 for a load, 6 for a store), or
+* its address is below 0 or its last byte is at or above 2^32 (cause 5 for a load, 7 for a store), or
 * no single enabled region permits the access for every byte of it (cause 5 for a load, 7 for a store,
   see `Memory regions`_).
 
-Misalignment is checked before the region. Inactive and tail elements never fault. The instruction traps
-at its lowest-indexed faulting element, with tval the element address.
+Misalignment is checked first, on the address modulo 2^32. Inactive and tail elements never fault. The
+instruction traps at its lowest-indexed faulting element, with tval the element address modulo 2^32.
 
 A load writes its destination only for active elements below the fault, and every element from the fault
 on keeps its old value. A store writes memory only for active elements below the fault. Those writes can
