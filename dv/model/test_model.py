@@ -859,6 +859,78 @@ def test_mask_load_and_whole_register_counts():
     assert model.vreg_bytes(4) + model.vreg_bytes(5) == bytes(range(256))
 
 
+@pytest.mark.parametrize("store", [False, True])
+def test_address_outside_32_bits_faults(store):
+    access = isa.CAUSE_STORE_ACCESS if store else isa.CAUSE_LOAD_ACCESS
+    misaligned = isa.CAUSE_STORE_MISALIGNED if store else isa.CAUSE_LOAD_MISALIGNED
+    load_or_store = (lambda name: name.replace("vl", "vs", 1)) if store else (lambda name: name)
+
+    def run(mnemonic, opa, opb=0, second=11, vm=1):
+        model.vstart = 0
+        word = asm.mem(load_or_store(mnemonic), 8, 10, second, vm=vm)
+        return model.step(word, opa=opa, opb=opb)
+
+    model = fresh_model(seed_of("wrap"))
+    configure(model, 32, "m1", vl=8)
+
+    # unit-stride end crossing 2^32, with every byte permitted by the region
+    assert run("vle32.v", 0xFFFFFFF0, second=None) == (True, access, 0, True)
+    assert model.vstart == 4
+
+    # strided up past 2^32 and down below 0
+    assert run("vlse32.v", 0xFFFFFF00, 0x40) == (True, access, 0, True)
+    assert model.vstart == 4
+    assert run("vlse32.v", 0x10, -8 & 0xFFFFFFFF) == (True, access, 0xFFFFFFF8, True)
+    assert model.vstart == 3
+
+    # misalignment is found first, on the address modulo 2^32
+    configure(model, 16, "m1", vl=8)
+    assert run("vlse16.v", 0x4, -5 & 0xFFFFFFFF) == (True, misaligned, 0xFFFFFFFF, True)
+    assert model.vstart == 1
+    assert run("vlse16.v", 0xFFFFFFFE, 0x3) == (True, misaligned, 0x1, True)
+    assert model.vstart == 1
+
+    # indexed with an index that carries the element past 2^32
+    configure(model, 32, "m1", vl=8)
+    model.set_vreg(11, b"".join(value.to_bytes(4, "little") for value in [0, 4, 8, 0xFFFFFF00, 16, 20, 24, 28]))
+    assert run("vluxei32.v", 0x200, second=11) == (True, access, 0x100, True)
+    assert model.vstart == 3
+
+    # segment whose last field crosses 2^32 faults whole
+    configure(model, 8, "m1", vl=4)
+    assert run("vlseg3e8.v", 0xFFFFFFFB, second=None) == (True, access, 0, True)
+    assert model.vstart == 1
+
+    # an inactive element outside the range never faults
+    configure(model, 32, "m1", vl=8, ma=False)
+    model.set_vreg(0, bytes([0b11101111]) + bytes(VLENB - 1))
+    response = run("vlse32.v", 0xFFFFFF00, 0x40, vm=0)
+    assert response == (True, access, 0x40, True) and model.vstart == 5
+    model.set_vreg(0, bytes([0b00001111]) + bytes(VLENB - 1))
+    assert not run("vlse32.v", 0xFFFFFF00, 0x40, vm=0).trap
+
+
+def test_fault_only_first_trims_at_top_of_address_space():
+    model = fresh_model(seed_of("wrap-ff"))
+    configure(model, 32, "m1", vl=8)
+    assert model.step(asm.vle32ff_v(8, 10), opa=0xFFFFFFF4) == (False, 0, 0, True)
+    assert model.vl == 3 and model.vstart == 0
+    assert model.step(asm.vle32ff_v(8, 10), opa=0xFFFFFFFE) == (True, isa.CAUSE_LOAD_MISALIGNED, 0xFFFFFFFE, True)
+    configure(model, 8, "m1", vl=8)
+    assert model.step(asm.vle32ff_v(8, 10), opa=0xFFFFFFFC) == (False, 0, 0, True)
+    assert model.vl == 1
+
+
+def test_mask_and_whole_register_stop_at_top_of_address_space():
+    model = fresh_model(seed_of("wrap-whole"))
+    configure(model, 8, "m1", vl=64)
+    assert model.step(asm.vsm_v(1, 10), opa=0xFFFFFFFA) == (True, isa.CAUSE_STORE_ACCESS, 0, True)
+    assert model.vstart == 6
+    model.vstart = 0
+    assert model.step(asm.vl1re32_v(4, 10), opa=0xFFFFFFC0) == (True, isa.CAUSE_LOAD_ACCESS, 0, True)
+    assert model.vstart == 16
+
+
 # unknown register contents
 
 def test_unknown_bytes_propagate_and_are_skipped():

@@ -1173,8 +1173,10 @@ class VectorModel:
         return False
 
     def _element_fault(self, address, size, write):
-        if address % size:
+        if (address & MASK32) % size:
             return isa.CAUSE_STORE_MISALIGNED if write else isa.CAUSE_LOAD_MISALIGNED
+        if address < 0 or address + size > 1 << 32:
+            return isa.CAUSE_STORE_ACCESS if write else isa.CAUSE_LOAD_ACCESS
         if not self._region_allows(address, size, write):
             return isa.CAUSE_STORE_ACCESS if write else isa.CAUSE_LOAD_ACCESS
         return None
@@ -1231,12 +1233,13 @@ class VectorModel:
         if indexed:
             offsets, _ = self._read(f.vs2, eew, max(span, self._span(eew, index_lmul8)))
 
+        # element addresses are not wrapped, so one outside 0 .. 2^32 - 1 faults
         def address(i, field):
             if mop == isa.MOP_UNIT:
-                return (opa + (i * nf + field) * size) & MASK32
+                return opa + (i * nf + field) * size
             if mop == isa.MOP_STRIDED:
-                return (opa + i * signed(opb, 32) + field * size) & MASK32
-            return (opa + offsets[i] + field * size) & MASK32
+                return opa + i * signed(opb, 32) + field * size
+            return opa + offsets[i] + field * size
 
         return self._element_loop(f, store, data_eew, data_regs, nf, address, fault_first, self.vl)
 
@@ -1254,7 +1257,7 @@ class VectorModel:
             for field in range(nf):
                 cause = self._element_fault(address(i, field), size, store)
                 if cause is not None:
-                    fault = (i, cause, address(i, field))
+                    fault = (i, cause, address(i, field) & MASK32)
                     break
             if fault:
                 break
@@ -1310,7 +1313,7 @@ class VectorModel:
         size = eew // 8
 
         def address(i, field):
-            return (f.opa + i * size) & MASK32
+            return f.opa + i * size
 
         whole = Fields(f.insn, None, f.vd, f.vs1, f.vs2, 1, f.opa, f.opb)
         return self._element_loop(whole, store, eew, count, 1, address, False, total, masked=False)
@@ -1321,7 +1324,7 @@ class VectorModel:
             return self._done()
 
         def address(i, field):
-            return (f.opa + i) & MASK32
+            return f.opa + i
 
         result = self._element_loop(f, store, 8, 1, 1, address, False, total, masked=False)
         if not store:
