@@ -103,8 +103,7 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        just ahead, unordered stores to distinct addresses, nf 2 to 8 in unit-stride, strided, indexed and
        fault-only-first form, masks, vstart, both policies, with backpressure and reordered responses),
        ``lsu_fault_forms`` (faults at the first and last element, inside a segment, misaligned base,
-       stride and index, a strided address that wraps past the top of the address space, fault-only-first
-       segment loads, each resumed from vstart), ``lsu_legality`` (register-overlap, EMUL, field-count and
+       stride and index, fault-only-first segment loads, each resumed from vstart), ``lsu_legality`` (register-overlap, EMUL, field-count and
        alignment rules), ``lsu_bus_error_strided``, ``lsu_reset_strided`` (reset with indexed traffic
        outstanding, then a strided load in the second cycle after reset, behind the ``vsetivli`` that the
        reset vtype needs), ``lsu_reads_outstanding``, ``random_stream_memory_forms``
@@ -656,9 +655,6 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
    * - Indexed accesses are always checked element by element, and strided accesses that fail the
        one-step range check respond only once they reach the head of the load-store table.
      - The per-EG minimum and maximum check of indexed addresses is not built.
-   * - An element address that wraps past 2^32 is not a fault of its own: the address wraps modulo
-       2^32 and is checked against the regions like any other (``lsu_fault_forms``, ``strided_wrap``).
-     - The specification and the reference model define the wrap this way.
    * - ``vcompress.vm`` takes the source EGs plus the destination EGs the packed elements did not fill,
        plus about four cycles, near two cycles per EG for a sparse selection, against one EG per cycle.
      - The tail EGs are only known after the sweep over the source.

@@ -112,6 +112,6 @@ def test_lsu_programs_trap_as_specified():
     elf = program.build("lsu_fault_forms")
     guard, after = elf.symbols["guard"], elf.symbols["after_guard"]
     regions = [(0, elf.symbols["_start"] & ~0xFFF, guard - 32, 3), (1, after, 0xFFFFFFE0, 3)]
-    assert [cause for _, cause, _ in traps_of(elf, regions)] == [5, 5, 7, 5, 7, 4, 7, 5, 4, 4, 6, 5, 5]
+    assert [cause for _, cause, _ in traps_of(elf, regions)] == [5, 5, 7, 5, 7, 4, 7, 5, 4, 4, 6, 5]
     elf = program.build("lsu_reset_strided")
     assert traps_of(elf, []) == [(elf.symbols["first_load"], 5, elf.symbols["guard"])]

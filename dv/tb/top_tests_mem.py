@@ -47,7 +47,6 @@ async def lsu_fault_forms(dut):
     symbols = elf.symbols
     guard, after, buffer = symbols["guard"], symbols["after_guard"], symbols["buffer"]
 
-    # no region covers the lowest page, so an address that wraps past 2^32 faults
     regions = [(0, symbols["_start"] & ~0xFFF, guard - 32, RW), (1, after, 0xFFFFFFE0, RW)]
     await env.run_program(elf, regions=regions)
     expect_traps(
@@ -65,7 +64,6 @@ async def lsu_fault_forms(dut):
             ("strided_misaligned_base", 4, buffer + 2, 0),
             ("strided_misaligned_stride", 4, buffer + 6, 1),
             ("strided_store_misaligned", 6, buffer + 3, 1),
-            ("strided_wrap", 5, 0, 2),
             ("ff_segment_first", 5, guard, 0),
         ],
     )

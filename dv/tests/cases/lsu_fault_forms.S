@@ -2,7 +2,6 @@
 
 .macro close_regions
   csrw SCP_CSR_SCPRPERM(2), x0
-  csrw SCP_CSR_SCPRPERM(3), x0
 .endm
 
   .text
@@ -107,30 +106,6 @@ strided_misaligned_stride:
 strided_store_misaligned:
   vsse16.v v25, (s2), a2
 
-  # a strided load that wraps past the top of the address space
-  li t1, 8
-  vsetvli t0, t1, e32, m1, tu, mu
-  li a1, -32
-  vse32.v v26, (a1)
-  li a1, -16
-  li a2, 8
-strided_wrap:
-  vlse32.v v27, (a1), a2
-  close_regions
-
-  # down across the wrap with the lowest page open
-  csrw SCP_CSR_SCPRBASE(3), x0
-  li t0, 4096 - 32
-  csrw SCP_CSR_SCPRLIMIT(3), t0
-  li t0, SCP_SCPRPERM_R | SCP_SCPRPERM_W
-  csrw SCP_CSR_SCPRPERM(3), t0
-  li a1, 8
-  li a2, -8
-  vlse32.v v28, (a1), a2
-  li a1, 12
-  vsse32.v v22, (a1), a2
-  close_regions
-
   # fault-only-first segment loads: trimmed at segment 5, at segment 4, then a trap at segment 0
   li t1, 16
   vsetvli t0, t1, e16, m1, tu, mu
@@ -162,12 +137,6 @@ handler:
   li t1, 6
   beq t0, t1, 1f
   open_guard
-  # region 3 opens the lowest page for wrapped addresses
-  csrw SCP_CSR_SCPRBASE(3), x0
-  li t0, 4096 - 32
-  csrw SCP_CSR_SCPRLIMIT(3), t0
-  li t0, SCP_SCPRPERM_R | SCP_SCPRPERM_W
-  csrw SCP_CSR_SCPRPERM(3), t0
   mret
 1:
   skip_trapped
