@@ -102,12 +102,25 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        strides of 0, negative and not a multiple of the element size, indices made by an ALU instruction
        just ahead, unordered stores to distinct addresses, nf 2 to 8 in unit-stride, strided, indexed and
        fault-only-first form, masks, vstart, both policies, with backpressure and reordered responses),
-       ``lsu_fault_forms`` (faults at the first and last element, inside a segment, misaligned base,
-       stride and index, fault-only-first segment loads, each resumed from vstart), ``lsu_legality`` (register-overlap, EMUL, field-count and
-       alignment rules), ``lsu_bus_error_strided``, ``lsu_reset_strided`` (reset with indexed traffic
-       outstanding, then a strided load in the second cycle after reset, behind the ``vsetivli`` that the
-       reset vtype needs), ``lsu_reads_outstanding``, ``random_stream_memory_forms``
-     - pass
+       ``lsu_fault_forms`` (faults at the first and last element of strided, indexed and segment
+       loads and stores, inside a segment, misaligned base, stride and index, fault-only-first segment
+       loads, each resumed from vstart), ``lsu_address_range_load``, ``lsu_address_range_store``
+       (elements below 0 or past 2^32 from unit-stride ends, positive, far and most negative strides,
+       large and zero-extended indices and segment fields, at the first, a middle and the last element,
+       masked off where they must not fault, and misalignment found first on the address modulo 2^32.
+       Element 0 of a unit-stride or single-field strided access is always in range, so the
+       first-element cases are indexed and segment accesses), ``lsu_legality`` (register-overlap, EMUL,
+       field-count and alignment rules), ``lsu_bus_error_strided``, ``lsu_reset_strided`` (reset with
+       indexed traffic outstanding, then a strided load in the second cycle after reset, behind the
+       ``vsetivli`` that the reset vtype needs), ``lsu_reset_indexed``, ``lsu_reset_segment`` (the same
+       with strided or segment traffic and an indexed or segment load right after reset),
+       ``lsu_reads_outstanding``, ``random_stream_memory_forms``, ``random_stream_memory_forms_full``
+       (adds strided and indexed segments, fault-only-first loads, index widths other than SEW and
+       unordered indexed stores)
+     - pass, except the address-range cases (known issue)
+   * - Strided and indexed element rate
+     - ``lsu_element_rate`` (three loads of 256 elements at LMUL 8, at memory latency 0 and 40)
+     - fail, known issue
    * - Unit-stride load stream against one beat per cycle
      - ``load_stream_rate_target`` (LMUL 4 and 8 at 40-cycle latency)
      - fail, known issue
@@ -292,6 +305,10 @@ The figures below were measured by ``make test`` (the test named in the last col
      - 1 beat per cycle
      - 0.868 beats per cycle at LMUL 4, 0.668 at LMUL 8
      - ``load_stream_rate``
+   * - Strided and indexed loads at memory latency 0 (16 reads outstanding)
+     - 1 element per cycle
+     - 0.877 (strided) and 0.548 (indexed) elements per cycle, and 0.352 and 0.283 at latency 40
+     - ``lsu_element_rate``
 
 The control units were synthesized alone (``make synth UNIT=...``) and timed at the slow corner
 (``make sta UNIT=...``) against the 2,500 ps clock. Ports are timed with 750 ps of external delay.
@@ -649,12 +666,23 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - The reorder buffer frees its slots in program order, and the memory model returns bursts of
        different IDs out of order, so a late burst holds every slot behind it and the eight-entry load
        table fills. A 16-entry table would exceed the 4,096-bit limit on inferred memories.
-   * - Strided, indexed and segment accesses move at most 16 elements in flight, one read ID each,
-       which is about 0.4 elements per cycle at 40-cycle latency, not one.
+   * - Strided and indexed loads miss one element per cycle at latency 0 (``lsu_element_rate``: 0.877
+       elements per cycle for three strided ``vlse32.v`` loads at LMUL 8 and vl 256, 0.548 for three
+       indexed loads). Strided loads pause for 2 cycles after every 16 R beats and 27 cycles between
+       loads, and each indexed load starts 290 cycles after the one before.
+     - The cause lies in the RTL and has not been traced.
+   * - Strided, indexed and segment accesses move at most 16 elements in flight, one read ID each, so
+       they reach 0.352 (strided) and 0.283 (indexed) elements per cycle at 40-cycle latency
+       (``lsu_element_rate``).
      - Each element is a single narrow transfer with its own ID.
    * - Indexed accesses are always checked element by element, and strided accesses that fail the
        one-step range check respond only once they reach the head of the load-store table.
      - The per-EG minimum and maximum check of indexed addresses is not built.
+   * - An element below address 0 or with its last byte at or above 2^32 does not fault
+       (``lsu_address_range_load``, ``lsu_address_range_store``). ``vle32.v`` at 0xfffffff0 with vl 8
+       answers clear where cause 5 with tval 0 at element 4 is due.
+     - The unit still wraps element addresses modulo 2^32 and checks the wrapped address against the
+       regions.
    * - ``vcompress.vm`` takes the source EGs plus the destination EGs the packed elements did not fill,
        plus about four cycles, near two cycles per EG for a sparse selection, against one EG per cycle.
      - The tail EGs are only known after the sweep over the source.

@@ -336,6 +336,84 @@ class PermStreamWriter(StreamWriter):
         self.emit(f"{mnemonic}{sew}.v v{vd}, (t2), v{index}{suffix}")
 
 
+LMUL_TEXT = {0.125: "mf8", 0.25: "mf4", 0.5: "mf2", 1: "m1", 2: "m2", 4: "m4", 8: "m8"}
+
+
+class FormsStreamWriter(PermStreamWriter):
+    """Adds strided and indexed segments, fault-only-first loads, index widths other than SEW and
+    unordered indexed stores to the forms of the memory streams.
+
+    Indices of another width are made under a vsetvli x0, x0 of the same SEW/LMUL ratio, which keeps
+    vl. Unordered stores take offsets from vid.v, because two of them to one address may land in either
+    order.
+    """
+
+    KINDS = ("base", "strided_segment", "indexed_segment", "indexed_width", "unordered_store", "fault_first")
+
+    def vsetvli(self, lmuls=tuple(LMULS)):
+        super().vsetvli(lmuls)
+        self.vtype_text = self.lines[-1].split("t1, ", 1)[1]
+
+    def memory_form(self):
+        rng = self.random
+        kind = rng.choice(self.KINDS)
+        if kind == "base":
+            return super().memory_form()
+        sew, lmul = self.sew, self.lmul
+        size = sew // 8
+        single = max(1, lmul)
+        suffix = ", v0.t" if rng.random() < 0.25 else ""
+        store = kind == "unordered_store" or (kind != "fault_first" and rng.random() < 0.4)
+        segmented = kind in ("strided_segment", "indexed_segment") or (kind == "fault_first" and rng.random() < 0.5)
+        nf = rng.randint(2, max(2, min(8, int(8 // single)))) if segmented else 1
+        if nf * single > 8 or nf * self.vl > 160 or (kind == "unordered_store" and self.vl > 128):
+            return self.memory()
+        while True:
+            vd = self.register(single)
+            if vd + nf * single <= 32:
+                break
+        fields = f"seg{nf}" if nf > 1 else ""
+
+        if kind == "strided_segment":
+            stride = rng.choice([nf * size, -nf * size, (nf + 1) * size] + ([] if store else [0]))
+            self.emit("li t2, 4096")
+            self.emit("add t2, s1, t2")
+            self.emit(f"li t4, {stride}")
+            self.emit(f"{'vsseg' if store else 'vlsseg'}{nf}e{sew}.v v{vd}, (t2), t4{suffix}")
+            return
+        if kind == "fault_first":
+            self.emit(f"li t2, {rng.randrange(0, 2048, size)}")
+            self.emit("add t2, s1, t2")
+            mnemonic = f"vlseg{nf}e{sew}ff.v" if nf > 1 else f"vle{sew}ff.v"
+            self.emit(f"{mnemonic} v{vd}, (t2){suffix}")
+            return
+
+        # index width and its register group, apart from the data
+        index_eew = sew if kind == "unordered_store" else rng.choice([8, 16, 32])
+        index_lmul = index_eew / sew * lmul
+        if index_lmul > 8 or index_lmul < 0.125:
+            index_eew, index_lmul = sew, lmul
+        index_width = max(1, index_lmul)
+        index = self.register(index_width, avoid=[(vd, nf * single)])
+
+        self.emit(f"vsetvli x0, x0, e{index_eew}, {LMUL_TEXT[index_lmul]}, ta, ma")
+        if kind == "unordered_store":
+            self.emit(f"vid.v v{index}")
+            self.emit(f"vsll.vi v{index}, v{index}, {size.bit_length() - 1 + rng.randint(0, 1)}")
+        else:
+            self.emit(f"li t4, {min(2047, (1 << index_eew) - 1) & ~(size - 1)}")
+            self.emit(f"vand.vx v{index}, v{self.register(index_width)}, t4")
+        self.emit(f"vsetvli x0, x0, {self.vtype_text}")
+        self.emit("mv t2, s1")
+        if kind == "unordered_store":
+            mnemonic = "vsuxei"
+        elif store:
+            mnemonic = f"vsox{fields}ei"
+        else:
+            mnemonic = f"vl{rng.choice('uo')}x{fields}ei"
+        self.emit(f"{mnemonic}{index_eew}.v v{vd}, (t2), v{index}{suffix}")
+
+
 PERM_STREAM_SEEDS = [0x9E45_0001, 0x9E45_0002]
 MASK_STREAM_SEEDS = [0x3A55_0001, 0x3A55_0002]
 FORMS_STREAM_SEEDS = [0x3E35_0001, 0x3E35_0002]
@@ -354,6 +432,16 @@ def memory_forms_stream(seed, length=40):
     writer = PermStreamWriter(seed, f"memory_forms_{seed:08x}")
     writer.scalars()
     random_steps(writer, length, 8, [(0.5, writer.memory_form), (0.65, writer.memory), (1, writer.alu)])
+    return writer.write()
+
+
+FORMS_FULL_STREAM_SEEDS = [0x3E36_0001, 0x3E36_0002, 0x3E36_0003]
+
+
+def memory_forms_full_stream(seed, length=40):
+    writer = FormsStreamWriter(seed, f"memory_forms_full_{seed:08x}")
+    writer.scalars()
+    random_steps(writer, length, 8, [(0.55, writer.memory_form), (0.65, writer.memory), (1, writer.alu)])
     return writer.write()
 
 

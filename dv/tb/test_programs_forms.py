@@ -12,6 +12,7 @@ import cover_streams  # noqa: E402
 import env  # noqa: E402
 import program  # noqa: E402
 import streams  # noqa: E402
+import top_tests_mem  # noqa: E402
 from core import ReferenceRun  # noqa: E402
 from program import SparseMemory  # noqa: E402
 
@@ -55,12 +56,16 @@ def traps_of(elf, regions=env.WHOLE_MEMORY):
     return [(pc, cause, tval) for pc, cause, tval in iss.traps]
 
 
-@pytest.mark.parametrize("seed", streams.PERM_STREAM_SEEDS + streams.MASK_STREAM_SEEDS + streams.FORMS_STREAM_SEEDS)
+@pytest.mark.parametrize(
+    "seed", streams.PERM_STREAM_SEEDS + streams.MASK_STREAM_SEEDS + streams.FORMS_STREAM_SEEDS + streams.FORMS_FULL_STREAM_SEEDS
+)
 def test_perm_and_forms_streams_match_qemu(seed):
     if seed in streams.PERM_STREAM_SEEDS:
         maker = streams.perm_stream
     elif seed in streams.MASK_STREAM_SEEDS:
         maker = streams.mask_stream
+    elif seed in streams.FORMS_FULL_STREAM_SEEDS:
+        maker = streams.memory_forms_full_stream
     else:
         maker = streams.memory_forms_stream
     matches_qemu(program.build(str(maker(seed))))
@@ -72,6 +77,8 @@ def test_rate_programs_match_qemu():
         matches_qemu(program.build(str(path)))
     matches_qemu(program.build(str(cover_streams.strided_load_stream())))
     matches_qemu(program.build(str(cover_streams.split_load_stream())))
+    for defines in ((), ("INDEXED",)):
+        matches_qemu(program.build("lsu_element_rate", defines))
 
 
 def test_perm_programs_trap_as_specified():
@@ -112,6 +119,22 @@ def test_lsu_programs_trap_as_specified():
     elf = program.build("lsu_fault_forms")
     guard, after = elf.symbols["guard"], elf.symbols["after_guard"]
     regions = [(0, elf.symbols["_start"] & ~0xFFF, guard - 32, 3), (1, after, 0xFFFFFFE0, 3)]
-    assert [cause for _, cause, _ in traps_of(elf, regions)] == [5, 5, 7, 5, 7, 4, 7, 5, 4, 4, 6, 5]
+    assert [cause for _, cause, _ in traps_of(elf, regions)] == [5, 5, 7, 5, 7, 4, 7, 5, 5, 7, 7, 5, 4, 4, 6, 5]
     elf = program.build("lsu_reset_strided")
     assert traps_of(elf, []) == [(elf.symbols["first_load"], 5, elf.symbols["guard"])]
+    for defines, offset in ((("INDEXED",), 12), ((), 0)):
+        elf = program.build("lsu_reset_forms", defines)
+        assert traps_of(elf, []) == [(elf.symbols["first_access"], 5, elf.symbols["guard"] + offset)]
+
+
+@pytest.mark.parametrize("store", [False, True], ids=["load", "store"])
+@pytest.mark.parametrize("part", sorted(top_tests_mem.ADDRESS_RANGE_FAULTS))
+def test_address_range_program_traps_as_specified(part, store):
+    elf = program.build("lsu_address_range", top_tests_mem.address_range_defines(part, store))
+    expected = top_tests_mem.address_range_traps(part, store)
+    iss, run = full_reference(elf)
+    assert iss.exit_code == 0
+    assert [(pc, cause, tval) for pc, cause, tval in iss.traps] == [(elf.symbols[label], cause, tval) for label, cause, tval, _ in expected]
+    log = elf.symbols["traplog"]
+    vstarts = [int.from_bytes(iss.memory.read(log + 16 + 16 * index, 4), "little") for index in range(len(expected))]
+    assert vstarts == [vstart for *_, vstart in expected]

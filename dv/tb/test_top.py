@@ -35,6 +35,12 @@ KNOWN_ISSUES = {
     "chain_random": "32 to 67 cycles at LMUL 8 with three groups in flight, as in alu_chain_timing_three_groups; 4 cycles "
     "for a load producer at LMUL 1 and 8 with an ALU instruction between (seed 0xc4a10001), where the older "
     "instruction still takes the ALU issue slot after the consumer has captured the load's first EG",
+    "lsu_address_range_load": "the unit still wraps element addresses modulo 2^32 and checks them against the regions, so "
+    "vle32.v at 0xfffffff0 with vl 8 answers clear where cause 5 with tval 0 at element 4 is due",
+    "lsu_address_range_store": "as lsu_address_range_load, vse32.v at 0xfffffff0 with vl 8 answers clear where cause 7 "
+    "with tval 0 at element 4 is due",
+    "lsu_element_rate": "0.877 elements per cycle for strided and 0.548 for indexed loads at latency 0 against one, with "
+    "a 2-cycle pause after every 16 R beats and 27 (strided) or 290 (indexed) idle cycles between loads",
     "load_stream_rate_target": "0.892 beats per cycle at LMUL 4 and 0.729 at LMUL 8 against one, because each load renames "
     "its whole destination group and the 16 shadow slots cannot hold enough loads to cover 40 cycles",
 }
@@ -45,11 +51,17 @@ NEEDS_GROUPS = {
     "lsu_indexed": ("indexed",),
     "lsu_segment": ("segment",),
     "lsu_fault_forms": ("strided", "indexed", "segment"),
+    "lsu_address_range_load": ("strided", "indexed", "segment"),
+    "lsu_address_range_store": ("strided", "indexed", "segment"),
     "lsu_legality": ("strided", "indexed", "segment"),
     "lsu_bus_error_strided": ("strided",),
     "lsu_reset_strided": ("strided", "indexed", "segment"),
+    "lsu_reset_indexed": ("strided", "indexed", "segment"),
+    "lsu_reset_segment": ("strided", "indexed", "segment"),
     "lsu_reads_outstanding": ("strided",),
+    "lsu_element_rate": ("strided", "indexed"),
     "random_stream_memory_forms": ("strided", "indexed", "segment"),
+    "random_stream_memory_forms_full": ("strided", "indexed", "segment"),
     "perm_cover_e8": ("perm",),
     "perm_cover_e16": ("perm",),
     "perm_cover_e32": ("perm",),

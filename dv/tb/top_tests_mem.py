@@ -6,7 +6,7 @@ from cocotb.triggers import RisingEdge
 import cover_streams
 import program
 import streams
-from axi_memory import RESP_DECERR, RESP_SLVERR
+from axi_memory import PROFILES, RESP_DECERR, RESP_SLVERR
 from core import CheckFailure
 from env import PERM_R, PERM_W, WHOLE_MEMORY
 from top_tests import expect_traps, expect_words, hold_reset, require_groups, start, stop_mid_run
@@ -61,6 +61,10 @@ async def lsu_fault_forms(dut):
             ("indexed_misaligned", 4, buffer + 86, 5),
             ("indexed_store", 7, guard + 4, 6),
             ("indexed_segment", 5, guard, 3),
+            ("indexed_first", 5, guard, 0),
+            ("indexed_last", 7, guard, 7),
+            ("segment_first", 7, guard, 0),
+            ("segment_last", 5, guard, 7),
             ("strided_misaligned_base", 4, buffer + 2, 0),
             ("strided_misaligned_stride", 4, buffer + 6, 1),
             ("strided_store_misaligned", 6, buffer + 3, 1),
@@ -70,6 +74,76 @@ async def lsu_fault_forms(dut):
 
     # vl after segment loads trimmed at segment 5 and 4, and after the trap at segment 0
     expect_words(env, elf, "buffer", [5, 4, 16], "vl after fault-only-first segment loads")
+
+
+# (label, address modulo 2^32, vstart) of each access fault, for the unit-stride and strided part and
+# for the indexed and segment part
+ADDRESS_RANGE_FAULTS = {
+    "": [
+        ("unit_mid", 0, 4),
+        ("unit_last", 0, 7),
+        ("unit_e16", 0, 3),
+        ("strided_up_mid", 0x10, 4),
+        ("strided_up_last", 0x4, 7),
+        ("strided_up_masked", 0x50, 5),
+        ("strided_segment_first", 0, 0),
+        ("strided_far", 0x10, 4),
+        ("strided_down_mid", 0xFFFFFFC0, 5),
+        ("strided_down_last", 0xFFFFFFF0, 7),
+        ("strided_most_negative", 0x80000010, 1),
+        ("strided_misaligned_past", 0x2, 1),
+    ],
+    "INDEXED_SEGMENT": [
+        ("indexed_first", 0, 0),
+        ("indexed_mid", 0x20, 4),
+        ("indexed_last", 0xFC, 7),
+        ("indexed_zero_extend", 0, 3),
+        ("segment_first", 0, 0),
+        ("segment_mid", 0, 4),
+        ("segment_last", 0, 7),
+        ("ff_segment_first", 0, 0),
+    ],
+}
+
+
+def address_range_traps(part, store):
+    """Expected (label, cause, tval, vstart) of one build of lsu_address_range."""
+    expected = []
+    for label, tval, vstart in ADDRESS_RANGE_FAULTS[part]:
+        if store and label.startswith("ff_"):
+            continue
+        if label.endswith("misaligned_past"):
+            cause = 6 if store else 4
+        else:
+            cause = 7 if store else 5
+        expected.append((label, cause, tval, vstart))
+    return expected
+
+
+def address_range_defines(part, store):
+    return tuple(name for name in (part, "STORES" if store else "") if name)
+
+
+async def address_range(dut, name, store):
+    require(*FORMS)
+    env = await start(dut, name, profile="busy40", resp_ready_pause=0.2)
+    for part in ADDRESS_RANGE_FAULTS:
+        elf = program.build("lsu_address_range", address_range_defines(part, store))
+        await env.run_program(elf)
+        expect_traps(env, elf, address_range_traps(part, store))
+        if not store and part:
+            expect_words(env, elf, "buffer", [4, 8], "vl after fault-only-first loads at the top of the address space")
+        await env.reset()
+
+
+@cocotb.test()
+async def lsu_address_range_load(dut):
+    await address_range(dut, "lsu_address_range_load", store=False)
+
+
+@cocotb.test()
+async def lsu_address_range_store(dut):
+    await address_range(dut, "lsu_address_range_store", store=True)
 
 
 @cocotb.test()
@@ -105,11 +179,11 @@ async def lsu_bus_error_strided(dut):
         raise CheckFailure("o_irq_buserr is low while scpbuserr.ERR is set")
 
 
-@cocotb.test()
-async def lsu_reset_strided(dut):
+async def reset_under_forms(dut, name, traffic, first_program, defines=()):
+    """Reset with one form's traffic outstanding, then another form's access right behind the vsetivli."""
     require(*FORMS)
-    env = await start(dut, "lsu_reset_strided", profile="busy100")
-    path, _ = cover_streams.lsu_forms_stream("indexed", cover_streams.LSU_FORM_SEEDS["indexed"])
+    env = await start(dut, name, profile="busy100")
+    path, _ = cover_streams.lsu_forms_stream(traffic, cover_streams.LSU_FORM_SEEDS[traffic])
     task = cocotb.start_soon(env.run_program(program.build(str(path))))
     for _ in range(4000):
         await RisingEdge(dut.clk)
@@ -120,16 +194,39 @@ async def lsu_reset_strided(dut):
     stop_mid_run(env, task)
     await hold_reset(env, 5)
 
-    # vsetivli in the first cycle after reset and the strided load in the next, every region disabled
-    elf = program.build("lsu_reset_strided")
+    # every region disabled, so the first access faults at element 0 and the handler opens memory
+    elf = program.build(first_program, defines)
     dut.rst_n.value = 1
     released = env.cycle
     env.early_offer = True
     core = await env.run_program(elf, regions=[])
-    load = next(entry for entry in core.history if entry.pc == elf.symbols["first_load"])
-    if core.history[0].accepted != released + 1 or load.accepted != released + 2:
-        raise CheckFailure(f"first instructions after reset accepted at cycles {core.history[0].accepted} and {load.accepted}, released after {released}")
+    access = elf.symbols.get("first_access", elf.symbols.get("first_load"))
+    accepted = []
+    for entry in core.history:
+        accepted.append(entry.accepted)
+        if entry.pc == access:
+            break
+    if accepted != list(range(released + 1, released + 1 + len(accepted))):
+        raise CheckFailure(f"first instructions after reset accepted at cycles {accepted}, released after {released}")
+    return env, elf
+
+
+@cocotb.test()
+async def lsu_reset_strided(dut):
+    env, elf = await reset_under_forms(dut, "lsu_reset_strided", "indexed", "lsu_reset_strided")
     expect_traps(env, elf, [("first_load", 5, elf.symbols["guard"], 0)])
+
+
+@cocotb.test()
+async def lsu_reset_indexed(dut):
+    env, elf = await reset_under_forms(dut, "lsu_reset_indexed", "strided", "lsu_reset_forms", ("INDEXED",))
+    expect_traps(env, elf, [("first_access", 5, elf.symbols["guard"] + 12, 0)])
+
+
+@cocotb.test()
+async def lsu_reset_segment(dut):
+    env, elf = await reset_under_forms(dut, "lsu_reset_segment", "segment", "lsu_reset_forms")
+    expect_traps(env, elf, [("first_access", 5, elf.symbols["guard"], 0)])
 
 
 @cocotb.test()
@@ -184,10 +281,57 @@ async def load_stream_rate_target(dut):
 
 
 @cocotb.test()
+async def lsu_element_rate(dut):
+    require("strided", "indexed")
+    env = await start(dut, "lsu_element_rate", profile="fast")
+    beats = []
+
+    async def watch_r():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.axi_rvalid.value) and int(dut.axi_rready.value):
+                beats.append(env.cycle)
+
+    cocotb.start_soon(watch_r())
+    failures = []
+    for profile, latency in (("fast", 0), ("steady40", 40)):
+        env.axi.apply_profile(PROFILES[profile])
+        for form, defines in (("strided", ()), ("indexed", ("INDEXED",))):
+            elf = program.build("lsu_element_rate", defines)
+            beats.clear()
+            core = await env.run_program(elf, qemu=True)
+            first_load = next(entry for entry in core.history if entry.pc == elf.symbols["stream_start"]).accepted
+            stream = [cycle for cycle in beats if cycle > first_load]
+
+            # three loads of 256 elements, one single-transfer read each
+            if len(stream) != 3 * 256:
+                raise CheckFailure(f"{len(stream)} R beats for three {form} loads of 256 elements")
+            rate = len(stream) / (stream[-1] - stream[0] + 1)
+            gaps = sorted(((later - earlier, index) for index, (earlier, later) in enumerate(zip(stream, stream[1:]))), reverse=True)
+            env.log.info("%s at latency %d: longest gaps between R beats %s", form, latency, [(gap, index + 1) for gap, index in gaps[:6]])
+            env.log.info("measure %s loads at e32 m8, latency %d: %.3f elements per cycle (target 1.0 at latency 0)", form, latency, rate)
+            if latency == 0 and rate < 1.0:
+                failures.append(f"{form} {rate:.3f}")
+            await env.reset()
+    if failures:
+        raise CheckFailure(f"element rate below one per cycle at latency 0: {', '.join(failures)}")
+
+
+@cocotb.test()
 async def random_stream_memory_forms(dut):
     require(*FORMS)
     env = await start(dut, "random_stream_memory_forms", profile="busy40", resp_ready_pause=0.3)
     for seed in streams.FORMS_STREAM_SEEDS:
         env.log.info("stream memory forms seed %#x", seed)
         await env.run_program(program.build(str(streams.memory_forms_stream(seed))), regions=WHOLE_MEMORY, qemu=True)
+        await env.reset()
+
+
+@cocotb.test()
+async def random_stream_memory_forms_full(dut):
+    require(*FORMS)
+    env = await start(dut, "random_stream_memory_forms_full", profile="busy40", resp_ready_pause=0.3)
+    for seed in streams.FORMS_FULL_STREAM_SEEDS:
+        env.log.info("stream memory forms seed %#x", seed)
+        await env.run_program(program.build(str(streams.memory_forms_full_stream(seed))), regions=WHOLE_MEMORY, qemu=True)
         await env.reset()

@@ -88,6 +88,31 @@ indexed_segment:
   vloxseg2ei8.v v20, (a1), v19
   close_regions
 
+  # indexed load whose first element is the first guard word, then an ordered store whose last is
+  li t1, 8
+  vsetvli t0, t1, e32, m1, tu, mu
+  vid.v v16
+  vsll.vi v16, v16, 2
+indexed_first:
+  vluxei32.v v17, (s0), v16
+  close_regions
+  addi a1, s0, -28
+indexed_last:
+  vsoxei32.v v18, (a1), v16
+  close_regions
+
+  # segment store reaching the guard page in segment 0, strided segment load in segment 7
+  addi a1, s0, -4
+segment_first:
+  vsseg2e32.v v20, (a1)
+  close_regions
+  li a2, 64
+  li t2, 7 * 64 + 4
+  sub a1, s0, t2
+segment_last:
+  vlsseg2e32.v v22, (a1), a2
+  close_regions
+
   # misaligned base, misaligned stride, and misaligned elements that are masked off
   li t1, 8
   vsetvli t0, t1, e32, m1, tu, mu
