@@ -17,6 +17,24 @@ from core import ReferenceRun  # noqa: E402
 from program import SparseMemory  # noqa: E402
 
 
+class RecordingMemory(SparseMemory):
+    """Keeps the address and size of every access of four bytes or fewer, which are element accesses."""
+
+    def __init__(self):
+        super().__init__()
+        self.accesses = []
+
+    def read(self, addr, n):
+        if n <= 4:
+            self.accesses.append((addr, n))
+        return super().read(addr, n)
+
+    def write(self, addr, data):
+        if len(data) <= 4:
+            self.accesses.append((addr, len(data)))
+        super().write(addr, data)
+
+
 def full_reference(elf, regions=env.WHOLE_MEMORY):
     """The model with every instruction group built, whatever the package's build flags say."""
     from scpmodel import VectorModel
@@ -135,6 +153,16 @@ def test_address_range_program_traps_as_specified(part, store):
     iss, run = full_reference(elf)
     assert iss.exit_code == 0
     assert [(pc, cause, tval) for pc, cause, tval in iss.traps] == [(elf.symbols[label], cause, tval) for label, cause, tval, _ in expected]
+    # no element the model reads or writes lies where the testbench looks for wrapped transfers
+    memory = RecordingMemory()
+    elf.load(memory)
+    memory.accesses.clear()
+    from scpmodel import VectorModel
+
+    ReferenceRun(elf, VectorModel(memory=memory), memory, env.region_preamble(env.WHOLE_MEMORY)).run()
+    touched = [(address, size) for address, size in memory.accesses if top_tests_mem.in_wrap_window(address, address + size - 1)]
+    assert not touched and memory.accesses
+
     log = elf.symbols["traplog"]
     vstarts = [int.from_bytes(iss.memory.read(log + 16 + 16 * index, 4), "little") for index in range(len(expected))]
     assert vstarts == [vstart for *_, vstart in expected]

@@ -87,16 +87,16 @@ ADDRESS_RANGE_FAULTS = {
         ("strided_up_last", 0x4, 7),
         ("strided_up_masked", 0x50, 5),
         ("strided_segment_first", 0, 0),
-        ("strided_far", 0x10, 4),
-        ("strided_down_mid", 0xFFFFFFC0, 5),
-        ("strided_down_last", 0xFFFFFFF0, 7),
-        ("strided_most_negative", 0x80000010, 1),
+        ("strided_far", 0x100, 4),
+        ("strided_down_mid", 0xF0000000, 5),
+        ("strided_down_last", 0xF0000000, 7),
+        ("strided_most_negative", 0xF0000000, 1),
         ("strided_misaligned_past", 0x2, 1),
     ],
     "INDEXED_SEGMENT": [
-        ("indexed_first", 0, 0),
-        ("indexed_mid", 0x20, 4),
-        ("indexed_last", 0xFC, 7),
+        ("indexed_first", 0x100, 0),
+        ("indexed_mid", 0x120, 4),
+        ("indexed_last", 0x1FC, 7),
         ("indexed_zero_extend", 0, 3),
         ("segment_first", 0, 0),
         ("segment_mid", 0, 4),
@@ -104,6 +104,14 @@ ADDRESS_RANGE_FAULTS = {
         ("ff_segment_first", 0, 0),
     ],
 }
+
+
+# the faulting elements wrap into these byte ranges, and no element of the programs lies in them
+WRAP_WINDOWS = [(0, 0x200), (0xF0000000, 0xF0000200)]
+
+
+def in_wrap_window(first, last):
+    return any(first < end and last >= start for start, end in WRAP_WINDOWS)
 
 
 def address_range_traps(part, store):
@@ -127,6 +135,20 @@ def address_range_defines(part, store):
 async def address_range(dut, name, store):
     require(*FORMS)
     env = await start(dut, name, profile="busy40", resp_ready_pause=0.2)
+
+    async def watch_addresses():
+        while True:
+            await RisingEdge(dut.clk)
+            for channel in ("ar", "aw"):
+                if int(getattr(dut, f"axi_{channel}valid").value) and int(getattr(dut, f"axi_{channel}ready").value):
+                    address = int(getattr(dut, f"axi_{channel}addr").value)
+                    step = 1 << int(getattr(dut, f"axi_{channel}size").value)
+                    first = address & ~(step - 1)
+                    last = first + (int(getattr(dut, f"axi_{channel}len").value) + 1) * step - 1
+                    if in_wrap_window(first, last) and env.failure is None:
+                        env.failure = CheckFailure(f"{channel.upper()} {first:#x}..{last:#x} at cycle {env.cycle} reaches the wrapped address of a faulting element")
+
+    cocotb.start_soon(watch_addresses())
     for part in ADDRESS_RANGE_FAULTS:
         elf = program.build("lsu_address_range", address_range_defines(part, store))
         await env.run_program(elf)

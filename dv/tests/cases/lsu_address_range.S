@@ -35,12 +35,13 @@ _start:
   init_vregs
   la s2, buffer
 
-  # known data in the top and bottom 1 KB of the address space
+  # known data in the top 1 KB and from 0x200
   li t1, 1024
   vsetvli t0, t1, e8, m8, ta, ma
   li a1, -1024
   vse8.v v8, (a1)
-  vse8.v v16, (zero)
+  li a1, 0x200
+  vse8.v v16, (a1)
   e32_vl8
 
 #ifndef INDEXED_SEGMENT
@@ -77,22 +78,22 @@ strided_up_masked:
   li a1, 0xfffffffc
 strided_segment_first:
   STRIDED_SEGMENT2 v10, (a1), a2
-  li a1, 0x10
-  li a2, 0x40000000
+  li a1, 0x200
+  li a2, 0x3fffffc0
 strided_far:
   STRIDED32 v12, (a1), a2
 
   # negative strides below 0
-  li a1, 0x100
-  li a2, -0x40
+  li a1, 0x90000000
+  li a2, -0x20000000
 strided_down_mid:
   STRIDED32 v13, (a1), a2
   mask 0x1f
   STRIDED32 v14, (a1), a2, v0.t
-  li a1, 0x1b0
+  li a1, 0xd0000000
 strided_down_last:
   STRIDED32 v15, (a1), a2
-  li a1, 0x10
+  li a1, 0x70000000
   li a2, 0x80000000
 strided_most_negative:
   STRIDED32 v16, (a1), a2
@@ -105,7 +106,7 @@ strided_misaligned_past:
 
 #else
   # large indices
-  li a1, 0x100
+  li a1, 0x200
   la t3, index_first
   vle32.v v20, (t3)
 indexed_first:
@@ -170,7 +171,7 @@ handler:
 index_first:
   .word 0xffffff00, 0, 4, 8, 12, 16, 20, 24
 index_mid:
-  .word 0, 4, 0xfffffef0, 12, 0xffffff20, 20, 24, 28
+  .word 0, 4, 0xfffffdf0, 12, 0xffffff20, 20, 24, 28
 index_last:
   .word 0, 4, 8, 12, 16, 20, 24, 0xfffffffc
 index16:
