@@ -107,9 +107,10 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        loads, each resumed from vstart), ``lsu_address_range_load``, ``lsu_address_range_store``
        (elements below 0 or past 2^32 from unit-stride ends, positive, far and most negative strides,
        large and zero-extended indices and segment fields, at the first, a middle and the last element,
-       masked off where they must not fault, and misalignment found first on the address modulo 2^32.
-       Element 0 of a unit-stride or single-field strided access is always in range, so the
-       first-element cases are indexed and segment accesses), ``lsu_legality`` (register-overlap, EMUL,
+       masked off where they must not fault, and misalignment found first on the address modulo 2^32,
+       with no AR or AW burst at the wrapped address of a faulting element. Element 0 of a unit-stride
+       or single-field strided access is always in range, so the first-element cases are indexed and
+       segment accesses), ``lsu_legality`` (register-overlap, EMUL,
        field-count and alignment rules), ``lsu_bus_error_strided``, ``lsu_reset_strided`` (reset with
        indexed traffic outstanding, then a strided load in the second cycle after reset, behind the
        ``vsetivli`` that the reset vtype needs), ``lsu_reset_indexed``, ``lsu_reset_segment`` (the same

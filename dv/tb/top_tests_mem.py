@@ -76,8 +76,8 @@ async def lsu_fault_forms(dut):
     expect_words(env, elf, "buffer", [5, 4, 16], "vl after fault-only-first segment loads")
 
 
-# (label, address modulo 2^32, vstart) of each access fault, for the unit-stride and strided part and
-# for the indexed and segment part
+# (label, tval, vstart) of every trap, for the unit-stride and strided build and for the indexed and
+# segment build
 ADDRESS_RANGE_FAULTS = {
     "": [
         ("unit_mid", 0, 4),
@@ -146,7 +146,9 @@ async def address_range(dut, name, store):
                     first = address & ~(step - 1)
                     last = first + (int(getattr(dut, f"axi_{channel}len").value) + 1) * step - 1
                     if in_wrap_window(first, last) and env.failure is None:
-                        env.failure = CheckFailure(f"{channel.upper()} {first:#x}..{last:#x} at cycle {env.cycle} reaches the wrapped address of a faulting element")
+                        env.failure = CheckFailure(
+                            f"{channel.upper()} {first:#x}..{last:#x} at cycle {env.cycle} reaches the wrapped address of a faulting element"
+                        )
 
     cocotb.start_soon(watch_addresses())
     for part in ADDRESS_RANGE_FAULTS:
