@@ -102,22 +102,21 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        strides of 0, negative and not a multiple of the element size, indices made by an ALU instruction
        just ahead, unordered stores to distinct addresses, nf 2 to 8 in unit-stride, strided, indexed and
        fault-only-first form, masks, vstart, both policies, with backpressure and reordered responses),
-       ``lsu_fault_forms`` (faults at the first and last element of strided, indexed and segment
-       loads and stores, inside a segment, misaligned base, stride and index, fault-only-first segment
-       loads, each resumed from vstart), ``lsu_address_range_load``, ``lsu_address_range_store``
-       (elements below 0 or past 2^32 from unit-stride ends, positive, far and most negative strides,
+       ``lsu_fault_forms`` (faults at the first and last element of strided, indexed and segment loads and
+       stores, inside a segment, misaligned base, stride and index, fault-only-first segment loads, each
+       resumed from vstart), ``lsu_address_range_load``, ``lsu_address_range_store`` (elements below 0 or
+       past 2^32 from unit-stride, whole-register and mask ends, positive, far and most negative strides,
        large and zero-extended indices and segment fields, at the first, a middle and the last element,
-       masked off where they must not fault, and misalignment found first on the address modulo 2^32,
-       with no AR or AW burst at the wrapped address of a faulting element. Element 0 of a unit-stride
-       or single-field strided access is always in range, so the first-element cases are indexed and
-       segment accesses), ``lsu_legality`` (register-overlap, EMUL,
-       field-count and alignment rules), ``lsu_bus_error_strided``, ``lsu_reset_strided`` (reset with
-       indexed traffic outstanding, then a strided load in the second cycle after reset, behind the
-       ``vsetivli`` that the reset vtype needs), ``lsu_reset_indexed``, ``lsu_reset_segment`` (the same
-       with strided or segment traffic and an indexed or segment load right after reset),
-       ``lsu_reads_outstanding``, ``random_stream_memory_forms``, ``random_stream_memory_forms_full``
-       (adds strided and indexed segments, fault-only-first loads, index widths other than SEW and
-       unordered indexed stores)
+       masked off where they must not fault, and misalignment found first on the address modulo 2^32, with
+       no AR or AW burst at the wrapped address of a faulting element. Element 0 of a unit-stride or
+       single-field strided access is always in range, so the first-element cases are indexed and segment
+       accesses), ``lsu_legality`` (register-overlap, EMUL, field-count and alignment rules),
+       ``lsu_bus_error_strided``, ``lsu_reset_strided`` (reset with indexed traffic outstanding, then a
+       strided load in the second cycle after reset, behind the ``vsetivli`` that the reset vtype needs),
+       ``lsu_reset_indexed``, ``lsu_reset_segment`` (the same with strided or segment traffic and an
+       indexed or segment load right after reset), ``lsu_reads_outstanding``,
+       ``random_stream_memory_forms``, ``random_stream_memory_forms_full`` (adds strided and indexed
+       segments, fault-only-first loads, index widths other than SEW and unordered indexed stores)
      - pass, except the address-range cases (known issue)
    * - Strided and indexed element rate
      - ``lsu_element_rate`` (three loads of 256 elements at LMUL 8, at memory latency 0 and 40)

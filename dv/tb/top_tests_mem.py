@@ -83,6 +83,8 @@ ADDRESS_RANGE_FAULTS = {
         ("unit_mid", 0, 4),
         ("unit_last", 0, 7),
         ("unit_e16", 0, 3),
+        ("whole_mid", 0, 64),
+        ("mask_last", 0, 3),
         ("strided_up_mid", 0x10, 4),
         ("strided_up_last", 0x4, 7),
         ("strided_up_masked", 0x50, 5),

@@ -1,6 +1,8 @@
 #include "case.h"
 
 #ifdef STORES
+#define MASK vsm.v
+#define WHOLE vs1r.v
 #define UNIT16 vse16.v
 #define UNIT32 vse32.v
 #define STRIDED32 vsse32.v
@@ -9,6 +11,8 @@
 #define INDEXED32 vsoxei32.v
 #define SEGMENT3 vsseg3e32.v
 #else
+#define MASK vlm.v
+#define WHOLE vl1re8.v
 #define UNIT16 vle16.v
 #define UNIT32 vle32.v
 #define STRIDED32 vlse32.v
@@ -61,6 +65,17 @@ unit_last:
   li a1, -6
 unit_e16:
   UNIT16 v5, (a1)
+  e32_vl8
+
+  # whole-register and mask accesses crossing 2^32
+  li a1, -64
+whole_mid:
+  WHOLE v18, (a1)
+  li t1, 32
+  vsetvli t0, t1, e8, m1, tu, mu
+  li a1, -3
+mask_last:
+  MASK v19, (a1)
   e32_vl8
 
   # positive strides past 2^32
