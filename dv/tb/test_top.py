@@ -61,7 +61,7 @@ NEEDS_GROUPS = {
     "lsu_reads_outstanding": ("strided",),
     "lsu_element_rate": ("strided", "indexed"),
     "random_stream_memory_forms": ("strided", "indexed", "segment"),
-    "random_stream_memory_forms_full": ("strided", "indexed", "segment"),
+    "random_stream_memory_forms_full": ("strided", "indexed", "segment", "mask"),
     "perm_cover_e8": ("perm",),
     "perm_cover_e16": ("perm",),
     "perm_cover_e32": ("perm",),

@@ -355,7 +355,7 @@ async def random_stream_memory_forms(dut):
 
 @cocotb.test()
 async def random_stream_memory_forms_full(dut):
-    require(*FORMS)
+    require_groups("instruction groups", *FORMS, "mask")
     env = await start(dut, "random_stream_memory_forms_full", profile="busy40", resp_ready_pause=0.3)
     for seed in streams.FORMS_FULL_STREAM_SEEDS:
         env.log.info("stream memory forms seed %#x", seed)

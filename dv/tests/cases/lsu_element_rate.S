@@ -5,14 +5,14 @@
 _start:
   init_vregs
   la s1, buffer
-
-  # the scalar load waits for o_idle, so no read of init_vregs is counted
-  lw t0, 0(s1)
   li a6, 256
   vsetvli t0, a6, e32, m8, ta, ma
+  la t3, offsets
+  vle32.v v24, (t3)
+
+  # the scalar load waits for o_idle, so no earlier read is counted
+  lw t0, 0(s1)
 #ifdef INDEXED
-  vid.v v24
-  vsll.vi v24, v24, 4
   addi a1, s1, 4
 stream_start:
   vluxei32.v v0, (s1), v24
@@ -28,5 +28,14 @@ stream_start:
 #endif
 
   dump_and_exit
+
+  .data
+  .balign 64
+offsets:
+  .set offset, 0
+  .rept 256
+  .word offset
+  .set offset, offset + 16
+  .endr
 
   case_data

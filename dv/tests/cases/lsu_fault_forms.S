@@ -91,8 +91,8 @@ indexed_segment:
   # indexed load whose first element is the first guard word, then an ordered store whose last is
   li t1, 8
   vsetvli t0, t1, e32, m1, tu, mu
-  vid.v v16
-  vsll.vi v16, v16, 2
+  la t3, offsets32
+  vle32.v v16, (t3)
 indexed_first:
   vluxei32.v v17, (s0), v16
   close_regions
@@ -171,6 +171,8 @@ handler:
   .balign 64
 offsets16:
   .hword 0, 4, 8, 12, 16, 22, 24, 28, 32, 36, 40, 44, 48, 52, 56, 60
+offsets32:
+  .word 0, 4, 8, 12, 16, 20, 24, 28
 numbers32:
   .word 0, 1, 2, 3, 4, 5, 17, 7, 8, 9, 10, 11
 numbers8:

@@ -18,8 +18,8 @@ first_access:
   la s1, buffer
   vsetivli t0, 16, e32, m1, tu, mu
 #ifdef INDEXED
-  vid.v v6
-  vsll.vi v6, v6, 3
+  la t3, offsets
+  vle32.v v6, (t3)
   vsoxei32.v v3, (s1), v6
   vloxei32.v v7, (s1), v6
   vadd.vv v8, v7, v3
@@ -46,5 +46,10 @@ handler:
 1:
   skip_trapped
   mret
+
+  .data
+  .balign 64
+offsets:
+  .word 0, 8, 16, 24, 32, 40, 48, 56, 64, 72, 80, 88, 96, 104, 112, 120
 
   case_data
