@@ -166,3 +166,6 @@ def test_address_range_program_traps_as_specified(part, store):
     log = elf.symbols["traplog"]
     vstarts = [int.from_bytes(iss.memory.read(log + 16 + 16 * index, 4), "little") for index in range(len(expected))]
     assert vstarts == [vstart for *_, vstart in expected]
+    if part and not store:
+        words = [int.from_bytes(iss.memory.read(elf.symbols["buffer"] + 4 * index, 4), "little") for index in range(3)]
+        assert words == top_tests_mem.ADDRESS_RANGE_FF_VL

@@ -108,6 +108,9 @@ ADDRESS_RANGE_FAULTS = {
 }
 
 
+# vl after the three fault-only-first loads of the indexed and segment build
+ADDRESS_RANGE_FF_VL = [4, 8, 1]
+
 # the faulting elements wrap into these byte ranges, and no element of the programs lies in them
 WRAP_WINDOWS = [(0, 0x200), (0xF0000000, 0xF0000200)]
 
@@ -158,7 +161,7 @@ async def address_range(dut, name, store):
         await env.run_program(elf)
         expect_traps(env, elf, address_range_traps(part, store))
         if not store and part:
-            expect_words(env, elf, "buffer", [4, 8], "vl after fault-only-first loads at the top of the address space")
+            expect_words(env, elf, "buffer", ADDRESS_RANGE_FF_VL, "vl after fault-only-first loads at the top of the address space")
         await env.reset()
 
 

@@ -160,7 +160,7 @@ segment_last:
   SEGMENT3 v15, (a1)
 
 #ifndef STORES
-  # fault-only-first trimmed at 2^32, then a segment that faults at segment 0
+  # fault-only-first loads trimmed at 2^32 or faulting at segment 0
   li a1, -16
   vle32ff.v v18, (a1)
   csrr a3, vl
@@ -171,6 +171,10 @@ ff_segment_first:
   vlseg2e32ff.v v24, (a1)
   csrr a3, vl
   sw a3, 4(s2)
+  li a1, -12
+  vlseg2e32ff.v v26, (a1)
+  csrr a3, vl
+  sw a3, 8(s2)
 #endif
 #endif
 
