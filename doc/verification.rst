@@ -221,7 +221,7 @@ The known failing tests stay in the suite, marked as expected failures with thei
    * - Reference model
      - ``dv/model``: every standard mnemonic against QEMU, fixed-seed streams at every SEW and policy,
        the encoder against the GNU assembler, ``scp.vqdot`` against NumPy, ``scp.vrq`` against the
-       unfused sequence run on QEMU, legality, traps, regions and CSRs
+       unfused sequence run on QEMU, legality, traps, regions, the address range and CSRs
      - pass
    * - Programs of the memory forms and of ``scp_perm`` and ``scp_mask``
      - ``dv/tb/test_programs_forms.py``: the generated strided, indexed, segment, permutation and mask
