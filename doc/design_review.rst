@@ -233,7 +233,8 @@ writer is still writing. The amended rule was reviewed once more from the requir
      - Top-level test of the sequence with the prestart merge and an allocation racing it. Pipeline
        model with tag reuse, which finds the case when the move back is removed.
      - ``release_resume_prestart``,
-       ``kill_reallocate_earliest``
+       ``kill_reallocate_earliest``,
+       ``release_kill_pointer``
    * - 16
      - A long reader holds the in-order pointer. ``vdivu.vv v16, v24, v8`` at e32 m8 reads its sources
        for about 1,000 cycles. Three younger ``vadd.vv v0, v0, v4`` at m4 empty the pool, and the third
@@ -364,7 +365,7 @@ pointer one entry per cycle on earlier reports and looks at the ready bits from 
        finding 15: two ``vle32.v`` loads that report at dispatch, a fault at element 16 of the first,
        the handler opening the region, the resumed load's prestart merge of elements 0 to 15 and a
        younger writer that takes the freed register.
-     - ``release_resume_prestart``, which does not catch it (see the known issues)
+     - ``release_kill_pointer``, which stops on ``a_rd_inside`` of ``scp_seq`` at the kill
    * - No rename in the trap-response cycle (copy that renames in it)
      - An instruction renamed in the cycle of a trap takes a register from the pool, but the bulk
        restore returns only the registers of instructions already in the window, so the register is

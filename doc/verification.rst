@@ -145,7 +145,9 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        three after the cycle a register becomes releasable), ``slots_full_divide_load100`` (an
        8-register destination with every slot held, behind a divide and behind a load at 100-cycle
        latency), ``kill_reallocate_earliest`` (a rolled-back register given out again at the earliest
-       cycle while a killed write is in flight)
+       cycle while a killed write is in flight), ``release_kill_pointer`` (a kill after the reads-done
+       pointer has run past the trapping instruction, then a reader on a reused tag that waits for a
+       load at 100-cycle latency while its source is overwritten and given out again)
      - pass
    * - CSR ordering and responses
      - ``csr_order``, ``vxsat_order``, ``reduction_and_vl_zero``
@@ -384,14 +386,25 @@ unchanged tree.
    * - Pointer moved back on a kill
      - ``if (tag_older(cmt_tag_r + 1'b1, rd_tag_nxt)) rd_tag_nxt = cmt_tag_r + 1'b1;`` becomes
        ``if (1'b0) rd_tag_nxt = cmt_tag_r + 1'b1;``
-     - ``release_resume_prestart``
-     - Passes, with the same tags as on the unchanged tree. The case is not caught (see the known
-       issues).
+     - ``release_kill_pointer``
+     - Fails. The kill at cycle 367 stops the simulation on ``a_rd_inside`` of ``scp_seq``. On a
+       second copy built without assertions (``--no-assert``) the reader's v16 differs from the model
+       in 955 bytes from EG 2 on. ``release_resume_prestart`` passes on the copy.
 
 In ``release_writer_late`` the other 15 shadow slots are held by the destinations of an m8 divide and
 three moves behind it, whose superseded registers stay unreleased while the divide holds the reads-done
 pointer. On the unchanged tree the add is accepted at cycle 196, while the divide writes p16 from cycle
 200 to 302, and is given p16 with its first write at cycle 310.
+
+In ``release_kill_pointer`` an e32 m8 ``scp.vqdot.vv`` with ``scptrap.DOTOVF`` set overflows at its
+last body element, which is found after its last read, so the pointer passes the five ``vsetvli``
+entries behind it before the kill. The handler clears vstart and sends ``vadd.vv v16, v16, v24``, whose
+v16 comes from a load at 100-cycle latency, then ``vmv.v.i v24, 5``, ``vle32.v v8`` and ``vid.v v0`` on
+the reused tags. On the unchanged tree the reader writes from cycle 432, and ``vid.v`` is given the old
+v24 registers (p32 to p39) and writes them from cycle 479. The test checks that a fresh group accepted
+before the reader's first write was given an old v24 register, so that the case is known to be reached.
+The program was found by a seeded random search of such programs on the copy, which varied LMUL, vl,
+the entries behind the trap and the fresh groups. It is not part of the suite.
 
 Formal proofs
 -------------
@@ -675,11 +688,6 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
    * - A divide takes one EG per SEW + 3 cycles, against SEW + 2 in the plan.
      - The divide step stays at the head of its ALU slot while it divides, so the divider keeps no copy
        of the old value and v0.
-   * - No top-level test catches a reads-done pointer left ahead after a kill (see Deliberate test
-       bugs).
-     - ``release_resume_prestart`` and two stronger variants pass on the copy with the move back
-       removed. The old destination was given out only after its last read in every run, so the
-       pointer had not passed the reused tag at the kill. A testbench view of the pointer is needed.
    * - Timing at 400 MHz is closed unit by unit but not for the whole block, and ``make pnr`` has not
        been run. ``scp_lsu`` alone misses by 15.5 ps (``make synth UNIT=scp_lsu``, then
        ``make sta UNIT=scp_lsu``), after four attempts, and ``scp_mask`` meets it by 0.25 ps.
