@@ -152,30 +152,42 @@ async def kill_reallocate_earliest(dut):
 @cocotb.test()
 async def release_kill_pointer(dut):
     env = await start(dut, "release_kill_pointer", profile="lat100")
-    elf = program.build("release_kill_pointer")
-    core = await env.run_program(elf)
 
-    # the dot product traps at its last element with the five vsetvli entries behind it
-    trap = entry_at(core.history, elf, "trap_dot")
-    if trap.seen is None or not trap.seen.trap or trap.seen.cause != 25 or trap.notes.get("vstart") != 254:
-        raise CheckFailure(f"the dot product answered {trap.seen} with vstart {trap.notes.get('vstart')}, expected cause 25 at element 254")
-    killed = [entry for entry in core.discarded if entry.notes["killed_by"] is trap]
-    if len(killed) < 5:
-        raise CheckFailure(f"{len(killed)} instructions were discarded by the trap, expected the five vsetvli behind it")
+    # (program, vstart after the trap, entries behind the trap, fresh groups, whether the group given an
+    # old register must have been accepted ahead of the reader's first write)
+    programs = [
+        ("release_kill_pointer", 254, 5, ("fresh_load", "fresh_index"), True),
+        ("release_kill_pointer_m2", 63, 6, ("fresh_load", "fresh_index", "fresh_product", "fresh_second_load", "fresh_second_index",
+                                             "fresh_third_index", "fresh_second_product", "fresh_third_load", "fresh_fourth_index"), False),
+    ]
+    for name, vstart, behind, fresh_labels, early in programs:
+        elf = program.build(name)
+        core = await env.run_program(elf)
 
-    # the case is reached when a fresh group takes an old v24 register while the reader still waits
-    old_registers = {preg for _, _, preg in entry_at(core.history, elf, "old_value").writes}
-    reader = entry_at(core.history, elf, "reader")
-    reader_first = first_write(reader)
-    reused = []
-    for label in ("fresh_load", "fresh_index"):
-        fresh = entry_at(core.history, elf, label)
-        shared = sorted(old_registers & {preg for _, _, preg in fresh.writes})
-        env.log.info("%s (tag %d) accepted at cycle %d, writes p%s from cycle %d", label, fresh.tag, fresh.accepted,
-                     sorted({preg for _, _, preg in fresh.writes}), first_write(fresh))
-        if shared and fresh.accepted < reader_first:
-            reused.append(label)
-    env.log.info("trap tag %d taken at cycle %d, reader tag %d writes from cycle %d, old v24 in p%s",
-                 trap.tag, trap.responded, reader.tag, reader_first, sorted(old_registers))
-    if not reused:
-        raise CheckFailure("no fresh group accepted ahead of the reader's first write was given an old v24 register, so the case was not reached")
+        # the dot product traps at its last element with the entries behind it in the window
+        trap = entry_at(core.history, elf, "trap_dot")
+        if trap.seen is None or not trap.seen.trap or trap.seen.cause != 25 or trap.notes.get("vstart") != vstart:
+            raise CheckFailure(f"{name}: the dot product answered {trap.seen} with vstart {trap.notes.get('vstart')}, "
+                               f"expected cause 25 at element {vstart}")
+        killed = [entry for entry in core.discarded if entry.notes["killed_by"] is trap]
+        if len(killed) < behind:
+            raise CheckFailure(f"{name}: {len(killed)} instructions were discarded by the trap, expected the {behind} behind it")
+
+        # the case is reached when a fresh group takes an old register of the source while the reader still waits
+        old_registers = {preg for _, _, preg in entry_at(core.history, elf, "old_value").writes}
+        reader = entry_at(core.history, elf, "reader")
+        reader_first = first_write(reader)
+        reused = []
+        for label in fresh_labels:
+            fresh = entry_at(core.history, elf, label)
+            registers = {preg for _, _, preg in fresh.writes}
+            env.log.info("%s: %s (tag %d) accepted at cycle %d, writes p%s from cycle %d", name, label, fresh.tag, fresh.accepted,
+                         sorted(registers), first_write(fresh))
+            if old_registers & registers and (fresh.accepted < reader_first or not early):
+                reused.append(label)
+        env.log.info("%s: trap tag %d taken at cycle %d, reader tag %d writes from cycle %d, old source in p%s",
+                     name, trap.tag, trap.responded, reader.tag, reader_first, sorted(old_registers))
+        if not reused:
+            raise CheckFailure(f"{name}: no fresh group{' accepted ahead of the reader' if early else ''} was given an old register "
+                               "of the reader's source, so the case was not reached")
+        await env.reset()
