@@ -1,8 +1,9 @@
 import cocotb
+from cocotb.triggers import RisingEdge
 
 import program
 from core import CheckFailure
-from top_tests import expect_traps, guarded, read_words, start
+from top_tests import expect_traps, guarded, hold_reset, read_words, start, stop_mid_run
 
 
 def entry_at(entries, elf, label):
@@ -191,3 +192,41 @@ async def release_kill_pointer(dut):
             raise CheckFailure(f"{name}: no fresh group{' accepted ahead of the reader' if early else ''} was given an old register "
                                "of the reader's source, so the case was not reached")
         await env.reset()
+
+
+@cocotb.test()
+async def reset_release_pending(dut):
+    env = await start(dut, "reset_release_pending", profile="lat100")
+    elf = program.build("release_reset_pending")
+    task = cocotb.start_soon(env.run_program(elf))
+
+    # reset a few cycles after the overwrite's response, while the load has written nothing
+    overwrite = None
+    for _ in range(3000):
+        await RisingEdge(dut.clk)
+        env.check()
+        if overwrite is None:
+            found = [entry for entry in env.core.history if entry.pc == elf.symbols["overwrite"]]
+            overwrite = found[0] if found and found[0].responded is not None else None
+        elif env.cycle >= overwrite.responded + 10:
+            break
+    if overwrite is None or task.done():
+        raise CheckFailure("the overwrite did not respond before the program ended, so the case was not reached")
+    load = entry_at(env.core.history, elf, "pending_load")
+    if load.writes:
+        raise CheckFailure(f"the load wrote from cycle {first_write(load)}, before the reset at {env.cycle}, so no register was pending")
+    env.log.info("load accepted at cycle %d, overwrite answered at %d, reset at %d with %d reads outstanding",
+                 load.accepted, overwrite.responded, env.cycle, env.checker.reads_outstanding)
+    stop_mid_run(env, task)
+    await hold_reset(env, 3)
+
+    # a load in the first cycle after reset, then every register given out again
+    after = program.build("release_reset_after")
+    dut.rst_n.value = 1
+    released = env.cycle
+    env.early_offer = True
+    core = await env.run_program(after, regions=[])
+    first = core.history[0]
+    if first.pc != after.symbols["first_load"] or first.accepted != released + 1:
+        raise CheckFailure(f"first instruction after reset at pc {first.pc:#x} accepted at cycle {first.accepted}, released after {released}")
+    expect_traps(env, after, [("first_load", 5, after.symbols["after_guard"], 0)])
