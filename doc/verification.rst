@@ -85,9 +85,11 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
    * - Chaining
      - ``alu_chain_timing``, ``alu_chain_timing_three_groups``, ``chain_random`` (ALU and load
        producers, LMUL 1 to 8, random registers, with and without an instruction between, behind a load
-       of 40-cycle latency at the window head, three-deep chains). Every pair starts after a ``vxsat``
-       read, so its consumer waits for no source but its producer, and the tests fail a pair whose
-       consumer reads another source written after the producer's first EG.
+       of 40-cycle latency at the window head, three-deep chains, load producers at memory latency 0 and
+       40). Every pair starts after a ``vxsat`` read, so its consumer waits for no source but its
+       producer, and the tests fail a pair whose consumer reads another source written after the
+       producer's first EG. A pair behind a head load also fails when that load has written its last EG
+       before the producer's first write.
      - ``alu_chain_timing`` passes, the other two fail (known issue)
    * - Memory and AXI
      - ``memory_latency_0``, ``memory_latency_40``, ``memory_latency_100``, ``memory_backpressure``,
@@ -268,7 +270,8 @@ The figures below were measured by ``make test`` (the test named in the last col
      - 3 cycles
      - 2 cycles for ALU producers at LMUL 1 to 8, with and without an instruction between, behind a
        load at the window head up to LMUL 4, and in three-deep chains up to LMUL 4, and 3 cycles for a
-       narrowing consumer (``alu_chain_timing``). 2 to 3 cycles for load producers. Missed where three
+       narrowing consumer (``alu_chain_timing``). 2 to 3 cycles for load producers, 2 cycles at
+       memory latency 40. Missed where three
        LMUL 8 groups are in flight: 32 cycles behind a head load, 64 with an instruction between
        (``alu_chain_timing_three_groups``), 32 to 67 in ``chain_random``, and 4 cycles for a load
        producer with an ALU instruction between (``chain_random``).

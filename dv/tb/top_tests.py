@@ -172,6 +172,19 @@ def chain_sources(history, elf, producer_label, consumer_label):
     return ", ".join(parts), late
 
 
+def head_load_done_early(history, elf, producer_label):
+    """The load just ahead of a producer finished writing before the producer's first write, so it no longer held the window head."""
+    position = {entry.pc: index for index, entry in enumerate(history)}
+    index = position[elf.symbols[producer_label]]
+    head, producer = history[index - 1], history[index]
+    if head.decoded.opcode != 0x07 or not head.writes:
+        return f"no load with writes ahead of {producer_label}"
+    head_last, producer_first = max(w[0] for w in head.writes), min(w[0] for w in producer.writes)
+    if head_last <= producer_first:
+        return f"the head load wrote its last EG at cycle {head_last}, before the producer's first write at {producer_first}"
+    return None
+
+
 # LMUL 8 pairs with a third group in flight (an independent instruction or the head load), which need
 # 24 registers against 16 shadow slots
 THREE_GROUP_PAIRS = ["m8_between", "m8_head", "m8_between_head"]
@@ -192,6 +205,10 @@ async def chain_program_timing(dut, name, pairs):
         # a consumer that also waits for another source measures that source, not chaining
         if late:
             failures.append(f"chain {pair}: a second source is written after the producer's first write: {', '.join(late)}")
+        if "head" in pair:
+            early = head_load_done_early(core.history, elf, producer_label)
+            if early:
+                failures.append(f"chain {pair}: {early}, so the pair was not measured behind a load")
         try:
             env.measure(f"chain {pair}", distance, bound=3)
         except CheckFailure as error:
@@ -736,6 +753,9 @@ async def chain_random(dut):
     flaws = []
     runs = [(seed, "fast", cover_streams.chain_stream) for seed in CHAIN_SEEDS]
     runs += [(seed, "lat40", streams.chain_head_stream) for seed in streams.CHAIN_HEAD_SEEDS]
+
+    # load producers also behind the 40-cycle memory, kept apart in the figures
+    runs += [(CHAIN_SEEDS[0], "lat40", cover_streams.chain_stream)]
     for seed, profile, maker in runs:
         env.axi.apply_profile(PROFILES[profile])
         path, pairs = maker(seed)
@@ -743,16 +763,23 @@ async def chain_random(dut):
         core = await env.run_program(elf, qemu=True)
         by_pc = {entry.pc: entry for entry in core.history}
         for name, producer_label, consumer_label in pairs:
+            if profile == "lat40" and maker is cover_streams.chain_stream:
+                if not name.startswith("load"):
+                    continue
+                name = f"{name} at latency 40"
             distance = chain_distance(by_pc, elf, producer_label, consumer_label)
             sources, late = chain_sources(core.history, elf, producer_label, consumer_label)
             if late:
-                flaws.append(f"{name} (seed {seed:#x}, {consumer_label}): {', '.join(late)}")
+                flaws.append(f"{name} (seed {seed:#x}, {consumer_label}): a second source is written after the producer's first write: {', '.join(late)}")
+            early = head_load_done_early(core.history, elf, producer_label) if "behind load" in name else None
+            if early:
+                flaws.append(f"{name} (seed {seed:#x}, {consumer_label}): {early}, so the pair was not measured behind a load")
             if distance > CHAIN_BOUND:
                 env.log.info("chain %s, seed %#x, %d cycles: %s", name, seed, distance, sources)
             if distance > worst.get(name, (-1,))[0]:
                 worst[name] = (distance, seed, consumer_label)
         await env.reset()
-    failures = [f"a second source is written after the producer's first write in {flaw}" for flaw in flaws]
+    failures = list(flaws)
     for name, (distance, seed, label) in sorted(worst.items()):
         env.log.info("measure chain %s: worst %d cycles (seed %#x, %s), bound %d", name, distance, seed, label, CHAIN_BOUND)
         if distance > CHAIN_BOUND:
