@@ -149,7 +149,9 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        latency), ``kill_reallocate_earliest`` (a rolled-back register given out again at the earliest
        cycle while a killed write is in flight), ``release_kill_pointer`` (a kill after the reads-done
        pointer has run past the trapping instruction, then a reader on a reused tag that waits for a
-       load at 100-cycle latency while its source is overwritten and given out again)
+       load at 100-cycle latency while its source is overwritten and given out again),
+       ``release_bus_error_pending`` (an m8 load superseded at once, whose registers wait for its
+       data while one beat returns SLVERR, and are then given to a younger writer)
      - pass
    * - CSR ordering and responses
      - ``csr_order``, ``vxsat_order``, ``reduction_and_vl_zero``

@@ -2,6 +2,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 import program
+from axi_memory import RESP_SLVERR
 from core import CheckFailure
 from top_tests import expect_traps, guarded, hold_reset, read_words, start, stop_mid_run
 
@@ -230,3 +231,28 @@ async def reset_release_pending(dut):
     if first.pc != after.symbols["first_load"] or first.accepted != released + 1:
         raise CheckFailure(f"first instruction after reset at pc {first.pc:#x} accepted at cycle {first.accepted}, released after {released}")
     expect_traps(env, after, [("first_load", 5, after.symbols["after_guard"], 0)])
+
+
+@cocotb.test()
+async def release_bus_error_pending(dut):
+    env = await start(dut, "release_bus_error_pending", profile="lat100")
+    elf = program.build("release_bus_error")
+    errored = elf.symbols["after_guard"] + 64
+    env.axi.inject_error(errored, errored + 31, RESP_SLVERR, on_write=False)
+    core = await env.run_program(elf)
+    status, address = read_words(env, elf.symbols["buffer"], 2)
+    if (status, address) != (1 | RESP_SLVERR << 2, errored):
+        raise CheckFailure(f"scpbuserr {status:#x} and scpbusaddr {address:#x}, expected {1 | RESP_SLVERR << 2:#x} and {errored:#x}")
+
+    # the load's superseded registers drain through the erroring beat and are given out again
+    load = entry_at(core.history, elf, "pending_load")
+    overwrite = entry_at(core.history, elf, "overwrite")
+    registers = {preg for _, _, preg in load.writes}
+    later = core.history[core.history.index(overwrite) + 1 :]
+    takers = [entry for entry in later if registers & {preg for _, _, preg in entry.writes}]
+    env.log.info("load writes p%s from cycle %d to %d, overwrite answered at %d", sorted(registers), first_write(load),
+                 max(w[0] for w in load.writes), overwrite.responded)
+    if overwrite.responded >= first_write(load):
+        raise CheckFailure("the overwrite was answered after the load's first write, so its registers never waited in the pending state")
+    if not takers:
+        raise CheckFailure(f"no writer after the overwrite was given the load's registers p{sorted(registers)}")
