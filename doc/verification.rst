@@ -273,8 +273,8 @@ The figures below were measured by ``make test`` (the test named in the last col
      - 2 cycles for ALU producers at LMUL 1 to 8, with and without an instruction between, behind a
        load at the window head up to LMUL 4, and in three-deep chains up to LMUL 4, and 3 cycles for a
        narrowing consumer (``alu_chain_timing``). 2 to 3 cycles for load producers, 2 cycles at
-       memory latency 40. Missed where three
-       LMUL 8 groups are in flight: 32 cycles behind a head load, 64 with an instruction between
+       memory latency 40. Missed where three LMUL 8 groups are in flight: 32 cycles behind a head
+       load, 64 with an instruction between
        (``alu_chain_timing_three_groups``), 32 to 67 in ``chain_random``, and 4 cycles for a load
        producer with an ALU instruction between (``chain_random``).
      - ``alu_chain_timing``, ``alu_chain_timing_three_groups``, ``chain_random``
@@ -406,7 +406,7 @@ pointer. On the unchanged tree the add is accepted at cycle 196, while the divid
 200 to 302, and is given p16 with its first write at cycle 310.
 
 In ``release_kill_pointer`` an e32 m8 ``scp.vqdot.vv`` with ``scptrap.DOTOVF`` set overflows at its
-last body element, which is found after its last read, so the pointer passes the five ``vsetvli``
+last body element, which is found after its last read, so the pointer can pass the five ``vsetvli``
 entries behind it before the kill. The handler clears vstart and sends ``vadd.vv v16, v16, v24``, whose
 v16 comes from a load at 100-cycle latency, then ``vmv.v.i v24, 5``, ``vle32.v v8`` and ``vid.v v0`` on
 the reused tags. On the unchanged tree the reader writes from cycle 432, and ``vid.v`` is given the old
@@ -414,9 +414,9 @@ v24 registers (p32 to p39) and writes them from cycle 479. The test checks that 
 before the reader's first write was given an old v24 register, so that the case is known to be reached.
 A second program repeats the case at m2 with vstart left at 63 by the handler, so that the reader reads
 only the last EG of v6, and with CSR reads and short adds behind the trap. Nine fresh groups empty the
-pool there, and the test checks that one of them is given an old v6 register.
-The program was found by a seeded random search of such programs on the copy, which varied LMUL, vl,
-the entries behind the trap and the fresh groups. It is not part of the suite.
+pool there, and the test checks that one of them is given an old v6 register. Both programs come from
+a seeded random search of such programs on the second copy, which varied LMUL, vl, the entries behind
+the trap and the fresh groups at a memory latency of 100 cycles. The search is not part of the suite.
 
 Formal proofs
 -------------
