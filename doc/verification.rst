@@ -161,9 +161,10 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - pass
    * - Reset
      - ``reset_mid_traffic``, ``reset_then_load`` (a load in the first cycle after reset),
-       ``reset_release_pending`` (reset ten cycles after an m8 load's registers were superseded, while
-       they wait for its data at 100-cycle latency, then a faulting load in the first cycle after reset
-       and a program that gives every register out again)
+       ``reset_release_pending`` (reset four cycles after the writer that supersedes an m8 load has
+       answered and written its group, while the load's registers wait for its data at 100-cycle
+       latency, then a faulting load in the first cycle after reset and a program that gives every
+       register out again)
      - pass
    * - Custom instructions
      - ``custom_legality`` (including unassigned custom-2 operand forms), ``dot_overflow_trap``,

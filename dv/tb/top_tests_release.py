@@ -201,23 +201,24 @@ async def reset_release_pending(dut):
     elf = program.build("release_reset_pending")
     task = cocotb.start_soon(env.run_program(elf))
 
-    # reset a few cycles after the overwrite's response, while the load has written nothing
+    # reset a few cycles after the overwrite has answered and written all 32 EGs, while the load has written nothing
     overwrite = None
     for _ in range(3000):
         await RisingEdge(dut.clk)
         env.check()
         if overwrite is None:
             found = [entry for entry in env.core.history if entry.pc == elf.symbols["overwrite"]]
-            overwrite = found[0] if found and found[0].responded is not None else None
-        elif env.cycle >= overwrite.responded + 10:
+            overwrite = found[0] if found and found[0].responded is not None and len(found[0].writes) == 32 else None
+        elif env.cycle >= max(overwrite.responded, max(w[0] for w in overwrite.writes)) + 4:
             break
     if overwrite is None or task.done():
-        raise CheckFailure("the overwrite did not respond before the program ended, so the case was not reached")
+        raise CheckFailure("the overwrite had not answered and written its group when the program ended, so the case was not reached")
     load = entry_at(env.core.history, elf, "pending_load")
     if load.writes:
         raise CheckFailure(f"the load wrote from cycle {first_write(load)}, before the reset at {env.cycle}, so no register was pending")
-    env.log.info("load accepted at cycle %d, overwrite answered at %d, reset at %d with %d reads outstanding",
-                 load.accepted, overwrite.responded, env.cycle, env.checker.reads_outstanding)
+    env.log.info("load accepted at cycle %d, overwrite answered at %d and wrote from %d to %d, reset at %d with %d reads outstanding",
+                 load.accepted, overwrite.responded, first_write(overwrite), max(w[0] for w in overwrite.writes), env.cycle,
+                 env.checker.reads_outstanding)
     stop_mid_run(env, task)
     await hold_reset(env, 3)
 
