@@ -398,8 +398,8 @@ unchanged tree.
      - ``release_kill_pointer``
      - Fails. The kill at cycle 367 stops the simulation on ``a_rd_inside`` of ``scp_seq``. On a
        second copy built without assertions (``--no-assert``) the reader's v16 differs from the model
-       in 955 bytes from EG 2 on, and with the m8 program left out the m2 program fails both ways
-       (the reader's last element of v5 differs). ``release_resume_prestart`` passes on the copy.
+       in 955 bytes from EG 2 on. Each of the other two runs, run alone, fails both ways as well.
+       ``release_resume_prestart`` passes on the copy.
 
 In ``release_writer_late`` the other 15 shadow slots are held by the destinations of an m8 divide and
 three moves behind it, whose superseded registers stay unreleased while the divide holds the reads-done
@@ -413,7 +413,8 @@ v16 comes from a load at 100-cycle latency, then ``vmv.v.i v24, 5``, ``vle32.v v
 the reused tags. On the unchanged tree the reader writes from cycle 432, and ``vid.v`` is given the old
 v24 registers (p32 to p39) and writes them from cycle 479. The test checks that a fresh group accepted
 before the reader's first write was given an old v24 register, so that the case is known to be reached.
-A second program repeats the case at m2 with vstart left at 63 by the handler, so that the reader reads
+The program is run again with a memory latency of 40 cycles, where the reader writes from cycle 1188 and
+``vid.v`` is again given p32 to p39. A second program repeats the case at m2 with vstart left at 63 by the handler, so that the reader reads
 only the last EG of v6, and with CSR reads and short adds behind the trap. Nine fresh groups empty the
 pool there, and the test checks that one of them is given an old v6 register. Both programs come from
 a seeded random search of such programs on the second copy, which varied LMUL, vl, the entries behind

@@ -2,7 +2,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 import program
-from axi_memory import RESP_SLVERR
+from axi_memory import PROFILES, RESP_SLVERR
 from core import CheckFailure
 from top_tests import expect_traps, guarded, hold_reset, read_words, start, stop_mid_run
 
@@ -155,14 +155,17 @@ async def kill_reallocate_earliest(dut):
 async def release_kill_pointer(dut):
     env = await start(dut, "release_kill_pointer", profile="lat100")
 
-    # (program, vstart after the trap, entries behind the trap, fresh groups, whether the group given an
-    # old register must have been accepted ahead of the reader's first write)
+    # (program, memory profile, vstart after the trap, entries behind the trap, fresh groups, whether the
+    # group given an old register must have been accepted ahead of the reader's first write)
+    m2_fresh = ("fresh_load", "fresh_index", "fresh_product", "fresh_second_load", "fresh_second_index", "fresh_third_index",
+                "fresh_second_product", "fresh_third_load", "fresh_fourth_index")
     programs = [
-        ("release_kill_pointer", 254, 5, ("fresh_load", "fresh_index"), True),
-        ("release_kill_pointer_m2", 63, 6, ("fresh_load", "fresh_index", "fresh_product", "fresh_second_load", "fresh_second_index",
-                                             "fresh_third_index", "fresh_second_product", "fresh_third_load", "fresh_fourth_index"), False),
+        ("release_kill_pointer", "lat100", 254, 5, ("fresh_load", "fresh_index"), True),
+        ("release_kill_pointer", "lat40", 254, 5, ("fresh_load", "fresh_index"), True),
+        ("release_kill_pointer_m2", "lat100", 63, 6, m2_fresh, False),
     ]
-    for name, vstart, behind, fresh_labels, early in programs:
+    for name, profile, vstart, behind, fresh_labels, early in programs:
+        env.axi.apply_profile(PROFILES[profile])
         elf = program.build(name)
         core = await env.run_program(elf)
 
@@ -183,12 +186,12 @@ async def release_kill_pointer(dut):
         for label in fresh_labels:
             fresh = entry_at(core.history, elf, label)
             registers = {preg for _, _, preg in fresh.writes}
-            env.log.info("%s: %s (tag %d) accepted at cycle %d, writes p%s from cycle %d", name, label, fresh.tag, fresh.accepted,
+            env.log.info("%s at %s: %s (tag %d) accepted at cycle %d, writes p%s from cycle %d", name, profile, label, fresh.tag, fresh.accepted,
                          sorted(registers), first_write(fresh))
             if old_registers & registers and (fresh.accepted < reader_first or not early):
                 reused.append(label)
-        env.log.info("%s: trap tag %d taken at cycle %d, reader tag %d writes from cycle %d, old source in p%s",
-                     name, trap.tag, trap.responded, reader.tag, reader_first, sorted(old_registers))
+        env.log.info("%s at %s: trap tag %d taken at cycle %d, reader tag %d writes from cycle %d, old source in p%s",
+                     name, profile, trap.tag, trap.responded, reader.tag, reader_first, sorted(old_registers))
         if not reused:
             raise CheckFailure(f"{name}: no fresh group{' accepted ahead of the reader' if early else ''} was given an old register "
                                "of the reader's source, so the case was not reached")
