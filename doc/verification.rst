@@ -725,9 +725,9 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
    * - ``reset_release_pending`` and ``release_bus_error_pending`` infer from the write bus that the
        load's registers wait in the pending bitmap, and no planted fault of reset or of the bitmap has
        been run against them.
-     - No probe shows the bitmap. The tests time the reset or the error after the superseding writer has
-       answered and before the load's first write, which the release rule makes enough for the
-       registers to be released.
+     - No probe shows the bitmap. The reset or the error comes after the superseding writer has answered
+       and before the load's first write, which releases the registers only if the load has reported
+       ``rdone`` by then, as an unmasked unit-stride load may at dispatch.
    * - A planted off-by-one in the model's ``vslidedown`` was caught by ``perm_cover_e16`` but not by
        ``perm_cover_e8`` or ``random_stream_perm``.
      - The slide amounts of those streams do not reach the faulty case at every SEW.
