@@ -85,9 +85,11 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
    * - Chaining
      - ``alu_chain_timing``, ``alu_chain_timing_three_groups``, ``chain_random`` (ALU and load
        producers, LMUL 1 to 8, random registers, with and without an instruction between, behind a load
-       of 40-cycle latency at the window head, three-deep chains). Every pair starts after a ``vxsat``
-       read, so its consumer waits for no source but its producer, and the tests fail a pair whose
-       consumer reads another source written after the producer's first EG.
+       of 40-cycle latency at the window head, three-deep chains, load producers at memory latency 0 and
+       40). Every pair starts after a ``vxsat`` read, so its consumer waits for no source but its
+       producer, and the tests fail a pair whose consumer reads another source written after the
+       producer's first EG. A pair behind a head load also fails when that load has written its last EG
+       before the producer's first write.
      - ``alu_chain_timing`` passes, the other two fail (known issue)
    * - Memory and AXI
      - ``memory_latency_0``, ``memory_latency_40``, ``memory_latency_100``, ``memory_backpressure``,
@@ -157,7 +159,11 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        three after the cycle a register becomes releasable), ``slots_full_divide_load100`` (an
        8-register destination with every slot held, behind a divide and behind a load at 100-cycle
        latency), ``kill_reallocate_earliest`` (a rolled-back register given out again at the earliest
-       cycle while a killed write is in flight)
+       cycle while a killed write is in flight), ``release_kill_pointer`` (a kill after the reads-done
+       pointer has run past the trapping instruction, then a reader on a reused tag that waits for a
+       load at 100-cycle latency while its source is overwritten and given out again),
+       ``release_bus_error_pending`` (an m8 load superseded at once, whose registers wait for its
+       data while one beat returns SLVERR, and are then given to a younger writer)
      - pass
    * - CSR ordering and responses
      - ``csr_order``, ``vxsat_order``, ``reduction_and_vl_zero``
@@ -166,7 +172,11 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - ``response_bound_window_full``
      - pass
    * - Reset
-     - ``reset_mid_traffic``, ``reset_then_load`` (a load in the first cycle after reset)
+     - ``reset_mid_traffic``, ``reset_then_load`` (a load in the first cycle after reset),
+       ``reset_release_pending`` (reset four cycles after the writer that supersedes an m8 load has
+       answered and written its group, while the load's registers wait for its data at 100-cycle
+       latency, then a faulting load in the first cycle after reset and a program that gives every
+       register out again)
      - pass
    * - Custom instructions
      - ``custom_legality`` (including unassigned custom-2 operand forms), ``dot_overflow_trap``,
@@ -275,8 +285,9 @@ The figures below were measured by ``make test`` (the test named in the last col
      - 3 cycles
      - 2 cycles for ALU producers at LMUL 1 to 8, with and without an instruction between, behind a
        load at the window head up to LMUL 4, and in three-deep chains up to LMUL 4, and 3 cycles for a
-       narrowing consumer (``alu_chain_timing``). 2 to 3 cycles for load producers. Missed where three
-       LMUL 8 groups are in flight: 32 cycles behind a head load, 64 with an instruction between
+       narrowing consumer (``alu_chain_timing``). 2 to 3 cycles for load producers, 2 cycles at
+       memory latency 40. Missed where three LMUL 8 groups are in flight: 32 cycles behind a head
+       load, 64 with an instruction between
        (``alu_chain_timing_three_groups``), 32 to 67 in ``chain_random``, and 4 cycles for a load
        producer with an ALU instruction between (``chain_random``).
      - ``alu_chain_timing``, ``alu_chain_timing_three_groups``, ``chain_random``
@@ -400,14 +411,30 @@ unchanged tree.
    * - Pointer moved back on a kill
      - ``if (tag_older(cmt_tag_r + 1'b1, rd_tag_nxt)) rd_tag_nxt = cmt_tag_r + 1'b1;`` becomes
        ``if (1'b0) rd_tag_nxt = cmt_tag_r + 1'b1;``
-     - ``release_resume_prestart``
-     - Passes, with the same tags as on the unchanged tree. The case is not caught (see the known
-       issues).
+     - ``release_kill_pointer``
+     - Fails. The kill at cycle 367 stops the simulation on ``a_rd_inside`` of ``scp_seq``. On a
+       second copy built without assertions (``--no-assert``) the reader's v16 differs from the model
+       in 955 bytes from EG 2 on. Each of the other two runs, run alone, fails both ways as well.
+       ``release_resume_prestart`` passes on the copy.
 
 In ``release_writer_late`` the other 15 shadow slots are held by the destinations of an m8 divide and
 three moves behind it, whose superseded registers stay unreleased while the divide holds the reads-done
 pointer. On the unchanged tree the add is accepted at cycle 196, while the divide writes p16 from cycle
 200 to 302, and is given p16 with its first write at cycle 310.
+
+In ``release_kill_pointer`` an e32 m8 ``scp.vqdot.vv`` with ``scptrap.DOTOVF`` set overflows at its
+last body element, which is found after its last read, so the pointer can pass the five ``vsetvli``
+entries behind it before the kill. The handler clears vstart and sends ``vadd.vv v16, v16, v24``, whose
+v16 comes from a load at 100-cycle latency, then ``vmv.v.i v24, 5``, ``vle32.v v8`` and ``vid.v v0`` on
+the reused tags. On the unchanged tree the reader writes from cycle 432, and ``vid.v`` is given the old
+v24 registers (p32 to p39) and writes them from cycle 479. The test checks that a fresh group accepted
+before the reader's first write was given an old v24 register, so that the case is known to be reached.
+The program is run again with a memory latency of 40 cycles, where the reader writes from cycle 1188 and
+``vid.v`` is again given p32 to p39. A second program repeats the case at m2 with vstart left at 63 by the handler, so that the reader reads
+only the last EG of v6, and with CSR reads and short adds behind the trap. Nine fresh groups empty the
+pool there, and the test checks that one of them is given an old v6 register. Both programs come from
+a seeded random search of such programs on the second copy, which varied LMUL, vl, the entries behind
+the trap and the fresh groups at a memory latency of 100 cycles. The search is not part of the suite.
 
 Formal proofs
 -------------
@@ -699,11 +726,6 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
    * - A divide takes one EG per SEW + 3 cycles, against SEW + 2 in the plan.
      - The divide step stays at the head of its ALU slot while it divides, so the divider keeps no copy
        of the old value and v0.
-   * - No top-level test catches a reads-done pointer left ahead after a kill (see Deliberate test
-       bugs).
-     - ``release_resume_prestart`` and two stronger variants pass on the copy with the move back
-       removed. The old destination was given out only after its last read in every run, so the
-       pointer had not passed the reused tag at the kill. A testbench view of the pointer is needed.
    * - Timing at 400 MHz is closed unit by unit but not for the whole block, and ``make pnr`` has not
        been run. ``scp_lsu`` alone misses by 15.5 ps (``make synth UNIT=scp_lsu``, then
        ``make sta UNIT=scp_lsu``), after four attempts, and ``scp_mask`` meets it by 0.25 ps.
@@ -724,6 +746,12 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - Deeper runs take too long for CI. Release, a full window, a register drained from the pending
        bitmap and a drained register given out again are checked only by the random simulation of the
        same properties.
+   * - ``reset_release_pending`` and ``release_bus_error_pending`` infer from the write bus that the
+       load's registers wait in the pending bitmap, and no planted fault of reset or of the bitmap has
+       been run against them.
+     - No probe shows the bitmap. The reset or the error comes after the superseding writer has answered
+       and before the load's first write, which releases the registers only if the load has reported
+       ``rdone`` by then, as an unmasked unit-stride load may at dispatch.
    * - A planted off-by-one in the model's ``vslidedown`` was caught by ``perm_cover_e16`` but not by
        ``perm_cover_e8`` or ``random_stream_perm``.
      - The slide amounts of those streams do not reach the faulty case at every SEW.

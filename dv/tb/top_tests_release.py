@@ -1,8 +1,10 @@
 import cocotb
+from cocotb.triggers import RisingEdge
 
 import program
+from axi_memory import PROFILES, RESP_SLVERR
 from core import CheckFailure
-from top_tests import expect_traps, guarded, read_words, start
+from top_tests import expect_traps, guarded, hold_reset, read_words, start, stop_mid_run
 
 
 def entry_at(entries, elf, label):
@@ -147,3 +149,114 @@ async def kill_reallocate_earliest(dut):
         if not 0 < before < 32:
             raise CheckFailure(f"the killed adder had written {before} EGs at the kill, so the case was not reached")
         await env.reset()
+
+
+@cocotb.test()
+async def release_kill_pointer(dut):
+    env = await start(dut, "release_kill_pointer", profile="lat100")
+
+    # (program, memory profile, vstart after the trap, entries behind the trap, fresh groups, whether the
+    # group given an old register must have been accepted ahead of the reader's first write)
+    m2_fresh = ("fresh_load", "fresh_index", "fresh_product", "fresh_second_load", "fresh_second_index", "fresh_third_index",
+                "fresh_second_product", "fresh_third_load", "fresh_fourth_index")
+    programs = [
+        ("release_kill_pointer", "lat100", 254, 5, ("fresh_load", "fresh_index"), True),
+        ("release_kill_pointer", "lat40", 254, 5, ("fresh_load", "fresh_index"), True),
+        ("release_kill_pointer_m2", "lat100", 63, 6, m2_fresh, False),
+    ]
+    for name, profile, vstart, behind, fresh_labels, early in programs:
+        env.axi.apply_profile(PROFILES[profile])
+        elf = program.build(name)
+        core = await env.run_program(elf)
+
+        # the dot product traps at its last element with the entries behind it in the window
+        trap = entry_at(core.history, elf, "trap_dot")
+        if trap.seen is None or not trap.seen.trap or trap.seen.cause != 25 or trap.notes.get("vstart") != vstart:
+            raise CheckFailure(f"{name}: the dot product answered {trap.seen} with vstart {trap.notes.get('vstart')}, "
+                               f"expected cause 25 at element {vstart}")
+        killed = [entry for entry in core.discarded if entry.notes["killed_by"] is trap]
+        if len(killed) < behind:
+            raise CheckFailure(f"{name}: {len(killed)} instructions were discarded by the trap, expected the {behind} behind it")
+
+        # the case is reached when a fresh group takes an old register of the source while the reader still waits
+        old_registers = {preg for _, _, preg in entry_at(core.history, elf, "old_value").writes}
+        reader = entry_at(core.history, elf, "reader")
+        reader_first = first_write(reader)
+        reused = []
+        for label in fresh_labels:
+            fresh = entry_at(core.history, elf, label)
+            registers = {preg for _, _, preg in fresh.writes}
+            env.log.info("%s at %s: %s (tag %d) accepted at cycle %d, writes p%s from cycle %d", name, profile, label, fresh.tag, fresh.accepted,
+                         sorted(registers), first_write(fresh))
+            if old_registers & registers and (fresh.accepted < reader_first or not early):
+                reused.append(label)
+        env.log.info("%s at %s: trap tag %d taken at cycle %d, reader tag %d writes from cycle %d, old source in p%s",
+                     name, profile, trap.tag, trap.responded, reader.tag, reader_first, sorted(old_registers))
+        if not reused:
+            raise CheckFailure(f"{name}: no fresh group{' accepted ahead of the reader' if early else ''} was given an old register "
+                               "of the reader's source, so the case was not reached")
+        await env.reset()
+
+
+@cocotb.test()
+async def reset_release_pending(dut):
+    env = await start(dut, "reset_release_pending", profile="lat100")
+    elf = program.build("release_reset_pending")
+    task = cocotb.start_soon(env.run_program(elf))
+
+    # reset a few cycles after the overwrite has answered and written all 32 EGs, while the load has written nothing
+    overwrite = None
+    for _ in range(3000):
+        await RisingEdge(dut.clk)
+        env.check()
+        if overwrite is None:
+            found = [entry for entry in env.core.history if entry.pc == elf.symbols["overwrite"]]
+            overwrite = found[0] if found and found[0].responded is not None and len(found[0].writes) == 32 else None
+        elif env.cycle >= max(overwrite.responded, max(w[0] for w in overwrite.writes)) + 4:
+            break
+    if overwrite is None or task.done():
+        raise CheckFailure("the overwrite had not answered and written its group when the program ended, so the case was not reached")
+    load = entry_at(env.core.history, elf, "pending_load")
+    if load.writes:
+        raise CheckFailure(f"the load wrote from cycle {first_write(load)}, before the reset at {env.cycle}, so no register was pending")
+    env.log.info("load accepted at cycle %d, overwrite answered at %d and wrote from %d to %d, reset at %d with %d reads outstanding",
+                 load.accepted, overwrite.responded, first_write(overwrite), max(w[0] for w in overwrite.writes), env.cycle,
+                 env.checker.reads_outstanding)
+    stop_mid_run(env, task)
+    await hold_reset(env, 3)
+
+    # a load in the first cycle after reset, then every register given out again
+    after = program.build("release_reset_after")
+    dut.rst_n.value = 1
+    released = env.cycle
+    env.early_offer = True
+    core = await env.run_program(after, regions=[])
+    first = core.history[0]
+    if first.pc != after.symbols["first_load"] or first.accepted != released + 1:
+        raise CheckFailure(f"first instruction after reset at pc {first.pc:#x} accepted at cycle {first.accepted}, released after {released}")
+    expect_traps(env, after, [("first_load", 5, after.symbols["after_guard"], 0)])
+
+
+@cocotb.test()
+async def release_bus_error_pending(dut):
+    env = await start(dut, "release_bus_error_pending", profile="lat100")
+    elf = program.build("release_bus_error")
+    errored = elf.symbols["after_guard"] + 64
+    env.axi.inject_error(errored, errored + 31, RESP_SLVERR, on_write=False)
+    core = await env.run_program(elf)
+    status, address = read_words(env, elf.symbols["buffer"], 2)
+    if (status, address) != (1 | RESP_SLVERR << 2, errored):
+        raise CheckFailure(f"scpbuserr {status:#x} and scpbusaddr {address:#x}, expected {1 | RESP_SLVERR << 2:#x} and {errored:#x}")
+
+    # the load's superseded registers drain through the erroring beat and are given out again
+    load = entry_at(core.history, elf, "pending_load")
+    overwrite = entry_at(core.history, elf, "overwrite")
+    registers = {preg for _, _, preg in load.writes}
+    later = core.history[core.history.index(overwrite) + 1 :]
+    takers = [entry for entry in later if registers & {preg for _, _, preg in entry.writes}]
+    env.log.info("load writes p%s from cycle %d to %d, overwrite answered at %d", sorted(registers), first_write(load),
+                 max(w[0] for w in load.writes), overwrite.responded)
+    if overwrite.responded >= first_write(load):
+        raise CheckFailure("the overwrite was answered after the load's first write, so its registers never waited in the pending state")
+    if not takers:
+        raise CheckFailure(f"no writer after the overwrite was given the load's registers p{sorted(registers)}")
