@@ -53,6 +53,8 @@ module scp_seq
   wmask_t committed_nxt;
   wmask_t rdone_r;
   wmask_t rdone_nxt;
+  wmask_t quiet_r;
+  wmask_t quiet_nxt;
   wmask_t done_r;
   wmask_t done_nxt;
   wmask_t vxsat_r;
@@ -96,6 +98,9 @@ module scp_seq
   idx_t cmt_idx;
   idx_t tail_idx;
   idx_t rd_idx;
+  logic ren_contiguous;
+  logic ren_quiet;
+  wmask_t read_over;
   logic rd_advance;
   logic retire;
   logic trap_seen;
@@ -190,8 +195,18 @@ module scp_seq
     end
   end
 
+  // a unit-stride, mask or whole-register load that is unmasked, starts at element 0 and leaves no
+  // undisturbed tail reads no register once its status is clear, so the pointer may pass it then
+  // instead of waiting for the unit's rdone, which comes a cycle or two after the commit
+  assign ren_contiguous = (i_ren_uop.u.lsu_mode == LSU_UNIT && i_ren_uop.u.nf == '0 &&
+      i_ren_uop.u.vtype.vta) || i_ren_uop.u.lsu_mode == LSU_MASK ||
+      i_ren_uop.u.lsu_mode == LSU_WHOLE;
+  assign ren_quiet = i_ren_uop.u.unit == UNIT_LSU && lsu_op_e'(i_ren_uop.u.op) == LSU_LOAD &&
+      i_ren_uop.u.wr_vd && i_ren_uop.u.vm && i_ren_uop.u.vstart == '0 && ren_contiguous;
+
   // release of superseded registers
-  assign rd_advance = (rd_tag_r != tail_tag_r) && rdone_r[rd_idx];
+  assign read_over = rdone_r | (quiet_r & st_valid_r & ~st_trap_r);
+  assign rd_advance = (rd_tag_r != tail_tag_r) && read_over[rd_idx];
   assign o_release = (rd_advance && committed_r[rd_idx] && entry_r[rd_idx].u.wr_vd) ? group_mask(
       entry_r[rd_idx].pvd_old, entry_r[rd_idx].u.nreg_vd
   ) : '0;
@@ -199,14 +214,15 @@ module scp_seq
   // an entry committing as the pointer passes it is released by scp_shadow at its commit
   assign o_cand_rdone = o_seq_unresp && (tag_older(
       cmt_tag_r, rd_tag_r
-  ) || (rd_tag_r == cmt_tag_r && rdone_r[cmt_idx]));
+  ) || (rd_tag_r == cmt_tag_r && read_over[cmt_idx]));
 
   always_comb begin
     for (int p = 0; p < NPHYS; p++) o_reg_written[p] = &eg_ready_r[p*EG_PER_REG+:EG_PER_REG];
   end
 
-  // retirement
-  assign retire = o_seq_busy && committed_r[head_idx] && done_r[head_idx] && tag_older(
+  // retirement waits for the unit's own rdone as well, so that no report comes for a retired tag
+  assign retire = o_seq_busy && committed_r[head_idx] && done_r[head_idx] && rdone_r[head_idx] &&
+      tag_older(
       head_tag_r, rd_tag_r
   );
   assign o_ret_valid = retire;
@@ -243,6 +259,7 @@ module scp_seq
     dispatched_nxt = dispatched_r;
     committed_nxt = committed_r;
     rdone_nxt = rdone_r;
+    quiet_nxt = quiet_r;
     done_nxt = done_r;
     vxsat_nxt = vxsat_r;
     st_valid_nxt = st_valid_r;
@@ -310,6 +327,7 @@ module scp_seq
       dispatched_nxt[tail_idx] = 1'b0;
       committed_nxt[tail_idx] = 1'b0;
       rdone_nxt[tail_idx] = i_ren_uop.u.unit == UNIT_NONE;
+      quiet_nxt[tail_idx] = ren_quiet;
       done_nxt[tail_idx] = i_ren_uop.u.unit == UNIT_NONE;
       vxsat_nxt[tail_idx] = 1'b0;
       st_valid_nxt[tail_idx] = 1'b0;
@@ -343,6 +361,7 @@ module scp_seq
       dispatched_r <= '0;
       committed_r <= '0;
       rdone_r <= '0;
+      quiet_r <= '0;
       done_r <= '0;
       vxsat_r <= '0;
       st_valid_r <= '0;
@@ -363,6 +382,7 @@ module scp_seq
       dispatched_r <= dispatched_nxt;
       committed_r <= committed_nxt;
       rdone_r <= rdone_nxt;
+      quiet_r <= quiet_nxt;
       done_r <= done_nxt;
       vxsat_r <= vxsat_nxt;
       st_valid_r <= st_valid_nxt;

@@ -17,6 +17,7 @@ package scp_formal_pkg;
     logic                        dec_trappable;
     logic                        dec_result;
     logic                        dec_lsu;
+    logic                        dec_quiet;
     logic                        cmt_ready;
     logic [NUNIT-1:0]            disp_ready;
     logic [NUNIT-1:0]            rdone_valid;

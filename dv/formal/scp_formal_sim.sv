@@ -12,6 +12,7 @@ module scp_formal_sim
   int unsigned kills;
   int unsigned retires;
   int unsigned releases;
+  int unsigned quiet_passes;
 
   `HARNESS u_harness (
       .i_clk   (clk),
@@ -44,9 +45,10 @@ module scp_formal_sim
       choice = draw();
       @(negedge clk);
     end
-    $display("renames %0d commits %0d kills %0d retires %0d releases %0d", renames, commits, kills,
-             retires, releases);
-    if (renames == 0 || commits == 0 || kills == 0 || retires == 0 || releases == 0) begin
+    $display("renames %0d commits %0d kills %0d retires %0d releases %0d quiet passes %0d", renames,
+             commits, kills, retires, releases, quiet_passes);
+    if (renames == 0 || commits == 0 || kills == 0 || retires == 0 || releases == 0 ||
+        quiet_passes == 0) begin
       $fatal(1, "stimulus left part of the window unexercised");
     end
     $display("scp_formal_sim passed");
@@ -60,6 +62,8 @@ module scp_formal_sim
       kills    <= kills + 32'(u_harness.u_env.cmt_kill);
       retires  <= retires + 32'(u_harness.u_env.ret_valid);
       releases <= releases + 32'(u_harness.u_env.release_regs != '0);
+      quiet_passes <= quiet_passes + 32'(u_harness.u_env.u_seq.rd_advance &&
+          !u_harness.u_env.rdone_r[u_harness.u_env.u_seq.rd_tag_r[IDX_W-1:0]]);
     end
   end
 

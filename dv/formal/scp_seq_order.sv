@@ -25,6 +25,7 @@ module scp_seq_order
   tag_t reads_done;
   idx_t head_idx;
   idx_t reads_done_idx;
+  logic [WIN-1:0] read_over;
   logic [WIN-1:0] rd_passed_unreported;
   logic [NUNIT-1:0] disp_out_of_order;
   logic [NBANK-1:0] rewrite;
@@ -43,11 +44,14 @@ module scp_seq_order
   assign retire_ready = u_env.seq_busy && u_env.committed_r[head_idx] &&
       u_env.rdone_r[head_idx] && u_env.done_r[head_idx];
 
-  // entries behind the reads-done pointer that have not reported their last read
+  // entries behind the reads-done pointer that have not reported their last read, where a quiet
+  // load with a clear status counts as having reported it
   always_comb begin
     for (int w = 0; w < WIN; w++) begin
+      read_over[w] = u_env.rdone_r[w] ||
+          (u_env.entry_quiet_r[w] && u_env.st_r[w] && !u_env.st_trap_r[w]);
       rd_passed_unreported[w] = u_env.in_window_r[w] &&
-          tag_older(u_env.entry_tag_r[w], reads_done) && !u_env.rdone_r[w];
+          tag_older(u_env.entry_tag_r[w], reads_done) && !read_over[w];
     end
   end
 
@@ -113,6 +117,7 @@ module scp_seq_order
       c_retire : cover (u_env.ret_valid);
       c_release : cover (u_env.release_regs != '0);
       c_kill : cover (u_env.seq_kill.valid);
+      c_quiet_pass : cover (u_env.u_seq.rd_advance && !u_env.rdone_r[reads_done_idx]);
     end
   end
 `endif
@@ -131,7 +136,7 @@ module scp_seq_order
       f_reads_done_reported : assert (rd_passed_unreported == '0);
       f_release_at_pointer :
       assert (u_env.release_regs == '0 || (u_env.in_window_r[reads_done_idx] &&
-          u_env.committed_r[reads_done_idx] && u_env.rdone_r[reads_done_idx]));
+          u_env.committed_r[reads_done_idx] && read_over[reads_done_idx]));
       f_dispatch_in_order : assert (disp_out_of_order == '0);
       f_write_once : assert (rewrite == '0);
       f_retire_bound : assert (retire_wait_r < 2'd2);
@@ -169,7 +174,7 @@ module scp_seq_order
   a_release_at_pointer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       u_env.release_regs != '0 |-> u_env.in_window_r[reads_done_idx] &&
-      u_env.committed_r[reads_done_idx] && u_env.rdone_r[reads_done_idx]);
+      u_env.committed_r[reads_done_idx] && read_over[reads_done_idx]);
   a_dispatch_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) disp_out_of_order == '0);
   a_write_once :

@@ -55,6 +55,7 @@ module scp_window_env
   unit_e [WIN-1:0] entry_unit_r;
   logic [WIN-1:0] entry_write_r;
   logic [WIN-1:0] entry_status_r;
+  logic [WIN-1:0] entry_quiet_r;
   logic [WIN-1:0][3:0] entry_count_r;
   logic [WIN-1:0][MAX_GRP-1:0][PREG_W-1:0] entry_regs_r;
   logic [WIN-1:0] in_window_r;
@@ -63,6 +64,7 @@ module scp_window_env
   logic [WIN-1:0] rdone_r;
   logic [WIN-1:0] done_r;
   logic [WIN-1:0] st_r;
+  logic [WIN-1:0] st_trap_r;
   logic [WIN-1:0] report_ok_r;
   logic [WIN-1:0] write_ok_r;
   logic [WIN-1:0][NGEG-1:0] written_r;
@@ -86,6 +88,8 @@ module scp_window_env
     dec_uop = '0;
     dec_uop.unit = i_choice.dec_none ? UNIT_NONE : i_choice.dec_lsu ? UNIT_LSU : UNIT_ALU;
     dec_uop.vtype = VTYPE_RESET;
+    dec_uop.vtype.vta = i_choice.dec_quiet;
+    dec_uop.vm = i_choice.dec_quiet;
     dec_uop.vd = i_choice.dec_vd & ~AREG_W'(count - 4'd1);
     dec_uop.wr_vd = !i_choice.dec_none && i_choice.dec_write;
     dec_uop.nreg_vd = count;
@@ -172,6 +176,7 @@ module scp_window_env
       rdone_r <= '0;
       done_r <= '0;
       st_r <= '0;
+      st_trap_r <= '0;
       report_ok_r <= '0;
       write_ok_r <= '0;
       written_r <= '0;
@@ -185,7 +190,10 @@ module scp_window_env
         end
         if (rdone_legal[u]) rdone_r[i_choice.rdone_index[u]] <= 1'b1;
         if (done_legal[u]) done_r[i_choice.done_index[u]] <= 1'b1;
-        if (st_legal[u]) st_r[i_choice.st_index[u]] <= 1'b1;
+        if (st_legal[u]) begin
+          st_r[i_choice.st_index[u]] <= 1'b1;
+          st_trap_r[i_choice.st_index[u]] <= i_choice.st_trap[u];
+        end
       end
       for (int b = 0; b < NBANK; b++) begin
         if (write_legal[b]) begin
@@ -235,6 +243,8 @@ module scp_window_env
       entry_unit_r[tail_r[IDX_W-1:0]] <= ren_uop.u.unit;
       entry_write_r[tail_r[IDX_W-1:0]] <= ren_uop.u.wr_vd;
       entry_status_r[tail_r[IDX_W-1:0]] <= ren_uop.u.trappable || ren_uop.u.result;
+      entry_quiet_r[tail_r[IDX_W-1:0]] <= ren_uop.u.unit == UNIT_LSU && ren_uop.u.wr_vd &&
+          ren_uop.u.vm && ren_uop.u.vtype.vta;
       entry_count_r[tail_r[IDX_W-1:0]] <= ren_uop.u.nreg_vd;
       entry_regs_r[tail_r[IDX_W-1:0]] <= ren_uop.pvd;
     end

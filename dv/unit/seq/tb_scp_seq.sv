@@ -144,6 +144,19 @@ module tb_scp_seq;
     return $urandom_range(99) < percent;
   endfunction
 
+  // a contiguous, unmasked load from element 0 with an agnostic tail reads nothing once it is clear
+  function automatic bit quiet(input uop_t u);
+    bit contiguous;
+    contiguous = (u.lsu_mode == LSU_UNIT && u.nf == 0 && u.vtype.vta) || u.lsu_mode == LSU_MASK ||
+        u.lsu_mode == LSU_WHOLE;
+    return u.unit == UNIT_LSU && u.op == OP_W'(LSU_LOAD) && u.wr_vd && u.vm && u.vstart == 0 &&
+        contiguous;
+  endfunction
+
+  function automatic bit read_over(input entry_t entry);
+    return entry.rdone || (quiet(entry.r.u) && entry.status_sent && !entry.trap);
+  endfunction
+
   function automatic int find(input int id);
     foreach (window[index]) if (window[index].id == id) return index;
     return -1;
@@ -229,6 +242,10 @@ module tb_scp_seq;
       uop.result = 1'(kind >= 75 && kind < 85);
       uop.rd_vs3 = 1'(kind >= 85);
       uop.trappable = 1'(uop.unit == UNIT_LSU || chance(10));
+      if (uop.unit == UNIT_LSU) begin
+        uop.vm = chance(75);
+        uop.vtype.vta = chance(75);
+      end
       if (uop.wr_vd && free_count() < size) size = 1;
       if (uop.wr_vd && free_count() < size) uop.wr_vd = 1'b0;
       uop.nreg_vd = 4'(size);
@@ -410,11 +427,11 @@ module tb_scp_seq;
     if (kill_prev && kill.tag != kill_prev_tag) fail("kill carries the wrong tag");
 
     // release as the reads-done pointer passes a committed entry, or at commit once passed
-    advance = passed < window.size() && window[passed].rdone;
+    advance = passed < window.size() && read_over(window[passed]);
     if (release_regs != ((advance && window[passed].committed) ? old_group(window[passed]) : '0))
       fail($sformatf("release %012x wrong, pointer at entry %0d", release_regs, passed));
     if (cand_valid && head >= 0 &&
-        cand_rdone != (head < passed || (head == passed && window[head].rdone)))
+        cand_rdone != (head < passed || (head == passed && read_over(window[head]))))
       fail($sformatf(
            "cand_rdone %0b wrong, pointer at entry %0d, candidate %0d", cand_rdone, passed, head));
     for (int preg = 0; preg < NPHYS; preg++)

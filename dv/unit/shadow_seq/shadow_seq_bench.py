@@ -614,7 +614,8 @@ class Bench:
             self.log(f"retire tag {entry.tag} vxsat {int(entry.vxsat)}")
             progress = True
             self.retire_wait = 0
-        elif model.entries and model.entries[0].committed and model.entries[0].done and model.passed > 0:
+        elif model.entries and model.entries[0].committed and model.entries[0].done and model.entries[0].rdone \
+                and model.passed > 0:
             self.retire_wait += 1
             self.check(self.retire_wait <= RETIRE_BOUND, f"finished tag {model.entries[0].tag} not retired")
         if self.value(dut.o_vxsat_set):

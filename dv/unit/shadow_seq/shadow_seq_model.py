@@ -16,6 +16,12 @@ UNIT_ALU = 0
 UNIT_LSU = 5
 UNIT_NONE = 7
 
+LSU_LOAD = 0
+LSU_UNIT = 0
+LSU_MASK = 4
+LSU_WHOLE = 5
+VTYPE_VTA = 1 << 6
+
 CAUSE_ILLEGAL = 2
 
 # packed struct layouts, most significant field first
@@ -107,6 +113,18 @@ class Entry:
     def silent(self):
         """Answered by decode; its window entry commits without a response."""
         return self.local and not self.uop["ltrap"]
+
+    @property
+    def quiet(self):
+        """A contiguous, unmasked load from element 0 with an agnostic tail, which reads nothing once clear."""
+        uop = self.uop
+        contiguous = (uop["lsu_mode"] == LSU_UNIT and uop["nf"] == 0 and uop["vtype"] & VTYPE_VTA) or \
+            uop["lsu_mode"] in (LSU_MASK, LSU_WHOLE)
+        return bool(uop["unit"] == UNIT_LSU and uop["op"] == LSU_LOAD and uop["wr_vd"] and uop["vm"]
+                    and uop["vstart"] == 0 and contiguous)
+
+    def read_over(self):
+        return self.rdone or (self.quiet and self.status is not None and not self.status["st_trap"])
 
     @property
     def waits_status(self):
@@ -250,8 +268,9 @@ class ShadowModel:
             self.vxsat_expected += 1
 
     # reads-done pointer: passes at most one entry per cycle, one that reported rdone in an earlier cycle
+    # or a quiet load whose clear status came in an earlier cycle
     def pointer_moves(self):
-        return self.passed < len(self.entries) and self.entries[self.passed].rdone
+        return self.passed < len(self.entries) and self.entries[self.passed].read_over()
 
     def written(self, preg):
         return all(bit is True for bit in self.eg_ready[preg])

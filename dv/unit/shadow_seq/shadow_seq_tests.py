@@ -1,7 +1,7 @@
 import cocotb
 
 from shadow_seq_bench import Bench, Knobs
-from shadow_seq_model import CAUSE_ILLEGAL, UNIT_ALU, UNIT_LSU, UNIT_NONE, WIN
+from shadow_seq_model import CAUSE_ILLEGAL, LSU_LOAD, LSU_UNIT, UNIT_ALU, UNIT_LSU, UNIT_NONE, VTYPE_VTA, WIN
 
 SEEDS = {
     "steady_mix": 1103,
@@ -18,6 +18,7 @@ SEEDS = {
     "reset_mid_traffic": 10007,
     "reset_storm": 10103,
     "response_stall": 10211,
+    "quiet_load_release": 10303,
 }
 
 STREAM_KNOBS = {
@@ -167,4 +168,27 @@ async def reset_storm(dut):
         await bench.reset(bench.rng.randint(1, 3))
     bench.generate = 80
     await bench.drain()
+    await bench.check_pool_full()
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def quiet_load_release(dut):
+    bench = await start(dut, "quiet_load_release", dec_valid=1.0, cmt_ready=1.0)
+    for masked in (False, True):
+        bench.unit_hold.add(UNIT_ALU)
+        load = bench.make_uop(UNIT_LSU, wr_vd=1, nreg_vd=8, vd=8, trappable=1, op=LSU_LOAD, lsu_mode=LSU_UNIT, nf=0,
+                              vstart=0, vm=int(not masked), vtype=VTYPE_VTA)
+        load_plan = bench.push(load, {"hold_rdone": True})
+        bench.push(bench.make_uop(UNIT_ALU, wr_vd=1, nreg_vd=8, vd=16))
+        bench.push(bench.make_uop(UNIT_ALU, wr_vd=1, nreg_vd=8, vd=24))
+        await bench.run(40)
+        entry = bench.model.entries[0]
+        assert entry.status is not None and entry.committed and not entry.rdone, "the load should be clear and held"
+
+        # an unmasked load gives back the registers it supersedes at its clear status, a masked one only at rdone
+        expected = 2 if masked else 3
+        assert len(bench.model.entries) == expected, (
+            f"{'masked' if masked else 'unmasked'} load held by its rdone: {len(bench.model.entries)} in the window")
+        load_plan["hold_rdone"] = False
+        await bench.drain()
     await bench.check_pool_full()
