@@ -222,16 +222,22 @@ Only instructions up to W can read a register that W supersedes, so the in-order
 read tracking needed. The writer condition covers a writer that committed early (a load after its
 address check, a divide) and is still writing when W commits. The pointer moves one entry per cycle over
 entries that reported ``rdone`` in an earlier cycle. Entries that go to no unit are read-done when they
-enter the window. W's registers are released in the cycle the pointer passes W if W has committed, or
-in the cycle W commits if the pointer has already passed it or passes it then (``cand_rdone``). A
-released register whose writer has not finished waits in a 48-bit pending bitmap in ``scp_shadow``. It
-enters the pool at the end of the first cycle that starts with its four ready bits set, and can be
-allocated from the second cycle after that.
+enter the window. A quiet load also counts as read-done from the cycle after its clear ``st`` report,
+which is the cycle it can commit, because it reads no register after its address check. A quiet load
+is a unit-stride load with no segment fields and an agnostic tail, a mask load or a whole-register
+load, unmasked and with vstart 0. The LSU reports its ``rdone`` one or two cycles later, and the entry
+retires only after that report, so no report can name a retired tag.
 
-An entry retires in program order once it has committed, reported ``done`` and been passed by the
-pointer, which means its registers have already been released. Retirement merges its vxsat into the
-CSR (``vxsat_set``) and frees the window entry. It no longer holds back release, so a load at the window
-head does not keep younger superseded registers out of the pool.
+W's registers are released in the cycle the pointer passes W if W has committed, or in the cycle W
+commits if the pointer has already passed it or passes it then (``cand_rdone``). A released register
+whose writer has not finished waits in a 48-bit pending bitmap in ``scp_shadow``. It enters the pool at
+the end of the first cycle that starts with its four ready bits set, and can be allocated from the
+second cycle after that.
+
+An entry retires in program order once it has committed, reported ``rdone`` and ``done`` and been
+passed by the pointer, which means its registers have already been released. Retirement merges its
+vxsat into the CSR (``vxsat_set``) and frees the window entry. It no longer holds back release, so a
+load at the window head does not keep younger superseded registers out of the pool.
 
 A trap at the commit point T commits T (as partly written), sends the trap response and, in the same
 cycle, raises ``rollback`` towards ``scp_issue``: the speculative map is reloaded from the committed map,

@@ -637,9 +637,15 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        the window head and 64 with an instruction between (``alu_chain_timing_three_groups``), 32 to
        67 cycles in ``chain_random``.
      - The head load or the instruction between, the producer and the consumer need 24 registers
-       against 16 shadow slots. The consumer is renamed only after a release, which comes after the
-       producer's first write, so it reads that EG instead of capturing it and then waits for the older
-       instruction in the ALU.
+       against 16 shadow slots, so the consumer is renamed only after a release. Counted from the head
+       load's rename in cycle L, the producer is renamed in L + 1 and writes its first EG in L + 7. The
+       consumer's operand queue waits on the write bus from the third cycle after its rename, so it must
+       be renamed by L + 4 to capture that EG. The first registers the release rule can free are the
+       eight the load supersedes, at its commit in L + 4, and they are allocated in L + 6 (L + 5 if the
+       free-register preselection took released registers in the same cycle). With an instruction
+       between, the producer and that instruction hold all 16 slots, and nothing they supersede can
+       come back before the producer's last read, about 32 cycles after its first. The consumer then
+       reads the EG from the register file and waits for the older instruction in the ALU.
    * - A load producer with an ALU instruction between chains in 4 cycles (``chain_random``, seed
        0xc4a10001, pair ``chain_9``: ``vle8.v v24``, ``vminu.vv v21,v30,v19``,
        ``vminu.vv v6,v24,v5``).

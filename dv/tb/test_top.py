@@ -30,8 +30,10 @@ CASES = [(module, case) for module in TEST_MODULES for case in TEST_FUNCTION.fin
 # failing tests kept in the suite, each a line of the known-issues list in doc/verification.rst
 KNOWN_ISSUES = {
     "alu_chain_timing_three_groups": "32 and 64 cycles: at LMUL 8 the head load or the instruction between, the producer "
-    "and the consumer need 24 registers against 16 shadow slots, so the consumer is renamed after the producer's first "
-    "write, reads that EG instead of capturing it and waits for the older instruction to finish in the ALU",
+    "and the consumer need 24 registers against 16 shadow slots. To capture, the consumer must be renamed 3 cycles "
+    "before the producer's first write (4 cycles after a head load's rename), but the first registers the rule can free "
+    "are the head load's, at its commit 4 cycles after its rename, and with an instruction between nothing comes back "
+    "before the producer's last read. The consumer then reads that EG and waits for the older instruction in the ALU",
     "chain_random": "32 to 67 cycles at LMUL 8 with three groups in flight, as in alu_chain_timing_three_groups; 4 cycles "
     "for a load producer at LMUL 1 and 8 with an ALU instruction between (seed 0xc4a10001), where the older "
     "instruction still takes the ALU issue slot after the consumer has captured the load's first EG",
