@@ -412,8 +412,10 @@ The units are proved at full size (48 physical registers, 16 window entries, 6-b
 sizes are package constants and neither module has a parameter. Both proofs are bounded model checks
 from reset with the ``smtbmc`` engine and Yices, ``scp_seq_order`` 7 cycles deep and
 ``scp_shadow_owner`` 6 cycles deep. The rename stage can take a writing instruction from the second
-cycle after reset. In 7 cycles the window reaches its first retirement and kill (cycle 4) and its first
-release at the reads-done pointer (cycle 6). In 6 cycles the shadow state reaches a rollback that
+cycle after reset. In 7 cycles the window reaches its first retirement and kill (cycle 4), its first
+release at the reads-done pointer (cycle 6) and a pointer pass over a quiet load that has not yet
+reported ``rdone`` (cycle 6). The environment marks a load quiet by making it unmasked with an
+agnostic tail. In 6 cycles the shadow state reaches a rollback that
 returns registers (cycle 5) but no release, so the ownership properties are proved only over rename,
 commit and rollback. A run of ``scp_shadow_owner`` at 7 cycles was stopped after seven minutes in its
 last step, on a loaded machine. Each ``.sby`` file has a ``cover`` task that checks these events are
@@ -470,7 +472,7 @@ assertion (``a_`` labels, in the ``ifndef SYNTHESIS`` section) for Verilator.
      - Only the head retires, once it has committed and reported its last read and its completion.
    * - ``reads_done_inside``, ``reads_done_reported``
      - The reads-done pointer stays inside the window and never passes an entry that has not
-       reported its last read.
+       reported its last read, unless it is a quiet load whose clear status has arrived.
    * - ``release_at_pointer``
      - Registers are released only for the committed entry the reads-done pointer is passing.
    * - ``dispatch_in_order``
@@ -486,8 +488,8 @@ assertion (``a_`` labels, in the ``ifndef SYNTHESIS`` section) for Verilator.
 ``dv/formal/sim_harness.py``, run by ``make formal`` after the proofs, builds each harness with
 Verilator (``scp_formal_sim`` draws the choices at random, traps kept rare) and runs 200,000 cycles for
 each of three named seeds from random initial state. The concurrent copies and the RTL's own assertion
-sections are checked in every cycle. A run fails unless renames, commits, kills, retirements and
-releases all occurred.
+sections are checked in every cycle. A run fails unless renames, commits, kills, retirements,
+releases and pointer passes over quiet loads ahead of their ``rdone`` all occurred.
 
 .. list-table:: Proof results (``make formal``)
    :header-rows: 1
@@ -500,18 +502,20 @@ releases all occurred.
    * - ``scp_shadow_owner``
      - bmc, 6 cycles, and cover
      - pass, rollback reached at cycle 5
-     - 84 s and 60 s
+     - 70 s and 48 s
    * - ``scp_seq_order``
      - bmc, 7 cycles, and cover
-     - pass, retirement and kill reached at cycle 4, release at cycle 6
-     - 122 s and 60 s
+     - pass, retirement and kill reached at cycle 4, release and the pass over a quiet load at
+       cycle 6
+     - 102 s and 58 s
    * - ``sim_harness.py``
      - 2 harnesses, 3 seeds, 200,000 cycles each
      - pass, 6 runs
-     - 123 s with the two builds
+     - 314 s with the two builds
 
-The whole target took 7 min 34 s on a machine shared with other builds, the proofs running one at
-a time.
+Run times are solver process times. The whole target took about 15 minutes on a machine shared with
+other builds, the proofs running one at a time, and the ``scp_seq_order`` bmc task took 571 s of wall
+time against the 600 s limit.
 
 Coverage
 --------
