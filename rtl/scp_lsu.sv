@@ -57,7 +57,7 @@ module scp_lsu
     input  logic      [                 1:0] i_axi_bresp
 );
 
-  localparam int unsigned DEPTH = 8;
+  localparam int unsigned DEPTH = 16;
   localparam int unsigned IDX_W = $clog2(DEPTH);
   localparam int unsigned PTR_W = IDX_W + 1;
   localparam int unsigned BYTE_W = VL_W + 2;
@@ -70,39 +70,44 @@ module scp_lsu
 
   // one accepted load or store
   typedef struct packed {
-    tag_t                           tag;
-    logic                           store;
-    logic                           ff;
-    logic                           mask_layout;
-    sew_e                           eew;
-    logic [1:0]                     wshift;
-    logic [AXI_ADDR_W-1:0]          base;
-    vlen_t                          vstart;
-    vlen_t                          evl;
-    logic                           vm;
-    logic                           vta;
-    logic                           vma;
-    pos_t                           egs;
+    tag_t                  tag;
+    logic                  store;
+    logic                  ff;
+    logic                  mask_layout;
+    sew_e                  eew;
+    logic [1:0]            wshift;
+    logic [AXI_ADDR_W-1:0] base;
+    vlen_t                 vstart;
+    vlen_t                 evl;
+    logic                  vm;
+    logic                  vta;
+    logic                  vma;
+    pos_t                  egs;
+    preg_t                 pv0;
+    logic [AXI_ADDR_W-1:0] lo;
+    logic [AXI_ADDR_W-1:0] last;
+    logic                  wrap;
+    logic                  fault;
+    logic                  trap;
+    vlen_t                 cut;
+    logic                  empty;
+    logic                  aligned;
+    logic                  elem;
+    logic                  indexed;
+    logic                  defer;
+    logic [2:0]            nf;
+    logic [1:0]            rlog;
+    logic [1:0]            ishift;
+    logic [AXI_ADDR_W-1:0] stride;
+  } entry_t;
+
+  // register numbers, in an array of their own so that each table array stays within the
+  // 4,096-bit limit on inferred memories
+  typedef struct packed {
     logic [MAX_GRP-1:0][PREG_W-1:0] pvd;
     logic [MAX_GRP-1:0][PREG_W-1:0] pvd_old;
-    preg_t                          pv0;
-    logic [AXI_ADDR_W-1:0]          lo;
-    logic [AXI_ADDR_W-1:0]          last;
-    logic                           wrap;
-    logic                           fault;
-    logic                           trap;
-    vlen_t                          cut;
-    logic                           empty;
-    logic                           aligned;
-    logic                           elem;
-    logic                           indexed;
-    logic                           defer;
-    logic [2:0]                     nf;
-    logic [1:0]                     rlog;
-    logic [1:0]                     ishift;
-    logic [AXI_ADDR_W-1:0]          stride;
     logic [MAX_GRP-1:0][PREG_W-1:0] pvs2;
-  } entry_t;
+  } regs_t;
 
   // derived fields seen by one pipeline
   typedef struct packed {
@@ -121,6 +126,7 @@ module scp_lsu
   } view_t;
 
   entry_t             entry_r      [DEPTH];
+  regs_t              regs_r       [DEPTH];
   logic   [DEPTH-1:0] checked_r;
   logic   [DEPTH-1:0] ld_done_r;
   logic   [DEPTH-1:0] st_done_r;
@@ -592,7 +598,7 @@ module scp_lsu
       .i_kill      (i_kill),
       .i_fe_valid  (fe_take),
       .i_fe_tag    (fe_view.e.tag),
-      .i_fe_pvd_old(fe_view.e.pvd_old),
+      .i_fe_pvd_old(regs_r[fe_view.idx].pvd_old),
 
       .i_fe_eew      (fe_view.e.eew),
       .i_fe_vm       (fe_view.e.vm),
@@ -615,7 +621,7 @@ module scp_lsu
       .i_dr_valid    (dr_take),
       .i_dr_idx      (dr_view.idx),
       .i_dr_tag      (dr_view.e.tag),
-      .i_dr_pvd      (dr_view.e.pvd),
+      .i_dr_pvd      (regs_r[dr_view.idx].pvd),
       .i_dr_eew      (dr_view.e.eew),
       .i_dr_vm       (dr_view.e.vm),
       .i_dr_vta      (dr_view.e.vta || dr_view.e.mask_layout),
@@ -681,7 +687,7 @@ module scp_lsu
       .i_valid      (st_take),
       .i_idx        (st_view.idx),
       .i_tag        (st_view.e.tag),
-      .i_pvs3       (st_view.e.pvd_old),
+      .i_pvs3       (regs_r[st_view.idx].pvd_old),
       .i_pv0        (st_view.e.pv0),
       .i_eew        (st_view.e.eew),
       .i_vm         (st_view.e.vm),
@@ -746,6 +752,7 @@ module scp_lsu
   /* verilator lint_off UNUSEDSIGNAL */
   entry_t el_entry_r;
   /* verilator lint_on UNUSEDSIGNAL */
+  regs_t el_regs_r;
   logic el_start;
   logic el_start_r;
   logic head_kill;
@@ -818,9 +825,9 @@ module scp_lsu
       .i_vm         (el_entry_r.vm),
       .i_vta        (el_entry_r.vta),
       .i_vma        (el_entry_r.vma),
-      .i_pvd        (el_entry_r.pvd),
-      .i_pvd_old    (el_entry_r.pvd_old),
-      .i_pvs2       (el_entry_r.pvs2),
+      .i_pvd        (el_regs_r.pvd),
+      .i_pvd_old    (el_regs_r.pvd_old),
+      .i_pvs2       (el_regs_r.pvs2),
       .i_pv0        (el_entry_r.pv0),
       .i_commit_ok  (!tag_older(i_cmt_tag, el_entry_r.tag)),
       .i_regions    (i_regions),
@@ -899,6 +906,7 @@ module scp_lsu
   always_ff @(posedge i_clk) begin
     if (el_start) begin
       el_entry_r <= head_entry;
+      el_regs_r  <= regs_r[head_idx];
     end
   end
 
@@ -1018,8 +1026,6 @@ module scp_lsu
     disp_entry.vta = i_disp_uop.u.vtype.vta;
     disp_entry.vma = i_disp_uop.u.vtype.vma;
     disp_entry.egs = pos_t'({i_disp_uop.u.nreg_vd, 2'b00});
-    disp_entry.pvd = i_disp_uop.pvd;
-    disp_entry.pvd_old = i_disp_uop.pvd_old;
     disp_entry.pv0 = i_disp_uop.pv0;
     disp_entry.lo = i_disp_uop.u.scalar +
         AXI_ADDR_W'(BYTE_W'(i_disp_uop.u.vstart) << disp_entry.wshift);
@@ -1048,8 +1054,6 @@ module scp_lsu
     disp_field_bytes = AXI_ADDR_W'({1'b0, i_disp_uop.u.nf} + 4'd1) << disp_entry.wshift;
     disp_entry.stride = (i_disp_uop.u.lsu_mode == LSU_STRIDED) ? i_disp_uop.u.opb :
         disp_field_bytes;
-
-    disp_entry.pvs2 = i_disp_uop.pvs2;
 
     // base alignment, and for a strided access the stride's as well, known before the check
     disp_entry.aligned = (((disp_entry.elem ? disp_entry.stride : '0) | disp_entry.base) &
@@ -1150,6 +1154,11 @@ module scp_lsu
     end
     if (disp_take) begin
       entry_r[disp_idx] <= disp_entry;
+      regs_r[disp_idx] <= '{
+          pvd: i_disp_uop.pvd,
+          pvd_old: i_disp_uop.pvd_old,
+          pvs2: i_disp_uop.pvs2
+      };
     end
   end
 

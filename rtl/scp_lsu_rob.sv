@@ -32,8 +32,12 @@ module scp_lsu_rob
     output logic                      o_idle
 );
 
-  localparam int unsigned NSLOTS = AXI_MAX_RD;
+  // Slots outnumber read IDs, so a burst that returns late holds only its own slot's rows while
+  // every ID keeps cycling through the memory.
+  localparam int unsigned NSLOTS = 2 * AXI_MAX_RD;
+  localparam int unsigned NIDS = AXI_MAX_RD;
   localparam int unsigned SLOT_W = $clog2(NSLOTS);
+  localparam int unsigned ID_W = $clog2(NIDS);
   localparam int unsigned BEAT_W = $clog2(AXI_MAX_BEATS);
   localparam int unsigned ROWS = NSLOTS * AXI_MAX_BEATS;
   localparam int unsigned GRAN_W = AXI_ADDR_W - 5;
@@ -43,6 +47,7 @@ module scp_lsu_rob
   localparam logic [1:0] BURST_INCR = 2'b01;
 
   typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [ID_W-1:0] id_t;
   typedef logic [BEAT_W-1:0] beat_t;
 
   // slots
@@ -55,10 +60,15 @@ module scp_lsu_rob
   logic  [CHUNK_W-1:0] slot_chunk_r  [NSLOTS];
   logic  [   ROWS-1:0] row_valid_r;
 
+  // read IDs
+  logic  [   NIDS-1:0] id_busy_r;
+  slot_t               id_slot_r     [  NIDS];
+
   // drain order
   slot_t               order_r       [NSLOTS];
   slot_t               order_head_r;
   logic  [  CNT_W-1:0] order_count_r;
+  logic  [  CNT_W-1:0] order_killed;
   logic  [  CNT_W-1:0] order_keep;
   slot_t               head_slot;
 
@@ -73,14 +83,18 @@ module scp_lsu_rob
   logic                ar_killed;
   logic                free_found;
   slot_t               free_slot;
+  logic                id_found;
+  id_t                 free_id;
 
   logic                rd_pop;
   logic                r_beat;
+  logic                r_done;
+  id_t                 r_id;
   slot_t               r_slot;
   logic  [ NSLOTS-1:0] slot_killed;
   logic  [ NSLOTS-1:0] slot_free;
 
-  // free slot
+  // free slot and id
   always_comb begin
     free_found = 1'b0;
     free_slot  = '0;
@@ -92,12 +106,24 @@ module scp_lsu_rob
     end
   end
 
+  always_comb begin
+    id_found = 1'b0;
+    free_id  = '0;
+    for (int i = NIDS - 1; i >= 0; i--) begin
+      if (!id_busy_r[i]) begin
+        id_found = 1'b1;
+        free_id  = id_t'(i);
+      end
+    end
+  end
+
   // next burst, cut at 256-byte chunks so that no burst crosses 4 KB
   assign burst_first = started_r ? cur_r : i_ar_first;
   assign burst_final = burst_first[GRAN_W-1:BEAT_W] == i_ar_last[GRAN_W-1:BEAT_W];
   assign burst_end = burst_final ? i_ar_last : {burst_first[GRAN_W-1:BEAT_W], {BEAT_W{1'b1}}};
   assign ar_killed = i_kill.valid && tag_older(i_kill.tag, i_ar_tag);
-  assign ar_load = i_ar_valid && !ar_killed && (!arvalid_r || i_axi_arready) && free_found;
+  assign ar_load = i_ar_valid && !ar_killed && (!arvalid_r || i_axi_arready) && free_found &&
+      id_found;
   assign o_ar_next = ar_load && burst_final;
 
   always_ff @(posedge i_clk) begin
@@ -126,7 +152,7 @@ module scp_lsu_rob
       o_axi_araddr <= '0;
       o_axi_arlen  <= '0;
     end else if (ar_load) begin
-      o_axi_arid   <= AXI_ID_W'(free_slot);
+      o_axi_arid   <= AXI_ID_W'(free_id);
       o_axi_araddr <= {burst_first, 5'd0};
       o_axi_arlen  <= 8'(burst_end[BEAT_W-1:0] - burst_first[BEAT_W-1:0]);
     end
@@ -139,34 +165,28 @@ module scp_lsu_rob
   // read data, never back-pressured since every burst owns its slot
   assign o_axi_rready = i_rst_n;
   assign r_beat = i_axi_rvalid && i_rst_n;
-  assign r_slot = slot_t'(i_axi_rid);
+  assign r_id = id_t'(i_axi_rid);
+  assign r_slot = id_slot_r[r_id];
+  assign r_done = r_beat && i_axi_rlast;
 
   // drain side
   assign head_slot = order_r[order_head_r];
   assign o_rd_ready = order_count_r != '0 && row_valid_r[{head_slot, i_rd_beat}];
   assign rd_pop = i_rd_en && i_rd_beat == slot_end_r[head_slot];
 
-  // kill
+  // kill, which removes the youngest slots of the drain order
   always_comb begin
-    order_keep = '0;
-    for (int i = 0; i < NSLOTS; i++) begin
-      if (CNT_W'(i) < order_count_r && !(i_kill.valid && tag_older(
-              i_kill.tag, slot_tag_r[order_r[slot_t'(order_head_r+slot_t'(i))]]
-          ))) begin
-        order_keep = order_keep + 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
+    order_killed = '0;
     for (int s = 0; s < NSLOTS; s++) begin
       slot_killed[s] = i_kill.valid && busy_r[s] && !orphan_r[s] &&
           tag_older(i_kill.tag, slot_tag_r[s]);
       slot_free[s] = (rd_pop && head_slot == slot_t'(s)) ||
-          ((orphan_r[s] || slot_killed[s]) && (complete_r[s] ||
-          (r_beat && r_slot == slot_t'(s) && i_axi_rlast)));
+          ((orphan_r[s] || slot_killed[s]) && (complete_r[s] || (r_done && r_slot == slot_t'(s))));
+      order_killed = order_killed + CNT_W'(slot_killed[s]);
     end
   end
+
+  assign order_keep = order_count_r - order_killed;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -174,6 +194,7 @@ module scp_lsu_rob
       orphan_r <= '0;
       complete_r <= '0;
       row_valid_r <= '0;
+      id_busy_r <= '0;
       order_head_r <= '0;
       order_count_r <= '0;
       for (int s = 0; s < NSLOTS; s++) begin
@@ -189,6 +210,7 @@ module scp_lsu_rob
         complete_r[free_slot] <= 1'b0;
         slot_next_r[free_slot] <= burst_first[BEAT_W-1:0];
         order_r[slot_t'(order_head_r+slot_t'(order_keep))] <= free_slot;
+        id_busy_r[free_id] <= 1'b1;
       end
 
       // fill
@@ -197,6 +219,7 @@ module scp_lsu_rob
         slot_next_r[r_slot] <= slot_next_r[r_slot] + 1'b1;
         if (i_axi_rlast) begin
           complete_r[r_slot] <= 1'b1;
+          id_busy_r[r_id] <= 1'b0;
         end
       end
 
@@ -221,6 +244,7 @@ module scp_lsu_rob
       slot_tag_r[free_slot]   <= i_ar_tag;
       slot_end_r[free_slot]   <= burst_end[BEAT_W-1:0];
       slot_chunk_r[free_slot] <= burst_first[GRAN_W-1:BEAT_W];
+      id_slot_r[free_id]      <= free_slot;
     end
   end
 
@@ -248,6 +272,15 @@ module scp_lsu_rob
   assign o_idle = busy_r == '0 && !arvalid_r;
 
 `ifndef SYNTHESIS
+  logic [CNT_W-1:0] order_live;
+
+  always_comb begin
+    order_live = '0;
+    for (int s = 0; s < NSLOTS; s++) begin
+      order_live = order_live + CNT_W'(busy_r[s] && !orphan_r[s]);
+    end
+  end
+
   ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
@@ -264,11 +297,11 @@ module scp_lsu_rob
 
   ar_id_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_axi_arvalid |-> busy_r[slot_t'(o_axi_arid)]);
+    o_axi_arvalid |-> id_busy_r[id_t'(o_axi_arid)] && busy_r[id_slot_r[id_t'(o_axi_arid)]]);
 
-  r_slot_owned :
+  r_id_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r_beat |-> busy_r[r_slot] && !complete_r[r_slot]);
+    r_beat |-> id_busy_r[r_id] && busy_r[r_slot] && !complete_r[r_slot]);
 
   r_last_at_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -277,6 +310,9 @@ module scp_lsu_rob
   drain_slot_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rd_en |-> o_rd_ready && busy_r[head_slot] && !orphan_r[head_slot]);
+
+  order_matches_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_count_r == order_live);
 
   order_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) order_count_r <= CNT_W'(NSLOTS));

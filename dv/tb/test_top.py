@@ -35,8 +35,6 @@ KNOWN_ISSUES = {
     "chain_random": "32 to 67 cycles at LMUL 8 with three groups in flight, as in alu_chain_timing_three_groups; 4 cycles "
     "for a load producer at LMUL 1 and 8 with an ALU instruction between (seed 0xc4a10001), where the older "
     "instruction still takes the ALU issue slot after the consumer has captured the load's first EG",
-    "load_stream_rate_target": "0.892 beats per cycle at LMUL 4 and 0.729 at LMUL 8 against one, because each load renames "
-    "its whole destination group and the 16 shadow slots cannot hold enough loads to cover 40 cycles",
 }
 
 # cases that stay expected failures while an instruction group they need is not built
