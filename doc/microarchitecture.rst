@@ -709,7 +709,7 @@ as in the permutation unit.
 Load-store unit
 ---------------
 
-``scp_lsu`` keeps up to eight dispatched loads and stores in an instruction table in program order.
+``scp_lsu`` keeps up to 16 dispatched loads and stores in an instruction table in program order.
 Five pointers walk the table: the address check, the read-address generator, the old-value fetch, the
 load drain and the store path. Each pointer passes over entries of the other kind, so loads and stores
 proceed independently of each other except where their byte ranges meet. Unit-stride, mask,
@@ -733,10 +733,13 @@ Address check
   faulting element.
 Reads
   ``scp_lsu_rob`` cuts the range of a checked load into INCR bursts at 256-byte boundaries, so no burst
-  is longer than eight beats or crosses 4 KB, and gives each burst a free slot of the 128-entry reorder
-  buffer. The slot number is the ARID, and beat b of the burst is stored in row (slot, address bits
-  [7:5]). R data is always accepted. A queue of slot numbers in program order lets the drain read the
-  rows in order, one beat per cycle, and frees each slot after its last row is read.
+  is longer than eight beats or crosses 4 KB. Each burst takes a free ARID, one of 16, and a free slot
+  of eight rows in the 256-row reorder buffer, which has 32 slots. A table maps each ID in use to its
+  slot, and beat b of the burst is stored in row (slot, address bits [7:5]). R data is always accepted.
+  The ID is free again once the last beat has arrived, but the slot is held until the drain has read
+  it. A burst that returns late therefore holds only its own slot, while the other IDs keep the memory
+  busy. A queue of slot numbers in program order lets the drain read the rows in order, one beat per
+  cycle, and frees each slot after its last row is read.
 Drain
   ``scp_lsu_drain`` walks the beat positions of a load and forms each destination EG from two
   consecutive beats rotated by the base address bits [4:0]. It merges the EG with the old destination
@@ -815,7 +818,7 @@ write of the last EG. An element load reports both when it has finished. A store
 has read its last data EG. Reports are picked oldest first, one of each kind per cycle.
 
 On a kill, younger entries leave the table in the same cycle. A burst of a killed load that is still
-outstanding keeps its slot, which is freed when the last beat arrives, so the ID is never reused while a
+outstanding keeps its ID and its slot until the last beat arrives, so the ID is never reused while a
 response for it can still come. The element engine stops at once for a killed access and takes the
 responses of its reads in flight before it lets go of the channels. The AR channel completes a
 handshake that is already offered. An entry whose instruction has responded ignores kills from then on.

@@ -111,7 +111,7 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - pass
    * - Unit-stride load stream against one beat per cycle
      - ``load_stream_rate_target`` (LMUL 4 and 8 at 40-cycle latency)
-     - fail, known issue
+     - pass
    * - Permutation instructions
      - ``perm_cover_e8``, ``perm_cover_e16``, ``perm_cover_e32`` (every instruction of ``scp_perm`` at
        every LMUL, masks, vstart where legal, both policies, vl = 0, slide amounts past VLMAX, gather
@@ -291,8 +291,8 @@ The figures below were measured by ``make test`` (the test named in the last col
      - ``rq_accuracy_onnx``
    * - Unit-stride load stream at 40-cycle memory latency
      - 1 beat per cycle
-     - 0.868 beats per cycle at LMUL 4, 0.668 at LMUL 8
-     - ``load_stream_rate``
+     - 1.000 beats per cycle at LMUL 4 and at LMUL 8
+     - ``load_stream_rate_target``
 
 The control units were synthesized alone (``make synth UNIT=...``) and timed at the slow corner
 (``make sta UNIT=...``) against the 2,500 ps clock. Ports are timed with 750 ps of external delay.
@@ -645,11 +645,11 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        ``vminu.vv v6,v24,v5``).
      - The consumer captures the load's first EG, but the older independent instruction still takes
        the ALU issue slot for its next two EGs.
-   * - The unit-stride load stream misses one beat per cycle at 40-cycle latency
-       (``load_stream_rate_target``: 0.880 beats per cycle at LMUL 4, while LMUL 8 meets it).
-     - The reorder buffer frees its slots in program order, and the memory model returns bursts of
-       different IDs out of order, so a late burst holds every slot behind it and the eight-entry load
-       table fills. A 16-entry table would exceed the 4,096-bit limit on inferred memories.
+   * - A unit-stride load stream longer than the reorder buffer can fall below one beat per cycle on a
+       memory that reorders bursts. The streams of ``load_stream_rate_target`` (256 beats) fit in the
+       buffer and do not show it.
+     - A memory may hold back one burst for any time. Once the bursts behind it fill the 32 reorder
+       slots, no read address is sent until it returns.
    * - Strided, indexed and segment accesses move at most 16 elements in flight, one read ID each,
        which is about 0.4 elements per cycle at 40-cycle latency, not one.
      - Each element is a single narrow transfer with its own ID.

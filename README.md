@@ -29,7 +29,7 @@ instruction, in program order. Memory is reached through one 256-bit AXI4 master
 | scp_rq | scp.vrq in three stages (four 17x17 partial products, compound rounding add, shift, zero point, saturation and narrowing) with the saturation trap (cause 24) |
 | scp_perm | reductions, slides, vrgather, vrgatherei16, vcompress, vmv.s.x |
 | scp_mask | mask logic, vcpop, vfirst, vmsbf, vmsif, vmsof, viota, vid, and the element policy shared by every unit |
-| scp_lsu | unit-stride, mask, whole-register, fault-only-first, strided, indexed and segment loads and stores, eight region checks with precise faults, 16 read bursts in a 128-beat reorder buffer, 8 writes outstanding, imprecise bus-error interrupt |
+| scp_lsu | unit-stride, mask, whole-register, fault-only-first, strided, indexed and segment loads and stores, eight region checks with precise faults, 16 read bursts outstanding into a 256-beat reorder buffer, 8 writes outstanding, imprecise bus-error interrupt |
 
 ## Documents
 
@@ -78,7 +78,7 @@ The targets are the customer's; misses are in the known-issues list of doc/verif
 | clear-or-trap response after the instruction's last EG | 12 cycles | at most 4 cycles in every top-level test |
 | first handler instruction accepted after a trap response | 8 cycles | 2 cycles (every trap test) |
 | fused requantize within one LSB of onnxruntime's QLinearMatMul | 99.9% of outputs | 100% of 1,024 outputs, 1,023 exact (`rq_accuracy_onnx`) |
-| unit-stride load stream at 40-cycle memory latency | 1 beat per cycle | 0.880 beats per cycle at LMUL 4; LMUL 8 meets it (`load_stream_rate_target`) |
+| unit-stride load stream at 40-cycle memory latency | 1 beat per cycle | 1.000 beats per cycle at LMUL 4 and at LMUL 8 (`load_stream_rate_target`) |
 
 Each unit was synthesized alone with `make synth UNIT=scp_<unit>` and timed at the slow corner
 against the 2,500 ps clock with `make sta UNIT=scp_<unit>`, with 750 ps of external delay on its ports.
