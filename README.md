@@ -94,7 +94,7 @@ has not been run.
 | scp_perm | about 112,900 | +610 ps |
 | scp_seq | 86,091 | +1,002 ps |
 | scp_mask | 45,020 | +0.25 ps |
-| scp_lsu | 31,844 | -15.5 ps |
+| scp_lsu | 202,713 | -51.5 ps |
 | scp_shadow | 21,961 | +399 ps |
 | scp_issue | 10,419 | +94 ps |
 
