@@ -291,8 +291,9 @@ The figures below were measured by ``make test`` (the test named in the last col
      - ``rq_accuracy_onnx``
    * - Unit-stride load stream at 40-cycle memory latency
      - 1 beat per cycle
-     - 1.000 beats per cycle at LMUL 4 and at LMUL 8
-     - ``load_stream_rate_target``
+     - 1.000 beats per cycle at LMUL 4 and at LMUL 8 (``load_stream_rate_target``), 0.831 at both
+       with another memory seed (``load_stream_rate``)
+     - ``load_stream_rate_target``, ``load_stream_rate``
 
 The control units were synthesized alone (``make synth UNIT=...``) and timed at the slow corner
 (``make sta UNIT=...``) against the 2,500 ps clock. Ports are timed with 750 ps of external delay.
@@ -645,11 +646,15 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        ``vminu.vv v6,v24,v5``).
      - The consumer captures the load's first EG, but the older independent instruction still takes
        the ALU issue slot for its next two EGs.
-   * - A unit-stride load stream longer than the reorder buffer can fall below one beat per cycle on a
-       memory that reorders bursts. The streams of ``load_stream_rate_target`` (256 beats) fit in the
-       buffer and do not show it.
-     - A memory may hold back one burst for any time. Once the bursts behind it fill the 32 reorder
-       slots, no read address is sent until it returns.
+   * - The unit-stride load stream misses one beat per cycle when the memory holds back a burst of an
+       early load: 0.831 beats per cycle at LMUL 4 and at LMUL 8 in ``load_stream_rate``, while
+       ``load_stream_rate_target`` meets it with another memory seed.
+     - In the LMUL 8 gap, no load is dispatched to the LSU while 6 of its 16 table entries and 24 of its 32
+       reorder slots are in use and the load at the head waits for its late burst. The likely cause is
+       the shadow pool: in these streams an LMUL 4 load gets its slots only after the load 12 places
+       ahead of it has written its registers (6 places at LMUL 8), so a late burst of that load holds
+       back the loads that would keep the read channel busy. A stream longer than the 32 reorder
+       slots can also stall in the LSU itself, because a burst may be held back for any time.
    * - Strided, indexed and segment accesses move at most 16 elements in flight, one read ID each,
        which is about 0.4 elements per cycle at 40-cycle latency, not one.
      - Each element is a single narrow transfer with its own ID.
