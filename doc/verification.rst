@@ -649,12 +649,12 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
    * - The unit-stride load stream misses one beat per cycle when the memory holds back a burst of an
        early load: 0.831 beats per cycle at LMUL 4 and at LMUL 8 in ``load_stream_rate``, while
        ``load_stream_rate_target`` meets it with another memory seed.
-     - In the LMUL 8 gap, no load is dispatched to the LSU while 6 of its 16 table entries and 24 of its 32
-       reorder slots are in use and the load at the head waits for its late burst. The likely cause is
-       the shadow pool: in these streams an LMUL 4 load gets its slots only after the load 12 places
-       ahead of it has written its registers (6 places at LMUL 8), so a late burst of that load holds
-       back the loads that would keep the read channel busy. A stream longer than the 32 reorder
-       slots can also stall in the LSU itself, because a burst may be held back for any time.
+     - The shadow pool runs empty. In the LMUL 8 gap the next load waits for rename while 6 of the 16
+       table entries and 24 of the 32 reorder slots are in use. In these streams an LMUL 4 load finds
+       free registers only once the load 12 places ahead of it has finished writing (6 places at
+       LMUL 8), so a late burst of that load holds back the loads that would keep the read channel
+       busy. A stream longer than the 32 reorder slots can also stall in the LSU itself,
+       because a burst may be held back for any time.
    * - Strided, indexed and segment accesses move at most 16 elements in flight, one read ID each,
        which is about 0.4 elements per cycle at 40-cycle latency, not one.
      - Each element is a single narrow transfer with its own ID.
