@@ -125,7 +125,7 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - fail, known issue
    * - Unit-stride load stream against one beat per cycle
      - ``load_stream_rate_target`` (LMUL 4 and 8 at 40-cycle latency)
-     - fail, known issue
+     - pass
    * - Permutation instructions
      - ``perm_cover_e8``, ``perm_cover_e16``, ``perm_cover_e32`` (every instruction of ``scp_perm`` at
        every LMUL, masks, vstart where legal, both policies, vl = 0, slide amounts past VLMAX, gather
@@ -314,8 +314,9 @@ The figures below were measured by ``make test`` (the test named in the last col
      - ``rq_accuracy_onnx``
    * - Unit-stride load stream at 40-cycle memory latency
      - 1 beat per cycle
-     - 0.868 beats per cycle at LMUL 4, 0.668 at LMUL 8
-     - ``load_stream_rate``
+     - 1.000 beats per cycle at LMUL 4 and at LMUL 8 (``load_stream_rate_target``), 0.831 at both
+       with another memory seed (``load_stream_rate``)
+     - ``load_stream_rate_target``, ``load_stream_rate``
    * - Strided and indexed loads at memory latency 0 (16 reads outstanding)
      - 1 element per cycle
      - 0.877 (strided) and 0.548 (indexed) elements per cycle, and 0.352 and 0.283 at latency 40
@@ -698,11 +699,15 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        ``vminu.vv v6,v24,v5``).
      - The consumer captures the load's first EG, but the older independent instruction still takes
        the ALU issue slot for its next two EGs.
-   * - The unit-stride load stream misses one beat per cycle at 40-cycle latency
-       (``load_stream_rate_target``: 0.880 beats per cycle at LMUL 4, while LMUL 8 meets it).
-     - The reorder buffer frees its slots in program order, and the memory model returns bursts of
-       different IDs out of order, so a late burst holds every slot behind it and the eight-entry load
-       table fills. A 16-entry table would exceed the 4,096-bit limit on inferred memories.
+   * - The unit-stride load stream misses one beat per cycle when the memory holds back a burst of an
+       early load: 0.831 beats per cycle at LMUL 4 and at LMUL 8 in ``load_stream_rate``, while
+       ``load_stream_rate_target`` meets it with another memory seed.
+     - The shadow pool runs empty. In the LMUL 8 gap the next load waits for rename while 6 of the 16
+       table entries and 24 of the 32 reorder slots are in use. In these streams an LMUL 4 load finds
+       free registers only once the load 12 places ahead of it has finished writing (6 places at
+       LMUL 8), so a late burst of that load holds back the loads that would keep the read channel
+       busy. A stream longer than the 32 reorder slots can also stall in the LSU itself,
+       because a burst may be held back for any time.
    * - Strided and indexed loads miss one element per cycle at latency 0 (``lsu_element_rate``: 0.877
        elements per cycle for three strided ``vlse32.v`` loads at LMUL 8 and vl 256, 0.548 for three
        indexed loads). Strided loads pause for 2 cycles after every 16 R beats and 27 cycles between
@@ -737,11 +742,11 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - The divide step stays at the head of its ALU slot while it divides, so the divider keeps no copy
        of the old value and v0.
    * - Timing at 400 MHz is closed unit by unit but not for the whole block, and ``make pnr`` has not
-       been run. ``scp_lsu`` alone misses by 15.5 ps (``make synth UNIT=scp_lsu``, then
-       ``make sta UNIT=scp_lsu``), after four attempts, and ``scp_mask`` meets it by 0.25 ps.
-     - The ``scp_lsu`` paths are the strided range multiply, whose operands come through the table
-       read, and the empty flag of the stepped check. Registering the multiply operands when the
-       checker leaves idle is the next fix. The whole block was last timed with the old ALU
+       been run. ``scp_lsu`` alone misses by 51.5 ps (``make synth UNIT=scp_lsu``, then
+       ``make sta UNIT=scp_lsu``), and ``scp_mask`` meets it by 0.25 ps.
+     - Every failing ``scp_lsu`` path runs inside the element engine, from one of its register-read
+       queues through the region compare into the hit address register. The address check meets by
+       62.7 ps and the table pointers by 51.8 ps. The whole block was last timed with the old ALU
        (-1,665 ps).
    * - ``scp_alu`` (248,912 cells), ``scp_mac`` (148,165), ``scp_rq`` (129,784), ``scp_perm`` (about
        112,900), ``scp_seq`` (86,091) and ``scp_mask`` (45,020) are each above 40,000 cells.

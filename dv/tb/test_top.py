@@ -43,8 +43,6 @@ KNOWN_ISSUES = {
     "with tval 0 at element 4 is due",
     "lsu_element_rate": "0.877 elements per cycle for strided and 0.548 for indexed loads at latency 0 against one, with "
     "a 2-cycle pause after every 16 R beats and 27 (strided) or 290 (indexed) idle cycles between loads",
-    "load_stream_rate_target": "0.892 beats per cycle at LMUL 4 and 0.729 at LMUL 8 against one, because each load renames "
-    "its whole destination group and the 16 shadow slots cannot hold enough loads to cover 40 cycles",
 }
 
 # cases that stay expected failures while an instruction group they need is not built
