@@ -88,6 +88,7 @@ module scp_lsu
     preg_t                          pv0;
     logic [AXI_ADDR_W-1:0]          lo;
     logic [AXI_ADDR_W-1:0]          last;
+    logic                           lo_wrap;
     logic                           wrap;
     logic                           fault;
     logic                           trap;
@@ -322,12 +323,15 @@ module scp_lsu
       .i_pv0        (chk_view.e.pv0),
       .i_lo         (chk_view.e.lo),
       .i_last       (chk_view.e.last),
+      .i_lo_wrap    (chk_view.e.lo_wrap),
       .i_wrap       (chk_view.e.wrap),
       .i_aligned    (chk_view.e.aligned),
       .i_elem       (chk_view.e.elem),
       .i_indexed    (chk_view.e.indexed),
       .i_stride     (chk_view.e.stride),
       .i_seg_bytes  (({3'b000, chk_view.e.nf} + 6'd1) << chk_view.e.wshift),
+      .i_ishift     (chk_view.e.ishift),
+      .i_pvs2       (chk_view.e.pvs2),
       .i_regions    (i_regions),
       .i_kill       (i_kill),
       .o_advance    (chk_advance),
@@ -991,6 +995,7 @@ module scp_lsu
   entry_t disp_entry;
   logic disp_take;
   idx_t disp_idx;
+  logic [AXI_ADDR_W:0] disp_lo;
   logic [AXI_ADDR_W:0] disp_end;
   logic signed [3:0] disp_emul;
   logic [AXI_ADDR_W-1:0] disp_field_bytes;
@@ -1021,8 +1026,10 @@ module scp_lsu
     disp_entry.pvd = i_disp_uop.pvd;
     disp_entry.pvd_old = i_disp_uop.pvd_old;
     disp_entry.pv0 = i_disp_uop.pv0;
-    disp_entry.lo = i_disp_uop.u.scalar +
-        AXI_ADDR_W'(BYTE_W'(i_disp_uop.u.vstart) << disp_entry.wshift);
+    disp_lo = {1'b0, i_disp_uop.u.scalar} +
+        (AXI_ADDR_W + 1)'(BYTE_W'(i_disp_uop.u.vstart) << disp_entry.wshift);
+    disp_entry.lo = disp_lo[AXI_ADDR_W-1:0];
+    disp_entry.lo_wrap = disp_lo[AXI_ADDR_W];
     disp_end = {1'b0, i_disp_uop.u.scalar} +
         (AXI_ADDR_W + 1)'(BYTE_W'(i_disp_uop.u.evl) << disp_entry.wshift) - 1'b1;
     disp_entry.last = disp_end[AXI_ADDR_W-1:0];

@@ -92,6 +92,8 @@ module scp_lsu_elem
   localparam int unsigned GQ_DEPTH = 4;
   localparam int unsigned GQ_W = $clog2(GQ_DEPTH);
   localparam int unsigned V0_EGS = EG_PER_REG;
+  localparam int unsigned PROD_W = AXI_ADDR_W + VL_W;
+  localparam int unsigned SUM_W = PROD_W + 1;
 
   typedef enum logic [2:0] {
     EL_IDLE,
@@ -106,12 +108,12 @@ module scp_lsu_elem
 
   // one element, or one eg with no element, on its way to the address stage
   typedef struct packed {
-    logic [VL_W-1:0]       elem;
-    logic [2:0]            field;
-    logic [GEG_W-1:0]      geg;
-    logic                  active;
-    logic                  eg_last;
-    logic [AXI_ADDR_W-1:0] product;
+    logic [VL_W-1:0]   elem;
+    logic [2:0]        field;
+    logic [GEG_W-1:0]  geg;
+    logic              active;
+    logic              eg_last;
+    logic [PROD_W-1:0] product;
   } desc_t;
 
   // one read on the bus
@@ -354,7 +356,7 @@ module scp_lsu_elem
       w_desc.active = w_active;
       w_desc.eg_last = 1'b0;
     end
-    w_desc.product = AXI_ADDR_W'(w_desc.elem) * i_stride;
+    w_desc.product = PROD_W'($signed({1'b0, w_desc.elem}) * $signed(i_stride));
   end
 
   assign w_need_idx = w_emit && w_desc.active && i_indexed;
@@ -481,7 +483,10 @@ module scp_lsu_elem
   logic d_inputs;
   eg_data_t idx_eg;
   logic [AXI_ADDR_W-1:0] index_value;
+  logic [SUM_W-1:0] d_offset;
+  logic [SUM_W-1:0] d_sum;
   logic [AXI_ADDR_W-1:0] d_addr;
+  logic d_outside;
   logic d_misaligned;
   logic d_inside;
   logic d_fault;
@@ -505,8 +510,11 @@ module scp_lsu_elem
     endcase
   end
 
-  assign d_addr = i_base + (i_indexed ? index_value : d.product) +
-      (AXI_ADDR_W'(d.field) << i_dshift);
+  // the sum is kept wide, so an address below 0 or past 2^32 is seen and faults
+  assign d_offset = i_indexed ? SUM_W'(index_value) : SUM_W'($signed(d.product));
+  assign d_sum = SUM_W'(i_base) + d_offset + (SUM_W'(d.field) << i_dshift);
+  assign d_addr = d_sum[AXI_ADDR_W-1:0];
+  assign d_outside = d_sum[SUM_W-1:AXI_ADDR_W] != '0;
   assign d_misaligned = (d_addr & (elem_bytes - 1'b1)) != '0;
   assign d_pos = 5'(d.elem << i_dshift);
 
@@ -518,7 +526,7 @@ module scp_lsu_elem
       .o_inside (d_inside)
   );
 
-  assign d_fault = d_misaligned || !d_inside;
+  assign d_fault = d_misaligned || d_outside || !d_inside;
 
   // bus-side space
   logic ar_valid_r;
