@@ -726,8 +726,9 @@ Address check
   instruction is clear, and the ``st`` report leaves at most 3 cycles after dispatch. Otherwise the
   checker steps from vstart one granule per cycle. A step covers the elements up to the end of the
   current 32-byte granule and never crosses a 256-element group of v0, so it holds at most 32 elements.
-  The checker stops at the first active element that is misaligned or lies in a granule that no
-  region permits. For a masked access it reads the v0 EG it needs through the
+  The checker stops at the first active element that is misaligned, lies at or past 2^32, or lies in
+  a granule that no region permits. The stepped address carries a 33rd bit for this, taken from the
+  dispatch sum of base and vstart. For a masked access it reads the v0 EG it needs through the
   load mask port, and only once that EG is written, because v0 may come from a load that is still
   draining through the same queue. A fault shortens the access to the beats below the one that holds the
   faulting element.
@@ -769,11 +770,25 @@ Element accesses
 
 The bounding range of a strided or unit-stride segment access runs from the lower to the higher of
 base + vstart x stride and base + (evl - 1) x stride, plus the segment size less one. The address check
-computes it in three registered steps (two 11 x 32 multiplies, the four adds, then the region compare),
-so the ``st`` report of such an access leaves 5 cycles after dispatch when the checker is free. The
-check clears the access only when this range lies inside one permitting region, does not wrap, and
-base and stride are both multiples of the element size. Every other element access, and every indexed access,
-is checked element by element by the engine and reports its ``st`` from there.
+copies its operands out of the table as it leaves idle and computes the range in three registered steps
+(two 11 x 32 multiplies, the four adds, then the region compare), so the ``st`` report of such an access
+leaves 5 cycles after dispatch when the checker is free. The check clears the access only when this
+range lies inside one permitting region and between 0 and 2^32 - 1, and base and stride are both
+multiples of the element size.
+
+An indexed access is checked one index EG per cycle. The checker reads the index EGs that hold body
+elements (vstart to evl) through the load mask port, each once it is written, and reduces the body
+indices of each EG to their minimum and maximum. The first cycle reduces each 32-bit slot at the index
+width, the next two each halve the eight slots, and the fourth forms base + minimum and base + maximum +
+segment size - 1 for the two candidates left and keeps the wider range. The fifth compares that range
+with the regions. The access is
+cleared only when every EG range lies inside one permitting region and below 2^32, and base and every
+body index are multiples of the element size. The mask is not read for this check, so inactive body
+elements take part in it. An EG holds at most 32 indices, so an access of n index EGs reports its
+``st`` about n + 9 cycles after the checker takes it.
+
+Every other element access is checked element by element by the engine and reports its ``st`` from
+there.
 
 The engine runs an element access only at the head of the table, from a copy of the entry taken one
 cycle before it starts, once the unit-stride paths it shares have drained: the reorder buffer, the drain and the old-value queue for a load, the store path for a
@@ -798,8 +813,9 @@ An access goes through up to three phases:
 
 The element address is base + i x stride + f x EEW/8 for element i and field f, with the stride of a
 unit-stride segment access being the segment size, or base + index[i] + f x EEW/8 for an indexed access
-(the index zero-extended from its EEW). It wraps modulo 2^32, and the wrapped address is checked like
-any other. A descriptor queue of four entries separates the element walk, which requests the index and
+(the index zero-extended from its EEW). The engine forms it 44 bits wide from a signed product, so an
+element below 0 or at or past 2^32 is found and faults. Misalignment is tested on the low bits, which
+are the same modulo 2^32, and takes precedence. A descriptor queue of four entries separates the element walk, which requests the index and
 data EGs, from the address stage, which waits for them. Each read in flight takes the next of 16 ARIDs in
 turn, and its data is parked under its ID, so responses can return in any order and are taken into the
 EG in issue order. The engine holds at most 16 reads and 8 writes outstanding.

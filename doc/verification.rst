@@ -108,6 +108,10 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        outstanding, then a strided load in the second cycle after reset, behind the ``vsetivli`` that the
        reset vtype needs), ``lsu_reads_outstanding``, ``random_stream_memory_forms``
      - pass
+   * - Element rate
+     - ``lsu_element_rate`` (read transfers per cycle of a 256-element strided, indexed and unit-stride
+       segment load, checked against one element per cycle at latency 0 and logged at 40)
+     - pass
    * - Unit-stride load stream against one beat per cycle
      - ``load_stream_rate_target`` (LMUL 4 and 8 at 40-cycle latency)
      - fail, known issue
@@ -649,12 +653,16 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - The reorder buffer frees its slots in program order, and the memory model returns bursts of
        different IDs out of order, so a late burst holds every slot behind it and the eight-entry load
        table fills. A 16-entry table would exceed the 4,096-bit limit on inferred memories.
-   * - Strided, indexed and segment accesses move at most 16 elements in flight, one read ID each,
-       which is about 0.4 elements per cycle at 40-cycle latency, not one.
-     - Each element is a single narrow transfer with its own ID.
-   * - Indexed accesses are always checked element by element, and strided accesses that fail the
-       one-step range check respond only once they reach the head of the load-store table.
-     - The per-EG minimum and maximum check of indexed addresses is not built.
+   * - Strided, indexed and segment loads move one element per cycle at latency 0 but 0.370 at
+       40-cycle latency (``lsu_element_rate``).
+     - Each element is a single narrow transfer with its own read ID, and 16 IDs cover about 43 cycles
+       of round trip.
+   * - Strided accesses that fail the bounding-range check and indexed accesses that fail the range
+       check of an index EG respond only once they reach the head of the load-store table.
+     - The element check runs in the element engine, which takes one access at a time from the head.
+   * - The range check of a masked indexed access includes its inactive body elements, so an inactive
+       index outside every region sends the access to the element check.
+     - The check reads no v0 EG, to keep one register read per index EG.
    * - ``vcompress.vm`` takes the source EGs plus the destination EGs the packed elements did not fill,
        plus about four cycles, near two cycles per EG for a sparse selection, against one EG per cycle.
      - The tail EGs are only known after the sweep over the source.

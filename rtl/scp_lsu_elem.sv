@@ -595,6 +595,7 @@ module scp_lsu_elem
   rtrack_t rt_r[RT_DEPTH];
   logic [RT_W-1:0] rt_head_r;
   logic r_take;
+  logic next_reads;
   logic [4:0] r_lane;
   logic [4:0] r_pos;
 
@@ -738,7 +739,11 @@ module scp_lsu_elem
   assign o_axi_rready = i_rst_n;
   assign r_arrive = i_axi_rvalid;
   assign r_id = i_axi_rid;
-  assign r_take = rt_count_r != '0 && rgot_r[rt_head_r] && (!eg_complete || state_r == EL_ABORT);
+  // The first response of the next eg is taken in the cycle the complete one is written out,
+  // unless an eg with no reads is queued in between.
+  assign next_reads = gq_count_r == (GQ_W + 1)'(1) || gq_r[GQ_W'(gq_head_r+1'b1)].count != '0;
+  assign r_take = rt_count_r != '0 && rgot_r[rt_head_r] &&
+      (!eg_complete || (gq_pop && next_reads) || state_r == EL_ABORT);
   assign r_lane = rt_r[r_id].lane;
   assign r_pos = rt_r[rt_head_r].pos;
   assign r_head_elem = rbuf_r[rt_head_r];
@@ -775,7 +780,7 @@ module scp_lsu_elem
       end
       rt_count_r <= rt_count_r + (RT_W + 1)'(d_ar) - (RT_W + 1)'(r_take);
       if (gq_pop) begin
-        resp_count_r <= '0;
+        resp_count_r <= 6'(r_take);
       end else if (r_take) begin
         resp_count_r <= resp_count_r + 1'b1;
       end
