@@ -102,16 +102,25 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        strides of 0, negative and not a multiple of the element size, indices made by an ALU instruction
        just ahead, unordered stores to distinct addresses, nf 2 to 8 in unit-stride, strided, indexed and
        fault-only-first form, masks, vstart, both policies, with backpressure and reordered responses),
-       ``lsu_fault_forms`` (faults at the first and last element, inside a segment, misaligned base,
-       stride and index, fault-only-first segment loads, each resumed from vstart), ``lsu_legality`` (register-overlap, EMUL, field-count and
-       alignment rules), ``lsu_bus_error_strided``, ``lsu_reset_strided`` (reset with indexed traffic
-       outstanding, then a strided load in the second cycle after reset, behind the ``vsetivli`` that the
-       reset vtype needs), ``lsu_reads_outstanding``, ``random_stream_memory_forms``
+       ``lsu_fault_forms`` (faults at the first and last element of strided, indexed and segment loads and
+       stores, inside a segment, misaligned base, stride and index, fault-only-first segment loads, each
+       resumed from vstart), ``lsu_address_range_load``, ``lsu_address_range_store`` (elements below 0 or
+       past 2^32 from unit-stride, whole-register and mask ends, positive, far and most negative strides,
+       large and zero-extended indices and segment fields, at the first, a middle and the last element,
+       masked off where they must not fault, and misalignment found first on the address modulo 2^32, with
+       no AR or AW burst at the wrapped address of a faulting element. Element 0 of a unit-stride or
+       single-field strided access is always in range, so the first-element cases are indexed and segment
+       accesses), ``lsu_legality`` (register-overlap, EMUL, field-count and alignment rules),
+       ``lsu_bus_error_strided``, ``lsu_reset_strided`` (reset with indexed traffic outstanding, then a
+       strided load in the second cycle after reset, behind the ``vsetivli`` that the reset vtype needs),
+       ``lsu_reset_indexed``, ``lsu_reset_segment`` (the same with strided or segment traffic and an
+       indexed or segment load right after reset), ``lsu_reads_outstanding``,
+       ``random_stream_memory_forms``, ``random_stream_memory_forms_full`` (adds strided and indexed
+       segments, fault-only-first loads, index widths other than SEW and unordered indexed stores)
      - pass
-   * - Element rate
-     - ``lsu_element_rate`` (read transfers per cycle of a 256-element strided, indexed and unit-stride
-       segment load, checked against one element per cycle at latency 0 and logged at 40)
-     - pass
+   * - Strided and indexed element rate
+     - ``lsu_element_rate`` (three loads of 256 elements at LMUL 8, at memory latency 0 and 40)
+     - fail, known issue
    * - Unit-stride load stream against one beat per cycle
      - ``load_stream_rate_target`` (LMUL 4 and 8 at 40-cycle latency)
      - fail, known issue
@@ -296,6 +305,11 @@ The figures below were measured by ``make test`` (the test named in the last col
      - 1 beat per cycle
      - 0.868 beats per cycle at LMUL 4, 0.668 at LMUL 8
      - ``load_stream_rate``
+   * - Strided and indexed loads at memory latency 0 (16 reads outstanding)
+     - 1 element per cycle
+     - 0.965 (strided) and 0.960 (indexed) elements per cycle over three loads, 1.0 within each load, and
+       0.352 and 0.351 at latency 40
+     - ``lsu_element_rate``
 
 The control units were synthesized alone (``make synth UNIT=...``) and timed at the slow corner
 (``make sta UNIT=...``) against the 2,500 ps clock. Ports are timed with 750 ps of external delay.
@@ -653,8 +667,13 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - The reorder buffer frees its slots in program order, and the memory model returns bursts of
        different IDs out of order, so a late burst holds every slot behind it and the eight-entry load
        table fills. A 16-entry table would exceed the 4,096-bit limit on inferred memories.
-   * - Strided, indexed and segment loads move one element per cycle at latency 0 but 0.370 at
-       40-cycle latency (``lsu_element_rate``).
+   * - Three back-to-back strided or indexed loads of 256 elements miss one element per cycle at
+       latency 0 (``lsu_element_rate``: 0.965 strided, 0.960 indexed). Each load moves one element per
+       cycle, with 15 (strided) or 17 (indexed) idle cycles between loads.
+     - The element engine runs one access at a time. The next one starts from the table head after
+       the last EG of the one before is written and that entry has retired.
+   * - Strided and indexed loads reach 0.352 and 0.351 elements per cycle at 40-cycle latency
+       (``lsu_element_rate``).
      - Each element is a single narrow transfer with its own read ID, and 16 IDs cover about 43 cycles
        of round trip.
    * - Strided accesses that fail the bounding-range check and indexed accesses that fail the range

@@ -554,12 +554,18 @@ module scp_lsu_check
       mask_r <= i_fetch_data;
     end
     if (o_advance) begin
-      o_res_idx <= i_idx;
+      o_res_idx   <= i_idx;
       o_res_fault <= finish_fault;
-      o_res_trap <= finish_fault && (!i_ff || fault_elem == '0);
-      o_res_cut <= finish_fault ? fault_elem : i_evl;
-      o_res_last <= finish_fault ? {addr_r[AXI_ADDR_W-1:5], 5'd0} - 1'b1 : i_last;
-      o_res_empty <= empty || (finish_fault && first_granule_r);
+      o_res_trap  <= finish_fault && (!i_ff || fault_elem == '0);
+      o_res_cut   <= finish_fault ? fault_elem : i_evl;
+      // Beats at or past 2^32 are never read or written, even for inactive elements, because the
+      // burst would wrap to address 0.
+      if (finish_fault) begin
+        o_res_last <= {addr_r[AXI_ADDR_W-1:5], 5'd0} - 1'b1;
+      end else begin
+        o_res_last <= i_wrap ? '1 : i_last;
+      end
+      o_res_empty <= empty || (finish_fault ? first_granule_r : i_lo_wrap);
       o_res_defer <= finish_defer;
       o_st_tag <= i_tag;
       o_st_trap <= finish_fault && (!i_ff || fault_elem == '0);

@@ -35,6 +35,8 @@ KNOWN_ISSUES = {
     "chain_random": "32 to 67 cycles at LMUL 8 with three groups in flight, as in alu_chain_timing_three_groups; 4 cycles "
     "for a load producer at LMUL 1 and 8 with an ALU instruction between (seed 0xc4a10001), where the older "
     "instruction still takes the ALU issue slot after the consumer has captured the load's first EG",
+    "lsu_element_rate": "0.965 elements per cycle for strided and 0.960 for indexed loads at latency 0 against one, because "
+    "the element engine takes the next access only after the last EG of the one before is written, 15 and 17 idle cycles",
     "load_stream_rate_target": "0.892 beats per cycle at LMUL 4 and 0.729 at LMUL 8 against one, because each load renames "
     "its whole destination group and the 16 shadow slots cannot hold enough loads to cover 40 cycles",
 }
@@ -45,11 +47,17 @@ NEEDS_GROUPS = {
     "lsu_indexed": ("indexed",),
     "lsu_segment": ("segment",),
     "lsu_fault_forms": ("strided", "indexed", "segment"),
+    "lsu_address_range_load": ("strided", "indexed", "segment"),
+    "lsu_address_range_store": ("strided", "indexed", "segment"),
     "lsu_legality": ("strided", "indexed", "segment"),
     "lsu_bus_error_strided": ("strided",),
     "lsu_reset_strided": ("strided", "indexed", "segment"),
+    "lsu_reset_indexed": ("strided", "indexed", "segment"),
+    "lsu_reset_segment": ("strided", "indexed", "segment"),
     "lsu_reads_outstanding": ("strided",),
+    "lsu_element_rate": ("strided", "indexed"),
     "random_stream_memory_forms": ("strided", "indexed", "segment"),
+    "random_stream_memory_forms_full": ("strided", "indexed", "segment"),
     "perm_cover_e8": ("perm",),
     "perm_cover_e16": ("perm",),
     "perm_cover_e32": ("perm",),
