@@ -704,12 +704,9 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        removed. The old destination was given out only after its last read in every run, so the
        pointer had not passed the reused tag at the kill. A testbench view of the pointer is needed.
    * - Timing at 400 MHz is closed unit by unit but not for the whole block, and ``make pnr`` has not
-       been run. ``scp_lsu`` alone misses by 15.5 ps (``make synth UNIT=scp_lsu``, then
-       ``make sta UNIT=scp_lsu``), after four attempts, and ``scp_mask`` meets it by 0.25 ps.
-     - The ``scp_lsu`` paths are the strided range multiply, whose operands come through the table
-       read, and the empty flag of the stepped check. Registering the multiply operands when the
-       checker leaves idle is the next fix. The whole block was last timed with the old ALU
-       (-1,665 ps).
+       been run. ``scp_mask`` meets it by 0.25 ps, and ``scp_lsu`` by 108 ps (``make synth
+       UNIT=scp_lsu``, then ``make sta UNIT=scp_lsu``, worst endpoint the check pointer ``chk_r``).
+     - The whole block was last timed with the old ALU (-1,665 ps).
    * - ``scp_alu`` (248,912 cells), ``scp_mac`` (148,165), ``scp_rq`` (129,784), ``scp_perm`` (about
        112,900), ``scp_seq`` (86,091) and ``scp_mask`` (45,020) are each above 40,000 cells.
      - Layout must go unit by unit at reduced size. In the ALU every operand-queue entry can capture
