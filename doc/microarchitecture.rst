@@ -728,10 +728,11 @@ Address check
   current 32-byte granule and never crosses a 256-element group of v0, so it holds at most 32 elements.
   The checker stops at the first active element that is misaligned, lies at or past 2^32, or lies in
   a granule that no region permits. The stepped address carries a 33rd bit for this, taken from the
-  dispatch sum of base and vstart. For a masked access it reads the v0 EG it needs through the
-  load mask port, and only once that EG is written, because v0 may come from a load that is still
-  draining through the same queue. A fault shortens the access to the beats below the one that holds the
-  faulting element.
+  dispatch sum of base and vstart. For a masked access it reads the v0 EG it needs through the load
+  mask port, and only once that EG is written, because v0 may come from a load that is still draining
+  through the same queue. A fault shortens the access to the beats below the one that holds the
+  faulting element. No beat at or past 2^32 is read or written, even for inactive elements, so a range
+  that runs past 2^32 ends at 0xFFFFFFFF and one that starts there is empty.
 Reads
   ``scp_lsu_rob`` cuts the range of a checked load into INCR bursts at 256-byte boundaries, so no burst
   is longer than eight beats or crosses 4 KB, and gives each burst a free slot of the 128-entry reorder

@@ -350,7 +350,16 @@ module scp_lsu_check
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == CHK_IDLE) begin
+    if (!i_rst_n) begin
+      req_geg_r <= '0;
+      rsp_geg_r <= '0;
+      first_geg_r <= '0;
+      last_geg_r <= '0;
+      req_done_r <= 1'b0;
+      rsp_done_r <= 1'b0;
+      index_bad_r <= 1'b0;
+      index_misaligned_r <= 1'b0;
+    end else if (state_r == CHK_IDLE) begin
       req_geg_r <= GEG_W'((BYTE_W'(i_vstart) << i_ishift) >> 5);
       rsp_geg_r <= GEG_W'((BYTE_W'(i_vstart) << i_ishift) >> 5);
       first_geg_r <= GEG_W'((BYTE_W'(i_vstart) << i_ishift) >> 5);
