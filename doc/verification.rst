@@ -119,7 +119,7 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        indexed or segment load right after reset), ``lsu_reads_outstanding``,
        ``random_stream_memory_forms``, ``random_stream_memory_forms_full`` (adds strided and indexed
        segments, fault-only-first loads, index widths other than SEW and unordered indexed stores)
-     - pass, except the address-range cases (known issue)
+     - pass
    * - Strided and indexed element rate
      - ``lsu_element_rate`` (three loads of 256 elements at LMUL 8, at memory latency 0 and 40)
      - fail, known issue
@@ -319,7 +319,8 @@ The figures below were measured by ``make test`` (the test named in the last col
      - ``load_stream_rate_target``, ``load_stream_rate``
    * - Strided and indexed loads at memory latency 0 (16 reads outstanding)
      - 1 element per cycle
-     - 0.877 (strided) and 0.548 (indexed) elements per cycle, and 0.352 and 0.283 at latency 40
+     - 0.965 (strided) and 0.960 (indexed) elements per cycle over three loads, 1.0 within each load, and
+       0.352 and 0.351 at latency 40
      - ``lsu_element_rate``
 
 The control units were synthesized alone (``make synth UNIT=...``) and timed at the slow corner
@@ -708,23 +709,21 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        LMUL 8), so a late burst of that load holds back the loads that would keep the read channel
        busy. A stream longer than the 32 reorder slots can also stall in the LSU itself,
        because a burst may be held back for any time.
-   * - Strided and indexed loads miss one element per cycle at latency 0 (``lsu_element_rate``: 0.877
-       elements per cycle for three strided ``vlse32.v`` loads at LMUL 8 and vl 256, 0.548 for three
-       indexed loads). Strided loads pause for 2 cycles after every 16 R beats and 27 cycles between
-       loads, and each indexed load starts 290 cycles after the one before.
-     - The cause lies in the RTL and has not been traced.
-   * - Strided, indexed and segment accesses move at most 16 elements in flight, one read ID each, so
-       they reach 0.352 (strided) and 0.283 (indexed) elements per cycle at 40-cycle latency
+   * - Three back-to-back strided or indexed loads of 256 elements miss one element per cycle at
+       latency 0 (``lsu_element_rate``: 0.965 strided, 0.960 indexed). Each load moves one element per
+       cycle, with 15 (strided) or 17 (indexed) idle cycles between loads.
+     - The element engine runs one access at a time. The next one starts from the table head after
+       the last EG of the one before is written and that entry has retired.
+   * - Strided and indexed loads reach 0.352 and 0.351 elements per cycle at 40-cycle latency
        (``lsu_element_rate``).
-     - Each element is a single narrow transfer with its own ID.
-   * - Indexed accesses are always checked element by element, and strided accesses that fail the
-       one-step range check respond only once they reach the head of the load-store table.
-     - The per-EG minimum and maximum check of indexed addresses is not built.
-   * - An element below address 0 or with its last byte at or above 2^32 does not fault
-       (``lsu_address_range_load``, ``lsu_address_range_store``). ``vle32.v`` at 0xfffffff0 with vl 8
-       answers clear where cause 5 with tval 0 at element 4 is due.
-     - The unit still wraps element addresses modulo 2^32 and checks the wrapped address against the
-       regions.
+     - Each element is a single narrow transfer with its own read ID, and 16 IDs cover about 43 cycles
+       of round trip.
+   * - Strided accesses that fail the bounding-range check and indexed accesses that fail the range
+       check of an index EG respond only once they reach the head of the load-store table.
+     - The element check runs in the element engine, which takes one access at a time from the head.
+   * - The range check of a masked indexed access includes its inactive body elements, so an inactive
+       index outside every region sends the access to the element check.
+     - The check reads no v0 EG, to keep one register read per index EG.
    * - ``vcompress.vm`` takes the source EGs plus the destination EGs the packed elements did not fill,
        plus about four cycles, near two cycles per EG for a sparse selection, against one EG per cycle.
      - The tail EGs are only known after the sweep over the source.
@@ -742,12 +741,9 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - The divide step stays at the head of its ALU slot while it divides, so the divider keeps no copy
        of the old value and v0.
    * - Timing at 400 MHz is closed unit by unit but not for the whole block, and ``make pnr`` has not
-       been run. ``scp_lsu`` alone misses by 51.5 ps (``make synth UNIT=scp_lsu``, then
-       ``make sta UNIT=scp_lsu``), and ``scp_mask`` meets it by 0.25 ps.
-     - Every failing ``scp_lsu`` path runs inside the element engine, from one of its register-read
-       queues through the region compare into the hit address register. The address check meets by
-       62.7 ps and the table pointers by 51.8 ps. The whole block was last timed with the old ALU
-       (-1,665 ps).
+       been run. ``scp_mask`` meets it by 0.25 ps, and ``scp_lsu`` by 108 ps (``make synth
+       UNIT=scp_lsu``, then ``make sta UNIT=scp_lsu``, worst endpoint the check pointer ``chk_r``).
+     - The whole block was last timed with the old ALU (-1,665 ps).
    * - ``scp_alu`` (248,912 cells), ``scp_mac`` (148,165), ``scp_rq`` (129,784), ``scp_perm`` (about
        112,900), ``scp_seq`` (86,091) and ``scp_mask`` (45,020) are each above 40,000 cells.
      - Layout must go unit by unit at reduced size. In the ALU every operand-queue entry can capture

@@ -92,6 +92,8 @@ module scp_lsu_elem
   localparam int unsigned GQ_DEPTH = 4;
   localparam int unsigned GQ_W = $clog2(GQ_DEPTH);
   localparam int unsigned V0_EGS = EG_PER_REG;
+  localparam int unsigned PROD_W = AXI_ADDR_W + VL_W;
+  localparam int unsigned SUM_W = PROD_W + 1;
 
   typedef enum logic [2:0] {
     EL_IDLE,
@@ -106,12 +108,12 @@ module scp_lsu_elem
 
   // one element, or one eg with no element, on its way to the address stage
   typedef struct packed {
-    logic [VL_W-1:0]       elem;
-    logic [2:0]            field;
-    logic [GEG_W-1:0]      geg;
-    logic                  active;
-    logic                  eg_last;
-    logic [AXI_ADDR_W-1:0] product;
+    logic [VL_W-1:0]   elem;
+    logic [2:0]        field;
+    logic [GEG_W-1:0]  geg;
+    logic              active;
+    logic              eg_last;
+    logic [PROD_W-1:0] product;
   } desc_t;
 
   // one read on the bus
@@ -354,7 +356,7 @@ module scp_lsu_elem
       w_desc.active = w_active;
       w_desc.eg_last = 1'b0;
     end
-    w_desc.product = AXI_ADDR_W'(w_desc.elem) * i_stride;
+    w_desc.product = PROD_W'($signed({1'b0, w_desc.elem}) * $signed(i_stride));
   end
 
   assign w_need_idx = w_emit && w_desc.active && i_indexed;
@@ -481,7 +483,10 @@ module scp_lsu_elem
   logic d_inputs;
   eg_data_t idx_eg;
   logic [AXI_ADDR_W-1:0] index_value;
+  logic [SUM_W-1:0] d_offset;
+  logic [SUM_W-1:0] d_sum;
   logic [AXI_ADDR_W-1:0] d_addr;
+  logic d_outside;
   logic d_misaligned;
   logic d_inside;
   logic d_fault;
@@ -505,8 +510,11 @@ module scp_lsu_elem
     endcase
   end
 
-  assign d_addr = i_base + (i_indexed ? index_value : d.product) +
-      (AXI_ADDR_W'(d.field) << i_dshift);
+  // the sum is kept wide, so an address below 0 or past 2^32 is seen and faults
+  assign d_offset = i_indexed ? SUM_W'(index_value) : SUM_W'($signed(d.product));
+  assign d_sum = SUM_W'(i_base) + d_offset + (SUM_W'(d.field) << i_dshift);
+  assign d_addr = d_sum[AXI_ADDR_W-1:0];
+  assign d_outside = d_sum[SUM_W-1:AXI_ADDR_W] != '0;
   assign d_misaligned = (d_addr & (elem_bytes - 1'b1)) != '0;
   assign d_pos = 5'(d.elem << i_dshift);
 
@@ -518,7 +526,7 @@ module scp_lsu_elem
       .o_inside (d_inside)
   );
 
-  assign d_fault = d_misaligned || !d_inside;
+  assign d_fault = d_misaligned || d_outside || !d_inside;
 
   // bus-side space
   logic ar_valid_r;
@@ -587,6 +595,7 @@ module scp_lsu_elem
   rtrack_t rt_r[RT_DEPTH];
   logic [RT_W-1:0] rt_head_r;
   logic r_take;
+  logic next_reads;
   logic [4:0] r_lane;
   logic [4:0] r_pos;
 
@@ -730,7 +739,11 @@ module scp_lsu_elem
   assign o_axi_rready = i_rst_n;
   assign r_arrive = i_axi_rvalid;
   assign r_id = i_axi_rid;
-  assign r_take = rt_count_r != '0 && rgot_r[rt_head_r] && (!eg_complete || state_r == EL_ABORT);
+  // The first response of the next eg is taken in the cycle the complete one is written out,
+  // unless an eg with no reads is queued in between.
+  assign next_reads = gq_count_r == (GQ_W + 1)'(1) || gq_r[GQ_W'(gq_head_r+1'b1)].count != '0;
+  assign r_take = rt_count_r != '0 && rgot_r[rt_head_r] &&
+      (!eg_complete || (gq_pop && next_reads) || state_r == EL_ABORT);
   assign r_lane = rt_r[r_id].lane;
   assign r_pos = rt_r[rt_head_r].pos;
   assign r_head_elem = rbuf_r[rt_head_r];
@@ -767,7 +780,7 @@ module scp_lsu_elem
       end
       rt_count_r <= rt_count_r + (RT_W + 1)'(d_ar) - (RT_W + 1)'(r_take);
       if (gq_pop) begin
-        resp_count_r <= '0;
+        resp_count_r <= 6'(r_take);
       end else if (r_take) begin
         resp_count_r <= resp_count_r + 1'b1;
       end

@@ -37,12 +37,8 @@ KNOWN_ISSUES = {
     "chain_random": "32 to 67 cycles at LMUL 8 with three groups in flight, as in alu_chain_timing_three_groups; 4 cycles "
     "for a load producer at LMUL 1 and 8 with an ALU instruction between (seed 0xc4a10001), where the older "
     "instruction still takes the ALU issue slot after the consumer has captured the load's first EG",
-    "lsu_address_range_load": "the unit still wraps element addresses modulo 2^32 and checks them against the regions, so "
-    "vle32.v at 0xfffffff0 with vl 8 answers clear where cause 5 with tval 0 at element 4 is due",
-    "lsu_address_range_store": "as lsu_address_range_load, vse32.v at 0xfffffff0 with vl 8 answers clear where cause 7 "
-    "with tval 0 at element 4 is due",
-    "lsu_element_rate": "0.877 elements per cycle for strided and 0.548 for indexed loads at latency 0 against one, with "
-    "a 2-cycle pause after every 16 R beats and 27 (strided) or 290 (indexed) idle cycles between loads",
+    "lsu_element_rate": "0.965 elements per cycle for strided and 0.960 for indexed loads at latency 0 against one, because "
+    "the element engine takes the next access only after the last EG of the one before is written, 15 and 17 idle cycles",
 }
 
 # cases that stay expected failures while an instruction group they need is not built
