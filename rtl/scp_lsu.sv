@@ -337,7 +337,7 @@ module scp_lsu
       .i_stride     (chk_view.e.stride),
       .i_seg_bytes  (({3'b000, chk_view.e.nf} + 6'd1) << chk_view.e.wshift),
       .i_ishift     (chk_view.e.ishift),
-      .i_pvs2       (chk_view.e.pvs2),
+      .i_pvs2       (regs_r[chk_view.idx].pvs2),
       .i_regions    (i_regions),
       .i_kill       (i_kill),
       .o_advance    (chk_advance),
