@@ -282,8 +282,8 @@ and the other two models have a constant per rule for the same purpose.
    * - ``dv/murphi/scp_commit_pipe.m``
      - Speculative and committed maps, the free-pool bitmap, the pending bitmap, the ready bits and
        register contents, a window of 3 whose slots are given again after a kill, the reads-done
-       pointer, and instructions that write a register with or without a merge of the old value,
-       trap-capable writers and stores. Each cycle has one register read (with capture from the write
+       pointer, and instructions that write a register with or without a merge of the old value, some
+       of them trap-capable. Each cycle has one register read (with capture from the write
        bus), one register write, one rename, in-order commit, the pointer moving by at most one entry,
        release of committed entries it has passed (into the pending bitmap while the writer has not
        written the register), in-order retirement, and rollback as bulk operations. The kill reaches
@@ -322,9 +322,9 @@ and the other two models have a constant per rule for the same purpose.
      - under 1 s
      - No error
    * - ``scp_commit_pipe``
-     - 2 architectural registers, 2 shadow slots, window of 3
-     - 2,593,952
-     - 169 s in ``make model``, 315 s at a load average of 17
+     - 2 architectural registers, 2 shadow slots, window of 3, no stores
+     - 511,440
+     - 139 s at a load average of 24
      - No error
    * - ``scp_lsu_order``
      - 2 addresses, 3 table entries, 2 read IDs, 1 write outstanding
@@ -332,14 +332,20 @@ and the other two models have a constant per rule for the same purpose.
      - 66 s
      - No error
 
-The times were measured with two threads on a shared machine. On a heavily loaded machine the
-pipeline model can pass the five-minute limit of ``make model``, which then fails. It runs with two architectural
-registers, which are enough for every collision in findings 1, 9 and 15 (a producer, a reader of its
-register, and a younger writer that supersedes it). A version with three registers and without stores,
-run before the release rule was amended, took 577 s and is not part of ``make model``. The pointer in
-the model passes every entry that has read, including reads of the same cycle, and a released register
-enters the pool in the cycle its last EG is written. Both release no later than the RTL, which moves the
-pointer one entry per cycle on earlier reports and looks at the ready bits from the start of a cycle.
+The times were measured in ``make model`` with two threads on a shared machine. The pipeline model runs
+with two architectural registers, which are enough for every collision in findings 1, 9 and 15 (a
+producer, a reader of its register, and a younger writer that supersedes it). It leaves out stores,
+because with them it reached 2,593,952 states and took 169 s on an idle machine and 315 s at a load
+average of 17, past the five-minute limit. A store is a trap-capable instruction that reads a register
+and holds a window entry without a destination. Its read and its trap are still modeled by the
+trap-capable writers, but in the model every window entry holds a new register, so the window is full
+only while the pool can give a register to each speculative writer, and no entry commits without a
+write. The store case of finding 1 is covered by ``release_store_backpressure``. A version with three
+registers and without stores, run before the release rule was amended, took 577 s and is not part of
+``make model``. The pointer in the model passes every entry that has read, including reads of the same
+cycle, and a released register enters the pool in the cycle its last EG is written. Both release no
+later than the RTL, which moves the pointer one entry per cycle on earlier reports and looks at the
+ready bits from the start of a cycle.
 
 .. list-table:: Counterexamples
    :header-rows: 1
@@ -349,14 +355,14 @@ pointer one entry per cycle on earlier reports and looks at the ready bits from 
      - Counterexample
      - Test
    * - Writer condition (copy in which a released register enters the pool at once)
-     - I0 writes v1 and commits at once, as a non-trappable instruction does. A store and I2, a younger
-       writer of v1, follow and commit. All three make their reads before I0 writes, so the pointer
-       passes I2 and I0's register is released and freed. I0's write then lands in a free register. At the top level: e32 m1 ``vdivu.vv v1, v2, v3`` (commits at once and
+     - I0 writes v0 and commits at once, as a non-trappable instruction does. I1, a younger writer of
+       v0, follows and commits. Both make their reads before I0 writes, so the pointer passes I1 and
+       I0's register is released and freed. I0's write then lands in a free register. At the top level: e32 m1 ``vdivu.vv v1, v2, v3`` (commits at once and
        writes its EGs over about 140 cycles), ``vmv.v.i v1, 0``, then ``vadd.vv v4, v5, v6`` with every
        other shadow slot held, so that it takes the divide's register, and a check of v1 and v4.
      - ``release_writer_late``, which stops on ``a_write_once`` of ``scp_vrf``
    * - Pointer moved back on a kill (copy in which the pointer stays where it is)
-     - T writes v0 merging its old value and may trap. Y writes v1. Both make their reads and the
+     - T writes v0 merging its old value and may trap. Y writes v0 again. Both make their reads and the
        pointer passes both. T traps, Y is killed, and T retires. The next instruction takes Y's window
        slot, which the pointer still counts as passed, commits and is released before it has read.
        When it merges its old destination, as a resumed load does for its prestart elements, that

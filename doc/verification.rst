@@ -703,10 +703,10 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
    * - A planted off-by-one in the model's ``vslidedown`` was caught by ``perm_cover_e16`` but not by
        ``perm_cover_e8`` or ``random_stream_perm``.
      - The slide amounts of those streams do not reach the faulty case at every SEW.
-   * - ``make model`` can run past its five-minute limit on a loaded machine (``scp_commit_pipe``:
-       169 s idle, 315 s at a load average of 17).
-     - The pipeline model with the pending bitmap, the writer condition and tag reuse has 2.6 million
-       states.
+   * - The pipeline model ``scp_commit_pipe`` of ``make model`` has no stores, so it never holds a
+       window entry without a register.
+     - With stores it has 2.6 million states and runs past the five-minute limit on a loaded machine.
+       The store reads it leaves out are covered by ``release_store_backpressure``.
    * - QEMU stands in for Spike and departs from the specification in four places.
      - Masked instructions that also read v0 as data are legal in RVV 1.0 but rejected by QEMU,
        ``vmv.s.x`` with 0 < vstart < vl writes element 0 in QEMU, ``vmv.s.x`` under ta does not write

@@ -5,7 +5,6 @@ const
   WIN: 3;
   NLABEL: 12;
   NWRITER: ARCH * ARCH * 3;
-  NOFFER: NWRITER + ARCH;
 
 type
   areg_t: 0..ARCH-1;
@@ -16,7 +15,6 @@ type
   pick_t: 0..WIN;
 
   entry_t: record
-    has_dest: boolean;
     dest: areg_t;
     pnew: preg_t;
     pold: preg_t;
@@ -74,20 +72,13 @@ var
 begin
   head := oldest_unanswered();
   if head = WIN then return false; endif;
-  return win[head].trappable & (win[head].written | !win[head].has_dest);
+  return win[head].trappable & win[head].written;
 end;
 
 function writing(wr: pick_t; p: preg_t): boolean;
 begin
   if wr = WIN then return false; endif;
-  if !win[wr].has_dest then return false; endif;
   return win[wr].pnew = p;
-end;
-
-function bus(write: boolean; wr: pick_t): boolean;
-begin
-  if !write then return false; endif;
-  return win[wr].has_dest;
 end;
 
 function readable(p: preg_t; wr: pick_t): boolean;
@@ -199,9 +190,9 @@ begin
 end;
 end;
 
-ruleset offer: 0..NOFFER do
+ruleset offer: 0..NWRITER do
 rule "cycle"
-  picked & (offer = 0 | win_n < WIN & (offer > NWRITER | exists q: preg_t do pool[q] endexists))
+  picked & (offer = 0 | win_n < WIN & exists q: preg_t do pool[q] endexists)
 ==>
 var
   rd: pick_t;
@@ -218,7 +209,7 @@ var
   alloc: boolean;
   p: preg_t;
   n: count_t;
-  code: 0..NOFFER;
+  code: 0..NWRITER;
   dest: areg_t;
   src: areg_t;
 begin
@@ -245,23 +236,21 @@ begin
   write := false;
   if wr < win_n then
     write := true;
-    if win[wr].has_dest then
-      bus_preg := win[wr].pnew;
-      bus_label := win[wr].label;
-    endif;
+    bus_preg := win[wr].pnew;
+    bus_label := win[wr].label;
   endif;
 
   -- one read per cycle of a source and the superseded register, captured off the write bus
   read := rd < live;
   if read then
-    if bus(write, wr) & bus_preg = win[rd].psrc then
+    if write & bus_preg = win[rd].psrc then
       assert bus_label = win[rd].want_src "source differs from its program-order producer";
     else
       assert ready[win[rd].psrc] & data[win[rd].psrc] = win[rd].want_src
         "source differs from its program-order producer";
     endif;
     if win[rd].merge then
-      if bus(write, wr) & bus_preg = win[rd].pold then
+      if write & bus_preg = win[rd].pold then
         assert bus_label = win[rd].want_old "old destination differs from its program-order producer";
       else
         assert ready[win[rd].pold] & data[win[rd].pold] = win[rd].want_old
@@ -277,7 +266,7 @@ begin
   endif;
 
   alloc := false;
-  if offer > 0 & offer <= NWRITER & !trap & !kill_late then
+  if offer > 0 & !trap & !kill_late then
     for q: preg_t do
       if !alloc & pool[q] then
         alloc := true;
@@ -287,11 +276,11 @@ begin
   endif;
 
   -- register-file write
-  if write & win[wr].has_dest then
+  if write then
     assert !pool[bus_preg] "write to a free register";
     for j: slot_t do
       if j < win_n & j != wr then
-        assert !win[j].has_dest | win[j].pnew != bus_preg "write to a register owned by another instruction";
+        assert win[j].pnew != bus_preg "write to a register owned by another instruction";
       endif;
     endfor;
     ready[bus_preg] := true;
@@ -300,8 +289,6 @@ begin
     else
       data[bus_preg] := bus_label;
     endif;
-  endif;
-  if write then
     win[wr].written := true;
   endif;
 
@@ -318,15 +305,11 @@ begin
       assert gold_cmt[a] < win[head].label "response out of program order";
     endfor;
     win[head].committed := true;
-    if win[head].has_dest then
-      cmt_map[win[head].dest] := win[head].pnew;
-      gold_cmt[win[head].dest] := win[head].label;
-    endif;
+    cmt_map[win[head].dest] := win[head].pnew;
+    gold_cmt[win[head].dest] := win[head].label;
     if trap then
       for j: slot_t do
-        if j > head & j < win_n then
-          if win[j].has_dest then free_reg(win[j].pnew); endif;
-        endif;
+        if j > head & j < win_n then free_reg(win[j].pnew); endif;
       endfor;
       win_n := live;
       spec_map := cmt_map;
@@ -356,16 +339,15 @@ begin
     if i < win_n & i < rd_n then
       if win[i].committed & !win[i].released then
         assert win[i].read "register released before its superseder made its reads";
-        if win[i].has_dest then
-          -- nothing reads a register once it is released, so its data is dropped
-          if ready[win[i].pold] then
-            free_reg(win[i].pold);
-          else
-            pending[win[i].pold] := true;
-            undefine data[win[i].pold];
-          endif;
-          undefine win[i].pold;
+
+        -- nothing reads a register once it is released, so its data is dropped
+        if ready[win[i].pold] then
+          free_reg(win[i].pold);
+        else
+          pending[win[i].pold] := true;
+          undefine data[win[i].pold];
         endif;
+        undefine win[i].pold;
         win[i].released := true;
       endif;
     endif;
@@ -382,22 +364,7 @@ begin
   endif;
   kill_late := trap;
 
-  -- rename and dispatch, a store takes a window entry and no register
-  if offer > NWRITER & !trap & !kill_late then
-    n := win_n;
-    undefine win[n];
-    win[n].has_dest := false;
-    win[n].merge := false;
-    win[n].trappable := true;
-    win[n].psrc := spec_map[offer - NWRITER - 1];
-    win[n].want_src := gold_spec[offer - NWRITER - 1];
-    win[n].label := next_label;
-    win[n].read := false;
-    win[n].written := false;
-    win[n].committed := false;
-    win[n].released := false;
-    win_n := n + 1;
-  endif;
+  -- rename and dispatch
   if alloc then
     pool[p] := false;
     ready[p] := false;
@@ -407,7 +374,6 @@ begin
       src := (code / ARCH) % ARCH;
       n := win_n;
       undefine win[n];
-      win[n].has_dest := true;
       win[n].dest := dest;
       win[n].trappable := code >= 2 * ARCH * ARCH;
       win[n].merge := code >= ARCH * ARCH;
@@ -446,9 +412,9 @@ invariant "exclusive ownership of physical registers"
     (pool[p] ? 1 : 0)
     + (pending[p] ? 1 : 0)
     + (exists a: areg_t do cmt_map[a] = p endexists ? 1 : 0)
-    + (exists i: slot_t do i < win_n & win[i].has_dest & !win[i].committed & win[i].pnew = p
+    + (exists i: slot_t do i < win_n & !win[i].committed & win[i].pnew = p
        endexists ? 1 : 0)
-    + (exists i: slot_t do i < win_n & win[i].has_dest & win[i].committed & !win[i].released &
+    + (exists i: slot_t do i < win_n & win[i].committed & !win[i].released &
        win[i].pold = p endexists ? 1 : 0)
     = 1
   endforall;
