@@ -332,8 +332,24 @@ Mutants
 and picks one fault per line from a fixed list of operators. ``scripts/mutants.sh run`` applies each row
 of ``dv/mutants.tsv`` to a copy of the tree under ``build/mutants`` and runs its test. A mutant that does
 not build counts as no build, not as killed. A failing test (assertion, check or watchdog) kills it, and
-the same test must pass on an unchanged copy first. A row whose test is ``eqy`` is run as an equivalence
-proof of the named module with the other modules as black boxes.
+the same test must pass on an unchanged copy. A test stopped by the wall-clock limit (900 s,
+``MUTANT_TIMEOUT``) counts as a time-out, not as a kill. A row whose test is ``eqy`` is run as an
+equivalence proof of the named module with the other modules as black boxes.
+
+A row is placed by its old text, because later edits move the drawn lines. The recorded line is used
+while it still holds the text, then the only line of the file that does, then the nearest of several
+copies. A row whose text is gone, or whose nearest copies are equally far from the recorded line, is
+not run and fails the run. ``scripts/mutants.sh check`` lists the rows that have moved, that have
+several copies and those that cannot be placed, so that a gone row can leave the table and be replaced
+by a new draw after a merge.
+
+The unchanged top level is built first, and every simulator is compiled through ccache
+(``OBJCACHE=ccache``), so that a mutant recompiles only the Verilator output files that its line
+changes. An operator swap leaves nearly every output file unchanged, but a row that changes which
+signals Verilator schedules, such as m014, rewrites most of them and gains little. In CI the builds of
+``make test`` fill the cache. The rows run ``JOBS`` at a time
+(``MUTANT_JOBS``) with two compile jobs each (``MUTANT_BUILD_JOBS``), and the lint that decides
+whether a mutant builds runs beside its test.
 
 The table holds three rows for each of the ten units: ``scp_issue``, ``scp_shadow``, ``scp_seq``,
 ``scp_vrf``, ``scp_alu``, ``scp_mac``, ``scp_rq``, ``scp_perm``, ``scp_lsu`` and ``scp_mask`` (its

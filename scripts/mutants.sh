@@ -7,7 +7,7 @@ table=dv/mutants.tsv
 work=build/mutants
 
 usage() {
-  echo "usage: $0 draw UNIT COUNT TEST | run [ID...] | one ID" >&2
+  echo "usage: $0 draw UNIT COUNT TEST | run [ID...] | one ID | check" >&2
   exit 2
 }
 
@@ -127,6 +127,96 @@ EOF
   rm -f "$work.candidates" "$work.lines"
 }
 
+# finds the old text of rows in a tree and, with apply, puts the new text in its place; prints id,
+# file, recorded line, how the text was found (same, moved, nearest, gone, tied), line used, copies
+place() {
+  python3 - "$@" <<'PY'
+import sys
+
+mode, root, table, *wanted = sys.argv[1:]
+for row in open(table):
+    fields = row.rstrip("\n").split("\t")
+    ident = fields[0]
+    if not (ident[:1] == "m" and ident[1:].isdigit()) or wanted and ident not in wanted:
+        continue
+    path, recorded, old, new = fields[1], int(fields[2]), fields[4], fields[5]
+    try:
+        lines = open(f"{root}/{path}").read().split("\n")
+    except FileNotFoundError:
+        lines = []
+    found = [number for number, text in enumerate(lines, 1) if text.strip() == old]
+
+    # the recorded line first, then the only copy of the text, then the nearest copy
+    if recorded in found:
+        how, line = "same", recorded
+    elif not found:
+        how, line = "gone", 0
+    elif len(found) == 1:
+        how, line = "moved", found[0]
+    else:
+        distance = min(abs(number - recorded) for number in found)
+        nearest = [number for number in found if abs(number - recorded) == distance]
+        how, line = ("nearest", nearest[0]) if len(nearest) == 1 else ("tied", 0)
+    print(ident, path, recorded, how, line, len(found), sep="\t")
+
+    if mode == "apply" and line:
+        text = lines[line - 1]
+        lines[line - 1] = text[: len(text) - len(text.lstrip())] + new
+        open(f"{root}/{path}", "w").write("\n".join(lines))
+PY
+}
+
+# rows whose text has moved, is gone or stands on several lines
+check() {
+  local id file line how at copies problems=0
+  while IFS=$'\t' read -r id file line how at copies; do
+    case $how in
+      moved) echo "$id $file:$line moved to line $at" ;;
+      nearest) echo "$id $file:$line ambiguous, $copies copies, the nearest at line $at is used" ;;
+      gone)
+        echo "$id $file:$line gone"
+        problems=$((problems + 1))
+        ;;
+      tied)
+        echo "$id $file:$line ambiguous, $copies copies and none nearest, so it cannot run"
+        problems=$((problems + 1))
+        ;;
+    esac
+  done < <(place locate . "$table")
+  if ((problems > 0)); then
+    echo "$problems rows cannot be placed; a gone row leaves the table and $0 draw adds its replacement" >&2
+    exit 1
+  fi
+}
+
+# unchanged Verilator output is taken from the compiler cache, so a mutant recompiles only the few
+# split files that its line touches
+use_cache() {
+  if ! command -v ccache > /dev/null; then
+    echo "ccache is not on PATH, so every mutant compiles its simulator in full" >&2
+    return
+  fi
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+  export CCACHE_NOHASHDIR=true
+  # every build writes its sources anew and includes a precompiled header
+  export CCACHE_SLOPPINESS=${CCACHE_SLOPPINESS:-pch_defines,time_macros,include_file_mtime,include_file_ctime}
+}
+
+copy_tree() {
+  mkdir -p "$1"
+  cp -r rtl dv sw Makefile "$1"/
+  find "$1" -name __pycache__ -prune -exec rm -rf {} +
+}
+
+# pytest in a copy with its own build on JOBS compile jobs, stopped after LIMIT seconds (0 for none)
+run_tests() {
+  local copy=$1 jobs=$2 limit=$3
+  shift 3
+  (cd "$copy" && unset SCP_TB_BUILD SCP_TB_FILELIST &&
+    CCACHE_BASEDIR=$PWD SCP_JOBS=$jobs timeout "$limit" python3 -m pytest -q -p no:cacheprovider "$@")
+}
+
 # equivalence of the mutant with the unchanged tree under one module, synthesis view: either
 # every other module is a black box and nets match by name, or with "ports" only ports match
 prove() {
@@ -159,45 +249,41 @@ prove() {
 
 # one mutant on its own copy of the tree
 run_one() {
-  local id=$1
-  local row file line old new test
+  local id=$1 row file line old new test started=$SECONDS
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  [[ -n $row ]] || { echo "no row $id in $table" >&2; exit 1; }
   IFS=$'\t' read -r _ file line _ old new test _ <<< "$row"
   local copy=$work/$id
   rm -rf "$copy"
-  mkdir -p "$copy"
-  cp -r rtl dv sw Makefile "$copy"/
-  find "$copy" -name __pycache__ -prune -exec rm -rf {} +
+  copy_tree "$copy"
 
-  # edits elsewhere can move the line, so the nearest line with its text is taken
-  local result status=0
-  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'EOF'; then
-import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-found = [index + 1 for index, text in enumerate(lines) if text.strip() == old]
-if not found:
-    sys.exit(1)
-number = min(found, key=lambda index: abs(index - number))
-text = lines[number - 1]
-lines[number - 1] = text[: len(text) - len(text.lstrip())] + new
-open(path, "w").write("\n".join(lines))
-EOF
-    result="line gone"
-  # a mutant that does not build is not a kill
-  elif ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --assert \
-    --top-module scp_vpu -f rtl/scp_vpu_sim.f > lint.log 2>&1); then
-    result="no build"
+  local how at result status=0 lint
+  IFS=$'\t' read -r _ _ _ how at _ < <(place apply "$copy" "$table" "$id")
+  [[ $at != 0 ]] || at=$line
+
+  # a mutant that does not build is no kill; the lint runs beside the test and decides afterwards
+  if [[ $how != gone && $how != tied ]]; then
+    (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --assert \
+      --top-module scp_vpu -f rtl/scp_vpu_sim.f > lint.log 2>&1 && echo 0 > lint.status ||
+      echo 1 > lint.status) &
+    lint=$!
+  fi
+
+  if [[ $how == gone || $how == tied ]]; then
+    result="line $how"
   elif [[ $test == eqy\ * ]]; then
     local top mode
     read -r _ top mode <<< "$test"
-    prove "$copy" "$top" "$mode" "$(basename "$file" .sv)" > "$copy/proof.log" 2>&1 &&
-      result="equivalent" || result="not proved"
+    wait "$lint"
+    result="no build"
+    if [[ $(cat "$copy/lint.status") == 0 ]]; then
+      SCP_JOBS=${MUTANT_BUILD_JOBS:-2} prove "$copy" "$top" "$mode" "$(basename "$file" .sv)" \
+        > "$copy/proof.log" 2>&1 && result="equivalent" || result="not proved"
+    fi
   else
     # only a failed check, assertion or cycle watchdog kills, a wall-clock time-out does not
-    (cd "$copy" && unset SCP_TB_BUILD SCP_TB_FILELIST &&
-      timeout "${MUTANT_TIMEOUT:-900}" python3 -m pytest -q -x -p no:cacheprovider "$test" \
-      > test.log 2>&1) || status=$?
+    run_tests "$copy" "${MUTANT_BUILD_JOBS:-2}" "${MUTANT_TIMEOUT:-900}" -x "$test" > "$copy/test.log" 2>&1 ||
+      status=$?
     case $status in
       0) result="survived" ;;
       1)
@@ -208,9 +294,12 @@ EOF
       124) result="time-out" ;;
       *) result="error $status" ;;
     esac
+    wait "$lint"
+    [[ $(cat "$copy/lint.status") == 0 ]] || result="no build"
   fi
+
   echo "$result" > "$copy/result"
-  echo "$id $file:$line $result"
+  echo "$id $file:$at $result ($((SECONDS - started)) s)"
 }
 
 # every row not waived, MUTANT_JOBS at a time, then the results go back into the table
@@ -223,22 +312,38 @@ run() {
     ids=$(printf '%s\n' "$@")
   fi
   [[ -n $ids ]] || { echo "no mutants in $table" >&2; exit 1; }
+  use_cache
+  command -v ccache > /dev/null && ccache --zero-stats > /dev/null
 
   # a kill counts only if the same tests pass on the unchanged tree
   local tests clean=$work/clean
   tests=$(awk -F'\t' -v ids="$(echo $ids)" 'BEGIN { split(ids, list, " "); for (i in list) want[list[i]] = 1 }
     $1 in want && $7 !~ /^eqy / { print $7 }' "$table" | sort -u)
   rm -rf "$clean"
-  mkdir -p "$clean"
-  cp -r rtl dv sw Makefile "$clean"/
+  copy_tree "$clean"
   echo 0 > "$clean/status"
+
   if [[ -n $tests ]]; then
-    (cd "$clean" && unset SCP_TB_BUILD SCP_TB_FILELIST &&
-      python3 -m pytest -q -p no:cacheprovider $tests > test.log 2>&1 || echo 1 > status) &
+    local list
+    mapfile -t list <<< "$tests"
+    (run_tests "$clean" "${SCP_JOBS:-2}" 0 "${list[@]}" > "$clean/test.log" 2>&1 ||
+      echo 1 > "$clean/status") &
+    local unchanged=$!
+
+    # the mutants wait for the unchanged top level to be built, so that their builds find its objects
+    # in the cache; test_top.py writes the stamp once its simulator is built
+    if grep -q '^dv/tb/' <<< "$tests"; then
+      while [[ ! -f $clean/build/tb/sim/sources.sha256 ]] && kill -0 "$unchanged" 2> /dev/null; do
+        sleep 5
+      done
+    fi
   fi
 
-  echo "$ids" | xargs -P "${MUTANT_JOBS:-3}" -I{} "$script" one {}
+  echo "$ids" | xargs -P "${MUTANT_JOBS:-${SCP_JOBS:-2}}" -I{} "$script" one {}
   wait
+  if command -v ccache > /dev/null; then
+    ccache --show-stats | grep -E '^ *(Hits|Misses):' || true
+  fi
 
   local updated=$work/table.tsv row id
   : > "$updated"
@@ -252,20 +357,29 @@ run() {
   done < "$table"
   cp "$updated" "$table"
 
+  local status=0
   if [[ $(cat "$clean/status") != 0 ]]; then
-    echo "the tests fail on the unchanged tree, see $clean/test.log" >&2
-    exit 1
+    echo "the tests fail on the unchanged tree, see $clean" >&2
+    status=1
   fi
 
-  # every row run must be killed
-  local missed
-  missed=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ && $NF !~ /^(killed|equivalent|waived)/' "$table" |
+  # every row run must be killed or proved, and a row that cannot be placed is reported apart
+  local unplaced missed
+  unplaced=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ && $NF ~ /^line (gone|tied)$/' "$table" |
     grep -F -w -f <(echo "$ids") || true)
+  missed=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ && $NF !~ /^(killed|equivalent|waived|line gone|line tied)/' "$table" |
+    grep -F -w -f <(echo "$ids") || true)
+  if [[ -n $unplaced ]]; then
+    echo "rows whose text cannot be placed, listed by $0 check:" >&2
+    echo "$unplaced" >&2
+    status=1
+  fi
   if [[ -n $missed ]]; then
     echo "mutants not killed:" >&2
     echo "$missed" >&2
-    exit 1
+    status=1
   fi
+  return "$status"
 }
 
 mkdir -p "$work"
@@ -273,5 +387,6 @@ case ${1:-} in
   draw) [[ $# -eq 4 ]] || usage; draw "$2" "$3" "$4" ;;
   run) shift; run "$@" ;;
   one) [[ $# -eq 2 ]] || usage; run_one "$2" ;;
+  check) [[ $# -eq 1 ]] || usage; check ;;
   *) usage ;;
 esac
