@@ -349,7 +349,8 @@ changes. An operator swap leaves nearly every output file unchanged, but a row t
 signals Verilator schedules, such as m014, rewrites most of them and gains little. In CI the builds of
 ``make test`` fill the cache. The rows run ``JOBS`` at a time
 (``MUTANT_JOBS``) with two compile jobs each (``MUTANT_BUILD_JOBS``), and the lint that decides
-whether a mutant builds runs beside its test.
+whether a mutant builds runs beside its test. An equivalence proof has thousands of partitions, one
+for each matched bit, so it runs them on ``JOBS`` jobs (``MUTANT_PROOF_JOBS``) and starts first.
 
 The table holds three rows for each of the ten units: ``scp_issue``, ``scp_shadow``, ``scp_seq``,
 ``scp_vrf``, ``scp_alu``, ``scp_mac``, ``scp_rq``, ``scp_perm``, ``scp_lsu`` and ``scp_mask`` (its

@@ -277,7 +277,7 @@ run_one() {
     wait "$lint"
     result="no build"
     if [[ $(cat "$copy/lint.status") == 0 ]]; then
-      SCP_JOBS=${MUTANT_BUILD_JOBS:-2} prove "$copy" "$top" "$mode" "$(basename "$file" .sv)" \
+      SCP_JOBS=${MUTANT_PROOF_JOBS:-${SCP_JOBS:-2}} prove "$copy" "$top" "$mode" "$(basename "$file" .sv)" \
         > "$copy/proof.log" 2>&1 && result="equivalent" || result="not proved"
     fi
   else
