@@ -352,6 +352,27 @@ signals Verilator schedules, such as m014, rewrites most of them and gains littl
 whether a mutant builds runs beside its test. An equivalence proof has thousands of partitions, one
 for each matched bit, so it runs them on ``JOBS`` jobs (``MUTANT_PROOF_JOBS``) and starts first.
 
+.. list-table:: Mutant run times (``scripts/mutants.sh run`` on a shared 8-core machine)
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Run
+     - Rows
+     - Time
+   * - Before the cache, one row alone, lint before the test
+     - m014 (``alu_smoke``), m028 (``alu_cover_e16``)
+     - 540 s at a load average of 17, and a time-out of the test at 900 s at a load average of 24
+   * - With the cache, every test row, two at a time (``MUTANT_JOBS=2``, ``SCP_JOBS=2``)
+     - 25 rows
+     - 43 minutes at load averages of 8 to 28. Directed tests took 23 to 425 s a row and the two
+       rows on ``random_stream_mac`` about 600 s.
+   * - The same run, proofs
+     - m017
+     - 200 s
+
+Rows m007, m008, m014 and m028 had been run once before on the same cache, so their times in that run
+(38 to 142 s) are shorter than on a new cache. CI has not been timed with these changes.
+
 The table holds three rows for each of the ten units: ``scp_issue``, ``scp_shadow``, ``scp_seq``,
 ``scp_vrf``, ``scp_alu``, ``scp_mac``, ``scp_rq``, ``scp_perm``, ``scp_lsu`` and ``scp_mask`` (its
 element-policy file). The rows are deliberate test bugs, never part of the design. Of the 30, 15 are in
