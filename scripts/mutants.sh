@@ -127,8 +127,7 @@ EOF
   rm -f "$work.candidates" "$work.lines"
 }
 
-# finds the old text of rows in a tree and, with apply, puts the new text in its place; prints id,
-# file, recorded line, how the text was found (same, moved, nearest, gone, tied), line used, copies
+# row placement in a tree, printed as id, file, recorded line, how found, line used and copies
 place() {
   python3 - "$@" <<'PY'
 import sys
@@ -184,7 +183,7 @@ check() {
     esac
   done < <(place locate . "$table")
   if ((problems > 0)); then
-    echo "$problems rows cannot be placed; a gone row leaves the table and $0 draw adds its replacement" >&2
+    echo "$problems rows cannot be placed. A gone row leaves the table, and $0 draw adds its replacement." >&2
     exit 1
   fi
 }
@@ -261,7 +260,7 @@ run_one() {
   IFS=$'\t' read -r _ _ _ how at _ < <(place apply "$copy" "$table" "$id")
   [[ $at != 0 ]] || at=$line
 
-  # a mutant that does not build is no kill; the lint runs beside the test and decides afterwards
+  # the lint runs beside the test, and a mutant that fails it counts as no build, never as a kill
   if [[ $how != gone && $how != tied ]]; then
     (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --assert \
       --top-module scp_vpu -f rtl/scp_vpu_sim.f > lint.log 2>&1 && echo 0 > lint.status ||
@@ -330,8 +329,8 @@ run() {
       echo 1 > "$clean/status") &
     local unchanged=$!
 
-    # the mutants wait for the unchanged top level to be built, so that their builds find its objects
-    # in the cache; test_top.py writes the stamp once its simulator is built
+    # mutants wait for the unchanged top level, so that their builds find its objects in the cache.
+    # test_top.py writes the stamp once the simulator is built.
     if grep -q '^dv/tb/' <<< "$tests"; then
       while [[ ! -f $clean/build/tb/sim/sources.sha256 ]] && kill -0 "$unchanged" 2> /dev/null; do
         sleep 5
