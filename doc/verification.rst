@@ -366,9 +366,9 @@ for each matched bit, so it runs them on ``JOBS`` jobs (``MUTANT_PROOF_JOBS``) a
      - 25 rows
      - 43 minutes at load averages of 8 to 28. Directed tests took 23 to 425 s a row and the two
        rows on ``random_stream_mac`` about 600 s.
-   * - The same run, proofs
-     - m017
-     - 200 s
+   * - The same run, the three proofs after the test rows
+     - m017, m020, m031
+     - 200 s, 547 s and 1,306 s (8,501 partitions), 67 minutes for the whole run
 
 Rows m007, m008, m014 and m028 had been run once before on the same cache, so their times in that run
 (38 to 142 s) are shorter than on a new cache. CI has not been timed with these changes.

@@ -341,7 +341,7 @@ run() {
   echo "$ids" | xargs -P "${MUTANT_JOBS:-${SCP_JOBS:-2}}" -I{} "$script" one {}
   wait
   if command -v ccache > /dev/null; then
-    ccache --show-stats | grep -E '^ *(Hits|Misses):' || true
+    ccache --show-stats | grep -E '^ *(Hits|Misses):' | head -n 2 || true
   fi
 
   local updated=$work/table.tsv row id
