@@ -747,7 +747,7 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        The store reads it leaves out are covered by ``release_store_backpressure``.
    * - ``make model`` fails on a heavily loaded machine because ``scp_lsu_order`` passes the five-minute
        limit. At a load average of 24 it had explored 2.44 million of its 3,426,540 states after 252 s.
-     - The load-store model has not been cut down. It takes 66 s on a lightly loaded machine.
+     - The load-store model has not been cut down. Its time in the design review is 66 s.
    * - QEMU stands in for Spike and departs from the specification in four places.
      - Masked instructions that also read v0 as data are legal in RVV 1.0 but rejected by QEMU,
        ``vmv.s.x`` with 0 < vstart < vl writes element 0 in QEMU, ``vmv.s.x`` under ta does not write
