@@ -361,8 +361,46 @@ Mutants
 and picks one fault per line from a fixed list of operators. ``scripts/mutants.sh run`` applies each row
 of ``dv/mutants.tsv`` to a copy of the tree under ``build/mutants`` and runs its test. A mutant that does
 not build counts as no build, not as killed. A failing test (assertion, check or watchdog) kills it, and
-the same test must pass on an unchanged copy first. A row whose test is ``eqy`` is run as an equivalence
-proof of the named module with the other modules as black boxes.
+the same test must pass on an unchanged copy. A test stopped by the wall-clock limit (900 s,
+``MUTANT_TIMEOUT``) counts as a time-out, not as a kill. A row whose test is ``eqy`` is run as an
+equivalence proof of the named module with the other modules as black boxes.
+
+A row is placed by its old text, because later edits move the drawn lines. The recorded line is used
+while it still holds the text, then the only line of the file that does, then the nearest of several
+copies. A row whose text is gone, or whose nearest copies are equally far from the recorded line, is
+not run and fails the run. ``scripts/mutants.sh check`` lists the rows that have moved, that have
+several copies and those that cannot be placed, so that a gone row can leave the table and be replaced
+by a new draw after a merge.
+
+The unchanged top level is built first, and every simulator is compiled through ccache
+(``OBJCACHE=ccache``), so that a mutant recompiles only the Verilator output files that its line
+changes. An operator swap leaves nearly every output file unchanged, but a row that changes which
+signals Verilator schedules, such as m014, rewrites most of them and gains little. In CI the builds of
+``make test`` fill the cache. The rows run ``JOBS`` at a time
+(``MUTANT_JOBS``) with two compile jobs each (``MUTANT_BUILD_JOBS``), and the lint that decides
+whether a mutant builds runs beside its test. An equivalence proof has thousands of partitions, one
+for each matched bit, so it runs them on ``JOBS`` jobs (``MUTANT_PROOF_JOBS``) and starts first.
+
+.. list-table:: Mutant run times (``scripts/mutants.sh run`` on a shared 8-core machine)
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Run
+     - Rows
+     - Time
+   * - Before the cache, one row alone, lint before the test
+     - m014 (``alu_smoke``), m028 (``alu_cover_e16``)
+     - 540 s at a load average of 17, and a time-out of the test at 900 s at a load average of 24
+   * - With the cache, every test row, two at a time (``MUTANT_JOBS=2``, ``SCP_JOBS=2``)
+     - 25 rows
+     - 43 minutes at load averages of 8 to 28. Directed tests took 23 to 425 s a row and the two
+       rows on ``random_stream_mac`` about 600 s.
+   * - The same run, the three proofs after the test rows
+     - m017, m020, m031
+     - 200 s, 547 s and 1,306 s (8,501 partitions), 67 minutes for the whole run
+
+Rows m007, m008, m014 and m028 had been run once before on the same cache, so their times in that run
+(38 to 142 s) are shorter than on a new cache. CI has not been timed with these changes.
 
 The table holds three rows for each of the ten units: ``scp_issue``, ``scp_shadow``, ``scp_seq``,
 ``scp_vrf``, ``scp_alu``, ``scp_mac``, ``scp_rq``, ``scp_perm``, ``scp_lsu`` and ``scp_mask`` (its
@@ -766,10 +804,13 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
    * - A planted off-by-one in the model's ``vslidedown`` was caught by ``perm_cover_e16`` but not by
        ``perm_cover_e8`` or ``random_stream_perm``.
      - The slide amounts of those streams do not reach the faulty case at every SEW.
-   * - ``make model`` can run past its five-minute limit on a loaded machine (``scp_commit_pipe``:
-       169 s idle, 315 s at a load average of 17).
-     - The pipeline model with the pending bitmap, the writer condition and tag reuse has 2.6 million
-       states.
+   * - The pipeline model ``scp_commit_pipe`` of ``make model`` has no stores, so it never holds a
+       window entry without a register.
+     - With stores it has 2.6 million states and runs past the five-minute limit on a loaded machine.
+       The store reads it leaves out are covered by ``release_store_backpressure``.
+   * - ``make model`` fails on a heavily loaded machine because ``scp_lsu_order`` passes the five-minute
+       limit. At a load average of 24 it had explored 2.44 million of its 3,426,540 states after 252 s.
+     - The load-store model has not been cut down. Its time in the design review is 66 s.
    * - QEMU stands in for Spike and departs from the specification in four places.
      - Masked instructions that also read v0 as data are legal in RVV 1.0 but rejected by QEMU,
        ``vmv.s.x`` with 0 < vstart < vl writes element 0 in QEMU, ``vmv.s.x`` under ta does not write
