@@ -320,9 +320,9 @@ module scp_lsu_elem
   logic flush_r;
   logic d_fault_found;
   logic hit_r;
-  vlen_t hit_elem_r;
-  logic [AXI_ADDR_W-1:0] hit_addr_r;
-  logic hit_misaligned_r;
+  vlen_t seen_elem_r;
+  logic [AXI_ADDR_W-1:0] seen_addr_r;
+  logic seen_misaligned_r;
 
   assign walking = (state_r == EL_CHECK || state_r == EL_ACCESS) && !w_done_r;
   assign walk_end = pass_check ? i_evl : body_end;
@@ -569,8 +569,9 @@ module scp_lsu_elem
   logic d_ar;
   logic d_aw;
 
-  // A fault found in the check is recorded a cycle later, to keep the region compare off the
-  // result registers. The elements checked in between are discarded by the flush.
+  // A fault found in the check is recorded a cycle later from the element kept in that cycle, to
+  // keep the region compare off the result registers. The elements checked in between are discarded
+  // by the flush.
   assign d_fault_found = d_go && !flush_r && !hit_r && pass_check && d.active && d_fault;
 
   always_ff @(posedge i_clk) begin
@@ -582,11 +583,9 @@ module scp_lsu_elem
   end
 
   always_ff @(posedge i_clk) begin
-    if (d_fault_found) begin
-      hit_elem_r <= d.elem;
-      hit_addr_r <= d_addr;
-      hit_misaligned_r <= d_misaligned;
-    end
+    seen_elem_r <= d.elem;
+    seen_addr_r <= d_addr;
+    seen_misaligned_r <= d_misaligned;
   end
   assign d_ar = d_go && !flush_r && pass_load && d.active;
   assign d_aw = d_go && !flush_r && pass_store && d.active;
@@ -909,11 +908,11 @@ module scp_lsu_elem
           if (hit_r) begin
             flush_r <= 1'b1;
             fault_r <= 1'b1;
-            trap_r <= !i_ff || hit_elem_r == '0;
-            cut_r <= hit_elem_r;
-            cause_r <= i_store ? (hit_misaligned_r ? CAUSE_ST_MISALIGN : CAUSE_ST_ACCESS) :
-                (hit_misaligned_r ? CAUSE_LD_MISALIGN : CAUSE_LD_ACCESS);
-            fault_addr_r <= hit_addr_r;
+            trap_r <= !i_ff || seen_elem_r == '0;
+            cut_r <= seen_elem_r;
+            cause_r <= i_store ? (seen_misaligned_r ? CAUSE_ST_MISALIGN : CAUSE_ST_ACCESS) :
+                (seen_misaligned_r ? CAUSE_LD_MISALIGN : CAUSE_LD_ACCESS);
+            fault_addr_r <= seen_addr_r;
           end
           if ((walk_finished || (flush_r && !dq_valid)) && !d_fault_found && !hit_r) begin
             state_r <= EL_REPORT;
