@@ -678,8 +678,11 @@ reduction pipeline entries and write-buffer entries with younger tags are droppe
 Mask unit
 ---------
 
-``scp_mask`` uses the same step planner structure, fetch queue and write buffer as ``scp_perm``, with a
-single compute stage between them. Mask-register destinations (logical instructions, ``vmsbf.m``,
+``scp_mask`` uses the same step planner structure, fetch queue and write buffer as ``scp_perm``, with two
+stages between them. The policy stage applies the element policy of ``scp_mask_elem`` and the logical
+operation and registers them with the merge value of the old destination EG. The result stage forms the
+prefix, count and merged EG and pushes it into the write buffer. Both stages and the write buffer advance
+together whenever the write buffer has room. Mask-register destinations (logical instructions, ``vmsbf.m``,
 ``vmsif.m``, ``vmsof.m``) take four steps, one per EG of the destination register, and their tail bits are
 written as ones. ``viota.m`` and ``vid.v`` take one step per destination EG. ``vcpop.m`` and ``vfirst.m``
 take one step per mask EG below vl and write nothing.
@@ -699,7 +702,7 @@ take one step per mask EG below vl and write nothing.
      - v0
 
 The count of ``vcpop.m`` and ``viota.m`` and the found flag of ``vfirst.m`` and the set-first
-instructions run across steps in registers of the compute stage, cleared by the first step of each
+instructions run across steps in registers of the result stage, cleared by the first step of each
 instruction. A step adds the population count of its active bits, or for ``viota.m`` the prefix counts of
 its E mask bits, to the running count. ``vmsbf.m``, ``vmsif.m`` and ``vmsof.m`` find the first set bit of
 an EG with a prefix OR. ``vcpop.m`` and ``vfirst.m`` report their result through ``st`` with

@@ -75,6 +75,17 @@ module scp_mask
 
   localparam int unsigned STEP_INFO_W = $bits(step_t);
 
+  // the fields of a step that the result stage needs
+  typedef struct packed {
+    mask_op_e         op;
+    sew_e             sew;
+    logic [GEG_W-1:0] dest;
+    preg_t            preg;
+    logic             write;
+    logic             first;
+    logic             last;
+  } stage_t;
+
   function automatic logic killed(tag_t tag);
     return i_kill.valid && tag_older(i_kill.tag, tag);
   endfunction
@@ -252,7 +263,8 @@ module scp_mask
   tag_t                       head_tag;
   logic     [STEP_INFO_W-1:0] head_info;
   eg_data_t [        NRP-1:0] head_data;
-  step_t                      step;
+  step_t                      head_step;
+  stage_t                     stage_step_r;
   logic                       fetch_empty;
   logic                       pop;
   logic                       wb_room;
@@ -284,8 +296,8 @@ module scp_mask
       .i_eg_ready  (i_eg_ready)
   );
 
-  assign step = step_t'(head_info);
-  assign pop  = head_ready && wb_room;
+  assign head_step = step_t'(head_info);
+  assign pop = head_ready && wb_room;
 
   // element policy of the destination eg
   eg_data_t policy_new;
@@ -293,49 +305,30 @@ module scp_mask
   logic     policy_active;
 
   scp_mask_elem u_policy (
-      .i_eew      (step.sew),
-      .i_vd_mask  (step.vd_mask),
-      .i_eg       (step.dest),
-      .i_evl      (step.evl),
-      .i_vstart   (step.vstart),
+      .i_eew      (head_step.sew),
+      .i_vd_mask  (head_step.vd_mask),
+      .i_eg       (head_step.dest),
+      .i_evl      (head_step.evl),
+      .i_vstart   (head_step.vstart),
       .i_cut_valid(1'b0),
       .i_cut      ('0),
-      .i_vm       (step.vm),
+      .i_vm       (head_step.vm),
       .i_v0       (head_data[PORT_V0]),
-      .i_vta      (step.vta),
-      .i_vma      (step.vma),
+      .i_vta      (head_step.vta),
+      .i_vma      (head_step.vma),
       .o_new      (policy_new),
       .o_ones     (policy_ones),
       .o_active   (policy_active)
   );
 
-  // running state across the element groups of one instruction
-  vlen_t count_r, count_nxt;
-  logic seen_r, seen_nxt;
-  vlen_t first_index_r, first_index_nxt;
-  vlen_t count_base;
-  logic  seen_base;
-
-  assign count_base = step.first ? '0 : count_r;
-  assign seen_base  = step.first ? 1'b0 : seen_r;
-
-  // mask-register operations
-  eg_data_t source;
   eg_data_t logic_result;
-  eg_data_t found_or;
-  eg_data_t found_before;
-  eg_data_t set_result;
-  logic [8:0] ones_count;
-  logic [7:0] lowest;
-
-  assign source = head_data[PORT_VS2] & policy_new;
 
   always_comb begin
     eg_data_t a;
     eg_data_t b;
     a = head_data[PORT_VS2];
     b = head_data[PORT_VS1];
-    case (step.op)
+    case (head_step.op)
       MASK_AND:  logic_result = a & b;
       MASK_NAND: logic_result = ~(a & b);
       MASK_ANDN: logic_result = a & ~b;
@@ -347,6 +340,69 @@ module scp_mask
     endcase
   end
 
+  // policy stage
+  // The policy and the old value are registered ahead of the prefix, count and merge logic, because
+  // the queue head, the policy and a 256-bit prefix together take more than one cycle.
+  logic     stage_valid_r;
+  tag_t     stage_tag_r;
+  eg_data_t stage_operand_r;
+  eg_data_t stage_new_r;
+  eg_data_t stage_kept_r;
+  logic     stage_active_r;
+  logic     stage_live;
+  logic     advance;
+
+  assign stage_live = stage_valid_r && !killed(stage_tag_r);
+  assign advance = stage_live && wb_room;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= 1'b0;
+    end else if (wb_room) begin
+      stage_valid_r <= pop;
+    end else begin
+      stage_valid_r <= stage_live;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pop) begin
+      stage_step_r <= '{
+          op: head_step.op,
+          sew: head_step.sew,
+          dest: head_step.dest,
+          preg: head_step.preg,
+          write: head_step.write,
+          first: head_step.first,
+          last: head_step.last
+      };
+      stage_tag_r <= head_tag;
+      stage_operand_r <= is_logic(head_step.op) ? logic_result : head_data[PORT_VS2];
+      stage_new_r <= policy_new;
+      stage_kept_r <= (head_data[PORT_OLD] & ~policy_new & ~policy_ones) | policy_ones;
+      stage_active_r <= policy_active;
+    end
+  end
+
+  // running state across the element groups of one instruction
+  vlen_t count_r, count_nxt;
+  logic seen_r, seen_nxt;
+  vlen_t first_index_r, first_index_nxt;
+  vlen_t count_base;
+  logic  seen_base;
+
+  assign count_base = stage_step_r.first ? '0 : count_r;
+  assign seen_base  = stage_step_r.first ? 1'b0 : seen_r;
+
+  // mask-register operations
+  eg_data_t source;
+  eg_data_t found_or;
+  eg_data_t found_before;
+  eg_data_t set_result;
+  logic [8:0] ones_count;
+  logic [7:0] lowest;
+
+  assign source = stage_operand_r & stage_new_r;
   assign found_or = prefix_or(source);
   assign found_before = found_or << 1;
   assign ones_count = popcount(source);
@@ -364,7 +420,7 @@ module scp_mask
     if (seen_base) begin
       set_result = '0;
     end else begin
-      case (step.op)
+      case (stage_step_r.op)
         MASK_SBF: set_result = ~found_or;
         MASK_SIF: set_result = ~found_before;
         default:  set_result = found_or & ~found_before;
@@ -380,18 +436,18 @@ module scp_mask
 
   always_comb begin
     for (int j = 0; j < MAX_ELEMS_EG; j++) begin
-      case (step.sew)
+      case (stage_step_r.sew)
         SEW8: begin
-          element_new[j] = policy_new[8*j];
-          iota_bits[j]   = head_data[PORT_VS2][32*step.dest[2:0]+j];
+          element_new[j] = stage_new_r[8*j];
+          iota_bits[j]   = stage_operand_r[32*stage_step_r.dest[2:0]+j];
         end
         SEW16: begin
-          element_new[j] = j < 16 && policy_new[16*(j%16)];
-          iota_bits[j]   = j < 16 && head_data[PORT_VS2][16*step.dest[3:0]+(j%16)];
+          element_new[j] = j < 16 && stage_new_r[16*(j%16)];
+          iota_bits[j]   = j < 16 && stage_operand_r[16*stage_step_r.dest[3:0]+(j%16)];
         end
         default: begin
-          element_new[j] = j < 8 && policy_new[32*(j%8)];
-          iota_bits[j]   = j < 8 && head_data[PORT_VS2][8*step.dest[4:0]+(j%8)];
+          element_new[j] = j < 8 && stage_new_r[32*(j%8)];
+          iota_bits[j]   = j < 8 && stage_operand_r[8*stage_step_r.dest[4:0]+(j%8)];
         end
       endcase
     end
@@ -417,13 +473,13 @@ module scp_mask
       vlen_t value;
       vlen_t position;
       position = j == 0 ? '0 : vlen_t'(iota_prefix[(j+MAX_ELEMS_EG-1)%MAX_ELEMS_EG]);
-      case (step.sew)
-        SEW8: value = vlen_t'({step.dest, 5'(j)});
-        SEW16: value = vlen_t'({step.dest, 4'(j)});
-        default: value = vlen_t'({step.dest, 3'(j)});
+      case (stage_step_r.sew)
+        SEW8: value = vlen_t'({stage_step_r.dest, 5'(j)});
+        SEW16: value = vlen_t'({stage_step_r.dest, 4'(j)});
+        default: value = vlen_t'({stage_step_r.dest, 3'(j)});
       endcase
-      if (step.op != MASK_ID) value = count_base + position;
-      case (step.sew)
+      if (stage_step_r.op != MASK_ID) value = count_base + position;
+      case (stage_step_r.sew)
         SEW8: element_result[8*j+:8] = value[7:0];
         SEW16: if (j < 16) element_result[16*j+:16] = 16'(value);
         default: if (j < 8) element_result[32*j+:32] = 32'(value);
@@ -436,14 +492,14 @@ module scp_mask
     count_nxt = count_r;
     seen_nxt = seen_r;
     first_index_nxt = first_index_r;
-    if (pop) begin
-      case (step.op)
+    if (advance) begin
+      case (stage_step_r.op)
         MASK_CPOP: count_nxt = count_base + vlen_t'(ones_count);
         MASK_IOTA: count_nxt = count_base + vlen_t'(iota_prefix[MAX_ELEMS_EG-1]);
         default:   ;
       endcase
       seen_nxt = seen_base || (|source);
-      if (!seen_base) first_index_nxt = vlen_t'({step.dest[EG_W-1:0], lowest});
+      if (!seen_base) first_index_nxt = vlen_t'({stage_step_r.dest[EG_W-1:0], lowest});
     end
   end
 
@@ -464,11 +520,10 @@ module scp_mask
   eg_data_t write_data;
 
   always_comb begin
-    if (is_logic(step.op)) result = logic_result;
-    else if (is_set_first(step.op)) result = set_result;
+    if (is_logic(stage_step_r.op)) result = stage_operand_r;
+    else if (is_set_first(stage_step_r.op)) result = set_result;
     else result = element_result;
-    write_data = (result & policy_new) | (head_data[PORT_OLD] & ~policy_new & ~policy_ones) |
-        policy_ones;
+    write_data = (result & stage_new_r) | stage_kept_r;
   end
 
   // write buffer
@@ -479,13 +534,13 @@ module scp_mask
   scp_perm_wbuf u_wbuf (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push      (pop && (step.write || step.last)),
-      .i_preg      (step.preg),
-      .i_eg        (step.dest[EG_W-1:0]),
-      .i_tag       (head_tag),
+      .i_push      (advance && (stage_step_r.write || stage_step_r.last)),
+      .i_preg      (stage_step_r.preg),
+      .i_eg        (stage_step_r.dest[EG_W-1:0]),
+      .i_tag       (stage_tag_r),
       .i_data      (write_data),
-      .i_write     (step.write),
-      .i_last      (step.last),
+      .i_write     (stage_step_r.write),
+      .i_last      (stage_step_r.last),
       .o_room      (wb_room),
       .o_empty     (wb_empty),
       .o_wreq      (o_wreq),
@@ -501,7 +556,7 @@ module scp_mask
 
   always_comb begin
     rpt_nxt = '0;
-    if (pop && step.last) begin
+    if (pop && head_step.last) begin
       rpt_nxt.rdone_valid = 1'b1;
       rpt_nxt.rdone_tag   = head_tag;
     end
@@ -509,10 +564,10 @@ module scp_mask
       rpt_nxt.done_valid = 1'b1;
       rpt_nxt.done_tag   = wb_done_tag;
     end
-    if (pop && step.last && is_scalar(step.op)) begin
+    if (advance && stage_step_r.last && is_scalar(stage_step_r.op)) begin
       rpt_nxt.st_valid = 1'b1;
-      rpt_nxt.st_tag   = head_tag;
-      if (step.op == MASK_CPOP) begin
+      rpt_nxt.st_tag   = stage_tag_r;
+      if (stage_step_r.op == MASK_CPOP) begin
         rpt_nxt.st_data = XLEN'(count_nxt);
       end else begin
         rpt_nxt.st_data = seen_nxt ? XLEN'(first_index_nxt) : '1;
@@ -554,9 +609,9 @@ module scp_mask
   a_idle_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_empty |-> !head_valid);
   a_active_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop && policy_active |->
-      step.write || is_scalar(
-      step.op
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) advance && stage_active_r |->
+      stage_step_r.write || is_scalar(
+      stage_step_r.op
   ));
   a_wb_drains :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_empty |-> !o_wreq.valid);

@@ -1,9 +1,21 @@
-# slow-corner setup timing of the synthesized netlist, before placement
+# setup at the slow corner and hold at the fast corner, on the synthesized netlist before placement
+suppress_msg 1140 1212
 set lib_dir $::env(PLATFORM_DIR)/lib/NLDM
-foreach lib [concat [glob $lib_dir/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm_*.lib*] \
-    [list $lib_dir/fakeregfile_64x64.lib $lib_dir/fakeregfile_128x64.lib]] {
-  read_liberty $lib
+set macro_libs [list $lib_dir/fakeregfile_64x64.lib $lib_dir/fakeregfile_128x64.lib]
+
+define_corners slow fast
+# the library files of the platform's corners, where the macros have one view that serves both
+foreach {corner process} {slow SS fast FF} {
+  foreach lib [list AO_RVT_${process}_nldm_211120.lib.gz INVBUF_RVT_${process}_nldm_220122.lib.gz \
+      OA_RVT_${process}_nldm_211120.lib.gz SEQ_RVT_${process}_nldm_220123.lib \
+      SIMPLE_RVT_${process}_nldm_211120.lib.gz] {
+    read_liberty -corner $corner $lib_dir/asap7sc7p5t_$lib
+  }
+  foreach lib $macro_libs {
+    read_liberty -corner $corner $lib
+  }
 }
+
 read_verilog $::env(NETLIST)
 link_design $::env(TOP)
 read_sdc $::env(SDC)
@@ -11,7 +23,41 @@ read_sdc $::env(SDC)
 # the reset is not buffered until placement, so only data pins are timed here
 set_false_path -from [get_ports i_rst_n]
 
-report_wns
-report_tns
-report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end
-report_checks -path_delay max -group_path_count 1 -fields {net fanout} -digits 1
+report_worst_slack -max -digits 1
+report_worst_slack -min -digits 1
+report_tns -digits 1
+
+# unit of a pin: the instance below the top, or the top itself for its own cells and ports
+proc unit_of {pin} {
+  set levels [split [get_full_name $pin] /]
+  if {[llength $levels] < 3} {
+    return top
+  }
+  return [lindex $levels 0]
+}
+
+# worst paths, grouped by the units they start and end in
+set path_count 20
+if {[info exists ::env(PATHS)]} {
+  set path_count $::env(PATHS)
+}
+set groups [dict create]
+foreach path_end [find_timing_paths -path_delay max -corner slow -group_path_count $path_count \
+    -endpoint_path_count 1 -sort_by_slack] {
+  set start [get_property $path_end startpoint]
+  set end [get_property $path_end endpoint]
+  set key "[unit_of $start] -> [unit_of $end]"
+  dict lappend groups $key [list [get_property $path_end slack] [get_full_name $start] [get_full_name $end]]
+}
+puts "\nworst $path_count setup paths by start and end unit"
+dict for {key paths} $groups {
+  puts "$key: [llength $paths]"
+  foreach path $paths {
+    lassign $path slack start end
+    puts [format "  %9.1f  %s -> %s" $slack $start $end]
+  }
+}
+
+puts ""
+report_checks -path_delay max -corner slow -group_path_count 1 -fields {net fanout} -digits 1
+report_checks -path_delay min -corner fast -group_path_count 1 -digits 1
