@@ -406,10 +406,18 @@ package scp_pkg;
   localparam logic [2:0] F3_OPCFG = 3'b111;
 
   // tag a is older than tag b; at most WIN + 1 tags are live, so the difference never wraps
+  // The sign of a - b is formed from the top bits and a compare of the rest, written as a sum of
+  // products, because a subtract maps to a ripple chain on the kill and write-arbitration paths.
   function automatic logic tag_older(tag_t a, tag_t b);
-    tag_t diff;
-    diff = a - b;
-    return diff[TAG_W-1];
+    logic lower;
+    logic equal;
+    lower = 1'b0;
+    equal = 1'b1;
+    for (int i = TAG_W - 2; i >= 0; i--) begin
+      lower = lower | (equal && !a[i] && b[i]);
+      equal = equal && (a[i] == b[i]);
+    end
+    return a[TAG_W-1] ^ b[TAG_W-1] ^ lower;
   endfunction
 
   // bank holding element group eg of physical register p

@@ -84,24 +84,29 @@ module scp_vrf
   end
 
   // write arbitration, oldest first per bank
-  logic [NUNIT-1:0] wr_elig;
+  // The winner of a bank is chosen without the kill, and the kill clears only the valid bit of the bus.
+  // A request older than a live one is live as well, so this grants exactly the oldest live request, and
+  // the kill compare stays off the select of the 256-bit data.
+  logic [NUNIT-1:0] wr_valid;
   logic [NUNIT-1:0][BANK_W-1:0] wr_bank;
+  logic [NUNIT-1:0] wr_win;
   logic [NUNIT-1:0] wr_gnt;
 
   always_comb begin
     for (int u = 0; u < NUNIT; u++) begin
-      wr_bank[u] = vrf_bank(i_wreq[u].preg, i_wreq[u].eg);
-      wr_elig[u] = i_wreq[u].valid && !(i_kill.valid && tag_older(i_kill.tag, i_wreq[u].tag));
+      wr_bank[u]  = vrf_bank(i_wreq[u].preg, i_wreq[u].eg);
+      wr_valid[u] = i_wreq[u].valid;
     end
     for (int u = 0; u < NUNIT; u++) begin
-      wr_gnt[u] = wr_elig[u];
+      wr_win[u] = wr_valid[u];
       for (int v = 0; v < NUNIT; v++) begin
-        if (v != u && wr_elig[v] && (wr_bank[v] == wr_bank[u]) && (tag_older(
+        if (v != u && wr_valid[v] && (wr_bank[v] == wr_bank[u]) && (tag_older(
                 i_wreq[v].tag, i_wreq[u].tag
             ) || ((i_wreq[v].tag == i_wreq[u].tag) && (v < u)))) begin
-          wr_gnt[u] = 1'b0;
+          wr_win[u] = 1'b0;
         end
       end
+      wr_gnt[u] = wr_win[u] && !(i_kill.valid && tag_older(i_kill.tag, i_wreq[u].tag));
     end
   end
 
@@ -110,8 +115,9 @@ module scp_vrf
   always_comb begin
     o_wbus = '0;
     for (int u = 0; u < NUNIT; u++) begin
-      if (wr_gnt[u]) begin
+      if (wr_win[u]) begin
         o_wbus[wr_bank[u]] = i_wreq[u];
+        o_wbus[wr_bank[u]].valid = wr_gnt[u];
       end
     end
   end
