@@ -122,6 +122,33 @@ module scp_vrf
     end
   end
 
+  // bank writes, one cycle after the grant
+  // The banks are written from a register so that the write bus does not also drive the macro pins. A
+  // read granted in the cycle of that write would get the old word, so it takes the data from a bypass
+  // register instead.
+  logic     [NBANK-1:0] write_valid_r;
+  preg_t    [NBANK-1:0] write_preg_r;
+  eg_data_t [NBANK-1:0] write_data_r;
+  eg_data_t [NBANK-1:0] bypass_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_valid_r <= '0;
+    end else begin
+      for (int b = 0; b < NBANK; b++) write_valid_r[b] <= o_wbus[b].valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NBANK; b++) begin
+      if (o_wbus[b].valid) begin
+        write_preg_r[b] <= o_wbus[b].preg;
+        write_data_r[b] <= o_wbus[b].data;
+      end
+      if (write_valid_r[b]) bypass_data_r[b] <= write_data_r[b];
+    end
+  end
+
   // banks: each read port has its own copy, written together
   logic [NBANK-1:0][NVRF_RD-1:0][DLEN-1:0] bank_rdata;
 
@@ -137,9 +164,9 @@ module scp_vrf
           .i_read_enable (bank_ren[b][p]),
           .i_read_addr   (bank_raddr[b][p]),
           .o_read_data   (bank_rdata[b][p]),
-          .i_write_enable(o_wbus[b].valid),
-          .i_write_addr  (o_wbus[b].preg),
-          .i_write_data  (o_wbus[b].data),
+          .i_write_enable(write_valid_r[b]),
+          .i_write_addr  (write_preg_r[b]),
+          .i_write_data  (write_data_r[b]),
           .i_write_mask  ({DLEN{1'b1}})
       );
     end
@@ -149,6 +176,7 @@ module scp_vrf
   logic [NRREQ-1:0] rvalid_r;
   logic [NRREQ-1:0][BANK_W-1:0] rbank_r;
   logic [NRREQ-1:0][RPORT_W-1:0] rport_r;
+  logic [NRREQ-1:0] bypass_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -161,8 +189,9 @@ module scp_vrf
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < NRREQ; i++) begin
       if (rd_gnt[i]) begin
-        rbank_r[i] <= rd_bank[i];
-        rport_r[i] <= rd_port[i];
+        rbank_r[i]  <= rd_bank[i];
+        rport_r[i]  <= rd_port[i];
+        bypass_r[i] <= write_valid_r[rd_bank[i]] && (write_preg_r[rd_bank[i]] == i_rreq[i].preg);
       end
     end
   end
@@ -170,7 +199,7 @@ module scp_vrf
   always_comb begin
     for (int i = 0; i < NRREQ; i++) begin
       o_rvalid[i] = rvalid_r[i];
-      o_rdata[i]  = bank_rdata[rbank_r[i]][rport_r[i]];
+      o_rdata[i]  = bypass_r[i] ? bypass_data_r[rbank_r[i]] : bank_rdata[rbank_r[i]][rport_r[i]];
     end
   end
 

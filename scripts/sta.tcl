@@ -28,34 +28,42 @@ report_worst_slack -min -digits 1
 report_tns -digits 1
 
 # unit of a pin: the instance below the top, or the top itself for its own cells and ports
-proc unit_of {pin} {
-  set levels [split [get_full_name $pin] /]
+proc unit_of {name} {
+  set levels [split $name /]
   if {[llength $levels] < 3} {
     return top
   }
   return [lindex $levels 0]
 }
 
-# worst paths, grouped by the units they start and end in
+# worst paths, one per endpoint, and the worst of each pair of start and end units among them
 set path_count 20
 if {[info exists ::env(PATHS)]} {
   set path_count $::env(PATHS)
 }
-set groups [dict create]
-foreach path_end [find_timing_paths -path_delay max -corner slow -group_path_count $path_count \
+set pair_count 2000
+set pairs [dict create]
+set listed 0
+puts "\nworst $path_count setup paths"
+foreach path_end [find_timing_paths -path_delay max -corner slow -group_path_count $pair_count \
     -endpoint_path_count 1 -sort_by_slack] {
-  set start [get_property $path_end startpoint]
-  set end [get_property $path_end endpoint]
-  set key "[unit_of $start] -> [unit_of $end]"
-  dict lappend groups $key [list [get_property $path_end slack] [get_full_name $start] [get_full_name $end]]
-}
-puts "\nworst $path_count setup paths by start and end unit"
-dict for {key paths} $groups {
-  puts "$key: [llength $paths]"
-  foreach path $paths {
-    lassign $path slack start end
-    puts [format "  %9.1f  %s -> %s" $slack $start $end]
+  set start [get_full_name [get_property $path_end startpoint]]
+  set end [get_full_name [get_property $path_end endpoint]]
+  set slack [get_property $path_end slack]
+  set pair "[unit_of $start] -> [unit_of $end]"
+  if {$listed < $path_count} {
+    puts [format "  %9.1f  %-24s %s -> %s" $slack $pair $start $end]
+    incr listed
   }
+  if {![dict exists $pairs $pair]} {
+    dict set pairs $pair [list $slack 0 $start $end]
+  }
+  dict set pairs $pair [lreplace [dict get $pairs $pair] 1 1 [expr {[lindex [dict get $pairs $pair] 1] + 1}]]
+}
+puts "\nworst path of each start and end unit among the $pair_count worst endpoints"
+dict for {pair worst} $pairs {
+  lassign $worst slack count start end
+  puts [format "  %9.1f  %-24s %5d endpoints  %s -> %s" $slack $pair $count $start $end]
 }
 
 puts ""
