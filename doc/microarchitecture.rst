@@ -138,10 +138,12 @@ Read
   may change or be withdrawn.
 Write
   A unit drives ``vrf_wr_t`` {valid, preg, eg, tag, data} from the head of its write buffer. The oldest
-  request for a bank is granted (``wgnt``) and written at the end of the cycle. A request whose tag is
-  killed by ``seq_kill`` in that cycle is never granted. A write of a killed instruction can still be
-  granted in the trap-response cycle, before ``seq_kill`` is valid. Every write is a whole EG, so units
-  merge masked-off, tail and prestart elements themselves.
+  request for a bank is granted (``wgnt``) and placed on the write bus. A request whose tag is killed by
+  ``seq_kill`` in that cycle is never granted. A write of a killed instruction can still be granted in
+  the trap-response cycle, before ``seq_kill`` is valid. Every write is a whole EG, so units merge
+  masked-off, tail and prestart elements themselves. The bank is written from a register at the end of
+  the cycle after the grant, so that the write bus does not drive the macro pins. A read granted in
+  that cycle for the same bank and address takes the data from a bypass register.
 Write bus
   For each bank, ``wbus`` shows the write granted in the current cycle. Operand queues that wait for an
   EG capture it from the write bus in that cycle, matched on preg and EG.

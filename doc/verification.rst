@@ -317,6 +317,76 @@ The control units were synthesized alone (``make synth UNIT=...``) and timed at 
      - 94 ps
      - ``vstart_r``
 
+The whole block was synthesized with ``make synth`` (1,064,478 cells, each unit mapped on its own) on
+the tree before the mask policy stage and the register-file changes below, and timed with
+``make sta``, which reports setup at the slow corner and hold at the fast corner.
+
+.. list-table:: Whole block, worst path ending in each unit
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst setup slack
+     - Worst path
+   * - ``scp_alu``
+     - 246,062
+     - -716.9 ps
+     - ``scp_lsu`` write request, write arbitration, write bus, operand capture and slot select
+   * - ``scp_mask``
+     - 44,778
+     - -88.4 ps
+     - fetch-queue head through the policy to the report register
+   * - ``scp_mac``
+     - 146,772
+     - -28.9 ps
+     - ``scp_lsu`` write request through the write bus to the read requests
+   * - ``scp_rq``
+     - 131,510
+     - -19.4 ps
+     - as for ``scp_mac``
+   * - ``scp_issue``
+     - 10,276
+     - 57.8 ps
+     - issue-queue head to ``vstart_r``
+   * - ``scp_lsu``
+     - 169,795
+     - 98.7 ps
+     - element fetch to the element address
+   * - ``scp_seq``
+     - 60,896
+     - 462.4 ps
+     - ``scp_lsu`` write request to the ready bits
+   * - ``scp_perm``
+     - 112,033
+     - 542.8 ps
+     - fetch-queue head to the datapath register
+   * - ``scp_vrf``
+     - 120,467
+     - 799.2 ps
+     - ``scp_lsu`` write request to the bank read address
+   * - ``scp_shadow``
+     - 21,872
+     - 808.6 ps
+     - free-register pick to ``o_ren_uop``
+
+The worst hold slack at the fast corner is 0.0 ps, from ``i_axi_rid`` straight into the write address
+of the reorder-buffer macro. Every write request reaches the ALU operand capture through the write
+arbitration and the write bus in one cycle, so the worst paths start in each unit's write buffer:
+-289.7 ps from ``scp_alu``, -271.6 ps from ``scp_rq``, -299.6 ps from ``scp_perm``, -315.1 ps from
+``scp_mask``, -321.6 ps from ``seq_kill``, -508.6 ps from ``scp_mac``, whose request is selected by
+the buffer head pointer, and -716.9 ps from ``scp_lsu``, whose request is selected between the drain
+and the element engine.
+
+Two units were then changed and timed alone with ``make synth UNIT=...`` and ``make sta UNIT=...``.
+``scp_mask`` registers the element policy, the logical result and the merge value ahead of the prefix,
+count and merge logic. Its worst slack alone is now 477.2 ps (47,188 cells), against -88.4 ps inside
+the whole block before. ``scp_vrf`` chooses the
+write-bus winner without the kill, compares tags without a subtract chain (``tag_older``) and writes
+the banks from a register with a read bypass, so the write bus no longer drives the macro pins. Alone,
+its worst slack went from -36.4 ps to 127.7 ps (121,862 cells), the write request to write bus delay
+from 1,036 ps to 829 ps and the kill to write bus delay from 1,002 ps to 546 ps. The whole block has
+not been synthesized again since.
+
 Lint waivers
 ------------
 
@@ -680,13 +750,16 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - ``release_resume_prestart`` and two stronger variants pass on the copy with the move back
        removed. The old destination was given out only after its last read in every run, so the
        pointer had not passed the reused tag at the kill. A testbench view of the pointer is needed.
-   * - Timing at 400 MHz is closed unit by unit but not for the whole block, and ``make pnr`` has not
-       been run. ``scp_lsu`` alone misses by 15.5 ps (``make synth UNIT=scp_lsu``, then
-       ``make sta UNIT=scp_lsu``), after four attempts, and ``scp_mask`` meets it by 0.25 ps.
-     - The ``scp_lsu`` paths are the strided range multiply, whose operands come through the table
-       read, and the empty flag of the stepped check. Registering the multiply operands when the
-       checker leaves idle is the next fix. The whole block was last timed with the old ALU
-       (-1,665 ps).
+   * - The whole block misses 400 MHz by 716.9 ps at the slow corner (``make synth``, then
+       ``make sta``), and ``make pnr`` has not been run. ``scp_lsu`` alone misses by 15.5 ps
+       (``make synth UNIT=scp_lsu``, then ``make sta UNIT=scp_lsu``).
+     - A write request, the write arbitration, the write bus and the ALU operand capture and slot
+       select share one cycle. The ``scp_lsu`` and ``scp_mac`` write requests are selected after their
+       registers. The ``scp_lsu`` paths alone are the strided range multiply, whose operands come
+       through the table read, and the empty flag of the stepped check.
+   * - The hold slack of ``i_axi_rid`` into the reorder-buffer macro is 0.0 ps at the fast corner
+       before clock-tree synthesis.
+     - The ID goes from the port to the macro write address without a register.
    * - ``scp_alu`` (248,912 cells), ``scp_mac`` (148,165), ``scp_rq`` (129,784), ``scp_perm`` (about
        112,900), ``scp_seq`` (86,091) and ``scp_mask`` (45,020) are each above 40,000 cells.
      - Layout must go unit by unit at reduced size. In the ALU every operand-queue entry can capture

@@ -151,6 +151,8 @@ module scp_vrf
 
   // banks: each read port has its own copy, written together
   logic [NBANK-1:0][NVRF_RD-1:0][DLEN-1:0] bank_rdata;
+  logic [NBANK-1:0][NVRF_RD-1:0][DLEN-1:0] bank_read;
+  logic [NBANK-1:0][NVRF_RD-1:0] bypass_r;
 
   for (genvar b = 0; b < NBANK; b++) begin : g_bank
     for (genvar p = 0; p < NVRF_RD; p++) begin : g_port
@@ -169,6 +171,14 @@ module scp_vrf
           .i_write_data  (write_data_r[b]),
           .i_write_mask  ({DLEN{1'b1}})
       );
+
+      always_ff @(posedge i_clk) begin
+        if (bank_ren[b][p]) begin
+          bypass_r[b][p] <= write_valid_r[b] && (write_preg_r[b] == bank_raddr[b][p]);
+        end
+      end
+
+      assign bank_read[b][p] = bypass_r[b][p] ? bypass_data_r[b] : bank_rdata[b][p];
     end
   end
 
@@ -176,7 +186,6 @@ module scp_vrf
   logic [NRREQ-1:0] rvalid_r;
   logic [NRREQ-1:0][BANK_W-1:0] rbank_r;
   logic [NRREQ-1:0][RPORT_W-1:0] rport_r;
-  logic [NRREQ-1:0] bypass_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -189,9 +198,8 @@ module scp_vrf
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < NRREQ; i++) begin
       if (rd_gnt[i]) begin
-        rbank_r[i]  <= rd_bank[i];
-        rport_r[i]  <= rd_port[i];
-        bypass_r[i] <= write_valid_r[rd_bank[i]] && (write_preg_r[rd_bank[i]] == i_rreq[i].preg);
+        rbank_r[i] <= rd_bank[i];
+        rport_r[i] <= rd_port[i];
       end
     end
   end
@@ -199,7 +207,7 @@ module scp_vrf
   always_comb begin
     for (int i = 0; i < NRREQ; i++) begin
       o_rvalid[i] = rvalid_r[i];
-      o_rdata[i]  = bypass_r[i] ? bypass_data_r[rbank_r[i]] : bank_rdata[rbank_r[i]][rport_r[i]];
+      o_rdata[i]  = bank_read[rbank_r[i]][rport_r[i]];
     end
   end
 
