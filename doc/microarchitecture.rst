@@ -138,10 +138,12 @@ Read
   may change or be withdrawn.
 Write
   A unit drives ``vrf_wr_t`` {valid, preg, eg, tag, data} from the head of its write buffer. The oldest
-  request for a bank is granted (``wgnt``) and written at the end of the cycle. A request whose tag is
-  killed by ``seq_kill`` in that cycle is never granted. A write of a killed instruction can still be
-  granted in the trap-response cycle, before ``seq_kill`` is valid. Every write is a whole EG, so units
-  merge masked-off, tail and prestart elements themselves.
+  request for a bank is granted (``wgnt``) and placed on the write bus. A request whose tag is killed by
+  ``seq_kill`` in that cycle is never granted. A write of a killed instruction can still be granted in
+  the trap-response cycle, before ``seq_kill`` is valid. Every write is a whole EG, so units merge
+  masked-off, tail and prestart elements themselves. The bank is written from a register at the end of
+  the cycle after the grant, so that the write bus does not drive the macro pins. A read granted in
+  that cycle for the same bank and address takes the data from a bypass register.
 Write bus
   For each bank, ``wbus`` shows the write granted in the current cycle. Operand queues that wait for an
   EG capture it from the write bus in that cycle, matched on preg and EG.
@@ -684,8 +686,11 @@ reduction pipeline entries and write-buffer entries with younger tags are droppe
 Mask unit
 ---------
 
-``scp_mask`` uses the same step planner structure, fetch queue and write buffer as ``scp_perm``, with a
-single compute stage between them. Mask-register destinations (logical instructions, ``vmsbf.m``,
+``scp_mask`` uses the same step planner structure, fetch queue and write buffer as ``scp_perm``, with two
+stages between them. The policy stage applies the element policy of ``scp_mask_elem`` and the logical
+operation and registers them with the merge value of the old destination EG. The result stage forms the
+prefix, count and merged EG and pushes it into the write buffer. Both stages and the write buffer advance
+together whenever the write buffer has room. Mask-register destinations (logical instructions, ``vmsbf.m``,
 ``vmsif.m``, ``vmsof.m``) take four steps, one per EG of the destination register, and their tail bits are
 written as ones. ``viota.m`` and ``vid.v`` take one step per destination EG. ``vcpop.m`` and ``vfirst.m``
 take one step per mask EG below vl and write nothing.
@@ -705,7 +710,7 @@ take one step per mask EG below vl and write nothing.
      - v0
 
 The count of ``vcpop.m`` and ``viota.m`` and the found flag of ``vfirst.m`` and the set-first
-instructions run across steps in registers of the compute stage, cleared by the first step of each
+instructions run across steps in registers of the result stage, cleared by the first step of each
 instruction. A step adds the population count of its active bits, or for ``viota.m`` the prefix counts of
 its E mask bits, to the running count. ``vmsbf.m``, ``vmsif.m`` and ``vmsof.m`` find the first set bit of
 an EG with a prefix OR. ``vcpop.m`` and ``vfirst.m`` report their result through ``st`` with

@@ -84,24 +84,29 @@ module scp_vrf
   end
 
   // write arbitration, oldest first per bank
-  logic [NUNIT-1:0] wr_elig;
+  // The winner of a bank is chosen without the kill, and the kill clears only the valid bit of the bus.
+  // A request older than a live one is live as well, so this grants exactly the oldest live request, and
+  // the kill compare stays off the select of the 256-bit data.
+  logic [NUNIT-1:0] wr_valid;
   logic [NUNIT-1:0][BANK_W-1:0] wr_bank;
+  logic [NUNIT-1:0] wr_win;
   logic [NUNIT-1:0] wr_gnt;
 
   always_comb begin
     for (int u = 0; u < NUNIT; u++) begin
-      wr_bank[u] = vrf_bank(i_wreq[u].preg, i_wreq[u].eg);
-      wr_elig[u] = i_wreq[u].valid && !(i_kill.valid && tag_older(i_kill.tag, i_wreq[u].tag));
+      wr_bank[u]  = vrf_bank(i_wreq[u].preg, i_wreq[u].eg);
+      wr_valid[u] = i_wreq[u].valid;
     end
     for (int u = 0; u < NUNIT; u++) begin
-      wr_gnt[u] = wr_elig[u];
+      wr_win[u] = wr_valid[u];
       for (int v = 0; v < NUNIT; v++) begin
-        if (v != u && wr_elig[v] && (wr_bank[v] == wr_bank[u]) && (tag_older(
+        if (v != u && wr_valid[v] && (wr_bank[v] == wr_bank[u]) && (tag_older(
                 i_wreq[v].tag, i_wreq[u].tag
             ) || ((i_wreq[v].tag == i_wreq[u].tag) && (v < u)))) begin
-          wr_gnt[u] = 1'b0;
+          wr_win[u] = 1'b0;
         end
       end
+      wr_gnt[u] = wr_win[u] && !(i_kill.valid && tag_older(i_kill.tag, i_wreq[u].tag));
     end
   end
 
@@ -110,14 +115,44 @@ module scp_vrf
   always_comb begin
     o_wbus = '0;
     for (int u = 0; u < NUNIT; u++) begin
-      if (wr_gnt[u]) begin
+      if (wr_win[u]) begin
         o_wbus[wr_bank[u]] = i_wreq[u];
+        o_wbus[wr_bank[u]].valid = wr_gnt[u];
       end
+    end
+  end
+
+  // bank writes, one cycle after the grant
+  // The banks are written from a register so that the write bus does not also drive the macro pins. A
+  // read granted in the cycle of that write would get the old word, so it takes the data from a bypass
+  // register instead.
+  logic     [NBANK-1:0] write_valid_r;
+  preg_t    [NBANK-1:0] write_preg_r;
+  eg_data_t [NBANK-1:0] write_data_r;
+  eg_data_t [NBANK-1:0] bypass_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_valid_r <= '0;
+    end else begin
+      for (int b = 0; b < NBANK; b++) write_valid_r[b] <= o_wbus[b].valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NBANK; b++) begin
+      if (o_wbus[b].valid) begin
+        write_preg_r[b] <= o_wbus[b].preg;
+        write_data_r[b] <= o_wbus[b].data;
+      end
+      if (write_valid_r[b]) bypass_data_r[b] <= write_data_r[b];
     end
   end
 
   // banks: each read port has its own copy, written together
   logic [NBANK-1:0][NVRF_RD-1:0][DLEN-1:0] bank_rdata;
+  logic [NBANK-1:0][NVRF_RD-1:0][DLEN-1:0] bank_read;
+  logic [NBANK-1:0][NVRF_RD-1:0] bypass_r;
 
   for (genvar b = 0; b < NBANK; b++) begin : g_bank
     for (genvar p = 0; p < NVRF_RD; p++) begin : g_port
@@ -131,11 +166,19 @@ module scp_vrf
           .i_read_enable (bank_ren[b][p]),
           .i_read_addr   (bank_raddr[b][p]),
           .o_read_data   (bank_rdata[b][p]),
-          .i_write_enable(o_wbus[b].valid),
-          .i_write_addr  (o_wbus[b].preg),
-          .i_write_data  (o_wbus[b].data),
+          .i_write_enable(write_valid_r[b]),
+          .i_write_addr  (write_preg_r[b]),
+          .i_write_data  (write_data_r[b]),
           .i_write_mask  ({DLEN{1'b1}})
       );
+
+      always_ff @(posedge i_clk) begin
+        if (bank_ren[b][p]) begin
+          bypass_r[b][p] <= write_valid_r[b] && (write_preg_r[b] == bank_raddr[b][p]);
+        end
+      end
+
+      assign bank_read[b][p] = bypass_r[b][p] ? bypass_data_r[b] : bank_rdata[b][p];
     end
   end
 
@@ -164,7 +207,7 @@ module scp_vrf
   always_comb begin
     for (int i = 0; i < NRREQ; i++) begin
       o_rvalid[i] = rvalid_r[i];
-      o_rdata[i]  = bank_rdata[rbank_r[i]][rport_r[i]];
+      o_rdata[i]  = bank_read[rbank_r[i]][rport_r[i]];
     end
   end
 
