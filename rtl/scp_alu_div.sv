@@ -20,7 +20,6 @@ module scp_alu_div
 
   typedef enum logic [1:0] {
     DIV_IDLE,
-    DIV_SETUP,
     DIV_ITER,
     DIV_FINISH
   } div_state_e;
@@ -37,15 +36,19 @@ module scp_alu_div
 
   logic is_signed;
   logic want_remainder;
+  logic start_signed;
+  sew_e add_sew;
+  logic [MAX_ELEMS-1:0] start_dividend_neg;
+  logic [MAX_ELEMS-1:0] start_divisor_neg;
+  logic [MAX_ELEMS-1:0] start_divisor_zero;
+  eg_data_t start_neg_bits;
   eg_data_t start_bits;
   eg_data_t quotient_msb;
   eg_data_t remainder_shift;
   eg_data_t divisor_neg_bits;
   eg_data_t result_neg_bits;
   eg_data_t result_value;
-  logic [MAX_ELEMS-1:0] dividend_neg;
   logic [MAX_ELEMS-1:0] divisor_neg;
-  logic [MAX_ELEMS-1:0] divisor_zero;
   logic [MAX_ELEMS-1:0] trial_ok;
 
   eg_data_t add_x;
@@ -56,6 +59,48 @@ module scp_alu_div
 
   assign is_signed = (op_r == ALU_DIV) || (op_r == ALU_REM);
   assign want_remainder = (op_r == ALU_REMU) || (op_r == ALU_REM);
+  assign start_signed = (i_op == ALU_DIV) || (i_op == ALU_REM);
+  assign add_sew = (state_r == DIV_IDLE) ? i_sew : sew_r;
+
+  // top bit of every element
+  function automatic logic [MAX_ELEMS-1:0] element_msb(eg_data_t data, sew_e sew);
+    logic [MAX_ELEMS-1:0] out;
+    out = '0;
+    for (int j = 0; j < MAX_ELEMS; j++) begin
+      case (sew)
+        SEW8: out[j] = data[8*j+7];
+        SEW16: out[j] = j < MAX_ELEMS / 2 && data[16*(j%16)+15];
+        default: out[j] = j < MAX_ELEMS / 4 && data[32*(j%8)+31];
+      endcase
+    end
+    return out;
+  endfunction
+
+  function automatic logic [MAX_ELEMS-1:0] element_zero(eg_data_t data, sew_e sew);
+    logic [MAX_ELEMS-1:0] out;
+    out = '0;
+    for (int j = 0; j < MAX_ELEMS; j++) begin
+      case (sew)
+        SEW8: out[j] = data[8*j+:8] == '0;
+        SEW16: out[j] = j < MAX_ELEMS / 2 && data[16*(j%16)+:16] == '0;
+        default: out[j] = j < MAX_ELEMS / 4 && data[32*(j%8)+:32] == '0;
+      endcase
+    end
+    return out;
+  endfunction
+
+  // one flag per element, spread over its bits
+  function automatic eg_data_t element_bits(logic [MAX_ELEMS-1:0] flags, sew_e sew);
+    eg_data_t out;
+    for (int i = 0; i < DLEN; i++) begin
+      case (sew)
+        SEW8: out[i] = flags[i/8];
+        SEW16: out[i] = flags[i/16];
+        default: out[i] = flags[i/32];
+      endcase
+    end
+    return out;
+  endfunction
 
   // element index of a bit at the current width
   function automatic logic [4:0] element_of(int bit_index);
@@ -77,37 +122,37 @@ module scp_alu_div
     end
   end
 
+  // signs of a new eg, taken as it starts
+  always_comb begin
+    start_dividend_neg = start_signed ? element_msb(i_dividend, i_sew) : '0;
+    start_divisor_neg = start_signed ? element_msb(i_divisor, i_sew) : '0;
+    start_divisor_zero = element_zero(i_divisor, i_sew);
+    start_neg_bits = element_bits(start_dividend_neg, i_sew);
+  end
+
   // per element views
   always_comb begin
-    dividend_neg = '0;
     divisor_neg = '0;
-    divisor_zero = '0;
     trial_ok = '0;
     quotient_msb = '0;
     case (sew_r)
       SEW8: begin
         for (int j = 0; j < 32; j++) begin
-          dividend_neg[j] = quotient_r[8*j+7];
           divisor_neg[j] = is_signed && divisor_r[8*j+7];
-          divisor_zero[j] = divisor_r[8*j+:8] == '0;
           trial_ok[j] = remainder_r[8*j+7] || add_cout[j];
           quotient_msb[8*j] = quotient_r[8*j+7];
         end
       end
       SEW16: begin
         for (int j = 0; j < 16; j++) begin
-          dividend_neg[j] = quotient_r[16*j+15];
           divisor_neg[j] = is_signed && divisor_r[16*j+15];
-          divisor_zero[j] = divisor_r[16*j+:16] == '0;
           trial_ok[j] = remainder_r[16*j+15] || add_cout[2*j+1];
           quotient_msb[16*j] = quotient_r[16*j+15];
         end
       end
       default: begin
         for (int j = 0; j < 8; j++) begin
-          dividend_neg[j] = quotient_r[32*j+31];
           divisor_neg[j] = is_signed && divisor_r[32*j+31];
-          divisor_zero[j] = divisor_r[32*j+:32] == '0;
           trial_ok[j] = remainder_r[32*j+31] || add_cout[4*j+3];
           quotient_msb[32*j] = quotient_r[32*j+31];
         end
@@ -123,11 +168,11 @@ module scp_alu_div
   assign remainder_shift = ((remainder_r << 1) & ~start_bits) | quotient_msb;
   assign result_value = want_remainder ? remainder_r : quotient_r;
 
-  // one split adder: negate the dividend in setup and the result in finish, and subtract the
+  // one split adder: negate the dividend as it starts and the result in finish, and subtract the
   // divisor magnitude while iterating. a negative divisor is added instead of negated.
   always_comb begin
     add_x   = '0;
-    add_y   = ~quotient_r;
+    add_y   = ~i_dividend;
     add_cin = '1;
     case (state_r)
       DIV_ITER: begin
@@ -142,7 +187,7 @@ module scp_alu_div
 
   for (genvar l = 0; l < NLANE; l++) begin : g_lane
     scp_alu_adder u_add (
-        .i_sew (sew_r),
+        .i_sew (add_sew),
         .i_x   (add_x[l*LANE_W+:LANE_W]),
         .i_y   (add_y[l*LANE_W+:LANE_W]),
         .i_z   ('0),
@@ -162,19 +207,6 @@ module scp_alu_div
     quotient_neg_nxt = quotient_neg_r;
     remainder_neg_nxt = remainder_neg_r;
     case (state_r)
-      DIV_SETUP: begin
-        // a zero divisor keeps the quotient positive so that it reads all ones
-        quotient_neg_nxt  = is_signed ? (dividend_neg ^ divisor_neg) & ~divisor_zero : '0;
-        remainder_neg_nxt = is_signed ? dividend_neg : '0;
-        if (is_signed) begin
-          for (int i = 0; i < DLEN; i++) begin
-            if (dividend_neg[element_of(i)]) quotient_nxt[i] = add_sum[i];
-          end
-        end
-        remainder_nxt = '0;
-        count_nxt = COUNT_W'(8 << sew_r) - 1'b1;
-        state_nxt = DIV_ITER;
-      end
       DIV_ITER: begin
         remainder_nxt = remainder_shift;
         quotient_nxt  = (quotient_r << 1) & ~start_bits;
@@ -194,10 +226,15 @@ module scp_alu_div
     endcase
 
     if (i_flush) state_nxt = DIV_IDLE;
+    // a zero divisor keeps the quotient positive so that it reads all ones
     if (i_start) begin
-      state_nxt = DIV_SETUP;
-      quotient_nxt = i_dividend;
+      state_nxt = DIV_ITER;
+      quotient_nxt = (add_sum & start_neg_bits) | (i_dividend & ~start_neg_bits);
+      remainder_nxt = '0;
       divisor_nxt = i_divisor;
+      quotient_neg_nxt = (start_dividend_neg ^ start_divisor_neg) & ~start_divisor_zero;
+      remainder_neg_nxt = start_dividend_neg;
+      count_nxt = COUNT_W'(8 << i_sew) - 1'b1;
     end
   end
 
