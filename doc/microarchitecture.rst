@@ -287,9 +287,16 @@ Integer ALU
 
 ``scp_alu`` holds up to four instructions in slots and issues one EG per cycle from any of them. Each
 slot fetches its steps in order into a two-entry operand queue, one entry per step, with four operands
-per entry. An operand that is not yet written waits in its entry and is captured off the write bus in
-the cycle it is written. An entry that also waits for a capture gets its remaining reads ahead of older
-requests, so that it is complete when the capture comes.
+per entry. A source or v0 operand that is not yet written waits in its entry and is captured off the
+write bus in the cycle it is written. Each port of a slot has one capture path. It serves the head
+entry, then the other entry, then the step being fetched, and its bank is chosen from the waiting
+register alone. An operand that is written while the path serves another entry is read from its bank
+in the next cycle instead. The old destination operand is never captured. It waits for its write and
+is then read, since it only supplies tail, prestart, inactive and masked-off elements.
+
+An entry is chained when it captured or waits for a source or v0 operand, or when the last EG of its
+vs1 or vs2 group is not yet written. A chained entry gets its reads ahead of older requests, so that it
+is complete when the capture comes.
 
 .. list-table::
    :header-rows: 1
@@ -316,11 +323,15 @@ ones without reading them.
 Pipeline
   The select stage works on the head entries of the slots as they will stand at the end of the cycle,
   counting an operand captured off the write bus in that cycle and one whose read was granted in the
-  cycle before. A slot whose head completes by capture goes first, then a ``vmv.x.s``, then the
-  oldest. The chosen step, its decoded lane controls and its operands, with scalars replicated and
+  cycle before. The oldest slot with a chained head goes first, then a ``vmv.x.s``, then the oldest.
+  A chained head keeps this priority after its capture cycle, so that a held pipe or a late read does
+  not hand the slot to an older instruction. The chosen step, its decoded lane controls and its operands, with scalars replicated and
   widened halves extended, are registered at the end of the cycle. The execute stage computes the EG,
   merges it with the old value through ``scp_mask_elem`` and pushes it into a two-entry write buffer.
-  It holds its step while the buffer is full, and the select stage then chooses nothing.
+  It holds its step while the buffer is full and does not pop in that cycle, and the select stage
+  then chooses nothing. The buffer writes in order, except that a chained EG is written ahead of an
+  unchained EG of another slot. This covers the case where the older EG lost its bank to an older
+  unit, and two lost write ports would miss the chaining target.
 Chaining
   A producer writes EG0 in c0. A dependent instruction captures it at the end of c0, is selected in
   c0, executes in c1 and is written in c2. A narrowing consumer needs the producer's EG1 and is written
@@ -335,7 +346,8 @@ Datapath
   bit, sticky bits and kept bit of a right shift are found from the shift amount beside the shifter
   and enter the adder as the carry-in.
 Divider
-  Divide and remainder EGs go through one restoring divider beside the pipe, one EG per SEW + 3 cycles.
+  Divide and remainder EGs go through one restoring divider beside the pipe, one EG per SEW + 2 cycles.
+  The dividend is made positive in the cycle the divider starts.
   The divider takes the oldest slot whose head is a divide step with body elements. The step stays at
   the head of its slot until the quotient or remainder is ready, then passes through the execute stage
   like any other step, so the old value and v0 of the EG are read once and held in the operand queue.
@@ -343,8 +355,9 @@ Divider
   iterations.
 
 ``rdone`` is reported once a slot has fetched every step and every read it requested has been granted.
-Operands that still wait for a capture are taken off the write bus and never read from a bank, and the
-register they come from cannot be released before it is written. The last EG of an instruction leaves
+Source operands that still wait for a capture are taken off the write bus and never read from a bank,
+and the register they come from cannot be released before it is written. An old destination operand
+that still waits counts as a read to come. The last EG of an instruction leaves
 the write buffer only after its ``rdone`` has been reported. ``done`` follows the write of the last EG,
 with ``done_vxsat`` set if an active element saturated. ``vmv.x.s`` reports its ``st`` from the execute
 stage. On a kill, every younger slot, the execute register, write buffer entries and the divider drop

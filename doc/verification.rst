@@ -264,9 +264,9 @@ The figures below were measured by ``make test`` (the test named in the last col
      - 2 cycles for ALU producers at LMUL 1 to 8, with and without an instruction between, behind a
        load at the window head up to LMUL 4, and in three-deep chains up to LMUL 4, and 3 cycles for a
        narrowing consumer (``alu_chain_timing``). 2 to 3 cycles for load producers. Missed where three
-       LMUL 8 groups are in flight: 32 cycles behind a head load, 64 with an instruction between
-       (``alu_chain_timing_three_groups``), 32 to 67 in ``chain_random``, and 4 cycles for a load
-       producer with an ALU instruction between (``chain_random``).
+       LMUL 8 groups are in flight: 7 cycles behind a head load, 64 with an instruction between
+       (``alu_chain_timing_three_groups``), 7 to 67 in ``chain_random``, and 4 cycles for a load
+       producer at LMUL 8 with an ALU instruction between (``chain_random``).
      - ``alu_chain_timing``, ``alu_chain_timing_three_groups``, ``chain_random``
    * - Fused requantize, first EG written after the dot product that feeds it
      - 9 cycles
@@ -633,18 +633,18 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
 
    * - Issue
      - Reason
-   * - Chaining misses 3 cycles where three LMUL 8 groups are in flight: 32 cycles behind a load at
-       the window head and 64 with an instruction between (``alu_chain_timing_three_groups``), 32 to
+   * - Chaining misses 3 cycles where three LMUL 8 groups are in flight: 7 cycles behind a load at
+       the window head and 64 with an instruction between (``alu_chain_timing_three_groups``), 7 to
        67 cycles in ``chain_random``.
      - The head load or the instruction between, the producer and the consumer need 24 registers
        against 16 shadow slots. The consumer is renamed only after a release, which comes after the
-       producer's first write, so it reads that EG instead of capturing it and then waits for the older
-       instruction in the ALU.
-   * - A load producer with an ALU instruction between chains in 4 cycles (``chain_random``, seed
-       0xc4a10001, pair ``chain_9``: ``vle8.v v24``, ``vminu.vv v21,v30,v19``,
-       ``vminu.vv v6,v24,v5``).
-     - The consumer captures the load's first EG, but the older independent instruction still takes
-       the ALU issue slot for its next two EGs.
+       producer's first write. With an instruction between it comes after the producer has finished,
+       and the consumer then waits for the older instruction in the ALU.
+   * - A load producer at LMUL 8 with an ALU instruction between chains in 4 cycles
+       (``chain_random``, seed 0xc4a10001, pair ``chain_15``).
+     - The consumer reaches the ALU two cycles before the load's first write, so its other source
+       arrives from the register file one cycle after the capture. Its first write then loses its bank
+       to the load's fourth EG.
    * - The unit-stride load stream misses one beat per cycle at 40-cycle latency
        (``load_stream_rate_target``: 0.880 beats per cycle at LMUL 4, while LMUL 8 meets it).
      - The reorder buffer frees its slots in program order, and the memory model returns bursts of
@@ -668,13 +668,19 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        the write bus, and each holds one instruction at a time with a one-cycle gap.
      - A chained permutation or mask consumer waits one cycle longer than an ALU consumer.
    * - A long reader holds the reads-done pointer (``release_long_divide``: the third of three LMUL 4
-       adds behind an LMUL 8 divide waits 1,134 cycles for a register).
+       adds behind an LMUL 8 divide waits 1,179 cycles for a register).
      - The pointer is in order, so registers superseded by younger instructions wait for the divide's
        last read. It never deadlocks. This is accepted because divides and gathers are not on the
        inference path, and the test checks the results and a bound of 4,000 cycles only.
-   * - A divide takes one EG per SEW + 3 cycles, against SEW + 2 in the plan.
-     - The divide step stays at the head of its ALU slot while it divides, so the divider keeps no copy
-       of the old value and v0.
+   * - An ALU source operand that is written while the capture path of its port serves the other
+       entry of the slot is read from its bank and arrives two cycles after the write.
+     - Each port of a slot has one capture path. This needs two EGs of one source group written in
+       one cycle or out of order, which only happens when different instructions wrote the group.
+   * - The ALU reads the old destination operand and never captures it. An instruction whose old
+       destination EG is still being written (under ``tu`` or ``mu``, or with vstart above zero) issues
+       that step two cycles after the write instead of in its cycle.
+     - The old value carries only tail, prestart, inactive and masked-off elements, and its capture
+       path cost about a third of each slot.
    * - No top-level test catches a reads-done pointer left ahead after a kill (see Deliberate test
        bugs).
      - ``release_resume_prestart`` and two stronger variants pass on the copy with the move back

@@ -29,6 +29,7 @@ module scp_alu
     logic [SLOT_W-1:0] slot;
     logic              last;
     logic              write;
+    logic              chained;
   } wb_entry_t;
 
   // slots
@@ -36,10 +37,9 @@ module scp_alu
   alu_slot_t  [ALU_SLOTS-1:0]                             slot_info;
   logic       [ALU_SLOTS-1:0]                             slot_full;
   logic       [ALU_SLOTS-1:0]                             slot_ready;
-  logic       [ALU_SLOTS-1:0]                             slot_capture;
+  logic       [ALU_SLOTS-1:0]                             slot_chained;
   alu_step_t  [ALU_SLOTS-1:0]                             slot_step;
   eg_data_t   [ALU_SLOTS-1:0][       NRP-1:0]             slot_data;
-  eg_data_t   [ALU_SLOTS-1:0][       NRP-1:0]             slot_data_nxt;
   logic       [ALU_SLOTS-1:0]                             slot_reads_done;
   logic       [ALU_SLOTS-1:0][           1:0][   NRP-1:0] slot_req_valid;
   logic       [ALU_SLOTS-1:0][           1:0][   NRP-1:0] slot_req_entry;
@@ -88,6 +88,7 @@ module scp_alu
 
   // execute register
   logic                                                   exec_valid_r;
+  logic                                                   exec_chained_r;
   logic       [   SLOT_W-1:0]                             exec_slot_r;
   /* verilator lint_off UNUSEDSIGNAL */
   alu_step_t                                              exec_step_r;
@@ -152,7 +153,9 @@ module scp_alu
   wb_entry_t                                              wb_new;
   logic                                                   wb_pop;
   logic                                                   wb_wait_rdone;
+  logic                                                   wb_swap;
   logic       [ WB_DEPTH-1:0]                             wb_killed;
+  logic       [ WB_DEPTH-1:0]                             wb_keep;
 
   // reports
   logic       [ALU_SLOTS-1:0]                             rdone_sent_r;
@@ -226,37 +229,35 @@ module scp_alu
 
   for (genvar s = 0; s < ALU_SLOTS; s++) begin : g_slot
     scp_alu_slot u_slot (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_load         (slot_load[s]),
-        .i_uop          (i_disp_uop),
-        .i_kill         (slot_kill[s]),
-        .i_free         (slot_free[s]),
-        .i_pop          (slot_pop[s]),
-        .i_wbus         (i_wbus),
-        .i_eg_ready     (i_eg_ready),
-        .i_grant        (slot_grant[s]),
-        .i_grant_entry  (rreq_entry_r),
-        .i_rdata        (i_rdata),
-        .o_valid        (slot_valid[s]),
-        .o_info         (slot_info[s]),
-        .o_head_full    (slot_full[s]),
-        .o_head_ready   (slot_ready[s]),
-        .o_head_capture (slot_capture[s]),
-        .o_head_step    (slot_step[s]),
-        .o_head_data    (slot_data[s]),
-        .o_head_data_nxt(slot_data_nxt[s]),
-        .o_reads_done   (slot_reads_done[s]),
-        .o_req_valid    (slot_req_valid[s]),
-        .o_req_entry    (slot_req_entry[s]),
-        .o_req_chained  (slot_req_chained[s]),
-        .o_req          (slot_req[s])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_load        (slot_load[s]),
+        .i_uop         (i_disp_uop),
+        .i_kill        (slot_kill[s]),
+        .i_free        (slot_free[s]),
+        .i_pop         (slot_pop[s]),
+        .i_wbus        (i_wbus),
+        .i_eg_ready    (i_eg_ready),
+        .i_grant       (slot_grant[s]),
+        .i_grant_entry (rreq_entry_r),
+        .i_rdata       (i_rdata),
+        .o_valid       (slot_valid[s]),
+        .o_info        (slot_info[s]),
+        .o_head_full   (slot_full[s]),
+        .o_head_ready  (slot_ready[s]),
+        .o_head_chained(slot_chained[s]),
+        .o_head_step   (slot_step[s]),
+        .o_head_data   (slot_data[s]),
+        .o_reads_done  (slot_reads_done[s]),
+        .o_req_valid   (slot_req_valid[s]),
+        .o_req_entry   (slot_req_entry[s]),
+        .o_req_chained (slot_req_chained[s]),
+        .o_req         (slot_req[s])
     );
   end
 
-  // read request per port, oldest first, except that an entry also waiting on the write bus goes
-  // ahead. it must hold its other operands when the capture comes, or it loses its issue cycle.
-  // vmv.x.s goes ahead as well because every younger response waits for its result. the requests
+  // read request per port, oldest first, except that a chained entry goes ahead. it must hold its
+  // other operands when the capture comes, or it loses its issue cycle. vmv.x.s goes ahead as well because every younger response waits for its result. the requests
   // are arbitrated for every slot that may pop its head in this cycle and for none, and issue select
   // picks one of the outcomes at the end, to keep it off the long path.
   for (genvar k = 0; k <= ALU_SLOTS; k++) begin : g_request
@@ -315,15 +316,16 @@ module scp_alu
   assign o_rreq = rreq_r;
 
   // issue select works on the head entries as they stand at the end of the cycle, so an eg
-  // captured off the write bus is chosen in the cycle of its capture. it goes first, then vmv.x.s,
-  // then the oldest.
+  // captured off the write bus is chosen in the cycle of its capture. a chained head goes first,
+  // then vmv.x.s, then the oldest. a chained head stays first after its capture cycle, because the
+  // pipe may be held or another operand may still be on its way.
   assign exec_free = !(exec_valid_r && wb_valid_r[1]);
 
   always_comb begin
     for (int s = 0; s < ALU_SLOTS; s++) begin
       issuable[s] = slot_ready[s] && !slot_kill[s] && exec_free;
       if (slot_div_body[s]) issuable[s] = issuable[s] && div_done && div_slot_r == SLOT_W'(s);
-      urgent[s] = issuable[s] && (slot_capture[s] || slot_info[s].kind == KIND_MVXS);
+      urgent[s] = issuable[s] && (slot_chained[s] || slot_info[s].kind == KIND_MVXS);
     end
     for (int s = 0; s < ALU_SLOTS; s++) begin
       chosen[s] = issuable[s];
@@ -346,7 +348,7 @@ module scp_alu
   always_comb begin
     issue_info = slot_info[issue_slot];
     issue_step = slot_step[issue_slot];
-    issue_data = slot_data_nxt[issue_slot];
+    issue_data = slot_data[issue_slot];
     issue_src1 = issue_info.src1_scalar ? replicate(issue_info.scalar, issue_info.sew) :
         issue_data[SRC_VS1];
     issue_src2 = div_take ? div_result : issue_data[SRC_VS2];
@@ -399,7 +401,7 @@ module scp_alu
   // execute register
   assign pipe = slot_info[exec_slot_r];
   assign exec_killed = exec_valid_r && killed(pipe.tag);
-  assign exec_hold = exec_valid_r && wb_valid_r[1];
+  assign exec_hold = exec_valid_r && wb_keep[0] && wb_keep[1];
   assign exec_fire = exec_valid_r && !exec_hold && !exec_killed;
 
   always_ff @(posedge i_clk) begin
@@ -413,6 +415,7 @@ module scp_alu
   always_ff @(posedge i_clk) begin
     if (slot_issue) begin
       exec_slot_r <= issue_slot;
+      exec_chained_r <= slot_chained[issue_slot];
       exec_step_r <= issue_step;
       exec_ctrl_r <= lane_ctrl(issue_info.op, issue_width, issue_info.vxrm, issue_info.vm);
       exec_a_r <= issue_a;
@@ -584,7 +587,10 @@ module scp_alu
   end
 
   // write buffer. the last eg of an instruction is held until its rdone has been reported, so that
-  // done never overtakes rdone when several slots finish their reads together.
+  // done never overtakes rdone when several slots finish their reads together. a chained eg moves
+  // ahead of an eg of another slot, which may have lost its bank to an older unit, because two lost
+  // write ports in a row would miss the chaining target. the execute stage pushes in the cycle the
+  // buffer pops, so that a chained eg does not wait a cycle behind a full buffer.
   always_comb begin
     wb_new.preg = pipe.pvd[exec_step_r.dest[GEG_W-1:EG_W]];
     wb_new.eg = exec_step_r.dest[EG_W-1:0];
@@ -593,6 +599,7 @@ module scp_alu
     wb_new.slot = exec_slot_r;
     wb_new.last = exec_step_r.last;
     wb_new.write = exec_step_r.writes;
+    wb_new.chained = exec_chained_r;
     wb_push = exec_fire && (exec_step_r.writes || pipe.kind == KIND_MVXS);
 
     wb_wait_rdone = wb_r[0].last && !rdone_sent_r[wb_r[0].slot];
@@ -600,18 +607,20 @@ module scp_alu
     for (int i = 0; i < WB_DEPTH; i++) begin
       wb_killed[i] = wb_valid_r[i] && killed(wb_r[i].tag);
     end
+    wb_keep[0] = wb_valid_r[0] && !wb_killed[0] && !wb_pop;
+    wb_keep[1] = wb_valid_r[1] && !wb_killed[1];
 
     wb_valid_nxt = '0;
     wb_nxt = wb_r;
-    if (wb_valid_r[0] && !wb_pop && !wb_killed[0]) begin
+    if (wb_keep[0]) begin
       wb_valid_nxt[0] = 1'b1;
-      if (wb_valid_r[1] && !wb_killed[1]) begin
+      if (wb_keep[1]) begin
         wb_valid_nxt[1] = 1'b1;
       end else if (wb_push) begin
         wb_valid_nxt[1] = 1'b1;
         wb_nxt[1] = wb_new;
       end
-    end else if (wb_valid_r[1] && !wb_killed[1]) begin
+    end else if (wb_keep[1]) begin
       wb_valid_nxt[0] = 1'b1;
       wb_nxt[0] = wb_r[1];
       if (wb_push) begin
@@ -622,6 +631,10 @@ module scp_alu
       wb_valid_nxt[0] = 1'b1;
       wb_nxt[0] = wb_new;
     end
+
+    wb_swap = wb_valid_nxt[1] && wb_nxt[1].chained && !wb_nxt[0].chained &&
+        wb_nxt[1].slot != wb_nxt[0].slot;
+    if (wb_swap) wb_nxt = {wb_nxt[0], wb_nxt[1]};
   end
 
   always_ff @(posedge i_clk) begin
@@ -693,17 +706,22 @@ module scp_alu
   a_wb_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_valid_r[1] |-> wb_valid_r[0]);
   a_wb_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_push |->
-      !(wb_valid_r[1] && !wb_killed[1] && wb_valid_r[0] && !wb_pop && !wb_killed[0]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_push |-> !(wb_keep[0] && wb_keep[1]));
+  a_wb_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_swap |->
+      wb_nxt[0].slot != wb_nxt[1].slot);
   logic wreq_waiting;
   logic [TAG_W+PREG_W+EG_W-1:0] wreq_target;
   assign wreq_waiting = o_wreq.valid && !i_wgnt && !killed(o_wreq.tag);
   assign wreq_target  = {o_wreq.tag, o_wreq.preg, o_wreq.eg};
 
   a_wreq_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wreq_waiting |=> o_wreq.valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wreq_waiting |=>
+      o_wreq.valid && ($stable(
       wreq_target
-  ));
+  ) || wb_r[0].chained && !$past(
+      wb_r[0].chained
+  )));
   for (genvar p = 0; p < NRP; p++) begin : g_read_return
     a_read_return :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) rreq_r[p].valid && i_rgnt[p] |=>

@@ -127,6 +127,8 @@ package scp_alu_pkg;
     logic [MAX_GRP-1:0][PREG_W-1:0] pvs1;
     logic [MAX_GRP-1:0][PREG_W-1:0] pvs2;
     preg_t                          pv0;
+    preg_t                          vs1_last;
+    preg_t                          vs2_last;
   } alu_slot_t;
 
   // one pass through the pipe
@@ -287,6 +289,8 @@ package scp_alu_pkg;
     s.pvs1 = r.pvs1;
     s.pvs2 = r.pvs2;
     s.pv0 = r.pv0;
+    s.vs1_last = r.pvs1[3'(r.u.nreg_vs1-1'b1)];
+    s.vs2_last = r.pvs2[3'(r.u.nreg_vs2-1'b1)];
     s.wide_vs2 = op inside {ALU_WADDUW, ALU_WADDW, ALU_WSUBUW, ALU_WSUBW};
     s.op_signed = op inside {ALU_WADD, ALU_WSUB, ALU_WADDW, ALU_WSUBW, ALU_SEXT};
     s.ext_shift = 2'(r.u.vtype.vsew - r.u.eew_vs2);

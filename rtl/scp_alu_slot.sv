@@ -18,10 +18,9 @@ module scp_alu_slot
     output alu_slot_t                                 o_info,
     output logic                                      o_head_full,
     output logic                                      o_head_ready,
-    output logic                                      o_head_capture,
+    output logic                                      o_head_chained,
     output alu_step_t                                 o_head_step,
     output eg_data_t  [             NRP-1:0]          o_head_data,
-    output eg_data_t  [             NRP-1:0]          o_head_data_nxt,
     output logic                                      o_reads_done,
     output logic      [                 1:0][NRP-1:0] o_req_valid,
     output logic      [                 1:0][NRP-1:0] o_req_entry,
@@ -44,20 +43,36 @@ module scp_alu_slot
   logic [QUEUE_DEPTH-1:0][NRP-1:0][EG_W-1:0] eg_r, eg_nxt;
   eg_data_t [QUEUE_DEPTH-1:0][NRP-1:0] data_r, data_nxt;
   eg_data_t [QUEUE_DEPTH-1:0][NRP-1:0] entry_data;
+  logic [QUEUE_DEPTH-1:0] chained_r, chained_nxt;
 
   alu_step_t fetch_step;
   logic push;
+  logic push_entry;
+  logic push_chained;
+  logic source_open;
+  preg_t [NRP-1:0] fetch_preg;
+  logic [NRP-1:0][EG_W-1:0] fetch_eg;
   operand_state_e [QUEUE_DEPTH-1:0][NRP-1:0] state_base;
   operand_state_e [NRP-1:0] push_state;
+  logic [QUEUE_DEPTH-1:0][NRP-1:0] hit;
+  logic [NRP-1:0] push_hit;
+
+  // capture path, one per port
+  logic [QUEUE_DEPTH-1:0][NRP-1:0] take;
+  logic [NRP-1:0] push_take;
+  logic [NRP-1:0] port_waiting;
+  preg_t [NRP-1:0] capture_preg;
+  logic [NRP-1:0][EG_W-1:0] capture_eg;
+  logic [NRP-1:0][2:0] capture_window;
+  eg_data_t [NRP-1:0] capture_data;
+
   operand_state_e [1:0][QUEUE_DEPTH-1:0][NRP-1:0] scenario_state;
   preg_t [1:0][QUEUE_DEPTH-1:0][NRP-1:0] scenario_preg;
   logic [1:0][QUEUE_DEPTH-1:0][NRP-1:0][EG_W-1:0] scenario_eg;
+  logic [1:0][QUEUE_DEPTH-1:0] scenario_chained;
   logic [1:0] scenario_push;
   logic [1:0] scenario_head;
   logic [1:0][1:0] scenario_count;
-  logic push_entry;
-  preg_t [NRP-1:0] fetch_preg;
-  logic [NRP-1:0][EG_W-1:0] fetch_eg;
 
   // the v0 operand keeps only the 32 mask bits around the step's first element
   function automatic eg_data_t operand(eg_data_t data, int port, logic [2:0] window);
@@ -87,19 +102,45 @@ module scp_alu_slot
   assign push = valid_r && !i_kill && (fetch_r != info_r.step_count) && (count_r != 2'd2 || i_pop);
   assign push_entry = head_r ^ count_r[0];
 
-  // operand data at the end of the cycle, before a push. a waiting operand follows the write bus,
-  // which is harmless because its data is looked at only once it is captured.
+  // a source group whose last eg is not yet written still has its producer running
+  assign source_open = valid_r && (
+      info_r.rd_vs1 && !info_r.src1_scalar && !i_eg_ready[{info_r.vs1_last, 2'd3}] ||
+      info_r.rd_vs2 && !i_eg_ready[{info_r.vs2_last, 2'd3}]);
+
+  // capture select. each port captures for one entry per cycle, the head entry before the other
+  // and both before a push, and the bank is chosen from registered state alone to keep the compare
+  // off the data path. the old destination is never captured. an operand that is written without
+  // being captured is read from its bank instead, which costs two cycles.
   always_comb begin
-    for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      for (int p = 0; p < NRP; p++) begin
-        case (state_r[e][p])
-          OPERAND_WAIT:
-          entry_data[e][p] =
-              operand(i_wbus[vrf_bank(preg_r[e][p], eg_r[e][p])].data, p, step_r[e].v0_offset[7:5]);
-          OPERAND_INFLIGHT: entry_data[e][p] = operand(i_rdata[p], p, step_r[e].v0_offset[7:5]);
-          default: entry_data[e][p] = operand(data_r[e][p], p, '0);
-        endcase
+    for (int p = 0; p < NRP; p++) begin
+      port_waiting[p] = 1'b0;
+      capture_preg[p] = fetch_preg[p];
+      capture_eg[p] = fetch_eg[p];
+      capture_window[p] = fetch_step.v0_offset[7:5];
+      for (int e = QUEUE_DEPTH - 1; e >= 0; e--) begin
+        logic entry;
+        entry = head_r ^ 1'(e);
+        if (state_r[entry][p] == OPERAND_WAIT) begin
+          port_waiting[p] = 1'b1;
+          capture_preg[p] = preg_r[entry][p];
+          capture_eg[p] = eg_r[entry][p];
+          capture_window[p] = step_r[entry].v0_offset[7:5];
+        end
       end
+      capture_data[p] =
+          operand(i_wbus[vrf_bank(capture_preg[p], capture_eg[p])].data, p, capture_window[p]);
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NRP; p++) begin
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        hit[e][p] = state_r[e][p] == OPERAND_WAIT && on_bus(preg_r[e][p], eg_r[e][p]);
+        take[e][p] = hit[e][p] && p != SRC_OLD &&
+            (1'(e) == head_r || state_r[head_r][p] != OPERAND_WAIT);
+      end
+      push_hit[p]  = on_bus(fetch_preg[p], fetch_eg[p]);
+      push_take[p] = push_hit[p] && p != SRC_OLD && !port_waiting[p];
     end
   end
 
@@ -109,7 +150,7 @@ module scp_alu_slot
       for (int p = 0; p < NRP; p++) begin
         case (state_r[e][p])
           OPERAND_WAIT: begin
-            state_base[e][p] = on_bus(preg_r[e][p], eg_r[e][p]) ? OPERAND_FULL : OPERAND_WAIT;
+            state_base[e][p] = take[e][p] ? OPERAND_FULL : hit[e][p] ? OPERAND_REQ : OPERAND_WAIT;
           end
           OPERAND_REQ: begin
             state_base[e][p] = i_grant[p] && i_grant_entry[p] == 1'(e) ? OPERAND_INFLIGHT :
@@ -119,15 +160,37 @@ module scp_alu_slot
         endcase
       end
     end
+
+    push_chained = source_open;
     for (int p = 0; p < NRP; p++) begin
       if (!fetch_step.need[p]) begin
         push_state[p] = OPERAND_FULL;
       end else if (i_eg_ready[{fetch_preg[p], fetch_eg[p]}]) begin
         push_state[p] = OPERAND_REQ;
-      end else if (on_bus(fetch_preg[p], fetch_eg[p])) begin
+      end else if (push_take[p]) begin
         push_state[p] = OPERAND_FULL;
+      end else if (push_hit[p]) begin
+        push_state[p] = OPERAND_REQ;
       end else begin
         push_state[p] = OPERAND_WAIT;
+      end
+      if (p != SRC_OLD && fetch_step.need[p] && !i_eg_ready[{fetch_preg[p], fetch_eg[p]}]) begin
+        push_chained = 1'b1;
+      end
+    end
+  end
+
+  // operand data at the end of the cycle, before a push
+  always_comb begin
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      for (int p = 0; p < NRP; p++) begin
+        if (take[e][p]) begin
+          entry_data[e][p] = capture_data[p];
+        end else if (state_r[e][p] == OPERAND_INFLIGHT) begin
+          entry_data[e][p] = operand(i_rdata[p], p, step_r[e].v0_offset[7:5]);
+        end else begin
+          entry_data[e][p] = operand(data_r[e][p], p, '0);
+        end
       end
     end
   end
@@ -138,15 +201,16 @@ module scp_alu_slot
     state_nxt = state_base;
     preg_nxt = preg_r;
     eg_nxt = eg_r;
+    chained_nxt = chained_r;
     data_nxt = entry_data;
     if (push) begin
       step_nxt[push_entry] = fetch_step;
+      chained_nxt[push_entry] = push_chained;
       for (int p = 0; p < NRP; p++) begin
         state_nxt[push_entry][p] = push_state[p];
         preg_nxt[push_entry][p] = fetch_preg[p];
         eg_nxt[push_entry][p] = fetch_eg[p];
-        data_nxt[push_entry][p] = operand(i_wbus[vrf_bank(fetch_preg[p], fetch_eg[p])].data, p,
-                                          fetch_step.v0_offset[7:5]);
+        if (p != SRC_OLD) data_nxt[push_entry][p] = capture_data[p];
       end
     end
   end
@@ -167,9 +231,10 @@ module scp_alu_slot
     if (!i_rst_n) begin
       valid_r <= 1'b0;
       fetch_r <= '0;
-      head_r  <= 1'b0;
+      head_r <= 1'b0;
       count_r <= '0;
       state_r <= ALL_FULL;
+      chained_r <= '0;
     end else begin
       if (i_load) begin
         valid_r <= 1'b1;
@@ -177,9 +242,10 @@ module scp_alu_slot
         valid_r <= 1'b0;
       end
       fetch_r <= fetch_nxt;
-      head_r  <= head_nxt;
+      head_r <= head_nxt;
       count_r <= (i_kill && !i_load) ? '0 : count_nxt;
       state_r <= (i_kill || i_load) ? ALL_FULL : state_nxt;
+      chained_r <= (i_kill || i_load) ? '0 : chained_nxt;
     end
   end
 
@@ -193,29 +259,26 @@ module scp_alu_slot
 
   // head entry towards the pipe: complete now, and complete by the end of this cycle
   always_comb begin
-    o_head_full = valid_r && count_r != '0;
+    o_head_full  = valid_r && count_r != '0;
     o_head_ready = valid_r && count_r != '0;
-    o_head_capture = 1'b0;
     for (int p = 0; p < NRP; p++) begin
-      logic capture;
-      capture = state_r[head_r][p] == OPERAND_WAIT && on_bus(preg_r[head_r][p], eg_r[head_r][p]);
       o_head_full = o_head_full && state_r[head_r][p] == OPERAND_FULL;
-      o_head_ready = o_head_ready && (capture || state_r[head_r][p] == OPERAND_FULL ||
+      o_head_ready = o_head_ready && (take[head_r][p] || state_r[head_r][p] == OPERAND_FULL ||
           state_r[head_r][p] == OPERAND_INFLIGHT);
-      o_head_capture = o_head_capture || capture;
-      o_head_data[p] = data_r[head_r][p];
-      o_head_data_nxt[p] = entry_data[head_r][p];
+      o_head_data[p] = entry_data[head_r][p];
     end
+    o_head_chained = chained_r[head_r] || source_open;
   end
 
-  // reads are over once every step is fetched and every request granted. an operand still waiting
-  // is captured off the write bus, which is no register-file read, and its register cannot be
-  // released before that write.
+  // reads are over once every step is fetched and every request granted. a source operand still
+  // waiting is captured off the write bus, which is no register-file read, and its register cannot
+  // be released before that write. an old value still waiting will be read.
   always_comb begin
     o_reads_done = valid_r && fetch_r == info_r.step_count;
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       for (int p = 0; p < NRP; p++) begin
         if (state_r[e][p] == OPERAND_REQ) o_reads_done = 1'b0;
+        if (p == SRC_OLD && state_r[e][p] == OPERAND_WAIT) o_reads_done = 1'b0;
       end
     end
   end
@@ -235,10 +298,12 @@ module scp_alu_slot
       scenario_state[k] = state_base;
       scenario_preg[k] = preg_r;
       scenario_eg[k] = eg_r;
+      scenario_chained[k] = chained_r;
       if (scenario_push[k]) begin
         scenario_state[k][push_entry] = push_state;
         scenario_preg[k][push_entry] = fetch_preg;
         scenario_eg[k][push_entry] = fetch_eg;
+        scenario_chained[k][push_entry] = push_chained;
       end
     end
 
@@ -253,11 +318,8 @@ module scp_alu_slot
           o_req_valid[k][p] = 1'b1;
           o_req_entry[k][p] = !scenario_head[k];
         end
-        o_req_valid[k][p]   = o_req_valid[k][p] && valid_r && !i_kill && !i_free;
-        o_req_chained[k][p] = info_r.kind == KIND_MVXS;
-        for (int q = 0; q < NRP; q++) begin
-          if (scenario_state[k][o_req_entry[k][p]][q] == OPERAND_WAIT) o_req_chained[k][p] = 1'b1;
-        end
+        o_req_valid[k][p] = o_req_valid[k][p] && valid_r && !i_kill && !i_free;
+        o_req_chained[k][p] = info_r.kind == KIND_MVXS || scenario_chained[k][o_req_entry[k][p]];
         o_req[k][p].valid = o_req_valid[k][p];
         o_req[k][p].preg = scenario_preg[k][o_req_entry[k][p]][p];
         o_req[k][p].eg = scenario_eg[k][o_req_entry[k][p]][p];
@@ -280,6 +342,9 @@ module scp_alu_slot
           state_r[e][p] == OPERAND_REQ |-> i_eg_ready[{
         preg_r[e][p], eg_r[e][p]
       }]);
+      a_take_waiting :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) take[e][p] |->
+          state_r[e][p] == OPERAND_WAIT && p != SRC_OLD);
     end
   end
   a_pop_ready :
@@ -288,6 +353,12 @@ module scp_alu_slot
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= 2'd2);
   a_load_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !valid_r || i_free);
+  for (genvar p = 0; p < NRP; p++) begin : g_port_check
+    a_one_capture :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {take[0][p], take[1][p], push && push_take[p]}
+    ));
+  end
 `endif
 
 endmodule

@@ -29,12 +29,14 @@ CASES = [(module, case) for module in TEST_MODULES for case in TEST_FUNCTION.fin
 
 # failing tests kept in the suite, each a line of the known-issues list in doc/verification.rst
 KNOWN_ISSUES = {
-    "alu_chain_timing_three_groups": "32 and 64 cycles: at LMUL 8 the head load or the instruction between, the producer "
-    "and the consumer need 24 registers against 16 shadow slots, so the consumer is renamed after the producer's first "
-    "write, reads that EG instead of capturing it and waits for the older instruction to finish in the ALU",
-    "chain_random": "32 to 67 cycles at LMUL 8 with three groups in flight, as in alu_chain_timing_three_groups; 4 cycles "
-    "for a load producer at LMUL 1 and 8 with an ALU instruction between (seed 0xc4a10001), where the older "
-    "instruction still takes the ALU issue slot after the consumer has captured the load's first EG",
+    "alu_chain_timing_three_groups": "7 cycles behind a head load and 64 with an instruction between: at LMUL 8 the head "
+    "load or the instruction between, the producer and the consumer need 24 registers against 16 shadow slots, so the "
+    "consumer is renamed only after the producer's first write, and with an instruction between only after the producer "
+    "has finished, when it waits for the older instruction in the ALU",
+    "chain_random": "7 to 67 cycles at LMUL 8 with three groups in flight, as in alu_chain_timing_three_groups; 4 cycles "
+    "for a load producer at LMUL 8 with an ALU instruction between (seed 0xc4a10001, chain_15), where the consumer "
+    "reaches the ALU two cycles before the load's first write, so its other source arrives a cycle after the capture, "
+    "and its first write then loses its bank to the load",
     "load_stream_rate_target": "0.892 beats per cycle at LMUL 4 and 0.729 at LMUL 8 against one, because each load renames "
     "its whole destination group and the 16 shadow slots cannot hold enough loads to cover 40 cycles",
 }
