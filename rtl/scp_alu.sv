@@ -40,6 +40,8 @@ module scp_alu
   logic       [ALU_SLOTS-1:0]                             slot_chained;
   alu_step_t  [ALU_SLOTS-1:0]                             slot_step;
   eg_data_t   [ALU_SLOTS-1:0][       NRP-1:0]             slot_data;
+  eg_data_t   [ALU_SLOTS-1:0]                             slot_held_vs1;
+  eg_data_t   [ALU_SLOTS-1:0]                             slot_held_vs2;
   logic       [ALU_SLOTS-1:0]                             slot_reads_done;
   logic       [ALU_SLOTS-1:0][           1:0][   NRP-1:0] slot_req_valid;
   logic       [ALU_SLOTS-1:0][           1:0][   NRP-1:0] slot_req_entry;
@@ -248,6 +250,8 @@ module scp_alu
         .o_head_chained(slot_chained[s]),
         .o_head_step   (slot_step[s]),
         .o_head_data   (slot_data[s]),
+        .o_held_vs1    (slot_held_vs1[s]),
+        .o_held_vs2    (slot_held_vs2[s]),
         .o_reads_done  (slot_reads_done[s]),
         .o_req_valid   (slot_req_valid[s]),
         .o_req_entry   (slot_req_entry[s]),
@@ -561,7 +565,7 @@ module scp_alu
   assign div_flush = div_busy && killed(slot_info[div_slot_r].tag);
   assign div_divisor = slot_info[div_pick_slot].src1_scalar ? replicate(
       slot_info[div_pick_slot].scalar, slot_info[div_pick_slot].sew
-  ) : slot_data[div_pick_slot][SRC_VS1];
+  ) : slot_held_vs1[div_pick_slot];
 
   scp_alu_div u_div (
       .i_clk     (i_clk),
@@ -569,7 +573,7 @@ module scp_alu
       .i_start   (div_start),
       .i_op      (slot_info[div_pick_slot].op),
       .i_sew     (slot_info[div_pick_slot].sew),
-      .i_dividend(slot_data[div_pick_slot][SRC_VS2]),
+      .i_dividend(slot_held_vs2[div_pick_slot]),
       .i_divisor (div_divisor),
       .i_flush   (div_flush),
       .i_take    (div_take),

@@ -21,6 +21,8 @@ module scp_alu_slot
     output logic                                      o_head_chained,
     output alu_step_t                                 o_head_step,
     output eg_data_t  [             NRP-1:0]          o_head_data,
+    output eg_data_t                                  o_held_vs1,
+    output eg_data_t                                  o_held_vs2,
     output logic                                      o_reads_done,
     output logic      [                 1:0][NRP-1:0] o_req_valid,
     output logic      [                 1:0][NRP-1:0] o_req_entry,
@@ -282,6 +284,10 @@ module scp_alu_slot
       end
     end
   end
+
+  // registered head sources for the divider, which starts only on a full head
+  assign o_held_vs1 = data_r[head_r][SRC_VS1];
+  assign o_held_vs2 = data_r[head_r][SRC_VS2];
 
   assign o_head_step = step_r[head_r];
   assign o_valid = valid_r;
