@@ -347,12 +347,12 @@ Datapath
   and enter the adder as the carry-in.
 Divider
   Divide and remainder EGs go through one restoring divider beside the pipe, one EG per SEW + 2 cycles.
-  The dividend is made positive in the cycle the divider starts.
   The divider takes the oldest slot whose head is a divide step with body elements. The step stays at
   the head of its slot until the quotient or remainder is ready, then passes through the execute stage
   like any other step, so the old value and v0 of the EG are read once and held in the operand queue.
-  A negative divisor is added instead of subtracted, so one adder serves the negations and the
-  iterations.
+  One adder makes the dividend positive in the cycle the divider starts and then runs the iterations,
+  in which a negative divisor is added instead of subtracted. The result is negated by a second adder,
+  which keeps the start path apart from the path into the execute register.
 
 ``rdone`` is reported once a slot has fetched every step and every read it requested has been granted.
 Source operands that still wait for a capture are taken off the write bus and never read from a bank,

@@ -56,6 +56,11 @@ module scp_alu_div
   logic [DLEN_B-1:0] add_cin;
   eg_data_t add_sum;
   logic [DLEN_B-1:0] add_cout;
+  eg_data_t negated;
+  // a negation has no carry out
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DLEN_B-1:0] negate_cout;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign is_signed = (op_r == ALU_DIV) || (op_r == ALU_REM);
   assign want_remainder = (op_r == ALU_REMU) || (op_r == ALU_REM);
@@ -168,21 +173,18 @@ module scp_alu_div
   assign remainder_shift = ((remainder_r << 1) & ~start_bits) | quotient_msb;
   assign result_value = want_remainder ? remainder_r : quotient_r;
 
-  // one split adder: negate the dividend as it starts and the result in finish, and subtract the
-  // divisor magnitude while iterating. a negative divisor is added instead of negated.
+  // one split adder negates the dividend as it starts and subtracts the divisor magnitude while
+  // iterating. a negative divisor is added instead of negated. the result has a negator of its own,
+  // so that the start path does not run on into the result.
   always_comb begin
     add_x   = '0;
     add_y   = ~i_dividend;
     add_cin = '1;
-    case (state_r)
-      DIV_ITER: begin
-        add_x = remainder_shift;
-        add_y = divisor_r ^ ~divisor_neg_bits;
-        for (int b = 0; b < DLEN_B; b++) add_cin[b] = !divisor_neg_bits[8*b];
-      end
-      DIV_FINISH: add_y = ~result_value;
-      default: ;
-    endcase
+    if (state_r == DIV_ITER) begin
+      add_x = remainder_shift;
+      add_y = divisor_r ^ ~divisor_neg_bits;
+      for (int b = 0; b < DLEN_B; b++) add_cin[b] = !divisor_neg_bits[8*b];
+    end
   end
 
   for (genvar l = 0; l < NLANE; l++) begin : g_lane
@@ -194,6 +196,16 @@ module scp_alu_div
         .i_cin (add_cin[l*LANE_W/8+:LANE_W/8]),
         .o_sum (add_sum[l*LANE_W+:LANE_W]),
         .o_cout(add_cout[l*LANE_W/8+:LANE_W/8])
+    );
+
+    scp_alu_adder u_negate (
+        .i_sew (sew_r),
+        .i_x   ('0),
+        .i_y   (~result_value[l*LANE_W+:LANE_W]),
+        .i_z   ('0),
+        .i_cin ('1),
+        .o_sum (negated[l*LANE_W+:LANE_W]),
+        .o_cout(negate_cout[l*LANE_W/8+:LANE_W/8])
     );
   end
 
@@ -266,7 +278,7 @@ module scp_alu_div
 
   assign o_busy   = state_r != DIV_IDLE;
   assign o_done   = state_r == DIV_FINISH;
-  assign o_result = (add_sum & result_neg_bits) | (result_value & ~result_neg_bits);
+  assign o_result = (negated & result_neg_bits) | (result_value & ~result_neg_bits);
 
 `ifndef SYNTHESIS
   a_start_idle :
