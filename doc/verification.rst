@@ -693,11 +693,11 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        read, and the empty flag of the stepped check. Registering the multiply operands when the
        checker leaves idle is the next fix. The whole block was last timed with the old ALU
        (-1,665 ps).
-   * - ``scp_alu`` (248,912 cells), ``scp_mac`` (148,165), ``scp_rq`` (129,784), ``scp_perm`` (about
+   * - ``scp_alu`` (181,131 cells), ``scp_mac`` (148,165), ``scp_rq`` (129,784), ``scp_perm`` (about
        112,900), ``scp_seq`` (86,091) and ``scp_mask`` (45,020) are each above 40,000 cells.
-     - Layout must go unit by unit at reduced size. In the ALU every operand-queue entry can capture
-       off the four-bank write bus, about 43,000 cells per slot. ``scp_mask_elem`` works out classes
-       for 256 elements where ``scp_rq`` needs 32.
+     - Layout must go unit by unit at reduced size. Each ALU slot still holds two entries of three
+       256-bit operands, about 26,000 cells per slot. ``scp_mask_elem`` works out classes for 256
+       elements where ``scp_rq`` needs 32.
    * - ``scp.vrq`` at LMUL 8 with vd equal to vs2 is illegal.
      - The rule that vd may overlap only the lowest register of the vs2 group is applied literally,
        although the narrowing rule of the vector specification would allow this overlap.
