@@ -285,11 +285,11 @@ The figures below were measured by ``make test`` (the test named in the last col
      - 3 cycles
      - 2 cycles for ALU producers at LMUL 1 to 8, with and without an instruction between, behind a
        load at the window head up to LMUL 4, and in three-deep chains up to LMUL 4, and 3 cycles for a
-       narrowing consumer (``alu_chain_timing``). 2 to 3 cycles for load producers, 2 cycles at
-       memory latency 40. Missed where three LMUL 8 groups are in flight: 32 cycles behind a head
-       load, 64 with an instruction between
-       (``alu_chain_timing_three_groups``), 32 to 67 in ``chain_random``, and 4 cycles for a load
-       producer with an ALU instruction between (``chain_random``).
+       narrowing consumer (``alu_chain_timing``). 2 to 3 cycles for load producers, 2 cycles at memory
+       latency 40. Missed where three
+       LMUL 8 groups are in flight: 7 cycles behind a head load, 64 with an instruction between
+       (``alu_chain_timing_three_groups``), 7 to 67 in ``chain_random``, and 4 cycles for a load
+       producer at LMUL 8 with an ALU instruction between (``chain_random``).
      - ``alu_chain_timing``, ``alu_chain_timing_three_groups``, ``chain_random``
    * - Fused requantize, first EG written after the dot product that feeds it
      - 9 cycles
@@ -790,8 +790,8 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
 
    * - Issue
      - Reason
-   * - Chaining misses 3 cycles where three LMUL 8 groups are in flight: 32 cycles behind a load at
-       the window head and 64 with an instruction between (``alu_chain_timing_three_groups``), 32 to
+   * - Chaining misses 3 cycles where three LMUL 8 groups are in flight: 7 cycles behind a load at
+       the window head and 64 with an instruction between (``alu_chain_timing_three_groups``), 7 to
        67 cycles in ``chain_random``.
      - The head load or the instruction between, the producer and the consumer need 24 registers
        against 16 shadow slots, so the consumer is renamed only after a release. Counted from the head
@@ -801,13 +801,14 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        eight the load supersedes, at its commit in L + 4, and they are allocated in L + 6 (L + 5 if the
        free-register preselection took released registers in the same cycle). With an instruction
        between, the producer and that instruction hold all 16 slots, and nothing they supersede can
-       come back before the producer's last read, about 32 cycles after its first. The consumer then
-       reads the EG from the register file and waits for the older instruction in the ALU.
-   * - A load producer with an ALU instruction between chains in 4 cycles (``chain_random``, seed
-       0xc4a10001, pair ``chain_9``: ``vle8.v v24``, ``vminu.vv v21,v30,v19``,
-       ``vminu.vv v6,v24,v5``).
-     - The consumer captures the load's first EG, but the older independent instruction still takes
-       the ALU issue slot for its next two EGs.
+       come back before the producer's last read, about 32 cycles after its first. Behind a head load
+       the consumer reads the producer's first EGs from the register file and is marked chained from
+       then on, which gives 7 cycles.
+   * - A load producer at LMUL 8 with an ALU instruction between chains in 4 cycles
+       (``chain_random``, seed 0xc4a10001, pair ``chain_15``).
+     - The consumer reaches the ALU two cycles before the load's first write, so its other source
+       arrives from the register file one cycle after the capture. Its first write then loses its bank
+       to the load's fourth EG.
    * - The unit-stride load stream misses one beat per cycle when the memory holds back a burst of an
        early load: 0.831 beats per cycle at LMUL 4 and at LMUL 8 in ``load_stream_rate``, while
        ``load_stream_rate_target`` meets it with another memory seed.
@@ -841,13 +842,19 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        the write bus, and each holds one instruction at a time with a one-cycle gap.
      - A chained permutation or mask consumer waits one cycle longer than an ALU consumer.
    * - A long reader holds the reads-done pointer (``release_long_divide``: the third of three LMUL 4
-       adds behind an LMUL 8 divide waits 1,134 cycles for a register).
+       adds behind an LMUL 8 divide waits 1,179 cycles for a register).
      - The pointer is in order, so registers superseded by younger instructions wait for the divide's
        last read. It never deadlocks. This is accepted because divides and gathers are not on the
        inference path, and the test checks the results and a bound of 4,000 cycles only.
-   * - A divide takes one EG per SEW + 3 cycles, against SEW + 2 in the plan.
-     - The divide step stays at the head of its ALU slot while it divides, so the divider keeps no copy
-       of the old value and v0.
+   * - An ALU source operand that is written while the capture path of its port serves the other
+       entry of the slot is read from its bank and arrives two cycles after the write.
+     - Each port of a slot has one capture path. This needs two EGs of one source group written in
+       one cycle or out of order, which only happens when different instructions wrote the group.
+   * - The ALU reads the old destination operand and never captures it. An instruction whose old
+       destination EG is still being written (under ``tu`` or ``mu``, or with vstart above zero) issues
+       that step two cycles after the write instead of in its cycle.
+     - The old value carries only tail, prestart, inactive and masked-off elements, and its capture
+       path cost about a third of each slot.
    * - The whole block misses 400 MHz by 716.9 ps at the slow corner (``make synth``, then
        ``make sta``), and ``make pnr`` has not been run. ``scp_lsu`` alone misses by 15.5 ps
        (``make synth UNIT=scp_lsu``, then ``make sta UNIT=scp_lsu``).
@@ -858,11 +865,11 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
    * - The hold slack of ``i_axi_rid`` into the reorder-buffer macro is 0.0 ps at the fast corner
        before clock-tree synthesis.
      - The ID goes from the port to the macro write address without a register.
-   * - ``scp_alu`` (248,912 cells), ``scp_mac`` (148,165), ``scp_rq`` (129,784), ``scp_perm`` (about
+   * - ``scp_alu`` (181,131 cells), ``scp_mac`` (148,165), ``scp_rq`` (129,784), ``scp_perm`` (about
        112,900), ``scp_seq`` (86,091) and ``scp_mask`` (45,020) are each above 40,000 cells.
-     - Layout must go unit by unit at reduced size. In the ALU every operand-queue entry can capture
-       off the four-bank write bus, about 43,000 cells per slot. ``scp_mask_elem`` works out classes
-       for 256 elements where ``scp_rq`` needs 32.
+     - Layout must go unit by unit at reduced size. Each ALU slot still holds two entries of three
+       256-bit operands, about 26,000 cells per slot. ``scp_mask_elem`` works out classes for 256
+       elements where ``scp_rq`` needs 32.
    * - ``scp.vrq`` at LMUL 8 with vd equal to vs2 is illegal.
      - The rule that vd may overlap only the lowest register of the vs2 group is applied literally,
        although the narrowing rule of the vector specification would allow this overlap.
