@@ -91,6 +91,33 @@ async def hold_reset(env, cycles):
     env.failure = None
 
 
+def watch_read_beats(env):
+    """Collect the cycle of every R handshake in a list that the caller may clear."""
+    beats = []
+
+    async def watch():
+        while True:
+            await RisingEdge(env.dut.clk)
+            if int(env.dut.axi_rvalid.value) and int(env.dut.axi_rready.value):
+                beats.append(env.cycle)
+
+    cocotb.start_soon(watch())
+    return beats
+
+
+async def load_after_reset(env, elf, guard):
+    """Release reset, offer the program from the first cycle with every region disabled, and expect its
+    first load to be taken at once and to fault at element 0."""
+    env.dut.rst_n.value = 1
+    released = env.cycle
+    env.early_offer = True
+    core = await env.run_program(elf, regions=[])
+    first = core.history[0]
+    if first.pc != elf.symbols["first_load"] or first.accepted != released + 1:
+        raise CheckFailure(f"first instruction after reset at pc {first.pc:#x} accepted at cycle {first.accepted}, released after {released}")
+    expect_traps(env, elf, [("first_load", 5, elf.symbols[guard], 0)])
+
+
 @cocotb.test()
 async def alu_smoke(dut):
     env = await start(dut, "alu_smoke")
@@ -703,29 +730,13 @@ async def reset_then_load(dut):
     await hold_reset(env, 5)
 
     # the load is offered in the first cycle after reset, with every region still disabled
-    elf = program.build("reset_load")
-    dut.rst_n.value = 1
-    released = env.cycle
-    env.early_offer = True
-    core = await env.run_program(elf, regions=[])
-    first = core.history[0]
-    if first.pc != elf.symbols["first_load"] or first.accepted != released + 1:
-        raise CheckFailure(f"first instruction after reset at pc {first.pc:#x} accepted at cycle {first.accepted}, released after {released}")
-    expect_traps(env, elf, [("first_load", 5, elf.symbols["guard"], 0)])
+    await load_after_reset(env, program.build("reset_load"), "guard")
 
 
 @cocotb.test()
 async def load_stream_rate(dut):
     env = await start(dut, "load_stream_rate", profile="steady40")
-    beats = []
-
-    async def watch_r():
-        while True:
-            await RisingEdge(dut.clk)
-            if int(dut.axi_rvalid.value) and int(dut.axi_rready.value):
-                beats.append(env.cycle)
-
-    cocotb.start_soon(watch_r())
+    beats = watch_read_beats(env)
 
     # m8 is the stated case, and m4 is logged beside it
     for lmul, count in ((8, 8), (4, 16)):

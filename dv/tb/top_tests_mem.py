@@ -9,7 +9,7 @@ import streams
 from axi_memory import PROFILES, RESP_DECERR, RESP_SLVERR
 from core import CheckFailure
 from env import PERM_R, PERM_W, WHOLE_MEMORY
-from top_tests import expect_traps, expect_words, hold_reset, require_groups, start, stop_mid_run
+from top_tests import expect_traps, expect_words, hold_reset, require_groups, start, stop_mid_run, watch_read_beats
 
 RW = PERM_R | PERM_W
 FORMS = ("strided", "indexed", "segment")
@@ -282,15 +282,7 @@ async def lsu_reads_outstanding_split(dut):
 @cocotb.test()
 async def load_stream_rate_target(dut):
     env = await start(dut, "load_stream_rate_target", profile="steady40")
-    beats = []
-
-    async def watch_r():
-        while True:
-            await RisingEdge(dut.clk)
-            if int(dut.axi_rvalid.value) and int(dut.axi_rready.value):
-                beats.append(env.cycle)
-
-    cocotb.start_soon(watch_r())
+    beats = watch_read_beats(env)
     failures = []
     for lmul, count in ((4, 16), (8, 8)):
         elf = program.build(str(cover_streams.load_stream(count, lmul)))
@@ -313,15 +305,7 @@ async def load_stream_rate_target(dut):
 async def lsu_element_rate(dut):
     require("strided", "indexed")
     env = await start(dut, "lsu_element_rate", profile="fast")
-    beats = []
-
-    async def watch_r():
-        while True:
-            await RisingEdge(dut.clk)
-            if int(dut.axi_rvalid.value) and int(dut.axi_rready.value):
-                beats.append(env.cycle)
-
-    cocotb.start_soon(watch_r())
+    beats = watch_read_beats(env)
     failures = []
     for profile, latency in (("fast", 0), ("steady40", 40)):
         env.axi.apply_profile(PROFILES[profile])

@@ -4,7 +4,7 @@ from cocotb.triggers import RisingEdge
 import program
 from axi_memory import PROFILES, RESP_SLVERR
 from core import CheckFailure
-from top_tests import expect_traps, guarded, hold_reset, read_words, start, stop_mid_run
+from top_tests import expect_traps, guarded, hold_reset, load_after_reset, read_words, start, stop_mid_run
 
 
 def entry_at(entries, elf, label):
@@ -226,15 +226,7 @@ async def reset_release_pending(dut):
     await hold_reset(env, 3)
 
     # a load in the first cycle after reset, then every register given out again
-    after = program.build("release_reset_after")
-    dut.rst_n.value = 1
-    released = env.cycle
-    env.early_offer = True
-    core = await env.run_program(after, regions=[])
-    first = core.history[0]
-    if first.pc != after.symbols["first_load"] or first.accepted != released + 1:
-        raise CheckFailure(f"first instruction after reset at pc {first.pc:#x} accepted at cycle {first.accepted}, released after {released}")
-    expect_traps(env, after, [("first_load", 5, after.symbols["after_guard"], 0)])
+    await load_after_reset(env, program.build("release_reset_after"), "after_guard")
 
 
 @cocotb.test()
