@@ -413,8 +413,12 @@ the whole block before. ``scp_vrf`` chooses the
 write-bus winner without the kill, compares tags without a subtract chain (``tag_older``) and writes
 the banks from a register with a read bypass, so the write bus no longer drives the macro pins. Alone,
 its worst slack went from -36.4 ps to 127.7 ps (121,862 cells), the write request to write bus delay
-from 1,036 ps to 829 ps and the kill to write bus delay from 1,002 ps to 546 ps. The whole block has
-not been synthesized again since.
+from 1,036 ps to 829 ps and the kill to write bus delay from 1,002 ps to 546 ps.
+
+``scp_alu`` was then given one capture path per operand port and reads its old destination operand,
+which brought it to 181,131 cells and 28.1 ps alone. ``scp_lsu``, with its 16-entry load-store table,
+the 256-row reorder buffer and the element checks, has 213,633 cells and misses by 9.9 ps alone, on the
+check pointer ``chk_r``. The whole block has not been synthesized again since.
 
 Lint waivers
 ------------
@@ -715,29 +719,29 @@ in its results file).
      - Branch points hit
      - Branches
    * - ``scp_alu``
-     - 330 of 342
-     - 96.5%
-     - 198 of 200
-     - 99.0%
+     - 347 of 359
+     - 96.7%
+     - 211 of 212
+     - 99.5%
    * - ``scp_issue``
-     - 258 of 270
-     - 95.6%
+     - 259 of 270
+     - 95.9%
      - 145 of 148
      - 98.0%
    * - ``scp_lsu``
-     - 165 of 166
-     - 99.4%
-     - 429 of 436
-     - 98.4%
+     - 198 of 199
+     - 99.5%
+     - 483 of 490
+     - 98.6%
    * - ``scp_mac``
      - 151 of 155
      - 97.4%
      - 120 of 122
      - 98.4%
    * - ``scp_mask``
-     - 88 of 88
+     - 93 of 93
      - 100.0%
-     - 54 of 54
+     - 58 of 58
      - 100.0%
    * - ``scp_perm``
      - 168 of 192
@@ -745,8 +749,8 @@ in its results file).
      - 142 of 144
      - 98.6%
    * - ``scp_pkg`` functions
-     - 2 of 6
-     - 33.3%
+     - 3 of 7
+     - 42.9%
      - none
      - 
    * - ``scp_rq``
@@ -765,17 +769,17 @@ in its results file).
      - 48 of 48
      - 100.0%
    * - ``scp_vrf``
-     - 22 of 22
+     - 27 of 27
      - 100.0%
-     - 14 of 14
+     - 24 of 24
      - 100.0%
    * - Whole design
-     - 1,308 of 1,365
-     - 95.8%
-     - 1,284 of 1,302
-     - 98.6%
+     - 1,371 of 1,427
+     - 96.1%
+     - 1,367 of 1,384
+     - 98.8%
 
-The exclusions remove 52 line and 66 branch points. All 24 cover points are hit in the 103 top-level
+The exclusions remove 48 line and 58 branch points. All 24 cover points are hit in the 112 top-level
 cases, so ``make coverage`` passes. ``dv/coverage_known`` lists misses accepted as known issues, each
 with its reason; it is empty, and a listed miss that is met again fails the report.
 
@@ -856,17 +860,20 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - The old value carries only tail, prestart, inactive and masked-off elements, and its capture
        path cost about a third of each slot.
    * - The whole block misses 400 MHz by 716.9 ps at the slow corner (``make synth``, then
-       ``make sta``), and ``make pnr`` has not been run. ``scp_lsu`` alone misses by 15.5 ps
+       ``make sta``), measured before the ALU, mask, register-file and LSU changes of this version and
+       not run again since. ``make pnr`` has not been run. ``scp_lsu`` alone misses by 9.9 ps
        (``make synth UNIT=scp_lsu``, then ``make sta UNIT=scp_lsu``).
      - A write request, the write arbitration, the write bus and the ALU operand capture and slot
        select share one cycle. The ``scp_lsu`` and ``scp_mac`` write requests are selected after their
-       registers. The ``scp_lsu`` paths alone are the strided range multiply, whose operands come
-       through the table read, and the empty flag of the stepped check.
+       registers. In ``scp_lsu`` alone the check pointer ``chk_r`` reads its entry of the 16-entry
+       load-store table, runs through ``scp_lsu_check`` and advances itself in one cycle. Registering
+       the checked entry is the next fix.
    * - The hold slack of ``i_axi_rid`` into the reorder-buffer macro is 0.0 ps at the fast corner
        before clock-tree synthesis.
      - The ID goes from the port to the macro write address without a register.
-   * - ``scp_alu`` (181,131 cells), ``scp_mac`` (148,165), ``scp_rq`` (129,784), ``scp_perm`` (about
-       112,900), ``scp_seq`` (86,091) and ``scp_mask`` (45,020) are each above 40,000 cells.
+   * - ``scp_lsu`` (213,633 cells), ``scp_alu`` (181,131), ``scp_mac`` (148,165), ``scp_rq`` (129,784),
+       ``scp_vrf`` (121,862), ``scp_perm`` (about 112,900), ``scp_seq`` (86,091) and ``scp_mask``
+       (47,188) are each above 40,000 cells.
      - Layout must go unit by unit at reduced size. Each ALU slot still holds two entries of three
        256-bit operands, about 26,000 cells per slot. ``scp_mask_elem`` works out classes for 256
        elements where ``scp_rq`` needs 32.

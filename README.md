@@ -80,21 +80,29 @@ The targets are the customer's; misses are in the known-issues list of doc/verif
 | fused requantize within one LSB of onnxruntime's QLinearMatMul | 99.9% of outputs | 100% of 1,024 outputs, 1,023 exact (`rq_accuracy_onnx`) |
 | unit-stride load stream at 40-cycle memory latency | 1 beat per cycle | 1.000 beats per cycle at LMUL 4 and at LMUL 8 (`load_stream_rate_target`); missed with the memory seed of `load_stream_rate`: 0.831 at both |
 
-Each unit was synthesized alone with `make synth UNIT=scp_<unit>` and timed at the slow corner
-against the 2,500 ps clock with `make sta UNIT=scp_<unit>`, with 750 ps of external delay on its ports.
-The whole block has not been synthesized and timed again since these units changed, and `make pnr`
-has not been run.
+Strided and indexed loads move 1.0 element per cycle within one access at memory latency 0, and 0.965
+(strided) and 0.960 (indexed) over three back-to-back loads; at 40-cycle latency the 16 read IDs limit
+them to 0.352 and 0.351 (`lsu_element_rate`).
 
-| unit | cells | worst setup slack |
+The whole block was synthesized with `make synth` (1,064,478 cells, each unit mapped on its own) and
+timed with `make sta` before the ALU, mask, register-file and LSU changes of this version: worst setup
+slack -716.9 ps at the slow corner against the 2,500 ps clock, on the path from the `scp_lsu` write
+request through the write arbitration and the write bus into the ALU operand capture, and 0.0 ps hold
+slack at the fast corner. It has not been run again since, and `make pnr` has not been run. Each unit
+was then synthesized alone with `make synth UNIT=scp_<unit>` and timed with `make sta UNIT=scp_<unit>`,
+with 750 ps of external delay on its ports.
+
+| unit | cells | worst setup slack alone |
 |---|---|---|
-| scp_alu, before the pipeline register and the lane datapath | 269,126 | -1,706 ps |
-| scp_alu | 248,912 | +170 ps |
+| scp_alu, before the capture rework | 248,912 | +170 ps |
+| scp_alu | 181,131 | +28.1 ps |
 | scp_mac | 148,165 | +269 ps |
 | scp_rq | 129,784 | +234 ps |
+| scp_vrf | 121,862 | +127.7 ps |
 | scp_perm | about 112,900 | +610 ps |
 | scp_seq | 86,091 | +1,002 ps |
-| scp_mask | 45,020 | +0.25 ps |
-| scp_lsu | 202,713 | -51.5 ps |
+| scp_mask | 47,188 | +477.2 ps |
+| scp_lsu | 213,633 | -9.9 ps |
 | scp_shadow | 21,961 | +399 ps |
 | scp_issue | 10,419 | +94 ps |
 
@@ -105,6 +113,6 @@ CI (`.ci/run`) runs `make lint`, `make test`, `make coverage`, `make elab`, `mak
 NumPy, the unit testbenches of scp_shadow, scp_seq, scp_rq, the scp_shadow and scp_seq pair and the RAM
 wrapper, and the top-level tests, with assertions on and random initial state. Failing tests stay in the
 suite as expected failures, each listed in the known-issues list. `make coverage` reports line and
-branch coverage (95.8% of lines and 98.6% of branches) and the test plan's cover points. `make formal` runs two bounded proofs.
+branch coverage (96.1% of lines and 98.8% of branches) and the test plan's cover points. `make formal` runs two bounded proofs.
 `make mutants` runs the 30 deliberate one-line faults (see doc/verification.rst for the results).
 `make model` runs the Murphi models outside CI. Layout (`make pnr`) has not been run.
