@@ -736,7 +736,10 @@ Load-store unit
 ``scp_lsu`` keeps up to 16 dispatched loads and stores in an instruction table in program order.
 Five pointers walk the table: the address check, the read-address generator, the old-value fetch, the
 load drain and the store path. Each pointer passes over entries of the other kind, so loads and stores
-proceed independently of each other except where their byte ranges meet. Unit-stride, mask,
+proceed independently of each other except where their byte ranges meet. The table is built from
+flip-flops, because every pointer reads it, and is kept as two arrays (the access fields, 206 bits per
+entry, and the physical register numbers, 144 bits per entry) so that each stays within the
+4,096-bit limit that the flow sets on inferred memories. Unit-stride, mask,
 whole-register and fault-only-first accesses move whole 32-byte beats through these pipelines.
 Strided, indexed and segment accesses (element accesses) are run one element per cycle by the element
 engine ``scp_lsu_elem``. An entry leaves the table from its head once a load has written its last EG,
