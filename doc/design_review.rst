@@ -168,8 +168,9 @@ Findings
        The resumed instruction reads two corrupted accumulators. A masked custom instruction whose vd
        overlaps v0 changes its own mask before the resume in the same way.
      - Medium
-     - ``scp.vrq`` is illegal when vd overlaps vs2 anywhere but the lowest-numbered register of the vs2
-       group. Both custom instructions are illegal when masked with vd overlapping v0.
+     - ``scp.vrq`` is illegal when vd overlaps the vs2 group unless vd equals vs2, the narrowing rule
+       of the vector specification's section 5.2. Both custom instructions are illegal when masked with
+       vd overlapping v0.
      - Decode tests of every overlap position at each LMUL.
      - ``custom_legality``
    * - 13

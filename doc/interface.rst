@@ -443,7 +443,9 @@ following holds, checked against the vtype, vl and vstart that are in force for 
    v31.
 5. The operand overlap rules of section 5.2, the masking rule of section 5.3 (a masked instruction whose
    destination is not a mask and overlaps v0), or an overlap rule stated for the instruction itself is
-   broken.
+   broken. For a narrowing instruction (``vnsrl``, ``vnsra``, ``vnclipu``, ``vnclip``) vd may overlap
+   the vs2 group only when vd equals vs2, at every LMUL, fractional ones included. Any overlap of vd
+   with the narrow vs1 group is legal.
 6. A whole-register instruction has a register count other than 1, 2, 4 or 8, has vm clear, or (for
    ``vs{n}r.v``) a width other than 8 bits. ``vlm.v`` and ``vsm.v`` have vm clear or a width other than
    8 bits.
@@ -453,6 +455,10 @@ following holds, checked against the vtype, vl and vstart that are in force for 
 9. A CSR instruction names a CSR that is not the unit's, or would write a read-only CSR. ``csrrw`` and
    ``csrrwi`` always write. ``csrrs`` and ``csrrc`` with rs1 = x0, and ``csrrsi`` and ``csrrci`` with a zero
    immediate, do not.
+
+Sources may overlap one another, and a masked instruction may read v0 as a source as well, even where
+the two reads have different element widths, which section 5.2 reserves. Such an instruction is legal
+and reads each operand at its own width.
 
 An illegal instruction changes nothing, not even vstart.
 
@@ -680,7 +686,51 @@ The register groups of ``scp.vrq`` must meet these rules, and the instruction is
 * vs2 and vs1 are multiples of LMUL, and vs1 + 2 x LMUL <= 32.
 * vd is a multiple of EMUL when EMUL is 2 (LMUL 8).
 * vd overlaps neither the vs1 group nor the shift group.
-* vd overlaps the vs2 group, if at all, only in the lowest-numbered register of vs2.
+* vd overlaps the vs2 group only when vd equals vs2.
+
+The last rule is the narrowing rule of section 5.2 for a destination of EEW 8 and a source of EEW 32.
+It allows the requantize to run in place, with the int8 results over the start of the accumulators. The
+multiplier and shift groups are held to the stricter rule of no overlap at all. The table gives every
+position of vd in a vs2 group at v8, with vs1 at v16.
+
+.. list-table:: Overlap of vd with the source groups of ``scp.vrq``
+   :header-rows: 1
+
+   * - LMUL
+     - EMUL of vd
+     - vs2 group
+     - Legal vd in the vs2 group
+     - Illegal vd in the vs2 group
+     - Illegal vd in the vs1 and shift groups
+   * - 1
+     - 1/4
+     - v8
+     - v8
+     - none
+     - v16, v17
+   * - 2
+     - 1/2
+     - v8, v9
+     - v8
+     - v9
+     - v16 to v19
+   * - 4
+     - 1
+     - v8 to v11
+     - v8
+     - v9, v10, v11
+     - v16 to v23
+   * - 8
+     - 2
+     - v8 to v15
+     - v8 (group v8, v9)
+     - v10, v12, v14 (odd vd is misaligned)
+     - v16 to v30 (the shift group is v24 to v31)
+
+In place, a trap at element i leaves vd with the results below i and the old register contents from
+byte i on, tail included, as for any trap. Accumulator j lies at bytes 4j to 4j+3 of the vs2 group, at
+or past byte i for every j >= i, so the instruction resumed from vstart i reads exactly the
+accumulators that it has not yet consumed.
 
 Both custom instructions are illegal when masked (vm = 0) with vd overlapping v0.
 

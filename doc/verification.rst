@@ -877,9 +877,6 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - Layout must go unit by unit at reduced size. Each ALU slot still holds two entries of three
        256-bit operands, about 26,000 cells per slot. ``scp_mask_elem`` works out classes for 256
        elements where ``scp_rq`` needs 32.
-   * - ``scp.vrq`` at LMUL 8 with vd equal to vs2 is illegal.
-     - The rule that vd may overlap only the lowest register of the vs2 group is applied literally,
-       although the narrowing rule of the vector specification would allow this overlap.
    * - The formal proofs are bounded at 7 cycles from reset for ``scp_seq`` and 6 for ``scp_shadow``
        (``make formal``), so no release is proved in ``scp_shadow``.
      - Deeper runs take too long for CI. Release, a full window, a register drained from the pending

@@ -191,13 +191,11 @@ module scp_issue_dec
       cls.vs2_ovl, vd, dest.nreg, dest.eew, vs2, src2.nreg, src2.eew, !src2.frac
   );
 
-  // scp.vrq: the shift group follows vs1, and vd may touch only the first register of vs2
+  // scp.vrq: the shift group follows vs1, and vd stays clear of both
   assign shift_span = {src1.nreg, 1'b0};
   assign shift_last = {1'b0, vs1} + {1'b0, shift_span};
   assign vrq_ok = !cls.vrq || ((shift_last <= 6'd32) && !groups_overlap(
       vd, {1'b0, dest.nreg}, vs1, shift_span
-  ) && !groups_overlap(
-      vd, {1'b0, dest.nreg}, vs2 + 5'd1, {1'b0, src2.nreg - 4'd1}
   ));
 
   logic mask_ok;

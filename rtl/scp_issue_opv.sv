@@ -583,6 +583,7 @@ module scp_issue_opv
           cls.op = RQ_REQUANT;
           cls.vd_eew = EEW8;
           cls.vs1_kind = OPND_GRP;
+          cls.vs2_ovl = OVL_RULE;
           cls.src = SRC_X;
           cls.trap = TRAP_RQ;
           cls.vrq = 1'b1;
