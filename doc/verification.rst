@@ -262,6 +262,13 @@ The known failing tests stay in the suite, marked as expected failures with thei
        both policies, the trap enable set and clear, write and read backpressure, kills, traps followed
        by kills, reset in mid-traffic, chaining and throughput
      - pass
+   * - ``scp_issue`` decode
+     - ``dv/unit/issue``: the legality verdict of ``scp_issue_dec`` against the reference model for
+       ``vnsrl``, ``vnsra``, ``vnclipu`` and ``vnclip`` in all three forms at every SEW and LMUL,
+       fractional ones included, with every vd from v0 to v31 against aligned and misaligned vs2 and
+       overlapping vs1, and for ``scp.vrq`` at every LMUL with every vd against five vs2 and five vs1
+       positions, masked and unmasked
+     - pass for the narrowing instructions, expected failure for ``scp.vrq`` (known issues)
    * - ``scp_ram_1r1w``
      - ``dv/unit/ram``: random reads and masked writes against a golden array in five configurations
        (flops, one 64-word macro row, forced macro, the 128-word reorder-buffer shape, several 128-word
@@ -877,6 +884,10 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - Layout must go unit by unit at reduced size. Each ALU slot still holds two entries of three
        256-bit operands, about 26,000 cells per slot. ``scp_mask_elem`` works out classes for 256
        elements where ``scp_rq`` needs 32.
+   * - ``dv/unit/issue/test_scp_issue_dec.py::test_vrq_decode`` fails on the ten cases of
+       ``scp.vrq`` at LMUL 8 with vd equal to vs2.
+     - The decoder accepts them as the specification now allows, and the reference model still
+       rejects them.
    * - The formal proofs are bounded at 7 cycles from reset for ``scp_seq`` and 6 for ``scp_shadow``
        (``make formal``), so no release is proved in ``scp_shadow``.
      - Deeper runs take too long for CI. Release, a full window, a register drained from the pending
