@@ -606,6 +606,14 @@ Kill
   In the kill cycle, instructions younger than the kill tag leave their slots, and their steps leave
   the operand queue, stages A and B, and the write buffer. No report of a killed instruction is
   registered from that cycle on.
+In place
+  An instruction with vd equal to vs2 needs no special handling. Renaming gives vd new registers, so
+  the old destination registers that the cut, prestart, inactive and tail elements are merged from are
+  the first registers of the old vs2 group, and they are not released before the unit reports
+  ``rdone``. After a trap at element i the committed vd holds the results below i and the old
+  accumulator bytes from byte i on, which is where every accumulator from element i on lies, so the
+  resumed instruction reads them through the committed map. Prestart elements of its first input EG
+  are computed from result bytes but are not active, so they neither saturate nor reach vd.
 
 Permutation unit
 ----------------

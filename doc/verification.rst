@@ -416,7 +416,10 @@ and the element engine.
 Two units were then changed and timed alone with ``make synth UNIT=...`` and ``make sta UNIT=...``.
 ``scp_mask`` registers the element policy, the logical result and the merge value ahead of the prefix,
 count and merge logic. Its worst slack alone is now 477.2 ps (47,188 cells), against -88.4 ps inside
-the whole block before. ``scp_vrf`` chooses the
+the whole block before. Timed alone again on the current tree, it has 46,793 cells and 430.7 ps of
+slack. The worst path runs from ``i_kill`` through the fetch-queue head and ``pop`` to the registered
+read requests of ``scp_perm_fetch``, and every path that ends in the unit's own registers, the count
+and report registers of ``vcpop.m`` and ``vfirst.m`` among them, has at least 955.2 ps. ``scp_vrf`` chooses the
 write-bus winner without the kill, compares tags without a subtract chain (``tag_older``) and writes
 the banks from a register with a read bypass, so the write bus no longer drives the macro pins. Alone,
 its worst slack went from -36.4 ps to 127.7 ps (121,862 cells), the write request to write bus delay
@@ -880,7 +883,7 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - The ID goes from the port to the macro write address without a register.
    * - ``scp_lsu`` (213,633 cells), ``scp_alu`` (181,131), ``scp_mac`` (148,165), ``scp_rq`` (129,784),
        ``scp_vrf`` (121,862), ``scp_perm`` (about 112,900), ``scp_seq`` (86,091) and ``scp_mask``
-       (47,188) are each above 40,000 cells.
+       (46,793) are each above 40,000 cells.
      - Layout must go unit by unit at reduced size. Each ALU slot still holds two entries of three
        256-bit operands, about 26,000 cells per slot. ``scp_mask_elem`` works out classes for 256
        elements where ``scp_rq`` needs 32.
