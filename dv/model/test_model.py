@@ -518,7 +518,10 @@ LEGALITY = [
     ("vrq bit 26", 32, "m4", asm.vrq(2, 8, 16, 1) | (1 << 26), True),
     ("vrq into lowest vs2 register", 32, "m4", asm.vrq(8, 8, 16, 1), False),
     ("vrq into upper vs2 register", 32, "m4", asm.vrq(9, 8, 16, 1), True),
-    ("vrq lmul 8 into vs2 pair", 32, "m8", asm.vrq(8, 8, 16, 1), True),
+    ("vrq lmul 8 into lowest vs2 pair", 32, "m8", asm.vrq(8, 8, 16, 1), False),
+    ("vrq lmul 8 into upper vs2 pair", 32, "m8", asm.vrq(10, 8, 16, 1), True),
+    ("vrq lmul 2 into lowest vs2 register", 32, "m2", asm.vrq(8, 8, 16, 1), False),
+    ("vrq lmul 2 into upper vs2 register", 32, "m2", asm.vrq(9, 8, 16, 1), True),
     ("vrq lmul 8 odd vd", 32, "m8", asm.vrq(3, 8, 16, 1), True),
     ("vrq into shift group", 32, "m4", asm.vrq(20, 8, 16, 1), True),
     ("vrq shift group past v31", 32, "m4", asm.vrq(2, 8, 28, 1), True),
@@ -531,6 +534,175 @@ def test_legality(name, sew, lmul, word, illegal):
     model = fresh_model()
     configure(model, sew, lmul, vl=8)
     assert _illegal(model, word, opa=0x1000) == illegal
+
+
+# register group overlap of narrowing destinations
+
+NARROWING = [f"{base}.{form}" for base in ("vnsrl", "vnsra", "vnclipu", "vnclip") for form in ("wv", "wx", "wi")]
+LMUL_EIGHTHS = {"mf4": 2, "mf2": 4, "m1": 8, "m2": 16, "m4": 32, "m8": 64}
+NARROW_VTYPES = [(8, "mf4"), (8, "mf2"), (8, "m1"), (8, "m2"), (8, "m4"), (8, "m8"), (16, "mf2"), (16, "m1"), (16, "m2"), (16, "m4"), (16, "m8")]
+IN_PLACE_VTYPES = [(sew, lmul) for sew, lmul in NARROW_VTYPES if lmul != "m8"]
+
+
+def narrowing_legal(vd, vs2, lmul8):
+    """Section 5.2 for a destination of half the source EEW: a source EMUL of at most 8, vd aligned, and
+    an overlap with vs2 only where vd starts the source group."""
+    destination = max(1, lmul8 // 8)
+    source = max(1, lmul8 // 4)
+    if lmul8 > 32 or vd % destination:
+        return False
+    return vd == vs2 or vd + destination <= vs2 or vs2 + source <= vd
+
+
+def requantize_legal(vd, vs2, vs1, lmul):
+    """The same rule for scp.vrq with its destination at EMUL LMUL/4, clear of vs1 and the shift group."""
+    destination = max(1, lmul // 4)
+
+    def meets(first, count):
+        return vd < first + count and first < vd + destination
+
+    if vd % destination or meets(vs1, 2 * lmul):
+        return False
+    return vd == vs2 or not meets(vs2, lmul)
+
+
+@pytest.mark.parametrize("sew,lmul", NARROW_VTYPES, ids=[f"e{sew}-{lmul}" for sew, lmul in NARROW_VTYPES])
+@pytest.mark.parametrize("mnemonic", NARROWING)
+def test_narrowing_overlap_rule(mnemonic, sew, lmul):
+    model = fresh_model()
+    configure(model, sew, lmul, vl=8)
+    entry = isa.BY_MNEMONIC[mnemonic]
+    operands = {"vs2": 16, "vs1": 4, "rs1": 10, "imm": 3}
+    wrong = []
+    for vd in range(32):
+        operands["vd"] = vd
+        word = asm.encode(mnemonic, *[operands[name] for name in entry.syntax])
+        if _illegal(model, word, opa=5) == narrowing_legal(vd, 16, LMUL_EIGHTHS[lmul]):
+            wrong.append(vd)
+    assert not wrong, f"{mnemonic} at e{sew} {lmul} with vs2 v16: legality differs from section 5.2 for vd {wrong}"
+
+
+@pytest.mark.parametrize("lmul", [1, 2, 4, 8])
+def test_vrq_overlap_rule(lmul):
+    model = fresh_model()
+    configure(model, 32, f"m{lmul}", vl=8)
+    vs2, vs1 = (16, 0) if lmul == 8 else (8, 16)
+    wrong = [vd for vd in range(32) if _illegal(model, asm.vrq(vd, vs2, vs1, 13)) == requantize_legal(vd, vs2, vs1, lmul)]
+    assert not wrong, f"scp.vrq at m{lmul} with vs2 v{vs2} and vs1 v{vs1}: legality differs for vd {wrong}"
+
+
+@pytest.mark.parametrize("sew,lmul", IN_PLACE_VTYPES, ids=[f"e{sew}-{lmul}" for sew, lmul in IN_PLACE_VTYPES])
+def test_narrowing_in_place_matches_qemu(sew, lmul):
+    generator = random.Random(seed_of(f"narrow-in-place-{sew}-{lmul}"))
+    registers = bytes(generator.getrandbits(8) for _ in range(32 * VLENB))
+    vlmax = LMUL_EIGHTHS[lmul] * VLENB // sew
+    vl = generator.choice([vlmax, generator.randint(1, vlmax)])
+    ta, ma = generator.random() < 0.5, generator.random() < 0.5
+    vxrm = generator.randrange(4)
+    shift = generator.getrandbits(32)
+    program = qemu.Program(registers, bytes(qemu.MEMORY_SIZE), {10: vl, 11: shift}, vxrm=vxrm)
+    program.add(f"vsetvli x5, x10, e{sew}, {lmul}, {'ta' if ta else 'tu'}, {'ma' if ma else 'mu'}")
+
+    model = VectorModel()
+    for reg in range(32):
+        model.set_vreg(reg, registers[reg * VLENB : (reg + 1) * VLENB])
+    model.step(asm.csr("csrrwi", 0, isa.CSR_VXRM, vxrm))
+    assert configure(model, sew, lmul, vl=vl, ta=ta, ma=ma) == vl
+
+    # the destination is the lowest part of vs2 in every instruction, and vs1 and v0 stay clear of vs2
+    for index, mnemonic in enumerate(NARROWING):
+        group = (8, 16, 24)[index % 3]
+        entry = isa.BY_MNEMONIC[mnemonic]
+        operands = {"vd": group, "vs2": group, "vs1": 4, "rs1": 11, "imm": generator.randrange(32)}
+        vm = 0 if index % 4 == 1 else 1
+        values = [operands[name] for name in entry.syntax]
+        program.add(asm.text(mnemonic, *values, vm=vm))
+        assert model.step(asm.encode(mnemonic, *values, vm=vm), opa=shift) == (False, 0, 0, True), mnemonic
+    outcome = qemu.run(program)
+
+    mismatches = model.compare_vregs(outcome.registers)
+    assert not mismatches, f"vector registers differ (reg, byte, model, qemu): {mismatches[:8]}"
+    assert outcome.vxsat == model.vxsat
+
+
+def _vrq_in_place_inputs(lmul, fault):
+    values = [(i * 7 - 500) & 0xFFFFFFFF for i in range(32 * lmul)]
+    values[fault] = 0x7FFFFFFF
+    return values
+
+
+@pytest.mark.parametrize("lmul,fault", [(2, 13), (4, 21), (8, 45)])
+def test_vrq_in_place_trap_and_resume(lmul, fault):
+    model = fresh_model(seed_of(f"vrq-in-place-{lmul}"))
+    vl = 32 * lmul
+    configure(model, 32, f"m{lmul}", vl=vl, ta=False, ma=False)
+    values = _vrq_in_place_inputs(lmul, fault)
+    for offset in range(lmul):
+        model.set_vreg(8 + offset, _pack32(values[32 * offset : 32 * offset + 32], VLENB))
+        model.set_vreg(16 + offset, _pack32([0x40000000] * 32, VLENB))
+        model.set_vreg(16 + lmul + offset, _pack32([4] * 32, VLENB))
+    reference = [requantize(value, 0x40000000, 4, 3, 0) for value in values]
+    assert [i for i, (_, saturated) in enumerate(reference) if saturated] == [fault]
+    original = b"".join(model.vreg_bytes(reg) for reg in range(8, 8 + lmul))
+
+    # the trap leaves the outputs below the fault and the untouched accumulators above it
+    csr_write(model, isa.CSR_SCPTRAP, isa.SCPTRAP_RQSAT)
+    word = asm.vrq(8, 8, 16, 13)
+    assert model.step(word, opa=3) == (True, isa.CAUSE_RQSAT, 0, True)
+    assert model.vstart == fault
+    assert model.vxsat == 0
+    after = b"".join(model.vreg_bytes(reg) for reg in range(8, 8 + lmul))
+    assert after[:fault] == bytes(value for value, _ in reference[:fault])
+    assert after[fault:] == original[fault:]
+
+    # every accumulator the resume reads lies at or above byte 4 x vstart, so it is still intact
+    csr_write(model, isa.CSR_SCPTRAP, 0)
+    assert model.step(word, opa=3) == (False, 0, 0, True)
+    assert model.vstart == 0
+    assert model.vxsat == 1
+    result = b"".join(model.vreg_bytes(reg) for reg in range(8, 8 + lmul))
+    assert result[:vl] == bytes(value for value, _ in reference)
+    assert result[vl:] == original[vl:]
+
+
+@pytest.mark.parametrize("lmul", [1, 2, 4, 8])
+def test_vrq_in_place_matches_unfused_sequence_on_qemu(lmul):
+    generator = random.Random(seed_of(f"vrq-in-place-qemu-{lmul}"))
+    vl = 32 * lmul - generator.randrange(4)
+    vxrm = generator.randrange(4)
+    values, multipliers, shifts = _vrq_inputs(generator, 32 * lmul)
+    registers = bytearray(generator.getrandbits(8) for _ in range(32 * VLENB))
+    registers[8 * VLENB : (8 + lmul) * VLENB] = _pack32(values, lmul * VLENB)
+    registers[16 * VLENB : (16 + lmul) * VLENB] = _pack32(multipliers, lmul * VLENB)
+    registers[(16 + lmul) * VLENB : (16 + 2 * lmul) * VLENB] = _pack32(shifts, lmul * VLENB)
+    zero_point = generator.choice([0, 3, -128, 0x7FFFFF00]) & 0xFFFFFFFF
+
+    program = qemu.Program(bytes(registers), bytes(qemu.MEMORY_SIZE), {13: zero_point, 14: vl}, vxrm=vxrm)
+    wide = f"m{lmul}"
+    half = {1: "mf2", 2: "m1", 4: "m2", 8: "m4"}[lmul]
+    quarter = {1: "mf4", 2: "mf2", 4: "m1", 8: "m2"}[lmul]
+    for line in (
+        f"vsetvli x5, x14, e32, {wide}, ta, ma",
+        "vsmul.vv v8, v8, v16",
+        f"vssra.vv v8, v8, v{16 + lmul}",
+        "vsadd.vx v8, v8, x13",
+        f"vsetvli x5, x14, e16, {half}, ta, ma",
+        "vnclip.wi v8, v8, 0",
+        f"vsetvli x5, x14, e8, {quarter}, ta, ma",
+        "vnclip.wi v8, v8, 0",
+    ):
+        program.add(line)
+    outcome = qemu.run(program)
+
+    model = VectorModel()
+    for reg in range(32):
+        model.set_vreg(reg, registers[reg * VLENB : (reg + 1) * VLENB])
+    model.step(asm.csr("csrrwi", 0, isa.CSR_VXRM, vxrm))
+    assert configure(model, 32, wide, vl=vl) == vl
+    assert model.step(asm.vrq(8, 8, 16, 13), opa=zero_point) == (False, 0, 0, True)
+    for reg in range(8, 8 + max(1, lmul // 4)):
+        assert model.vreg_bytes(reg) == outcome.registers[reg], f"v{reg} differs from the unfused sequence"
+    assert model.vxsat == outcome.vxsat == 1
 
 
 def test_vill_blocks_vtype_dependent_instructions():

@@ -1119,9 +1119,7 @@ class VectorModel:
         self._regs(f, f.vs1 + source_regs, lmul8)
         out_lmul8 = lmul8 // 4
         out_regs = self._regs(f, f.vd, out_lmul8)
-        for register in range(f.vd, f.vd + out_regs):
-            if _overlaps(register, 1, f.vs2, source_regs) and register != f.vs2:
-                raise Illegal(insn)
+        self._check_overlap(f, f.vd, 8, out_lmul8, f.vs2, 32, lmul8)
         self._no_overlap(f, f.vd, out_regs, f.vs1, 2 * source_regs)
         self._masked_v0(f, f.vd)
         if self._idle():
