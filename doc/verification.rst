@@ -201,6 +201,24 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        encoding and register-group rule), ``rq_chain_timing``, ``rq_accuracy_onnx``,
        ``random_stream_rq``
      - pass
+   * - Narrowing destination on its own source
+     - ``rq_in_place_trap_m2``, ``rq_in_place_trap_m4``, ``rq_in_place_trap_m8`` (``scp.vrq`` with vd
+       equal to vs2 and the requantize trap enabled, saturating at element 29, 27 or 58, inside the
+       part of vs2 that vd overlaps). The handler stores v8 to v15, v4, v5, vtype, vl and vxsat. The
+       snapshot must hold the outputs below vstart, the original accumulators from vstart on, and none
+       of the results of the discarded younger instructions, one of which writes the top register of
+       vs2. The resume from vstart must then complete every output and set vxsat. ``rq_in_place_saturate``
+       (LMUL 2, 4 and 8 with the trap enable clear, against the unfused sequence run in place on QEMU,
+       each setting vxsat), ``rq_in_place_legality`` (vd on the lowest part of vs2 at LMUL 1 to 8,
+       masked and unmasked, and on each upper part), ``narrow_overlap_low_e8``,
+       ``narrow_overlap_low_e16`` (``vnsrl``, ``vnsra``, ``vnclipu`` and ``vnclip`` in ``.wv``, ``.wx``
+       and ``.wi`` form with vd on the lowest part of vs2 at LMUL mf4 to m4, masked and unmasked, both
+       policies, every vxrm mode, against the model and QEMU), ``narrow_overlap_high`` (the same 12
+       forms with vd on the upper part of vs2 at LMUL 1, 2 and 4, and at LMUL 8, where no narrowing
+       instruction is legal, each trapping with cause 2 and its word as tval). At fractional LMUL the
+       source is a single register, so no upper part exists.
+     - pass, except ``rq_in_place_trap_m8``, ``rq_in_place_saturate`` and ``rq_in_place_legality``,
+       which fail with cause 2 on ``scp.vrq`` with vd equal to vs2 at LMUL 8 until the RTL accepts it
    * - Convolution loop
      - ``conv_throughput`` (the 1x1 convolution at a fixed 40-cycle memory latency, with the trap enables
        clear and set, and with a memory that reorders bursts across IDs). The loop starts after the
@@ -231,7 +249,9 @@ The known failing tests stay in the suite, marked as expected failures with thei
    * - Reference model
      - ``dv/model``: every standard mnemonic against QEMU, fixed-seed streams at every SEW and policy,
        the encoder against the GNU assembler, ``scp.vqdot`` against NumPy, ``scp.vrq`` against the
-       unfused sequence run on QEMU, legality, traps, regions, the address range and CSRs
+       unfused sequence run on QEMU (also in place), legality, traps, regions, the address range and
+       CSRs. The overlap rule of section 5.2 is checked at every vd for each narrowing form at every
+       SEW and LMUL and for ``scp.vrq`` at every LMUL, and in-place narrowing is run against QEMU.
      - pass
    * - Programs of the memory forms and of ``scp_perm`` and ``scp_mask``
      - ``dv/tb/test_programs_forms.py``: the generated strided, indexed, segment, permutation and mask

@@ -89,7 +89,8 @@ NEEDS_UNITS = {
     ),
     **dict.fromkeys(
         ("rq_unfused_qemu", "rq_trap_first_element", "rq_trap_last_element", "rq_trap_resume_mid_group",
-         "rq_trap_consumer_shadowed", "rq_legality"),
+         "rq_trap_consumer_shadowed", "rq_legality", "rq_in_place_trap_m2", "rq_in_place_trap_m4",
+         "rq_in_place_trap_m8", "rq_in_place_saturate", "rq_in_place_legality"),
         ("rq",),
     ),
     **dict.fromkeys(("rq_chain_timing", "rq_accuracy_onnx", "conv_throughput", "random_stream_rq"), ("mac", "rq")),
