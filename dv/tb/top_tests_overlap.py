@@ -62,7 +62,7 @@ async def rq_in_place_trap(dut, lmul, fault):
         requantize(value, ONE_HALF, SHIFT, ZERO_POINT, VXRM)[0] for value in words(accumulators, 0, count)
     )
 
-    # state seen by the handler: outputs below vstart, accumulators from vstart on, younger work undone
+    # handler snapshot
     snapshot = env.bus_memory.read(elf.symbols["snapshot"], 1024 + 256 + 12)
     if snapshot[:fault] != outputs[:fault]:
         raise CheckFailure(f"after the trap, v8 below element {fault} differs from the requantized accumulators")
@@ -75,7 +75,7 @@ async def rq_in_place_trap(dut, lmul, fault):
     if (vtype, vl, vxsat) != wanted:
         raise CheckFailure(f"after the trap vtype {vtype:#x}, vl {vl}, vxsat {vxsat}, expected {wanted[0]:#x}, {wanted[1]}, 0")
 
-    # the resume from vstart completes the outputs and sets vxsat with the trap enable clear
+    # resumed from vstart with the trap enable clear
     dump = env.bus_memory.read(elf.symbols["dump"], DUMP_VXSAT + 4)
     if dump[8 * 128 : 8 * 128 + count] != outputs:
         first = next(i for i in range(count) if dump[8 * 128 + i] != outputs[i])
@@ -105,7 +105,7 @@ async def rq_in_place_saturate(dut):
     env = await start_mac(dut, "rq_in_place_saturate", group="GROUP_RQ", unit="scp_rq")
     core = await env.run_program(program.build("rq_in_place_saturate"))
 
-    # three blocks of outputs, then one vxsat word per block
+    # three output blocks, then a vxsat word per block
     code, output = run_qemu(program.build("rq_in_place_saturate", ["UNFUSED"]))
     seen = bytes(core.iss.stdout[:780])
     if code != 0 or output[:780] != seen:
@@ -147,4 +147,4 @@ async def narrow_overlap_high(dut):
     env = await start(dut, "narrow_overlap_high")
     elf = program.build("narrow_overlap_illegal")
     await env.run_program(elf)
-    expect_illegal_labels(env, elf, 72)
+    expect_illegal_labels(env, elf, 84)

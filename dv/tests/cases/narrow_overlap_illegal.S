@@ -32,6 +32,8 @@ _start:
   upper_part e8_m4, 12, 8
   vsetvli t0, x0, e16, m1, tu, ma
   upper_part e16_m1, 17, 16
+  vsetvli t0, x0, e16, m2, ta, mu
+  upper_part e16_m2, 18, 16
   vsetvli t0, x0, e16, m4, ta, ma
   upper_part e16_m4, 20, 16
 
