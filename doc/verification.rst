@@ -217,8 +217,7 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        forms with vd on the upper part of vs2 at LMUL 1, 2 and 4, and at LMUL 8, where no narrowing
        instruction is legal, each trapping with cause 2 and its word as tval). At fractional LMUL the
        source is a single register, so no upper part exists.
-     - pass, except ``rq_in_place_trap_m8``, ``rq_in_place_saturate`` and ``rq_in_place_legality``,
-       which fail with cause 2 on ``scp.vrq`` with vd equal to vs2 at LMUL 8 until the RTL accepts it
+     - pass
    * - Convolution loop
      - ``conv_throughput`` (the 1x1 convolution at a fixed 40-cycle memory latency, with the trap enables
        clear and set, and with a memory that reorders bursts across IDs). The loop starts after the
@@ -907,10 +906,6 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - Layout must go unit by unit at reduced size. Each ALU slot still holds two entries of three
        256-bit operands, about 26,000 cells per slot. ``scp_mask_elem`` works out classes for 256
        elements where ``scp_rq`` needs 32.
-   * - ``dv/unit/issue/test_scp_issue_dec.py::test_vrq_decode`` fails on the ten cases of
-       ``scp.vrq`` at LMUL 8 with vd equal to vs2.
-     - The decoder accepts them as the specification now allows, and the reference model still
-       rejects them.
    * - The formal proofs are bounded at 7 cycles from reset for ``scp_seq`` and 6 for ``scp_shadow``
        (``make formal``), so no release is proved in ``scp_shadow``.
      - Deeper runs take too long for CI. Release, a full window, a register drained from the pending

@@ -1,8 +1,6 @@
 import sys
 from pathlib import Path
 
-import pytest
-
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 sys.path.insert(0, str(HERE.parent))
@@ -85,6 +83,5 @@ def test_narrowing_decode():
     run_cases("narrowing", narrowing_cases())
 
 
-@pytest.mark.xfail(strict=True, reason="the reference model still rejects scp.vrq with vd equal to vs2 at LMUL 8")
 def test_vrq_decode():
     run_cases("vrq", vrq_cases())
