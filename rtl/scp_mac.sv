@@ -686,11 +686,18 @@ module scp_mac
 
 `ifndef SYNTHESIS
   logic [MAC_INSNS-1:0][GEG_W:0] written_r;
+  logic [MAC_INSNS-1:0] bounded_r;
 
   always_ff @(posedge i_clk) begin
     if (dispatch) written_r[insn_tail_r] <= '0;
     if (wb_push) written_r[stage_r.insn] <= written_r[stage_r.insn] + 1'b1;
+    if (dispatch) bounded_r[insn_tail_r] <= i_disp_uop.u.dotovf_en && !i_disp_uop.u.trappable;
   end
+
+  // a dot product sent without its overflow check must never overflow
+  a_bounded_dot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_write && bounded_r[stage_r.insn] |-> (overflow & active) == '0);
 
   a_disp_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_disp_valid && o_disp_ready |->

@@ -42,6 +42,14 @@ module scp_shadow
   localparam int unsigned CNT_W = $clog2(MAX_GRP + 1);
   localparam int unsigned CHUNK = 8;
 
+  // Accumulator bounds count in units of 2^18, the most one four-way dot product can add to an
+  // element. A dot product that starts from BOUND_SAFE or below ends below 2^31 and cannot overflow.
+  localparam int unsigned BOUND_W = 5;
+  localparam logic [BOUND_W-1:0] BOUND_UNKNOWN = '1;
+  localparam logic [BOUND_W-1:0] BOUND_SAFE = BOUND_UNKNOWN - BOUND_W'(2);
+  localparam logic [BOUND_W-1:0] BOUND_SPLAT = BOUND_W'(1);
+  localparam int SPLAT_LIMIT = 1 << 18;
+
   typedef logic [NPHYS-1:0] pmask_t;
   typedef logic [CNT_W-1:0] pick_cnt_t;
 
@@ -68,6 +76,15 @@ module scp_shadow
   preg_t [MAX_GRP-1:0] pick_nxt;
   pick_cnt_t pick_cnt_r;
   pick_cnt_t pick_cnt_nxt;
+
+  // bound on the magnitude of every element of each physical register, set when it is allocated
+  logic [NPHYS-1:0][BOUND_W-1:0] bound_r;
+  logic [NPHYS-1:0][BOUND_W-1:0] bound_nxt;
+  logic [MAX_GRP-1:0][BOUND_W-1:0] old_bound;
+  logic signed [XLEN-1:0] splat_value;
+  logic ren_dot;
+  logic ren_splat;
+  logic dot_bounded;
 
   logic [3:0] need;
   logic trap_pending;
@@ -176,10 +193,43 @@ module scp_shadow
   assign ren_fire = i_dec_valid && o_dec_ready;
   assign alloc_mask = group_mask(pick_r, need);
 
+  // accumulator bounds
+  assign ren_dot = i_dec_uop.unit == UNIT_MAC &&
+      mac_op_e'(i_dec_uop.op) inside {MAC_QDOT, MAC_QDOTUS, MAC_QDOTU};
+  assign splat_value = $signed(i_dec_uop.scalar);
+  assign ren_splat = i_dec_uop.unit == UNIT_ALU && alu_op_e'(i_dec_uop.op) == ALU_MERGE &&
+      i_dec_uop.vm && i_dec_uop.src1_scalar && i_dec_uop.eew_vd == SEW32 &&
+      i_dec_uop.vstart == '0 && i_dec_uop.vtype.vta && splat_value >= -SPLAT_LIMIT &&
+      splat_value <= SPLAT_LIMIT;
+
+  always_comb begin
+    dot_bounded = ren_dot;
+    for (int k = 0; k < MAX_GRP; k++) begin
+      old_bound[k] = bound_r[spec_map_r[i_dec_uop.vd+AREG_W'(k)]];
+      if (k < int'(i_dec_uop.nreg_vd) && old_bound[k] > BOUND_SAFE) dot_bounded = 1'b0;
+    end
+  end
+
+  always_comb begin
+    bound_nxt = bound_r;
+    if (ren_fire && i_dec_uop.wr_vd) begin
+      for (int k = 0; k < MAX_GRP; k++) begin
+        if (k < int'(i_dec_uop.nreg_vd)) begin
+          if (ren_splat) bound_nxt[pick_r[k]] = BOUND_SPLAT;
+          else if (dot_bounded) bound_nxt[pick_r[k]] = old_bound[k] + 1'b1;
+          else bound_nxt[pick_r[k]] = BOUND_UNKNOWN;
+        end
+      end
+    end
+  end
+
+  // A dot product whose accumulator cannot overflow owes no status, so its response is sent at
+  // commit without waiting for its last element group.
   always_comb begin
     o_ren_valid = ren_fire;
     o_ren_uop = '0;
     o_ren_uop.u = i_dec_uop;
+    o_ren_uop.u.trappable = i_dec_uop.trappable && !dot_bounded;
     o_ren_uop.tag = i_ren_tag;
     o_ren_uop.pvd = pick_r;
     o_ren_uop.pv0 = spec_map_r[0];
@@ -258,6 +308,7 @@ module scp_shadow
       pick_pool_r <= '0;
       pick_r <= '0;
       pick_cnt_r <= '0;
+      bound_r <= {NPHYS{BOUND_UNKNOWN}};
     end else begin
       spec_map_r <= spec_map_nxt;
       cmt_map_r <= cmt_map_nxt;
@@ -268,6 +319,7 @@ module scp_shadow
       pick_pool_r <= pick_pool_nxt;
       pick_r <= pick_nxt;
       pick_cnt_r <= pick_cnt_nxt;
+      bound_r <= bound_nxt;
     end
   end
 

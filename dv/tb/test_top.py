@@ -33,10 +33,16 @@ KNOWN_ISSUES = {
     "load or the instruction between, the producer and the consumer need 24 registers against 16 shadow slots, so the "
     "consumer is renamed only after the producer's first write, and with an instruction between only after the producer "
     "has finished, when it waits for the older instruction in the ALU",
-    "chain_random": "7 to 67 cycles at LMUL 8 with three groups in flight, as in alu_chain_timing_three_groups; 4 cycles "
-    "for a load producer at LMUL 8 with an ALU instruction between (seed 0xc4a10001, chain_15), where the consumer "
-    "reaches the ALU two cycles before the load's first write, so its other source arrives a cycle after the capture, "
-    "and its first write then loses its bank to the load",
+    "chain_random": "5 to 68 cycles at LMUL 8 with three groups in flight, as in alu_chain_timing_three_groups",
+    "conv_throughput_reordering": "MAC use 0.841 against 0.85 with the trap enables clear on a memory that reorders bursts "
+    "across IDs: the weight loads are renamed only once the dot product two ahead has read its weights, about 70 cycles "
+    "before their data is needed, and a burst that the memory holds back past that stalls the MAC",
+    "conv_throughput_traps_reordering": "MAC use 0.795 against 0.85 with the trap enables set on a memory that reorders "
+    "bursts across IDs: late weight bursts as in conv_throughput_reordering, and the scalar core waiting at each pixel "
+    "end for the response of scp.vrq, which comes after its last element group",
+    "load_stream_rate": "0.831 beats per cycle at LMUL 4 and 8 against one: the load drain writes the register file in "
+    "program order, so a burst that the memory holds back keeps every younger load unwritten, their superseded "
+    "registers stay out of the pool and the next load cannot be renamed",
     "lsu_element_rate": "0.965 elements per cycle for strided and 0.960 for indexed loads at latency 0 against one, because "
     "the element engine takes the next access only after the last EG of the one before is written, 15 and 17 idle cycles",
 }
@@ -84,7 +90,8 @@ NEEDS_UNITS = {
     **dict.fromkeys(
         ("mac_cover_e8", "mac_cover_e16", "mac_cover_e32", "mac_vsmul_most_negative", "random_stream_mac", "dot_numpy",
          "random_stream_dot", "dot_trap_first_element", "dot_trap_last_element", "dot_trap_resume_mid_group",
-         "dot_trap_masked_inactive", "dot_response_full_window", "dot_chain_timing", "trap_consumer_shadowed"),
+         "dot_trap_masked_inactive", "dot_response_full_window", "dot_chain_timing", "trap_consumer_shadowed",
+         "dot_bounded_response"),
         ("mac",),
     ),
     **dict.fromkeys(
@@ -92,7 +99,8 @@ NEEDS_UNITS = {
          "rq_trap_consumer_shadowed", "rq_legality"),
         ("rq",),
     ),
-    **dict.fromkeys(("rq_chain_timing", "rq_accuracy_onnx", "conv_throughput", "random_stream_rq"), ("mac", "rq")),
+    **dict.fromkeys(("rq_chain_timing", "rq_accuracy_onnx", "conv_throughput", "conv_throughput_traps", "conv_throughput_reordering",
+         "conv_throughput_traps_reordering", "random_stream_rq"), ("mac", "rq")),
 }
 
 

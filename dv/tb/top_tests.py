@@ -737,8 +737,7 @@ async def reset_then_load(dut):
 async def load_stream_rate(dut):
     env = await start(dut, "load_stream_rate", profile="steady40")
     beats = watch_read_beats(env)
-
-    # m8 is the stated case, and m4 is logged beside it
+    failures = []
     for lmul, count in ((8, 8), (4, 16)):
         elf = program.build(str(cover_streams.load_stream(count, lmul)))
         beats.clear()
@@ -750,11 +749,18 @@ async def load_stream_rate(dut):
         if len(stream) != count * 4 * lmul:
             raise CheckFailure(f"{len(stream)} R beats for {count} loads of {4 * lmul} beats")
         span = stream[-1] - stream[0] + 1
+        rate = len(stream) / span
+        gaps = sorted(((later - earlier, earlier) for earlier, later in zip(stream, stream[1:])), reverse=True)
+        env.log.info("m%d stream: longest gaps between R beats %s (cycles, from cycle)", lmul, gaps[:4])
         env.log.info(
             "measure unit-stride vle32 m%d stream at latency 40: %d beats in %d cycles, %.3f beats per cycle (target 1.0)",
-            lmul, len(stream), span, len(stream) / span,
+            lmul, len(stream), span, rate,
         )
+        if rate < 1.0:
+            failures.append(f"m{lmul} {rate:.3f}")
         await env.reset()
+    if failures:
+        raise CheckFailure(f"unit-stride load stream below one beat per cycle: {', '.join(failures)}")
 
 
 @cocotb.test()

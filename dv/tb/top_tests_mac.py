@@ -170,6 +170,25 @@ async def random_stream_rq(dut):
         await env.reset()
 
 
+@cocotb.test()
+async def dot_bounded_response(dut):
+    env = await start_mac(dut, "dot_bounded_response", profile="lat40")
+    elf = program.build("dot_bound")
+    core = await env.run_program(elf)
+    expect_traps(env, elf, [("after_halfword_splat", 25, 0, 0), ("after_prestart_splat", 25, 0, 0), ("after_merge", 25, 0, 0)])
+
+    # a dot product whose accumulator cannot overflow is answered before its last EG, any other one after it
+    failures = []
+    for label, bounded in (("bounded_first", True), ("bounded_last", True), ("bounded_limit", True), ("bounded_tail", True), ("unbounded_limit", False)):
+        dot = entry_at(core.history, elf, label)
+        last = max(write[0] for write in dot.writes)
+        env.log.info("%s: response rose at %d, last EG written at %d", label, dot.rose, last)
+        if (dot.rose < last) != bounded:
+            failures.append(f"{label} answered at {dot.rose}, last EG at {last}")
+    if failures:
+        raise CheckFailure("; ".join(failures))
+
+
 async def dot_trap(dut, name, defines, fault):
     env = await start_mac(dut, name, profile="lat40")
     elf = program.build("dot_trap", defines)
@@ -386,8 +405,12 @@ async def rq_accuracy_onnx(dut):
         raise CheckFailure(f"{share:.4f} of outputs within one LSB of onnxruntime, target 0.999")
 
 
+# shortest path from the acceptance of a dot product to its first register-file write
+CONV_ISSUE_LATENCY = 8
+
+
 def conv_timeline(env, core, elf, reads, beats):
-    """Log every weight load and dot product of the loop, in cycles from the loop start, and where the MAC idles."""
+    """Log the loop's instructions in cycles from the loop start, and count the MAC's idle cycles by cause."""
     first = entry_at(core.history, elf, "loop_start").accepted
     loop = [entry for entry in core.history if entry.pc is not None and elf.symbols["loop_start"] <= entry.pc < elf.symbols["loop_end"]]
     for entry in core.history:
@@ -397,15 +420,17 @@ def conv_timeline(env, core, elf, reads, beats):
             env.log.info("conv prologue %#010x: accepted %d, response %s, EGs written %s to %s", entry.decoded.insn, entry.accepted - first, responded, cycles[0], cycles[-1])
     buffers = {}
     previous_end = None
-    idle = {"weight": 0, "other": 0}
+    idle = {"weights": 0, "scalar core": 0, "issue": 0, "other": 0}
     for entry in loop:
         decoded = entry.decoded
+        offered, accepted = entry.sent - first, entry.accepted - first
+        responded = "-" if entry.responded is None else entry.responded - first
         if not entry.writes:
+            env.log.info("conv %#010x: offered %d, accepted %d, response %s, nothing written", decoded.insn, offered, accepted, responded)
             continue
         start, end = min(w[0] for w in entry.writes) - first, max(w[0] for w in entry.writes) - first
         if decoded.opcode == 0x07:
             buffers[decoded.rd] = entry
-            responded = "-" if entry.responded is None else entry.responded - first
             bursts = [(cycle, ident) for cycle, address, ident in reads if entry.opa <= address < entry.opa + 512 and cycle >= entry.accepted][:2]
             returned = [
                 next((beat for beat, rid in beats if rid == ident and beat > cycle), None)
@@ -414,29 +439,43 @@ def conv_timeline(env, core, elf, reads, beats):
             returned = [None if beat is None else beat - first for beat in returned]
             env.log.info(
                 "conv load v%d: accepted %d, response %s, AR at %s, first R beats at %s, EGs written %d to %d",
-                decoded.rd, entry.accepted - first, responded, [cycle - first for cycle, _ in bursts], returned, start, end,
+                decoded.rd, accepted, responded, [cycle - first for cycle, _ in bursts], returned, start, end,
             )
         elif decoded.opcode == 0x5B and decoded.funct3 != 1:
             load = buffers.get(decoded.rs2)
             weight_end = max(w[0] for w in load.writes) - first if load is not None and load.writes else None
             gap = 0 if previous_end is None else start - previous_end - 1
-            cause = "weight" if weight_end is not None and weight_end >= start - 3 else "other"
-            idle[cause] += max(0, gap)
+
+            # A dot product that reached the issue port too late to start on time was held either by the
+            # scalar core, which sends nothing past a scalar instruction until every older response is
+            # in, or by the issue port itself.
+            late = accepted + CONV_ISSUE_LATENCY >= start - 1
+            if weight_end is not None and weight_end >= start - 3:
+                cause = "weights"
+            elif late and previous_end is not None and offered > previous_end - CONV_ISSUE_LATENCY:
+                cause = "scalar core"
+            elif late:
+                cause = "issue"
+            else:
+                cause = "other"
+            if gap > 0:
+                idle[cause] += gap
             env.log.info(
-                "conv vqdot v%d: accepted %d, EGs written %d to %d, MAC idle %d before it, its weights written by %s",
-                decoded.rs2, entry.accepted - first, start, end, gap, weight_end,
+                "conv vqdot v%d: offered %d, accepted %d, response %s, EGs written %d to %d, MAC idle %d before it (%s), its weights written by %s",
+                decoded.rs2, offered, accepted, responded, start, end, gap, cause if gap > 0 else "-", weight_end,
             )
             previous_end = end
-    env.log.info("conv MAC idle between dot products: %d cycles behind their weights, %d for other reasons", idle["weight"], idle["other"])
+        else:
+            env.log.info("conv %#010x: offered %d, accepted %d, response %s, EGs written %d to %d", decoded.insn, offered, accepted, responded, start, end)
+    env.log.info("conv MAC idle between dot products by cause: %s", ", ".join(f"{cause} {cycles}" for cause, cycles in idle.items()))
     loop_beats = [cycle for cycle, _ in beats if cycle >= first]
     if loop_beats:
         span = loop_beats[-1] - loop_beats[0] + 1
         env.log.info("conv R channel: %d beats in %d cycles from the first loop beat at %d", len(loop_beats), span, loop_beats[0] - first)
 
 
-@cocotb.test()
-async def conv_throughput(dut):
-    env = await start_mac(dut, "conv_throughput", profile="fixed40", group="GROUP_RQ", unit="scp_rq")
+async def conv_throughput_run(dut, name, traps, profile):
+    env = await start_mac(dut, name, profile=profile, group="GROUP_RQ", unit="scp_rq")
     require("GROUP_MAC", "scp_mac")
     check_generated("conv_loop")
     responses = []
@@ -455,31 +494,40 @@ async def conv_throughput(dut):
 
     cocotb.start_soon(watch_bus())
     macs = streams.CONV_PIXELS * streams.CONV_CHANNELS * streams.CONV_OUTPUTS
-    use = {}
+    elf = program.build("conv_loop", ["TRAPS"] if traps else [])
+    core = await env.run_program(elf)
+    conv_timeline(env, core, elf, reads, beats)
 
-    # the target is taken at a fixed 40-cycle latency. A memory that reorders bursts across IDs delays
-    # some bursts far past 40 cycles, so that figure is reported beside it.
-    settings = [("clear", [], "fixed40"), ("set", ["TRAPS"], "fixed40"), ("clear, reordering memory", [], "steady40")]
-    for setting, defines, profile in settings:
-        env.axi.apply_profile(PROFILES[profile])
-        elf = program.build("conv_loop", defines)
-        responses.clear()
-        reads.clear()
-        beats.clear()
-        core = await env.run_program(elf)
-        conv_timeline(env, core, elf, reads, beats)
+    # the loop stores one 4-beat burst per pixel, ahead of the register dump
+    first = entry_at(core.history, elf, "loop_start").accepted
+    stores = [cycle for cycle in responses if cycle > first]
+    if len(stores) < streams.CONV_PIXELS:
+        raise CheckFailure(f"{len(stores)} B responses after the loop started, expected at least {streams.CONV_PIXELS}")
+    cycles = stores[streams.CONV_PIXELS - 1] - first + 1
+    use = macs / (32 * cycles)
+    setting = f"trap enables {'set' if traps else 'clear'}, {'reordering' if profile == 'steady40' else 'in-order'} memory"
+    env.log.info("measure convolution loop with %s: %d cycles, MAC use %.3f (target 0.85)", setting, cycles, use)
+    if use < 0.85:
+        raise CheckFailure(f"MAC use {use:.3f} with {setting} ({cycles} cycles), target 0.85")
 
-        # the loop stores one 4-beat burst per pixel, ahead of the register dump
-        first = entry_at(core.history, elf, "loop_start").accepted
-        stores = [cycle for cycle in responses if cycle > first]
-        if len(stores) < streams.CONV_PIXELS:
-            raise CheckFailure(f"{len(stores)} B responses after the loop started, expected at least {streams.CONV_PIXELS}")
-        cycles = stores[streams.CONV_PIXELS - 1] - first + 1
-        use[setting] = macs / (32 * cycles)
-        env.log.info("measure convolution loop with trap enables %s: %d cycles, MAC use %.3f (target 0.85 with them clear)", setting, cycles, use[setting])
-        await env.reset()
-    if use["clear"] < 0.85:
-        raise CheckFailure(
-            f"MAC use {use['clear']:.3f} with trap enables clear ({use['set']:.3f} with them set, "
-            f"{use['clear, reordering memory']:.3f} with a reordering memory), target 0.85"
-        )
+
+# the memory answers 40 cycles after each AR, either in order (fixed40) or picking at random among
+# the bursts that are due, in order within an ID (steady40)
+@cocotb.test()
+async def conv_throughput(dut):
+    await conv_throughput_run(dut, "conv_throughput", traps=False, profile="fixed40")
+
+
+@cocotb.test()
+async def conv_throughput_traps(dut):
+    await conv_throughput_run(dut, "conv_throughput_traps", traps=True, profile="fixed40")
+
+
+@cocotb.test()
+async def conv_throughput_reordering(dut):
+    await conv_throughput_run(dut, "conv_throughput_reordering", traps=False, profile="steady40")
+
+
+@cocotb.test()
+async def conv_throughput_traps_reordering(dut):
+    await conv_throughput_run(dut, "conv_throughput_traps_reordering", traps=True, profile="steady40")
