@@ -255,6 +255,69 @@ held by W backpressure, killed writers' registers, the write order of reductions
 producers, the three source groups of ``scp.vrq``, and supersession across LMUL changes. It noted that
 instructions with no unit must be read-done when they enter the window, which the window does.
 
+Accumulator bound rule
+~~~~~~~~~~~~~~~~~~~~~~
+
+The rule that renames a dot product without its overflow check when the bounds of its accumulator
+registers rule out an overflow changes the response rule, so it was taken through the same review.
+The cases below were worked through the rule. Each would have let a dot product that overflows respond
+clear under a looser form of the rule, and each is now a case of a top-level test, which compares the
+trap with the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 27 16 16
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Test
+   * - 17
+     - A splat under tu keeps its tail. ``vmv.v.x v5, s3`` (0x7fffffff), then ``vmv.v.i v5, 0`` at vl 31
+       under tu, then ``scp.vqdotu.vx v5`` at vl 32 with the trap enabled. Element 31 still holds
+       0x7fffffff and overflows.
+     - High
+     - A splat gives a bound only under ta, where the tail is written as all ones.
+     - Directed trap at the last element.
+     - ``dot_overflow_trap``
+   * - 18
+     - A splat at SEW 16 is read at SEW 32. ``vmv.v.x v8, 0x7fff`` at e16 m2 leaves 0x7fff7fff in every
+       word, and a dot product at e32 m4 overflows at element 0.
+     - High
+     - A splat gives a bound only at SEW 32.
+     - Directed trap after the splat.
+     - ``dot_bounded_response``
+   * - 19
+     - Prestart elements keep their old values. ``vmv.v.x v8, s3``, ``csrwi vstart, 3``,
+       ``vmv.v.i v8, 0``: elements 0 to 2 still hold 0x7fffffff.
+     - High
+     - A splat gives a bound only with vstart 0.
+     - Directed trap after the splat.
+     - ``dot_bounded_response``
+   * - 20
+     - A merge with a scalar takes vs2 where the mask is clear. ``vmerge.vxm v8, v12, x0, v0`` with v12
+       large and v0 zero copies v12.
+     - High
+     - Only the unmasked form (vm set) counts as a splat.
+     - Directed trap after the merge.
+     - ``dot_bounded_response``
+   * - 21
+     - A bound kept per architectural register survives a rollback. A splat of v8 younger than a
+       trapping load is killed, but the table still says v8 is small when the handler resumes.
+     - High
+     - The bound belongs to the physical register and is written at allocation, so the killed splat's
+       registers return to the pool with it and the committed registers keep their writers' bounds.
+     - No directed test. The assertion ``a_bounded_dot`` of ``scp_mac`` checks every dot product run
+       without its overflow check, in every test.
+     - none
+
+No fault was found in a dot product that traps (it was trappable, so its registers get bound 31), in a
+masked or tail-agnostic dot product (its kept elements lie inside the old bound, and agnostic ones are
+-1), in a chain that reaches bound 30 (the next dot product is trappable again), or in release and
+chaining, which the rule does not touch.
+
 Model checking
 --------------
 

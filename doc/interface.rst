@@ -654,7 +654,8 @@ is signed in all three forms. An element overflows when the exact sum lies outsi
 ``scptrap.DOTOVF`` clear the result wraps to 32 bits and nothing else happens (vxsat is not set). With it
 set, the instruction traps with cause 25 and tval 0 at its first overflowing active element. Inactive,
 prestart and tail elements never overflow, and an instruction with no overflowing active element
-responds clear.
+responds clear. A dot product whose accumulator the unit can show to be too small to overflow may
+respond before its last EG is written. Its response and results are those it would have had otherwise.
 
 Requantize
 ~~~~~~~~~~

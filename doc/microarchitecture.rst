@@ -209,7 +209,8 @@ Commit, release and rollback
 ----------------------------
 
 The oldest entry that has not responded commits when its response is known: at once for a
-non-trappable instruction without a result, at its ``st`` report otherwise. Commit sends a ``cmt_t`` to
+non-trappable instruction without a result (including a dot product made non-trappable by its
+accumulator bound, see `Accumulator bounds`_), at its ``st`` report otherwise. Commit sends a ``cmt_t`` to
 the response queue in ``scp_issue`` and moves the entry's new registers into the committed map. An entry
 that goes to no unit and cannot trap commits without a ``cmt_t``, since ``scp_issue`` has answered it.
 
@@ -256,6 +257,59 @@ Because ``rdone`` comes only after an instruction's last read, the pointer waits
 by a younger instruction out of the pool until it finishes. This delays release and never deadlocks,
 because the reader only waits for older instructions. Divides and gathers are not on the inference
 path, so chaining is measured with a load, not a divide, at the window head.
+
+Accumulator bounds
+~~~~~~~~~~~~~~~~~~
+
+With ``dotovf_en`` set a dot product is trappable, so its response waits for its last EG and every
+younger group waits with it to become architectural. The scalar core also waits for that response
+before its next scalar instruction, which empties the vector pipeline at every scalar instruction of a
+loop. Most of these dot products cannot overflow. By the bit-growth rule of *Implementasi FFT Integer
+FPGA*, section "Kedalaman sampel input sedikit", the four products of one element add at most
+4 x 255 x 255 = 260,100 to it, less than 2^18, so an accumulator that starts small needs thousands of
+dot products to reach 2^31.
+
+``scp_shadow`` therefore keeps a 5-bit bound for every physical register, written when the register is
+allocated. Bound b means that every element of the register, read at SEW 32, lies within b x 2^18 of
+zero. Bound 31 means that nothing is known, and every register starts there at reset.
+
+.. list-table:: Bound given to each register of a renamed group
+   :header-rows: 1
+
+   * - Writer
+     - Bound
+   * - ``vmv.v.x`` or ``vmv.v.i`` (``ALU_MERGE`` with vm set and a scalar source) at SEW 32, with vstart
+       0, vta set and a scalar from -2^18 to 2^18
+     - 1
+   * - ``scp.vqdot*`` whose superseded registers all have bounds of 29 or less
+     - the bound of the register it supersedes plus 1
+   * - Every other writer
+     - 31
+
+The splat rule needs ta and vstart 0 because tail elements under tu and prestart elements keep their
+old values, and SEW 32 because a splat of 0x7fff at SEW 16 reads as 0x7fff7fff at SEW 32. Agnostic
+elements are written as all ones, which is -1. A dot product keeps every element it does not update
+(inactive, prestart, tail or cut) or sets it to -1, so the old bound plus one covers its whole group.
+
+A dot product whose superseded registers all have bounds of 29 or less ends within 30 x 2^18 of zero and
+cannot overflow. ``scp_shadow`` renames it with ``trappable`` clear even when ``dotovf_en`` is set. The
+window then commits it in the cycle after its rename, its clear response leaves without waiting for its
+last EG, and ``scp_mac`` runs it without the overflow check. The assertion ``a_bounded_dot`` of
+``scp_mac`` checks in every simulation that such a dot product has no overflowing active element.
+
+Because a bound belongs to a physical register and is written only at allocation, rollback needs no
+repair. Killed registers return to the pool and are given a new bound at their next allocation, and
+the committed registers keep the bounds their writers gave them. The rule keeps the three invariants:
+
+#. No group becomes architectural while an older instruction may still trap. A bounded dot product
+   cannot trap, as shown above, so the younger groups that commit behind it do so after every older
+   instruction that can still trap has responded, as before.
+#. No chained consumer reads an EG before it is written. The rule changes no ready bit. The dot
+   product's destination registers are still written EG by EG, and a younger superseder releases them
+   only once all four of their ready bits are set, as for a load cleared after its address check.
+#. Every shadow slot has one owner and is freed once. The rule changes only the ``trappable`` field of
+   the renamed instruction and a table indexed by register, never the pool, the maps or the pending
+   bitmap.
 
 The three invariants are assertions: commit only at the oldest unresponded entry (``scp_seq``), no read
 granted before its EG is ready (``scp_vrf``), and every register free, committed, speculative,

@@ -96,7 +96,7 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        ``lsu_cover_latency_0``, ``lsu_cover_latency_40``, ``lsu_cover_latency_100`` (every built access
        at each EEW, unaligned bases, bursts across 4 KB, reordered responses), ``memory_same_bytes``,
        ``memory_order_scalar``, ``lsu_fault_only_first``, ``bus_error``, ``bus_error_data``,
-       ``random_stream_memory``, ``load_stream_rate``, ``lsu_reads_outstanding_split`` (16 reads
+       ``random_stream_memory``, ``lsu_reads_outstanding_split`` (16 reads
        outstanding from single-register loads that cross 4 KB, two bursts each)
      - pass
    * - Strided, indexed and segment accesses
@@ -124,8 +124,9 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - ``lsu_element_rate`` (three loads of 256 elements at LMUL 8, at memory latency 0 and 40)
      - fail, known issue
    * - Unit-stride load stream against one beat per cycle
-     - ``load_stream_rate_target`` (LMUL 4 and 8 at 40-cycle latency)
-     - pass
+     - ``load_stream_rate_target``, ``load_stream_rate`` (LMUL 4 and 8 at 40-cycle latency on a memory
+       that reorders bursts across IDs, each with the memory seed of its own name)
+     - ``load_stream_rate_target`` passes, ``load_stream_rate`` fails (known issue)
    * - Permutation instructions
      - ``perm_cover_e8``, ``perm_cover_e16``, ``perm_cover_e32`` (every instruction of ``scp_perm`` at
        every LMUL, masks, vstart where legal, both policies, vl = 0, slide amounts past VLMAX, gather
@@ -192,7 +193,10 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - ``dot_numpy`` (every form against NumPy, the most negative byte by itself in every form),
        ``random_stream_dot``, ``dot_trap_first_element``, ``dot_trap_last_element`` (LMUL 8),
        ``dot_trap_resume_mid_group``, ``dot_trap_masked_inactive``, ``dot_response_full_window``,
-       ``dot_chain_timing`` (behind a load and an ALU producer, four back to back at LMUL 4)
+       ``dot_chain_timing`` (behind a load and an ALU producer, four back to back at LMUL 4),
+       ``dot_bounded_response`` (with the trap enabled, dot products on accumulators whose bound rules
+       out an overflow answer before their last EG and the others after it, and splats at SEW 16,
+       with vstart above zero and by ``vmerge`` leave the accumulator unbounded and trap)
      - pass
    * - Fused requantize
      - ``rq_unfused_qemu`` (against the five-instruction sequence on QEMU, LMUL 1 to 8, every vxrm
@@ -202,10 +206,12 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        ``random_stream_rq``
      - pass
    * - Convolution loop
-     - ``conv_throughput`` (the 1x1 convolution at a fixed 40-cycle memory latency, with the trap enables
-       clear and set, and with a memory that reorders bursts across IDs). The loop starts after the
+     - ``conv_throughput``, ``conv_throughput_traps``, ``conv_throughput_reordering``,
+       ``conv_throughput_traps_reordering`` (the 1x1 convolution at 40-cycle memory latency with the trap
+       enables clear and set, on a memory that answers in order and on one that picks at random among
+       the bursts that are due, each against 85% of 32 MACs per cycle). The loop starts after the
        prologue's loads have completed.
-     - pass
+     - the first two pass, the reordering cases fail (known issue)
 
 The test plan's cover points are SVA ``cover property`` statements in ``dv/tb/tb_top.sv`` on the
 ports and the two documented probes: a trap response of each cause, a trap while another instruction is
@@ -285,11 +291,10 @@ The figures below were measured by ``make test`` (the test named in the last col
      - 3 cycles
      - 2 cycles for ALU producers at LMUL 1 to 8, with and without an instruction between, behind a
        load at the window head up to LMUL 4, and in three-deep chains up to LMUL 4, and 3 cycles for a
-       narrowing consumer (``alu_chain_timing``). 2 to 3 cycles for load producers, 2 cycles at memory
-       latency 40. Missed where three
-       LMUL 8 groups are in flight: 7 cycles behind a head load, 64 with an instruction between
-       (``alu_chain_timing_three_groups``), 7 to 67 in ``chain_random``, and 4 cycles for a load
-       producer at LMUL 8 with an ALU instruction between (``chain_random``).
+       narrowing consumer (``alu_chain_timing``). 2 to 3 cycles for load producers at LMUL 1 to 8 with
+       and without an instruction between, 2 cycles at memory latency 40 (``chain_random``). Missed where
+       three LMUL 8 groups are in flight: 7 cycles behind a head load, 64 with an instruction between
+       (``alu_chain_timing_three_groups``), 5 to 68 in ``chain_random``.
      - ``alu_chain_timing``, ``alu_chain_timing_three_groups``, ``chain_random``
    * - Fused requantize, first EG written after the dot product that feeds it
      - 9 cycles
@@ -297,9 +302,10 @@ The figures below were measured by ``make test`` (the test named in the last col
      - ``rq_chain_timing``
    * - MAC use in the 1x1 convolution loop, 64 channels, LMUL 4, 40-cycle memory
      - 85% of 32 MACs per cycle
-     - 90.8% with both trap enables clear (2,256 cycles). Reported beside it: 82.1% with them set and
-       83.9% with a memory that reorders bursts across IDs.
-     - ``conv_throughput``
+     - In order: 90.8% with both trap enables clear (2,256 cycles) and 86.6% with them set (2,366).
+       Reordering memory: 84.1% with them clear (2,435) and 79.5% with them set (2,575), both missed.
+     - ``conv_throughput``, ``conv_throughput_traps``, ``conv_throughput_reordering``,
+       ``conv_throughput_traps_reordering``
    * - Clear-or-trap response after the last element group (or the previous response)
      - 12 cycles
      - at most 4 cycles in every test
@@ -314,14 +320,94 @@ The figures below were measured by ``make test`` (the test named in the last col
      - ``rq_accuracy_onnx``
    * - Unit-stride load stream at 40-cycle memory latency
      - 1 beat per cycle
-     - 1.000 beats per cycle at LMUL 4 and at LMUL 8 (``load_stream_rate_target``), 0.831 at both
-       with another memory seed (``load_stream_rate``)
+     - 1.000 beats per cycle at LMUL 4 and at LMUL 8 (``load_stream_rate_target``). Missed with the
+       memory seed of ``load_stream_rate``: 0.831 at both.
      - ``load_stream_rate_target``, ``load_stream_rate``
    * - Strided and indexed loads at memory latency 0 (16 reads outstanding)
      - 1 element per cycle
      - 0.965 (strided) and 0.960 (indexed) elements per cycle over three loads, 1.0 within each load, and
        0.352 and 0.351 at latency 40
      - ``lsu_element_rate``
+
+Convolution loop cycles
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each case of the convolution loop logs a timeline of its loads, dot products and pixel ends, and sorts
+every cycle in which the MAC writes no dot-product EG. The 128 dot products write 2,048 EGs, and 85%
+allows 2,409 cycles in all, so 361 cycles may be lost. The cycles before the first dot-product write
+and after the last one are the same in every case: the first load's AR leaves at cycle 7, its first R
+beat returns at 49 and the first dot product writes at 55, and the last pixel's ``scp.vrq`` and
+``vse8.v`` and the store's B response take 51 to 56 cycles after the last dot-product write. That leaves
+about 250 cycles, two per dot product, for the loop itself.
+
+.. list-table:: Lost cycles (``make test``, the log of each case)
+   :header-rows: 1
+
+   * - Case
+     - Cycles
+     - Before the first write
+     - Between dot products
+     - Inside dot products
+     - After the last write
+   * - ``conv_throughput`` (clear, in order)
+     - 2,256
+     - 55
+     - 48
+     - 54
+     - 51
+   * - ``conv_throughput_traps`` (set, in order)
+     - 2,366
+     - 55
+     - 182
+     - 25
+     - 56
+   * - ``conv_throughput_reordering`` (clear, reordering)
+     - 2,435
+     - 55
+     - 104
+     - 177
+     - 51
+   * - ``conv_throughput_traps_reordering`` (set, reordering)
+     - 2,575
+     - 55
+     - 288
+     - 128
+     - 56
+
+The gaps between dot products are sorted by the timeline. A gap is put down to the weights when the
+load that feeds the dot product writes its last EG no earlier than 3 cycles before the dot product's
+first write, and to the scalar core when the dot product was offered less than 8 cycles (the shortest
+path from acceptance to the first write) before the previous dot product's last write.
+
+Trap enables set, in-order memory
+  The scalar core sends nothing past a scalar instruction until every older instruction has answered.
+  The loop has two such points per pixel, the ``li`` block that sets the activations of quads 8 to 15
+  and the pointer increment after ``vse8.v``. With the trap enable set, every dot product owed its
+  response after its last EG, so each ``li`` block emptied the pipeline for 11 to 12 cycles and each
+  pixel end for 24 to 25, 248 cycles in all (82.1%). Since a dot product whose accumulator bound rules
+  out an overflow is now answered at commit (microarchitecture, Accumulator bounds), the ``li`` blocks
+  cost nothing, and the seven pixel ends still cost 24 to 26 cycles each, 177 of the 182 cycles
+  between dot products. There ``scp.vrq`` still owes its status: its last output EG is written 4 cycles
+  after the last dot product, its response and the store's follow 2 and 3 cycles later, the
+  ``vmv.v.i`` and the next load are answered 5 and 9 cycles after that, and the first dot product of
+  the pixel, accepted in the next cycle, writes 8 to 10 cycles after its acceptance. The timeline puts
+  the pixel ends where that last step took more than 8 cycles under other causes.
+Reordering memory
+  The memory picks at random among the bursts that are due, so a burst can wait far past its 40 cycles.
+  A weight load is renamed only once the dot product two places ahead of it has read its weights, since
+  the 16 shadow slots hold two accumulator versions and two weight buffers. Its AR leaves about 70 cycles
+  before its first EG is needed. A burst held back longer stalls its dot product, inside it when it is
+  the second burst, and because the next loads wait for that dot product to release registers, the R
+  channel also runs dry behind the stall: it is idle 253 cycles against 78 in order. The lost cycles
+  of the clear case are 100 between dot products put down to the weights, 4 others, and 123 more inside
+  dot products than in order. With the trap enables set the pixel ends add their drain on top.
+  The figures move by tens of cycles with any one-cycle change of timing, because every change moves
+  the memory's random picks. A preselection that let a rename take registers released while renames
+  followed each other gained 2 cycles in the clear case and lost 93 with the trap enables set, and was
+  not kept.
+
+The remaining gaps of the clear in-order case (1-cycle gaps between and inside dot products and a 4-cycle
+gap at each pixel start) have not been traced further, since the case is within its target.
 
 The control units were synthesized alone (``make synth UNIT=...``) and timed at the slow corner
 (``make sta UNIT=...``) against the 2,500 ps clock. Ports are timed with 750 ps of external delay.
@@ -338,13 +424,17 @@ The control units were synthesized alone (``make synth UNIT=...``) and timed at 
      - 1,002 ps
      - ``o_disp_uop`` (output)
    * - ``scp_shadow``
-     - 21,961
-     - 399 ps
-     - ``o_ren_valid`` (output)
+     - 31,179
+     - 23.6 ps
+     - ``o_ren_uop`` (the ``trappable`` bit, from ``i_dec_uop``)
    * - ``scp_issue``
      - 10,419
      - 94 ps
      - ``vstart_r``
+
+``scp_shadow`` had 21,961 cells and 399 ps of slack before the accumulator bounds. The bound lookup
+through the speculative map now sets its worst path, from the decoded ``vd`` to the ``trappable`` bit
+of the renamed instruction, with 750 ps of external delay at each end.
 
 The whole block was synthesized with ``make synth`` (1,064,478 cells, each unit mapped on its own) on
 the tree before the mask policy stage and the register-file changes below, and timed with
@@ -795,8 +885,8 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
    * - Issue
      - Reason
    * - Chaining misses 3 cycles where three LMUL 8 groups are in flight: 7 cycles behind a load at
-       the window head and 64 with an instruction between (``alu_chain_timing_three_groups``), 7 to
-       67 cycles in ``chain_random``.
+       the window head and 64 with an instruction between (``alu_chain_timing_three_groups``), 5 to
+       68 cycles in ``chain_random``.
      - The head load or the instruction between, the producer and the consumer need 24 registers
        against 16 shadow slots, so the consumer is renamed only after a release. Counted from the head
        load's rename in cycle L, the producer is renamed in L + 1 and writes its first EG in L + 7. The
@@ -808,20 +898,24 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        come back before the producer's last read, about 32 cycles after its first. Behind a head load
        the consumer reads the producer's first EGs from the register file and is marked chained from
        then on, which gives 7 cycles.
-   * - A load producer at LMUL 8 with an ALU instruction between chains in 4 cycles
-       (``chain_random``, seed 0xc4a10001, pair ``chain_15``).
-     - The consumer reaches the ALU two cycles before the load's first write, so its other source
-       arrives from the register file one cycle after the capture. Its first write then loses its bank
-       to the load's fourth EG.
    * - The unit-stride load stream misses one beat per cycle when the memory holds back a burst of an
-       early load: 0.831 beats per cycle at LMUL 4 and at LMUL 8 in ``load_stream_rate``, while
-       ``load_stream_rate_target`` meets it with another memory seed.
+       early load: 0.831 beats per cycle at LMUL 4 and at LMUL 8 in ``load_stream_rate`` (expected
+       failure), while ``load_stream_rate_target`` meets it with another memory seed.
      - The shadow pool runs empty. In the LMUL 8 gap the next load waits for rename while 6 of the 16
        table entries and 24 of the 32 reorder slots are in use. In these streams an LMUL 4 load finds
        free registers only once the load 12 places ahead of it has finished writing (6 places at
        LMUL 8), so a late burst of that load holds back the loads that would keep the read channel
        busy. A stream longer than the 32 reorder slots can also stall in the LSU itself,
        because a burst may be held back for any time.
+   * - The convolution loop misses 85% on a memory that reorders bursts across IDs: 84.1% with the trap
+       enables clear (``conv_throughput_reordering``) and 79.5% with them set
+       (``conv_throughput_traps_reordering``), both expected failures.
+     - A weight load is renamed only once the dot product two places ahead has read its weights, which
+       the 16 shadow slots allow, and its AR leaves about 70 cycles before its data is needed. A burst
+       that the memory holds back longer stalls the MAC, and the R channel runs dry behind the stall.
+       With the trap enables set, each pixel end also waits 24 to 26 cycles for the response of
+       ``scp.vrq``. Meeting the target would need the weight reads to start ahead of rename, or more
+       registers for the weights than the four groups the loop has. See Convolution loop cycles.
    * - Three back-to-back strided or indexed loads of 256 elements miss one element per cycle at
        latency 0 (``lsu_element_rate``: 0.965 strided, 0.960 indexed). Each load moves one element per
        cycle, with 15 (strided) or 17 (indexed) idle cycles between loads.

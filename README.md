@@ -22,7 +22,7 @@ instruction, in program order. Memory is reached through one 256-bit AXI4 master
 | unit | contents |
 |---|---|
 | scp_issue | four-entry issue queue, decode and legality checks of the whole integer subset and both custom instructions, vset{i}vl{i}, CSRs, in-order responses (vset and CSR accesses answered from decode) |
-| scp_shadow, scp_seq | rename into 16 shadow slots, 16-entry window, element-group scoreboard, per-unit dispatch, in-order commit, release of superseded registers at the reads-done pointer through a 48-bit pending bitmap, single-cycle rollback with a registered kill |
+| scp_shadow, scp_seq | rename into 16 shadow slots, 16-entry window, element-group scoreboard, per-unit dispatch, in-order commit, release of superseded registers at the reads-done pointer through a 48-bit pending bitmap, single-cycle rollback with a registered kill, accumulator bounds that answer a dot product at commit when it cannot overflow |
 | scp_vrf | 48 physical registers in four banks, each two fakeregfile_64x64 macros per 64-bit lane (two read ports, one write port), oldest-first arbitration |
 | scp_alu | every integer ALU instruction at SEW 8, 16 and 32 on one SIMD-split datapath per lane, fixed point with all vxrm modes, four instruction slots with write-bus capture, iterative divider |
 | scp_mac | 32 signed 9x9 multipliers with a carry-save tree: multiplies, multiply-adds, widening forms, vsmul, the dot products with the overflow trap (cause 25) |
@@ -72,9 +72,9 @@ The targets are the customer's; misses are in the known-issues list of doc/verif
 
 | target | required | measured |
 |---|---|---|
-| dependent ALU instruction writes its first EG after the producer's first EG | 3 cycles | 2 cycles for ALU producers at LMUL 1 to 8 with and without an instruction between and behind a 40-cycle load at the window head up to LMUL 4, 3 for a narrowing consumer (`alu_chain_timing`), 2 to 3 cycles for load producers; missed with three LMUL 8 groups in flight, which need 24 registers against 16 shadow slots: 7 cycles behind a head load and 64 with an instruction between (`alu_chain_timing_three_groups`), 7 to 67 in `chain_random`, and 4 cycles for one load producer at LMUL 8 with an ALU instruction between (`chain_random`) |
+| dependent ALU instruction writes its first EG after the producer's first EG | 3 cycles | 2 cycles for ALU producers at LMUL 1 to 8 with and without an instruction between and behind a 40-cycle load at the window head up to LMUL 4, 3 for a narrowing consumer (`alu_chain_timing`), 2 to 3 cycles for load producers; missed with three LMUL 8 groups in flight, which need 24 registers against 16 shadow slots: 7 cycles behind a head load and 64 with an instruction between (`alu_chain_timing_three_groups`), 5 to 68 in `chain_random`; load producers at LMUL 8 with an ALU instruction between chain in 2 cycles (`chain_random`) |
 | fused requantize writes its first EG after the dot product's first EG | 9 cycles | 8 cycles (`rq_chain_timing`) |
-| MAC use in the 1x1 convolution loop, 64 channels, LMUL 4, 40-cycle memory latency | 85% | 90.8% with both trap enables clear on a memory that answers in order; 82.1% with them set, 83.9% on a memory that reorders bursts across IDs (`conv_throughput`) |
+| MAC use in the 1x1 convolution loop, 64 channels, LMUL 4, 40-cycle memory latency | 85% | memory answering in order: 90.8% with both trap enables clear (`conv_throughput`), 86.6% with them set (`conv_throughput_traps`); memory reordering bursts across IDs: missed, 84.1% with them clear (`conv_throughput_reordering`), 79.5% with them set (`conv_throughput_traps_reordering`) |
 | clear-or-trap response after the instruction's last EG | 12 cycles | at most 4 cycles in every top-level test |
 | first handler instruction accepted after a trap response | 8 cycles | 2 cycles (every trap test) |
 | fused requantize within one LSB of onnxruntime's QLinearMatMul | 99.9% of outputs | 100% of 1,024 outputs, 1,023 exact (`rq_accuracy_onnx`) |
@@ -103,7 +103,7 @@ with 750 ps of external delay on its ports.
 | scp_seq | 86,091 | +1,002 ps |
 | scp_mask | 47,188 | +477.2 ps |
 | scp_lsu | 213,633 | -9.9 ps |
-| scp_shadow | 21,961 | +399 ps |
+| scp_shadow | 31,179 | +23.6 ps |
 | scp_issue | 10,419 | +94 ps |
 
 ## What was run
