@@ -210,9 +210,10 @@ Commit, release and rollback
 
 The oldest entry that has not responded commits when its response is known: at once for a
 non-trappable instruction without a result (including a dot product made non-trappable by its
-accumulator bound, see `Accumulator bounds`_), at its ``st`` report otherwise. Commit sends a ``cmt_t`` to
-the response queue in ``scp_issue`` and moves the entry's new registers into the committed map. An entry
-that goes to no unit and cannot trap commits without a ``cmt_t``, since ``scp_issue`` has answered it.
+accumulator bound, see `Accumulator bounds`_), at its ``st`` report otherwise. Commit sends a
+``cmt_t`` to the response queue in ``scp_issue`` and moves the entry's new registers into the
+committed map. An entry that goes to no unit and cannot trap commits without a ``cmt_t``, since
+``scp_issue`` has answered it.
 
 A superseded register returns to the pool when three conditions hold:
 
@@ -536,8 +537,9 @@ each addition can add one bit. A product of two 9-bit values needs 17 bits, the 
 overflows exactly when its bits 32 and 31 differ. This holds for the most negative byte times itself in
 every form. With ``dotovf_en`` clear the low 32 bits are written and nothing else happens.
 
-With ``dotovf_en`` set the instruction is ``trappable``. The sum stage looks only at active elements
-(``scp_mask_elem`` output, so prestart, tail and inactive elements never overflow). The first EG with an
+With ``dotovf_en`` set the instruction is ``trappable``, unless ``scp_shadow`` has cleared that flag
+because the accumulator bound rules out an overflow (see `Accumulator bounds`_). The sum stage looks
+only at active elements (``scp_mask_elem`` output, so prestart, tail and inactive elements never overflow). The first EG with an
 overflowing active element is written with its new values below that element and old values from it on,
 including tail elements, and the ``st`` report carries cause 25, tval 0 and the element index. Every
 later EG of the instruction is written with its old value. If no element overflows, the ``st`` report is
