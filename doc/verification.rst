@@ -592,8 +592,8 @@ proof of m002 held only while the custom units were not built, so it is now run 
 Deliberate test bugs
 --------------------
 
-Two rules of register release are each removed by a one-line change to check that a test catches the
-loss. The changes are deliberate test bugs, applied only to a copy of the tree like the mutants, and
+Two rules of register release and one condition of the accumulator bound are each removed by a
+one-line change to check that a test catches the loss. The changes are deliberate test bugs, applied only to a copy of the tree like the mutants, and
 never part of the design. The matching Murphi counterexamples are described in the design review. Each
 test was run with ``python3 -m pytest -q dv/tb/test_top.py -k CASE`` in the copy and passes on the
 unchanged tree.
@@ -603,23 +603,30 @@ unchanged tree.
    :widths: 16 34 20 30
 
    * - Rule removed
-     - Change in ``rtl/scp_seq.sv``
+     - Change
      - Test
      - Result on the copy
    * - Writer condition
-     - ``o_reg_written[p] = &eg_ready_r[p*EG_PER_REG+:EG_PER_REG];`` becomes
+     - ``rtl/scp_seq.sv``: ``o_reg_written[p] = &eg_ready_r[p*EG_PER_REG+:EG_PER_REG];`` becomes
        ``o_reg_written[p] = 1'b1;``
      - ``release_writer_late``
      - Fails. The add writes the divide's register p16 first, and the divide's last write at cycle
        302 stops the simulation on ``a_write_once`` of ``scp_vrf``.
    * - Pointer moved back on a kill
-     - ``if (tag_older(cmt_tag_r + 1'b1, rd_tag_nxt)) rd_tag_nxt = cmt_tag_r + 1'b1;`` becomes
+     - ``rtl/scp_seq.sv``: ``if (tag_older(cmt_tag_r + 1'b1, rd_tag_nxt)) rd_tag_nxt = cmt_tag_r + 1'b1;``
+       becomes
        ``if (1'b0) rd_tag_nxt = cmt_tag_r + 1'b1;``
      - ``release_kill_pointer``
      - Fails. The kill at cycle 367 stops the simulation on ``a_rd_inside`` of ``scp_seq``. On a
        second copy built without assertions (``--no-assert``) the reader's v16 differs from the model
        in 955 bytes from EG 2 on. Each of the other two runs, run alone, fails both ways as well.
        ``release_resume_prestart`` passes on the copy.
+   * - Tail agnostic splat
+     - ``rtl/scp_shadow.sv``: ``i_dec_uop.vstart == '0 && i_dec_uop.vtype.vta &&`` becomes
+       ``i_dec_uop.vstart == '0 &&``
+     - ``dot_overflow_trap``
+     - Fails. The dot product at ``dot_last``, behind ``vmv.v.i v5, 0`` at vl 31 under tu, answers
+       clear at cycle 299 where the model expects cause 25 at element 31.
 
 In ``release_writer_late`` the other 15 shadow slots are held by the destinations of an m8 divide and
 three moves behind it, whose superseded registers stay unreleased while the divide holds the reads-done
@@ -760,7 +767,8 @@ releases and pointer passes over quiet loads ahead of their ``rdone`` all occurr
      - pass, 6 runs
      - 314 s with the two builds
 
-Run times are solver process times. The whole target took about 15 minutes on a machine shared with
+Run times are solver process times. The ``scp_shadow_owner`` bmc task was run again after the
+accumulator bounds were added to ``scp_shadow`` and passed in 75 s. The other tasks were not run again. The whole target took about 15 minutes on a machine shared with
 other builds, the proofs running one at a time, and the ``scp_seq_order`` bmc task took 571 s of wall
 time against the 600 s limit.
 
