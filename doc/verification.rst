@@ -768,7 +768,8 @@ releases and pointer passes over quiet loads ahead of their ``rdone`` all occurr
      - 314 s with the two builds
 
 Run times are solver process times. The ``scp_shadow_owner`` bmc task was run again after the
-accumulator bounds were added to ``scp_shadow`` and passed in 75 s. The other tasks were not run again. The whole target took about 15 minutes on a machine shared with
+accumulator bounds were added to ``scp_shadow`` and passed in 75 s. The other tasks were not run again.
+The whole target took about 15 minutes on a machine shared with
 other builds, the proofs running one at a time, and the ``scp_seq_order`` bmc task took 571 s of wall
 time against the 600 s limit.
 
@@ -862,9 +863,9 @@ in its results file).
      - 46 of 46
      - 100.0%
    * - ``scp_shadow``
-     - 20 of 20
+     - 27 of 27
      - 100.0%
-     - 48 of 48
+     - 54 of 54
      - 100.0%
    * - ``scp_vrf``
      - 27 of 27
@@ -872,13 +873,14 @@ in its results file).
      - 24 of 24
      - 100.0%
    * - Whole design
-     - 1,371 of 1,427
+     - 1,378 of 1,434
      - 96.1%
-     - 1,367 of 1,384
+     - 1,373 of 1,390
      - 98.8%
 
-The exclusions remove 48 line and 58 branch points. All 24 cover points are hit in the 112 top-level
-cases, so ``make coverage`` passes. ``dv/coverage_known`` lists misses accepted as known issues, each
+The exclusions remove 48 line and 60 branch points. All 24 cover points are hit in the 116 top-level
+cases, so ``make coverage`` passes. The whole-design rows include the RAM wrapper (1 line point and 2
+branch points), which has no row of its own. ``dv/coverage_known`` lists misses accepted as known issues, each
 with its reason; it is empty, and a listed miss that is met again fails the report.
 
 Known issues

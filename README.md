@@ -115,4 +115,8 @@ wrapper, and the top-level tests, with assertions on and random initial state. F
 suite as expected failures, each listed in the known-issues list. `make coverage` reports line and
 branch coverage (96.1% of lines and 98.8% of branches) and the test plan's cover points. `make formal` runs two bounded proofs.
 `make mutants` runs the 30 deliberate one-line faults (see doc/verification.rst for the results).
-`make model` runs the Murphi models outside CI. Layout (`make pnr`) has not been run.
+On this version `make test JOBS=3` gave 351 passing tests and 6 expected failures in 20 minutes on a
+shared machine, and `make coverage` passed. Of `make formal` only the scp_shadow_owner bounded proof was
+run again (pass), and `make mutants` was not run again.
+`make model` runs the Murphi models outside CI, and scp_commit_pipe was run again on this version (no
+error). Layout (`make pnr`) has not been run.
