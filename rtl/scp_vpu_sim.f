@@ -4,6 +4,7 @@ rtl/scp_issue_pkg.sv
 rtl/scp_mac_pkg.sv
 rtl/scp_perm_pkg.sv
 rtl/scp_rq_pkg.sv
+rtl/scp_lsu_pkg.sv
 rtl/ram/scp_ram_1r1w.sv
 rtl/ram/sim/fakeregfile_64x64.v
 rtl/ram/sim/fakeregfile_128x64.v
@@ -21,12 +22,20 @@ rtl/scp_issue_opv.sv
 rtl/scp_issue_vset.sv
 rtl/scp_lsu.sv
 rtl/scp_lsu_check.sv
+rtl/scp_lsu_check_range.sv
 rtl/scp_lsu_drain.sv
 rtl/scp_lsu_elem.sv
+rtl/scp_lsu_elem_addr.sv
+rtl/scp_lsu_elem_bus.sv
 rtl/scp_lsu_fetch.sv
+rtl/scp_lsu_port.sv
 rtl/scp_lsu_region.sv
+rtl/scp_lsu_report.sv
 rtl/scp_lsu_rob.sv
+rtl/scp_lsu_slice.sv
 rtl/scp_lsu_st.sv
+rtl/scp_lsu_table.sv
+rtl/scp_lsu_wbuf.sv
 rtl/scp_mac.sv
 rtl/scp_mac_mul.sv
 rtl/scp_mac_sum.sv
