@@ -897,6 +897,11 @@ IDs and outstanding transactions
 
 The slave must make a write visible to every read that it accepts after sending the write's B response.
 
+Every AXI output of the unit leaves from a register, and every AXI input is registered before the unit
+acts on it. An R beat or a B response is therefore used in the cycle after its handshake, and each
+address and W beat reaches the port one cycle after the unit forms it. These registers hold one beat
+and a skid beat per channel, so every channel still carries one beat per cycle.
+
 Bus errors
 ~~~~~~~~~~
 

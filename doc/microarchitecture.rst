@@ -746,11 +746,34 @@ engine ``scp_lsu_elem``. An entry leaves the table from its head once a load has
 or once a store has sent its last beat and received its last B response, and once both its reports
 have been sent.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``scp_lsu_table``
+     - dispatch, the table, the pointers, load and store ordering, the start of the element engine
+   * - ``scp_lsu_check``, ``scp_lsu_check_range``
+     - the address check and its stepper, and the strided and indexed range checks
+   * - ``scp_lsu_rob``, ``scp_lsu_drain``
+     - read bursts with the reorder buffer, and the load drain
+   * - ``scp_lsu_st``
+     - the store path
+   * - ``scp_lsu_elem``, ``scp_lsu_elem_addr``, ``scp_lsu_elem_bus``
+     - the element engine's sequence and merge, its element walk and address stage, and its AXI side
+   * - ``scp_lsu_report``
+     - ``rdone``, ``done``, ``st`` and bus-error reports
+   * - ``scp_lsu_port``, ``scp_lsu_slice``, ``scp_lsu_wbuf``
+     - the AXI channels and the register-file write port, each leaving from a register
+
 Address check
-  At dispatch the unit computes the byte range of the body elements (vstart to evl). In the next cycle
+  At dispatch the unit computes the byte range of the body elements (vstart to evl). The checker works
+  on a copy of the entry at its pointer, taken from the table one cycle ahead, so that the table read
+  and the region compare sit in different cycles. The copy is not used in the cycle after the pointer
+  moves, so the checker takes at most one entry every two cycles. In the second cycle after dispatch
   ``scp_lsu_check`` compares the whole range against the eight regions and tests the base for
   alignment. If the range lies inside one region that permits the access and the base is aligned, the
-  instruction is clear, and the ``st`` report leaves at most 3 cycles after dispatch. Otherwise the
+  instruction is clear, and the ``st`` report leaves 3 cycles after dispatch. Otherwise the
   checker steps from vstart one granule per cycle. A step covers the elements up to the end of the
   current 32-byte granule and never crosses a 256-element group of v0, so it holds at most 32 elements.
   The checker stops at the first active element that is misaligned, lies at or past 2^32, or lies in
@@ -775,6 +798,19 @@ Drain
   value and v0 through ``scp_mask_elem`` and writes it from a four-entry write buffer. The old value of
   an EG is read only when one of its elements keeps its old value (prestart, masked off under ``mu``,
   tail under ``tu``, or cut by a trap).
+Register-file writes
+  The writes of the drain and of the element engine pass through ``scp_lsu_wbuf``, an output register
+  with a skid entry, so ``wreq`` leaves from a register and the grant reaches only the buffer. The
+  buffer takes a write when its skid entry is free and drops writes of killed tags. A load reports
+  ``done`` only once its last write has left the buffer, because the window may hand its tag to a new
+  instruction after ``done``.
+AXI channels
+  ``scp_lsu_port`` passes each of the five channels through ``scp_lsu_slice``, a register slice with
+  a skid entry, so that no AXI input reaches a macro or control state and every valid and ready output
+  leaves from a register. AR, AW and W leave one cycle after the unit forms them, and R and B beats
+  are taken into the unit one cycle after their handshake. R and B are never held, so the slices keep
+  one beat per cycle on every channel. While the element engine runs, it owns the read channels
+  (loads) or the write channels (stores), and the owner changes only while its slices are empty.
 Stores
   ``scp_lsu_st`` starts a store once the response of every older instruction has been decided
   (``cmt_tag``). It reads the store data and v0 EG by EG, rotates them into beats with byte strobes for
@@ -803,7 +839,7 @@ The bounding range of a strided or unit-stride segment access runs from the lowe
 base + vstart x stride and base + (evl - 1) x stride, plus the segment size less one. The address check
 copies its operands out of the table as it leaves idle and computes the range in three registered steps
 (two 11 x 32 multiplies, the four adds, then the region compare), so the ``st`` report of such an access
-leaves 5 cycles after dispatch when the checker is free. The check clears the access only when this
+leaves 6 cycles after dispatch when the checker is free. The check clears the access only when this
 range lies inside one permitting region and between 0 and 2^32 - 1, and base and stride are both
 multiples of the element size.
 
