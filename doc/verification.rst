@@ -297,8 +297,8 @@ The figures below were measured by ``make test`` (the test named in the last col
      - ``rq_chain_timing``
    * - MAC use in the 1x1 convolution loop, 64 channels, LMUL 4, 40-cycle memory
      - 85% of 32 MACs per cycle
-     - 90.8% with both trap enables clear (2,256 cycles). Reported beside it: 82.1% with them set and
-       83.9% with a memory that reorders bursts across IDs.
+     - 90.0% with both trap enables clear (2,276 cycles). Reported beside it: 81.4% with them set and
+       82.2% with a memory that reorders bursts across IDs.
      - ``conv_throughput``
    * - Clear-or-trap response after the last element group (or the previous response)
      - 12 cycles
@@ -319,8 +319,8 @@ The figures below were measured by ``make test`` (the test named in the last col
      - ``load_stream_rate_target``, ``load_stream_rate``
    * - Strided and indexed loads at memory latency 0 (16 reads outstanding)
      - 1 element per cycle
-     - 0.965 (strided) and 0.960 (indexed) elements per cycle over three loads, 1.0 within each load, and
-       0.352 and 0.351 at latency 40
+     - 0.960 (strided) and 0.955 (indexed) elements per cycle over three loads, 1.0 within each load, and
+       0.338 and 0.336 at latency 40
      - ``lsu_element_rate``
 
 The control units were synthesized alone (``make synth UNIT=...``) and timed at the slow corner
@@ -823,14 +823,14 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        busy. A stream longer than the 32 reorder slots can also stall in the LSU itself,
        because a burst may be held back for any time.
    * - Three back-to-back strided or indexed loads of 256 elements miss one element per cycle at
-       latency 0 (``lsu_element_rate``: 0.965 strided, 0.960 indexed). Each load moves one element per
-       cycle, with 15 (strided) or 17 (indexed) idle cycles between loads.
+       latency 0 (``lsu_element_rate``: 0.960 strided, 0.955 indexed). Each load moves one element per
+       cycle, with 16 (strided) or 18 (indexed) idle cycles between loads.
      - The element engine runs one access at a time. The next one starts from the table head after
        the last EG of the one before is written and that entry has retired.
-   * - Strided and indexed loads reach 0.352 and 0.351 elements per cycle at 40-cycle latency
+   * - Strided and indexed loads reach 0.338 and 0.336 elements per cycle at 40-cycle latency
        (``lsu_element_rate``).
-     - Each element is a single narrow transfer with its own read ID, and 16 IDs cover about 43 cycles
-       of round trip.
+     - Each element is a single narrow transfer with its own read ID, and 16 IDs cover about 45 cycles
+       of round trip, two of them in the registers of the AXI ports.
    * - Strided accesses that fail the bounding-range check and indexed accesses that fail the range
        check of an index EG respond only once they reach the head of the load-store table.
      - The element check runs in the element engine, which takes one access at a time from the head.

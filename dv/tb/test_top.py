@@ -37,8 +37,8 @@ KNOWN_ISSUES = {
     "for a load producer at LMUL 8 with an ALU instruction between (seed 0xc4a10001, chain_15), where the consumer "
     "reaches the ALU two cycles before the load's first write, so its other source arrives a cycle after the capture, "
     "and its first write then loses its bank to the load",
-    "lsu_element_rate": "0.965 elements per cycle for strided and 0.960 for indexed loads at latency 0 against one, because "
-    "the element engine takes the next access only after the last EG of the one before is written, 15 and 17 idle cycles",
+    "lsu_element_rate": "0.960 elements per cycle for strided and 0.955 for indexed loads at latency 0 against one, because "
+    "the element engine takes the next access only after the last EG of the one before is written, 16 and 18 idle cycles",
 }
 
 # cases that stay expected failures while an instruction group they need is not built

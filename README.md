@@ -74,15 +74,15 @@ The targets are the customer's; misses are in the known-issues list of doc/verif
 |---|---|---|
 | dependent ALU instruction writes its first EG after the producer's first EG | 3 cycles | 2 cycles for ALU producers at LMUL 1 to 8 with and without an instruction between and behind a 40-cycle load at the window head up to LMUL 4, 3 for a narrowing consumer (`alu_chain_timing`), 2 to 3 cycles for load producers; missed with three LMUL 8 groups in flight, which need 24 registers against 16 shadow slots: 7 cycles behind a head load and 64 with an instruction between (`alu_chain_timing_three_groups`), 7 to 67 in `chain_random`, and 4 cycles for one load producer at LMUL 8 with an ALU instruction between (`chain_random`) |
 | fused requantize writes its first EG after the dot product's first EG | 9 cycles | 8 cycles (`rq_chain_timing`) |
-| MAC use in the 1x1 convolution loop, 64 channels, LMUL 4, 40-cycle memory latency | 85% | 90.8% with both trap enables clear on a memory that answers in order; 82.1% with them set, 83.9% on a memory that reorders bursts across IDs (`conv_throughput`) |
+| MAC use in the 1x1 convolution loop, 64 channels, LMUL 4, 40-cycle memory latency | 85% | 90.0% with both trap enables clear on a memory that answers in order; 81.4% with them set, 82.2% on a memory that reorders bursts across IDs (`conv_throughput`) |
 | clear-or-trap response after the instruction's last EG | 12 cycles | at most 4 cycles in every top-level test |
 | first handler instruction accepted after a trap response | 8 cycles | 2 cycles (every trap test) |
 | fused requantize within one LSB of onnxruntime's QLinearMatMul | 99.9% of outputs | 100% of 1,024 outputs, 1,023 exact (`rq_accuracy_onnx`) |
 | unit-stride load stream at 40-cycle memory latency | 1 beat per cycle | 1.000 beats per cycle at LMUL 4 and at LMUL 8 (`load_stream_rate_target`); missed with the memory seed of `load_stream_rate`: 0.831 at both |
 
-Strided and indexed loads move 1.0 element per cycle within one access at memory latency 0, and 0.965
-(strided) and 0.960 (indexed) over three back-to-back loads; at 40-cycle latency the 16 read IDs limit
-them to 0.352 and 0.351 (`lsu_element_rate`).
+Strided and indexed loads move 1.0 element per cycle within one access at memory latency 0, and 0.960
+(strided) and 0.955 (indexed) over three back-to-back loads; at 40-cycle latency the 16 read IDs limit
+them to 0.338 and 0.336 (`lsu_element_rate`).
 
 The whole block was synthesized with `make synth` (1,064,478 cells, each unit mapped on its own) and
 timed with `make sta` before the ALU, mask, register-file and LSU changes of this version: worst setup
