@@ -729,10 +729,10 @@ in its results file).
      - 145 of 148
      - 98.0%
    * - ``scp_lsu``
-     - 198 of 199
+     - 210 of 211
      - 99.5%
-     - 483 of 490
-     - 98.6%
+     - 486 of 494
+     - 98.4%
    * - ``scp_mac``
      - 151 of 155
      - 97.4%
@@ -774,10 +774,10 @@ in its results file).
      - 24 of 24
      - 100.0%
    * - Whole design
-     - 1,371 of 1,427
+     - 1,383 of 1,439
      - 96.1%
-     - 1,367 of 1,384
-     - 98.8%
+     - 1,370 of 1,388
+     - 98.7%
 
 The exclusions remove 48 line and 58 branch points. All 24 cover points are hit in the 112 top-level
 cases, so ``make coverage`` passes. ``dv/coverage_known`` lists misses accepted as known issues, each

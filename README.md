@@ -113,6 +113,6 @@ CI (`.ci/run`) runs `make lint`, `make test`, `make coverage`, `make elab`, `mak
 NumPy, the unit testbenches of scp_shadow, scp_seq, scp_rq, the scp_shadow and scp_seq pair and the RAM
 wrapper, and the top-level tests, with assertions on and random initial state. Failing tests stay in the
 suite as expected failures, each listed in the known-issues list. `make coverage` reports line and
-branch coverage (96.1% of lines and 98.8% of branches) and the test plan's cover points. `make formal` runs two bounded proofs.
+branch coverage (96.1% of lines and 98.7% of branches) and the test plan's cover points. `make formal` runs two bounded proofs.
 `make mutants` runs the 30 deliberate one-line faults (see doc/verification.rst for the results).
 `make model` runs the Murphi models outside CI. Layout (`make pnr`) has not been run.
