@@ -882,7 +882,9 @@ The element address is base + i x stride + f x EEW/8 for element i and field f, 
 unit-stride segment access being the segment size, or base + index[i] + f x EEW/8 for an indexed access
 (the index zero-extended from its EEW). The engine forms it 44 bits wide from a signed product, so an
 element below 0 or at or past 2^32 is found and faults. Misalignment is tested on the low bits, which
-are the same modulo 2^32, and takes precedence. A descriptor queue of four entries separates the element walk, which requests the index and
+are the same modulo 2^32, and takes precedence. In the element check each address is registered and
+compared with the regions in the next cycle, and the elements that leave in the meantime are discarded
+when a fault is found. A descriptor queue of four entries separates the element walk, which requests the index and
 data EGs, from the address stage, which waits for them. Each read in flight takes the next of 16 ARIDs in
 turn, and its data is parked under its ID, so responses can return in any order and are taken into the
 EG in issue order. The engine holds at most 16 reads and 8 writes outstanding.

@@ -270,7 +270,7 @@ module scp_lsu_elem
   logic d_aw;
   logic [AXI_ADDR_W-1:0] d_addr;
   logic [4:0] d_pos;
-  logic d_fault_found;
+  logic check_go;
   logic hit;
   vlen_t seen_elem;
   logic [AXI_ADDR_W-1:0] seen_addr;
@@ -344,7 +344,7 @@ module scp_lsu_elem
       .o_d_aw           (d_aw),
       .o_d_addr         (d_addr),
       .o_d_pos          (d_pos),
-      .o_fault_found    (d_fault_found),
+      .o_check_go       (check_go),
       .o_hit            (hit),
       .o_seen_elem      (seen_elem),
       .o_seen_addr      (seen_addr),
@@ -586,7 +586,7 @@ module scp_lsu_elem
                 (seen_misaligned ? CAUSE_LD_MISALIGN : CAUSE_LD_ACCESS);
             fault_addr_r <= seen_addr;
           end
-          if ((walk_finished || (flush_r && !d_valid)) && !d_fault_found && !hit) begin
+          if ((walk_finished || (flush_r && !d_valid)) && !check_go && !hit) begin
             state_r <= EL_REPORT;
             pass_check <= 1'b0;
             flush_r <= 1'b0;

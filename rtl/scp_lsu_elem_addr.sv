@@ -64,7 +64,7 @@ module scp_lsu_elem_addr
     output logic                                  o_d_aw,
     output logic     [AXI_ADDR_W-1:0]             o_d_addr,
     output logic     [           4:0]             o_d_pos,
-    output logic                                  o_fault_found,
+    output logic                                  o_check_go,
     output logic                                  o_hit,
     output vlen_t                                 o_seen_elem,
     output logic     [AXI_ADDR_W-1:0]             o_seen_addr,
@@ -136,11 +136,14 @@ module scp_lsu_elem_addr
   logic [4:0] idx_eg_pos;
   logic dq_full;
   logic dq_push;
-  logic d_fault_found;
-  logic hit_r;
+  logic check_go;
+  logic hit;
+  logic seen_valid_r;
   vlen_t seen_elem_r;
   logic [AXI_ADDR_W-1:0] seen_addr_r;
   logic seen_misaligned_r;
+  logic seen_outside_r;
+  logic seen_inside;
 
   assign walking = i_walk && !w_done_r;
   assign walk_end = i_pass_check ? i_evl : body_end;
@@ -307,8 +310,6 @@ module scp_lsu_elem_addr
   logic [AXI_ADDR_W-1:0] d_addr;
   logic d_outside;
   logic d_misaligned;
-  logic d_inside;
-  logic d_fault;
   logic d_go;
   logic [4:0] d_pos;
 
@@ -337,16 +338,6 @@ module scp_lsu_elem_addr
   assign d_misaligned = (d_addr & (elem_bytes - 1'b1)) != '0;
   assign d_pos = 5'(d.elem << i_dshift);
 
-  scp_lsu_region u_region (
-      .i_regions(i_regions),
-      .i_first  (d_addr[AXI_ADDR_W-1:5]),
-      .i_last   (d_addr[AXI_ADDR_W-1:5]),
-      .i_write  (i_store),
-      .o_inside (d_inside)
-  );
-
-  assign d_fault = d_misaligned || d_outside || !d_inside;
-
   // issue to the bus
   always_comb begin
     d_go = 1'b0;
@@ -368,16 +359,16 @@ module scp_lsu_elem_addr
   logic d_ar;
   logic d_aw;
 
-  // A fault found in the check is recorded a cycle later from the element kept in that cycle, to
-  // keep the region compare off the result registers. The elements checked in between are discarded
-  // by the flush.
-  assign d_fault_found = d_go && !i_flush && !hit_r && i_pass_check && d.active && d_fault;
+  // A checked element is compared with the regions in the cycle after it leaves, from its
+  // registered address, to keep the index and the address sum off the compare. The elements that
+  // leave in between are discarded by the flush.
+  assign check_go = d_go && !i_flush && !hit && i_pass_check && d.active;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hit_r <= 1'b0;
+      seen_valid_r <= 1'b0;
     end else begin
-      hit_r <= d_fault_found;
+      seen_valid_r <= check_go;
     end
   end
 
@@ -385,7 +376,18 @@ module scp_lsu_elem_addr
     seen_elem_r <= d.elem;
     seen_addr_r <= d_addr;
     seen_misaligned_r <= d_misaligned;
+    seen_outside_r <= d_outside;
   end
+
+  scp_lsu_region u_region (
+      .i_regions(i_regions),
+      .i_first  (seen_addr_r[AXI_ADDR_W-1:5]),
+      .i_last   (seen_addr_r[AXI_ADDR_W-1:5]),
+      .i_write  (i_store),
+      .o_inside (seen_inside)
+  );
+
+  assign hit = seen_valid_r && (seen_misaligned_r || seen_outside_r || !seen_inside);
 
   assign d_ar = d_go && !i_flush && i_pass_load && d.active;
   assign d_aw = d_go && !i_flush && i_pass_store && d.active;
@@ -412,8 +414,8 @@ module scp_lsu_elem_addr
   assign o_d_aw = d_aw;
   assign o_d_addr = d_addr;
   assign o_d_pos = d_pos;
-  assign o_fault_found = d_fault_found;
-  assign o_hit = hit_r;
+  assign o_check_go = check_go;
+  assign o_hit = hit;
   assign o_seen_elem = seen_elem_r;
   assign o_seen_addr = seen_addr_r;
   assign o_seen_misaligned = seen_misaligned_r;
