@@ -416,9 +416,15 @@ its worst slack went from -36.4 ps to 127.7 ps (121,862 cells), the write reques
 from 1,036 ps to 829 ps and the kill to write bus delay from 1,002 ps to 546 ps.
 
 ``scp_alu`` was then given one capture path per operand port and reads its old destination operand,
-which brought it to 181,131 cells and 28.1 ps alone. ``scp_lsu``, with its 16-entry load-store table,
-the 256-row reorder buffer and the element checks, has 213,633 cells and misses by 9.9 ps alone, on the
-check pointer ``chk_r``. The whole block has not been synthesized again since.
+which brought it to 181,131 cells and 28.1 ps alone. ``scp_lsu`` missed by 9.9 ps alone, on the check
+pointer ``chk_r``, which read its table entry and ran through the region compare in one cycle. It now
+checks a copy of the entry taken a cycle ahead, registers every AXI channel in both directions and its
+register-file write request, and compares each element of the element check with the regions from a
+registered address. Alone (``make synth UNIT=scp_lsu``, then ``make sta UNIT=scp_lsu``) it has 225,974
+cells and a worst setup slack of 244.8 ps, on the path from the input ``i_cmt_tag`` (750 ps of input
+delay) through the store start to the store pointer ``st_r``. Its worst hold slack at the fast corner is
+1.8 ps, from the R-channel register into the write data of the reorder-buffer macro, so no AXI input
+reaches a macro any more. The whole block has not been synthesized again since.
 
 Lint waivers
 ------------
@@ -861,17 +867,11 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        path cost about a third of each slot.
    * - The whole block misses 400 MHz by 716.9 ps at the slow corner (``make synth``, then
        ``make sta``), measured before the ALU, mask, register-file and LSU changes of this version and
-       not run again since. ``make pnr`` has not been run. ``scp_lsu`` alone misses by 9.9 ps
-       (``make synth UNIT=scp_lsu``, then ``make sta UNIT=scp_lsu``).
+       not run again since. ``make pnr`` has not been run.
      - A write request, the write arbitration, the write bus and the ALU operand capture and slot
-       select share one cycle. The ``scp_lsu`` and ``scp_mac`` write requests are selected after their
-       registers. In ``scp_lsu`` alone the check pointer ``chk_r`` reads its entry of the 16-entry
-       load-store table, runs through ``scp_lsu_check`` and advances itself in one cycle. Registering
-       the checked entry is the next fix.
-   * - The hold slack of ``i_axi_rid`` into the reorder-buffer macro is 0.0 ps at the fast corner
-       before clock-tree synthesis.
-     - The ID goes from the port to the macro write address without a register.
-   * - ``scp_lsu`` (213,633 cells), ``scp_alu`` (181,131), ``scp_mac`` (148,165), ``scp_rq`` (129,784),
+       select share one cycle. The ``scp_mac`` write request is selected after its register. The
+       ``scp_lsu`` write request now leaves from a register, which that run does not include.
+   * - ``scp_lsu`` (225,974 cells), ``scp_alu`` (181,131), ``scp_mac`` (148,165), ``scp_rq`` (129,784),
        ``scp_vrf`` (121,862), ``scp_perm`` (about 112,900), ``scp_seq`` (86,091) and ``scp_mask``
        (47,188) are each above 40,000 cells.
      - Layout must go unit by unit at reduced size. Each ALU slot still holds two entries of three

@@ -102,7 +102,7 @@ with 750 ps of external delay on its ports.
 | scp_perm | about 112,900 | +610 ps |
 | scp_seq | 86,091 | +1,002 ps |
 | scp_mask | 47,188 | +477.2 ps |
-| scp_lsu | 213,633 | -9.9 ps |
+| scp_lsu | 225,974 | +244.8 ps |
 | scp_shadow | 21,961 | +399 ps |
 | scp_issue | 10,419 | +94 ps |
 
