@@ -314,8 +314,8 @@ The figures below were measured by ``make test`` (the test named in the last col
      - ``rq_accuracy_onnx``
    * - Unit-stride load stream at 40-cycle memory latency
      - 1 beat per cycle
-     - 1.000 beats per cycle at LMUL 4 and at LMUL 8 (``load_stream_rate_target``), 0.831 at both
-       with another memory seed (``load_stream_rate``)
+     - 1.000 beats per cycle at LMUL 4 and at LMUL 8 (``load_stream_rate_target``), 0.800 at LMUL 4
+       and 0.821 at LMUL 8 with another memory seed (``load_stream_rate``)
      - ``load_stream_rate_target``, ``load_stream_rate``
    * - Strided and indexed loads at memory latency 0 (16 reads outstanding)
      - 1 element per cycle
@@ -820,7 +820,7 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        arrives from the register file one cycle after the capture. Its first write then loses its bank
        to the load's fourth EG.
    * - The unit-stride load stream misses one beat per cycle when the memory holds back a burst of an
-       early load: 0.831 beats per cycle at LMUL 4 and at LMUL 8 in ``load_stream_rate``, while
+       early load: 0.800 beats per cycle at LMUL 4 and 0.821 at LMUL 8 in ``load_stream_rate``, while
        ``load_stream_rate_target`` meets it with another memory seed.
      - The shadow pool runs empty. In the LMUL 8 gap the next load waits for rename while 6 of the 16
        table entries and 24 of the 32 reorder slots are in use. In these streams an LMUL 4 load finds
