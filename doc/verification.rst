@@ -346,13 +346,13 @@ The figures below were measured by ``make test`` (the test named in the last col
      - ``rq_accuracy_onnx``
    * - Unit-stride load stream at 40-cycle memory latency
      - 1 beat per cycle
-     - 1.000 beats per cycle at LMUL 4 and at LMUL 8 (``load_stream_rate_target``). Missed with the
-       memory seed of ``load_stream_rate``: 0.831 at both.
+     - 1.000 beats per cycle at LMUL 4 and at LMUL 8 (``load_stream_rate_target``), 0.800 at LMUL 4
+       and 0.821 at LMUL 8 with another memory seed (``load_stream_rate``)
      - ``load_stream_rate_target``, ``load_stream_rate``
    * - Strided and indexed loads at memory latency 0 (16 reads outstanding)
      - 1 element per cycle
-     - 0.965 (strided) and 0.960 (indexed) elements per cycle over three loads, 1.0 within each load, and
-       0.352 and 0.351 at latency 40
+     - 0.960 (strided) and 0.955 (indexed) elements per cycle over three loads, 1.0 within each load, and
+       0.338 and 0.336 at latency 40
      - ``lsu_element_rate``
 
 Convolution loop cycles
@@ -535,9 +535,15 @@ its worst slack went from -36.4 ps to 127.7 ps (121,862 cells), the write reques
 from 1,036 ps to 829 ps and the kill to write bus delay from 1,002 ps to 546 ps.
 
 ``scp_alu`` was then given one capture path per operand port and reads its old destination operand,
-which brought it to 181,131 cells and 28.1 ps alone. ``scp_lsu``, with its 16-entry load-store table,
-the 256-row reorder buffer and the element checks, has 213,633 cells and misses by 9.9 ps alone, on the
-check pointer ``chk_r``. The whole block has not been synthesized again since.
+which brought it to 181,131 cells and 28.1 ps alone. ``scp_lsu`` missed by 9.9 ps alone, on the check
+pointer ``chk_r``, which read its table entry and ran through the region compare in one cycle. It now
+checks a copy of the entry taken a cycle ahead, registers every AXI channel in both directions and its
+register-file write request, and compares each element of the element check with the regions from a
+registered address. Alone (``make synth UNIT=scp_lsu``, then ``make sta UNIT=scp_lsu``) it has 225,974
+cells and a worst setup slack of 244.8 ps, on the path from the input ``i_cmt_tag`` (750 ps of input
+delay) through the store start to the store pointer ``st_r``. Its worst hold slack at the fast corner is
+1.8 ps, from the R-channel register into the write data of the reorder-buffer macro, so no AXI input
+reaches a macro any more. The whole block has not been synthesized again since.
 
 Lint waivers
 ------------
@@ -857,10 +863,10 @@ in its results file).
      - 145 of 148
      - 98.0%
    * - ``scp_lsu``
-     - 198 of 199
+     - 210 of 211
      - 99.5%
-     - 483 of 490
-     - 98.6%
+     - 486 of 494
+     - 98.4%
    * - ``scp_mac``
      - 151 of 155
      - 97.4%
@@ -902,10 +908,10 @@ in its results file).
      - 24 of 24
      - 100.0%
    * - Whole design
-     - 1,378 of 1,434
+     - 1,383 of 1,439
      - 96.1%
-     - 1,373 of 1,390
-     - 98.8%
+     - 1,370 of 1,388
+     - 98.7%
 
 The exclusions remove 48 line and 60 branch points. All 24 cover points are hit in the 116 top-level
 cases, so ``make coverage`` passes. The whole-design rows include the RAM wrapper (1 line point and 2
@@ -938,7 +944,7 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        the consumer reads the producer's first EGs from the register file and is marked chained from
        then on, which gives 7 cycles.
    * - The unit-stride load stream misses one beat per cycle when the memory holds back a burst of an
-       early load: 0.831 beats per cycle at LMUL 4 and at LMUL 8 in ``load_stream_rate`` (expected
+       early load: 0.800 beats per cycle at LMUL 4 and 0.821 at LMUL 8 in ``load_stream_rate`` (expected
        failure), while ``load_stream_rate_target`` meets it with another memory seed.
      - The shadow pool runs empty. In the LMUL 8 gap the next load waits for rename while 6 of the 16
        table entries and 24 of the 32 reorder slots are in use. In these streams an LMUL 4 load finds
@@ -956,14 +962,14 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        ``scp.vrq``. Meeting the target would need the weight reads to start ahead of rename, or more
        registers for the weights than the four groups the loop has. See Convolution loop cycles.
    * - Three back-to-back strided or indexed loads of 256 elements miss one element per cycle at
-       latency 0 (``lsu_element_rate``: 0.965 strided, 0.960 indexed). Each load moves one element per
-       cycle, with 15 (strided) or 17 (indexed) idle cycles between loads.
+       latency 0 (``lsu_element_rate``: 0.960 strided, 0.955 indexed). Each load moves one element per
+       cycle, with 16 (strided) or 18 (indexed) idle cycles between loads.
      - The element engine runs one access at a time. The next one starts from the table head after
        the last EG of the one before is written and that entry has retired.
-   * - Strided and indexed loads reach 0.352 and 0.351 elements per cycle at 40-cycle latency
+   * - Strided and indexed loads reach 0.338 and 0.336 elements per cycle at 40-cycle latency
        (``lsu_element_rate``).
-     - Each element is a single narrow transfer with its own read ID, and 16 IDs cover about 43 cycles
-       of round trip.
+     - Each element is a single narrow transfer with its own read ID, and 16 IDs cover about 45 cycles
+       of round trip, two of them in the registers of the AXI ports.
    * - Strided accesses that fail the bounding-range check and indexed accesses that fail the range
        check of an index EG respond only once they reach the head of the load-store table.
      - The element check runs in the element engine, which takes one access at a time from the head.
@@ -994,17 +1000,11 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        path cost about a third of each slot.
    * - The whole block misses 400 MHz by 716.9 ps at the slow corner (``make synth``, then
        ``make sta``), measured before the ALU, mask, register-file and LSU changes of this version and
-       not run again since. ``make pnr`` has not been run. ``scp_lsu`` alone misses by 9.9 ps
-       (``make synth UNIT=scp_lsu``, then ``make sta UNIT=scp_lsu``).
+       not run again since. ``make pnr`` has not been run.
      - A write request, the write arbitration, the write bus and the ALU operand capture and slot
-       select share one cycle. The ``scp_lsu`` and ``scp_mac`` write requests are selected after their
-       registers. In ``scp_lsu`` alone the check pointer ``chk_r`` reads its entry of the 16-entry
-       load-store table, runs through ``scp_lsu_check`` and advances itself in one cycle. Registering
-       the checked entry is the next fix.
-   * - The hold slack of ``i_axi_rid`` into the reorder-buffer macro is 0.0 ps at the fast corner
-       before clock-tree synthesis.
-     - The ID goes from the port to the macro write address without a register.
-   * - ``scp_lsu`` (213,633 cells), ``scp_alu`` (181,131), ``scp_mac`` (148,165), ``scp_rq`` (129,784),
+       select share one cycle. The ``scp_mac`` write request is selected after its register. The
+       ``scp_lsu`` write request now leaves from a register, which that run does not include.
+   * - ``scp_lsu`` (225,974 cells), ``scp_alu`` (181,131), ``scp_mac`` (148,165), ``scp_rq`` (129,784),
        ``scp_vrf`` (121,862), ``scp_perm`` (about 112,900), ``scp_seq`` (86,091) and ``scp_mask``
        (46,793) are each above 40,000 cells.
      - Layout must go unit by unit at reduced size. Each ALU slot still holds two entries of three

@@ -78,11 +78,11 @@ The targets are the customer's; misses are in the known-issues list of doc/verif
 | clear-or-trap response after the instruction's last EG | 12 cycles | at most 4 cycles in every top-level test |
 | first handler instruction accepted after a trap response | 8 cycles | 2 cycles (every trap test) |
 | fused requantize within one LSB of onnxruntime's QLinearMatMul | 99.9% of outputs | 100% of 1,024 outputs, 1,023 exact (`rq_accuracy_onnx`) |
-| unit-stride load stream at 40-cycle memory latency | 1 beat per cycle | 1.000 beats per cycle at LMUL 4 and at LMUL 8 (`load_stream_rate_target`); missed with the memory seed of `load_stream_rate`: 0.831 at both |
+| unit-stride load stream at 40-cycle memory latency | 1 beat per cycle | 1.000 beats per cycle at LMUL 4 and at LMUL 8 (`load_stream_rate_target`); missed with the memory seed of `load_stream_rate`: 0.800 at LMUL 4 and 0.821 at LMUL 8 |
 
-Strided and indexed loads move 1.0 element per cycle within one access at memory latency 0, and 0.965
-(strided) and 0.960 (indexed) over three back-to-back loads; at 40-cycle latency the 16 read IDs limit
-them to 0.352 and 0.351 (`lsu_element_rate`).
+Strided and indexed loads move 1.0 element per cycle within one access at memory latency 0, and 0.960
+(strided) and 0.955 (indexed) over three back-to-back loads; at 40-cycle latency the 16 read IDs limit
+them to 0.338 and 0.336 (`lsu_element_rate`).
 
 The whole block was synthesized with `make synth` (1,064,478 cells, each unit mapped on its own) and
 timed with `make sta` before the ALU, mask, register-file and LSU changes of this version: worst setup
@@ -102,7 +102,7 @@ with 750 ps of external delay on its ports.
 | scp_perm | about 112,900 | +610 ps |
 | scp_seq | 86,091 | +1,002 ps |
 | scp_mask | 46,793 | +430.7 ps |
-| scp_lsu | 213,633 | -9.9 ps |
+| scp_lsu | 225,974 | +244.8 ps |
 | scp_shadow | 31,179 | +23.6 ps |
 | scp_issue | 10,419 | +94 ps |
 
@@ -113,7 +113,7 @@ CI (`.ci/run`) runs `make lint`, `make test`, `make coverage`, `make elab`, `mak
 NumPy, the unit testbenches of scp_shadow, scp_seq, scp_rq, the scp_shadow and scp_seq pair and the RAM
 wrapper, and the top-level tests, with assertions on and random initial state. Failing tests stay in the
 suite as expected failures, each listed in the known-issues list. `make coverage` reports line and
-branch coverage (96.1% of lines and 98.8% of branches) and the test plan's cover points. `make formal` runs two bounded proofs.
+branch coverage (96.1% of lines and 98.7% of branches) and the test plan's cover points. `make formal` runs two bounded proofs.
 `make mutants` runs the 30 deliberate one-line faults (see doc/verification.rst for the results).
 On this version `make test JOBS=3` gave 351 passing tests and 6 expected failures in 20 minutes on a
 shared machine, and `make coverage` passed. Of `make formal` only the scp_shadow_owner bounded proof was
