@@ -19,25 +19,13 @@ module scp_alu
     output unit_rpt_t                        o_rpt
 );
 
-  localparam int unsigned WB_DEPTH = 2;
-
-  typedef struct packed {
-    preg_t             preg;
-    logic [EG_W-1:0]   eg;
-    tag_t              tag;
-    eg_data_t          data;
-    logic [SLOT_W-1:0] slot;
-    logic              last;
-    logic              write;
-    logic              chained;
-  } wb_entry_t;
-
   // slots
   logic       [ALU_SLOTS-1:0]                             slot_valid;
   alu_slot_t  [ALU_SLOTS-1:0]                             slot_info;
   logic       [ALU_SLOTS-1:0]                             slot_full;
   logic       [ALU_SLOTS-1:0]                             slot_ready;
   logic       [ALU_SLOTS-1:0]                             slot_chained;
+  logic       [ALU_SLOTS-1:0]                             slot_own;
   alu_step_t  [ALU_SLOTS-1:0]                             slot_step;
   eg_data_t   [ALU_SLOTS-1:0][       NRP-1:0]             slot_data;
   eg_data_t   [ALU_SLOTS-1:0]                             slot_held_vs1;
@@ -70,6 +58,7 @@ module scp_alu
   logic       [ALU_SLOTS-1:0]                             issuable;
   logic       [ALU_SLOTS-1:0]                             urgent;
   logic       [ALU_SLOTS-1:0]                             chosen;
+  logic       [ALU_SLOTS-1:0]                             live;
   logic       [   SLOT_W-1:0]                             issue_slot;
   logic                                                   slot_issue;
   logic                                                   exec_free;
@@ -88,50 +77,12 @@ module scp_alu
   logic       [   DLEN_B-1:0]                             issue_v0_bits;
   logic       [    NLANE-1:0][LANE_ELEMS-1:0]             issue_lane_v0;
 
-  // execute register
-  logic                                                   exec_valid_r;
-  logic                                                   exec_chained_r;
-  logic       [   SLOT_W-1:0]                             exec_slot_r;
-  /* verilator lint_off UNUSEDSIGNAL */
-  alu_step_t                                              exec_step_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  lane_ctrl_t                                             exec_ctrl_r;
-  eg_data_t                                               exec_a_r;
-  eg_data_t                                               exec_b_r;
-  eg_data_t                                               exec_old_r;
-  logic       [V0_WINDOW-1:0]                             exec_v0_r;
-  logic       [    NLANE-1:0][LANE_ELEMS-1:0]             exec_lane_v0_r;
-  logic                                                   exec_killed;
-  logic                                                   exec_hold;
-  logic                                                   exec_fire;
-
   // execute stage
-  /* verilator lint_off UNUSEDSIGNAL */
-  alu_slot_t                                              pipe;
-  /* verilator lint_on UNUSEDSIGNAL */
-  eg_data_t                                               exec_res;
-  logic       [   DLEN/2-1:0]                             exec_narrow;
-  logic       [   DLEN_B-1:0]                             exec_flag;
-  logic       [   DLEN_B-1:0]                             exec_sat;
-  eg_data_t                                               placed;
-  eg_data_t                                               chunk;
-  eg_data_t                                               chunk_merged;
-  eg_data_t                                               policy_v0;
-  eg_data_t                                               merged_new;
-  eg_data_t                                               write_data;
-  eg_data_t                                               keep_old;
-  eg_data_t                                               policy_new;
-  eg_data_t                                               policy_ones;
-  logic                                                   policy_active;
-  logic                                                   policy_vm;
-  logic       [   DLEN_B-1:0]                             sat_active;
-  eg_data_t                                               sat_base;
-  logic                                                   sat_any;
-
-  eg_data_t   [ALU_SLOTS-1:0]                             partial_r;
-  eg_data_t   [ALU_SLOTS-1:0]                             partial_nxt;
-  logic       [ALU_SLOTS-1:0]                             vxsat_r;
-  logic       [ALU_SLOTS-1:0]                             vxsat_nxt;
+  logic                                                   exec_valid;
+  alu_write_t                                             exec_write;
+  logic       [ALU_SLOTS-1:0]                             vxsat;
+  logic                                                   scalar_valid;
+  logic       [     XLEN-1:0]                             scalar;
 
   // divider
   logic       [ALU_SLOTS-1:0]                             div_wanted;
@@ -147,17 +98,15 @@ module scp_alu
   logic       [   SLOT_W-1:0]                             div_slot_r;
 
   // write buffer
-  logic       [ WB_DEPTH-1:0]                             wb_valid_r;
-  wb_entry_t  [ WB_DEPTH-1:0]                             wb_r;
-  logic       [ WB_DEPTH-1:0]                             wb_valid_nxt;
-  wb_entry_t  [ WB_DEPTH-1:0]                             wb_nxt;
   logic                                                   wb_push;
-  wb_entry_t                                              wb_new;
   logic                                                   wb_pop;
-  logic                                                   wb_wait_rdone;
-  logic                                                   wb_swap;
-  logic       [ WB_DEPTH-1:0]                             wb_killed;
-  logic       [ WB_DEPTH-1:0]                             wb_keep;
+  // reports take the tag, slot and last flag of the head
+  /* verilator lint_off UNUSEDSIGNAL */
+  alu_write_t                                             wb_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                   wb_head_killed;
+  logic                                                   wb_second;
+  logic                                                   wb_full;
 
   // reports
   logic       [ALU_SLOTS-1:0]                             rdone_sent_r;
@@ -239,6 +188,8 @@ module scp_alu
         .i_free        (slot_free[s]),
         .i_pop         (slot_pop[s]),
         .i_wbus        (i_wbus),
+        .i_own         (o_wreq),
+        .i_own_grant   (i_wgnt),
         .i_eg_ready    (i_eg_ready),
         .i_grant       (slot_grant[s]),
         .i_grant_entry (rreq_entry_r),
@@ -248,6 +199,7 @@ module scp_alu
         .o_head_full   (slot_full[s]),
         .o_head_ready  (slot_ready[s]),
         .o_head_chained(slot_chained[s]),
+        .o_head_own    (slot_own[s]),
         .o_head_step   (slot_step[s]),
         .o_head_data   (slot_data[s]),
         .o_held_vs1    (slot_held_vs1[s]),
@@ -297,7 +249,7 @@ module scp_alu
     rreq_slot_nxt = scenario_slot[ALU_SLOTS];
     rreq_entry_nxt = scenario_entry[ALU_SLOTS];
     for (int s = 0; s < ALU_SLOTS; s++) begin
-      if (chosen[s]) begin
+      if (slot_pop[s]) begin
         rreq_nxt = scenario_rreq[s];
         rreq_slot_nxt = scenario_slot[s];
         rreq_entry_nxt = scenario_entry[s];
@@ -319,15 +271,16 @@ module scp_alu
 
   assign o_rreq = rreq_r;
 
-  // issue select works on the head entries as they stand at the end of the cycle, so an eg
-  // captured off the write bus is chosen in the cycle of its capture. a chained head goes first,
-  // then vmv.x.s, then the oldest. a chained head stays first after its capture cycle, because the
-  // pipe may be held or another operand may still be on its way.
-  assign exec_free = !(exec_valid_r && wb_valid_r[1]);
+  // issue select works on registered state only. a chained head goes first, then vmv.x.s, then the
+  // oldest, and a chained head stays first after its capture, because the pipe may be held or
+  // another operand may still be on its way. the kill and the grant of the own write request come
+  // late, so they only decide whether the chosen step goes on.
+  assign exec_free = !(exec_valid && wb_second);
 
   always_comb begin
     for (int s = 0; s < ALU_SLOTS; s++) begin
-      issuable[s] = slot_ready[s] && !slot_kill[s] && exec_free;
+      issuable[s] = slot_ready[s] && exec_free;
+      live[s] = !slot_kill[s] && (!slot_own[s] || i_wgnt);
       if (slot_div_body[s]) issuable[s] = issuable[s] && div_done && div_slot_r == SLOT_W'(s);
       urgent[s] = issuable[s] && (slot_chained[s] || slot_info[s].kind == KIND_MVXS);
     end
@@ -344,9 +297,9 @@ module scp_alu
     end
   end
 
-  assign slot_issue = |chosen;
-  assign slot_pop   = chosen;
-  assign div_take   = slot_issue && slot_div_body[issue_slot];
+  assign slot_pop   = chosen & live;
+  assign slot_issue = |slot_pop;
+  assign div_take   = |(slot_pop & slot_div_body);
 
   // operands of the chosen step
   always_comb begin
@@ -355,7 +308,7 @@ module scp_alu
     issue_data = slot_data[issue_slot];
     issue_src1 = issue_info.src1_scalar ? replicate(issue_info.scalar, issue_info.sew) :
         issue_data[SRC_VS1];
-    issue_src2 = div_take ? div_result : issue_data[SRC_VS2];
+    issue_src2 = |(chosen & slot_div_body) ? div_result : issue_data[SRC_VS2];
     issue_a = issue_src2;
     issue_b = issue_src1;
     issue_width = issue_info.sew;
@@ -402,146 +355,32 @@ module scp_alu
     end
   end
 
-  // execute register
-  assign pipe = slot_info[exec_slot_r];
-  assign exec_killed = exec_valid_r && killed(pipe.tag);
-  assign exec_hold = exec_valid_r && wb_keep[0] && wb_keep[1];
-  assign exec_fire = exec_valid_r && !exec_hold && !exec_killed;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      exec_valid_r <= 1'b0;
-    end else begin
-      exec_valid_r <= slot_issue || exec_hold && !exec_killed;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (slot_issue) begin
-      exec_slot_r <= issue_slot;
-      exec_chained_r <= slot_chained[issue_slot];
-      exec_step_r <= issue_step;
-      exec_ctrl_r <= lane_ctrl(issue_info.op, issue_width, issue_info.vxrm, issue_info.vm);
-      exec_a_r <= issue_a;
-      exec_b_r <= issue_b;
-      exec_old_r <= issue_data[SRC_OLD];
-      exec_v0_r <= issue_data[SRC_V0][V0_WINDOW-1:0];
-      exec_lane_v0_r <= issue_lane_v0;
-    end
-  end
-
-  scp_alu_exec u_exec (
-      .i_ctrl  (exec_ctrl_r),
-      .i_a     (exec_a_r),
-      .i_b     (exec_b_r),
-      .i_v0    (exec_lane_v0_r),
-      .o_result(exec_res),
-      .o_narrow(exec_narrow),
-      .o_flag  (exec_flag),
-      .o_sat   (exec_sat)
+  // execute stage
+  scp_alu_pipe u_pipe (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_load        (|chosen),
+      .i_issue       (slot_issue),
+      .i_slot        (issue_slot),
+      .i_chained     (slot_chained[issue_slot]),
+      .i_step        (issue_step),
+      .i_ctrl        (lane_ctrl(issue_info.op, issue_width, issue_info.vxrm, issue_info.vm)),
+      .i_a           (issue_a),
+      .i_b           (issue_b),
+      .i_old         (issue_data[SRC_OLD]),
+      .i_v0          (issue_data[SRC_V0][V0_WINDOW-1:0]),
+      .i_lane_v0     (issue_lane_v0),
+      .i_slot_info   (slot_info),
+      .i_slot_load   (slot_load),
+      .i_kill        (i_kill),
+      .i_wb_full     (wb_full),
+      .o_valid       (exec_valid),
+      .o_push        (wb_push),
+      .o_write       (exec_write),
+      .o_vxsat       (vxsat),
+      .o_scalar_valid(scalar_valid),
+      .o_scalar      (scalar)
   );
-
-  // element policy
-  assign policy_vm = pipe.vm || pipe.op inside {ALU_ADC, ALU_SBC, ALU_MADC, ALU_MSBC, ALU_MERGE};
-
-  scp_mask_elem u_policy (
-      .i_eew      (pipe.eew_vd),
-      .i_vd_mask  (pipe.vd_mask),
-      .i_eg       (exec_step_r.dest),
-      .i_evl      (pipe.evl),
-      .i_vstart   (pipe.vstart),
-      .i_cut_valid(1'b0),
-      .i_cut      ('0),
-      .i_vm       (policy_vm),
-      .i_v0       (policy_v0),
-      .i_vta      (pipe.vta),
-      .i_vma      (pipe.vma),
-      .o_new      (policy_new),
-      .o_ones     (policy_ones),
-      .o_active   (policy_active)
-  );
-
-  // mask egs are merged chunk by chunk, since the v0 operand covers one chunk only. the mask
-  // bits outside the chunk are taken as set, so the policy marks only the tail there.
-  always_comb begin
-    chunk = '0;
-    case (pipe.sew)
-      SEW8: chunk[32*exec_step_r.v0_offset[7:5]+:32] = '1;
-      SEW16: chunk[16*exec_step_r.v0_offset[7:4]+:16] = '1;
-      default: chunk[8*exec_step_r.v0_offset[7:3]+:8] = '1;
-    endcase
-    policy_v0 = {(DLEN / V0_WINDOW) {exec_v0_r}};
-    if (pipe.kind == KIND_MASK) policy_v0 = policy_v0 | ~chunk;
-  end
-
-  // place partial results and merge
-  always_comb begin
-    case (pipe.kind)
-      KIND_MASK: begin
-        case (pipe.sew)
-          SEW8: placed = {(DLEN / 32) {exec_flag}} & chunk;
-          SEW16: placed = {(DLEN / 16) {exec_flag[15:0]}} & chunk;
-          default: placed = {(DLEN / 8) {exec_flag[7:0]}} & chunk;
-        endcase
-      end
-      KIND_NARROW:
-      placed = exec_step_r.half ? {exec_narrow, {(DLEN / 2) {1'b0}}} :
-          {{(DLEN / 2) {1'b0}}, exec_narrow};
-      default: placed = exec_res;
-    endcase
-    merged_new = placed;
-    if (pipe.kind == KIND_NARROW) merged_new = placed | partial_r[exec_slot_r];
-    keep_old = ~policy_new & ~policy_ones;
-    write_data = (merged_new & policy_new) | (exec_old_r & keep_old) | policy_ones;
-    chunk_merged = partial_r[exec_slot_r] | (write_data & chunk);
-    if (exec_step_r.chunk) write_data = chunk_merged | (policy_ones & ~chunk);
-  end
-
-  // saturation of active elements only
-  always_comb begin
-    sat_base = policy_new;
-    if (pipe.kind == KIND_NARROW && exec_step_r.half) sat_base = policy_new >> (DLEN / 2);
-    sat_active = '0;
-    for (int j = 0; j < DLEN_B; j++) begin
-      case (pipe.sew)
-        SEW8: sat_active[j] = sat_base[8*j];
-        SEW16: sat_active[j] = j < 16 && sat_base[16*j];
-        default: sat_active[j] = j < 8 && sat_base[32*j];
-      endcase
-    end
-    sat_any = |(exec_sat & sat_active);
-  end
-
-  always_comb begin
-    partial_nxt = partial_r;
-    vxsat_nxt   = vxsat_r;
-    if (exec_fire) begin
-      case (pipe.kind)
-        KIND_MASK: partial_nxt[exec_slot_r] = exec_step_r.writes ? '0 : chunk_merged;
-        KIND_NARROW: partial_nxt[exec_slot_r] = exec_step_r.writes ? '0 : placed;
-        default: ;
-      endcase
-      vxsat_nxt[exec_slot_r] = vxsat_r[exec_slot_r] || sat_any;
-    end
-    for (int s = 0; s < ALU_SLOTS; s++) begin
-      if (slot_load[s]) begin
-        partial_nxt[s] = '0;
-        vxsat_nxt[s]   = 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      vxsat_r <= '0;
-    end else begin
-      vxsat_r <= vxsat_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    partial_r <= partial_nxt;
-  end
 
   // divider beside the pipe. a divide step stays at the head of its slot until its result is taken,
   // so its old value and mask are held in the operand queue meanwhile.
@@ -590,74 +429,22 @@ module scp_alu
     end
   end
 
-  // write buffer. the last eg of an instruction is held until its rdone has been reported, so that
-  // done never overtakes rdone when several slots finish their reads together. a chained eg moves
-  // ahead of an eg of another slot, which may have lost its bank to an older unit, because two lost
-  // write ports in a row would miss the chaining target. the execute stage pushes in the cycle the
-  // buffer pops, so that a chained eg does not wait a cycle behind a full buffer.
-  always_comb begin
-    wb_new.preg = pipe.pvd[exec_step_r.dest[GEG_W-1:EG_W]];
-    wb_new.eg = exec_step_r.dest[EG_W-1:0];
-    wb_new.tag = pipe.tag;
-    wb_new.data = write_data;
-    wb_new.slot = exec_slot_r;
-    wb_new.last = exec_step_r.last;
-    wb_new.write = exec_step_r.writes;
-    wb_new.chained = exec_chained_r;
-    wb_push = exec_fire && (exec_step_r.writes || pipe.kind == KIND_MVXS);
-
-    wb_wait_rdone = wb_r[0].last && !rdone_sent_r[wb_r[0].slot];
-    wb_pop = wb_valid_r[0] && !wb_wait_rdone && (!wb_r[0].write || i_wgnt);
-    for (int i = 0; i < WB_DEPTH; i++) begin
-      wb_killed[i] = wb_valid_r[i] && killed(wb_r[i].tag);
-    end
-    wb_keep[0] = wb_valid_r[0] && !wb_killed[0] && !wb_pop;
-    wb_keep[1] = wb_valid_r[1] && !wb_killed[1];
-
-    wb_valid_nxt = '0;
-    wb_nxt = wb_r;
-    if (wb_keep[0]) begin
-      wb_valid_nxt[0] = 1'b1;
-      if (wb_keep[1]) begin
-        wb_valid_nxt[1] = 1'b1;
-      end else if (wb_push) begin
-        wb_valid_nxt[1] = 1'b1;
-        wb_nxt[1] = wb_new;
-      end
-    end else if (wb_keep[1]) begin
-      wb_valid_nxt[0] = 1'b1;
-      wb_nxt[0] = wb_r[1];
-      if (wb_push) begin
-        wb_valid_nxt[1] = 1'b1;
-        wb_nxt[1] = wb_new;
-      end
-    end else if (wb_push) begin
-      wb_valid_nxt[0] = 1'b1;
-      wb_nxt[0] = wb_new;
-    end
-
-    wb_swap = wb_valid_nxt[1] && wb_nxt[1].chained && !wb_nxt[0].chained &&
-        wb_nxt[1].slot != wb_nxt[0].slot;
-    if (wb_swap) wb_nxt = {wb_nxt[0], wb_nxt[1]};
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wb_valid_r <= '0;
-    end else begin
-      wb_valid_r <= wb_valid_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    wb_r <= wb_nxt;
-  end
-
-  assign o_wreq.valid = wb_valid_r[0] && wb_r[0].write && !wb_wait_rdone;
-  assign o_wreq.preg = wb_r[0].preg;
-  assign o_wreq.eg = wb_r[0].eg;
-  assign o_wreq.tag = wb_r[0].tag;
-  assign o_wreq.data = wb_r[0].data;
+  // write buffer
+  scp_alu_wbuf u_wbuf (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push       (wb_push),
+      .i_write      (exec_write),
+      .i_rdone_sent (rdone_sent_r),
+      .i_wgnt       (i_wgnt),
+      .i_kill       (i_kill),
+      .o_wreq       (o_wreq),
+      .o_pop        (wb_pop),
+      .o_head       (wb_head),
+      .o_head_killed(wb_head_killed),
+      .o_second     (wb_second),
+      .o_full       (wb_full)
+  );
 
   // rdone goes out as soon as a slot can make no further read, one slot per cycle
   always_comb begin
@@ -674,20 +461,16 @@ module scp_alu
     for (int s = 0; s < ALU_SLOTS; s++) begin
       if (rdone_pending[s] && rpt_nxt.rdone_tag == slot_info[s].tag) rdone_sent_nxt[s] = 1'b1;
     end
-    if (wb_pop && wb_r[0].last && !wb_killed[0]) begin
+    if (wb_pop && wb_head.last && !wb_head_killed) begin
       rpt_nxt.done_valid = 1'b1;
-      rpt_nxt.done_tag = wb_r[0].tag;
-      rpt_nxt.done_vxsat = vxsat_r[wb_r[0].slot];
-      slot_free[wb_r[0].slot] = 1'b1;
+      rpt_nxt.done_tag = wb_head.tag;
+      rpt_nxt.done_vxsat = vxsat[wb_head.slot];
+      slot_free[wb_head.slot] = 1'b1;
     end
-    if (exec_fire && pipe.kind == KIND_MVXS) begin
+    if (scalar_valid) begin
       rpt_nxt.st_valid = 1'b1;
-      rpt_nxt.st_tag   = pipe.tag;
-      case (pipe.sew)
-        SEW8: rpt_nxt.st_data = {{24{exec_a_r[7]}}, exec_a_r[7:0]};
-        SEW16: rpt_nxt.st_data = {{16{exec_a_r[15]}}, exec_a_r[15:0]};
-        default: rpt_nxt.st_data = exec_a_r[XLEN-1:0];
-      endcase
+      rpt_nxt.st_tag   = exec_write.tag;
+      rpt_nxt.st_data  = scalar;
     end
   end
 
@@ -707,43 +490,21 @@ module scp_alu
   a_disp_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_disp_valid && o_disp_ready |->
       alu_op_e'(i_disp_uop.u.op) inside {[ALU_ADD:ALU_MVXS]});
-  a_wb_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_valid_r[1] |-> wb_valid_r[0]);
-  a_wb_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_push |-> !(wb_keep[0] && wb_keep[1]));
-  a_wb_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_swap |->
-      wb_nxt[0].slot != wb_nxt[1].slot);
-  logic wreq_waiting;
-  logic [TAG_W+PREG_W+EG_W-1:0] wreq_target;
-  assign wreq_waiting = o_wreq.valid && !i_wgnt && !killed(o_wreq.tag);
-  assign wreq_target  = {o_wreq.tag, o_wreq.preg, o_wreq.eg};
-
-  a_wreq_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wreq_waiting |=>
-      o_wreq.valid && ($stable(
-      wreq_target
-  ) || wb_r[0].chained && !$past(
-      wb_r[0].chained
-  )));
   for (genvar p = 0; p < NRP; p++) begin : g_read_return
     a_read_return :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) rreq_r[p].valid && i_rgnt[p] |=>
         i_rvalid[p]);
   end
-  a_active_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) exec_fire && policy_active |->
-      exec_step_r.writes || pipe.kind inside {KIND_MASK, KIND_NARROW, KIND_MVXS});
   a_one_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(chosen));
   a_issue_not_killed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_issue |-> !slot_kill[issue_slot]);
   a_exec_slot_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) exec_valid_r |->
-      slot_valid[exec_slot_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exec_valid |->
+      slot_valid[exec_write.slot]);
   a_rdone_before_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_free[wb_r[0].slot] |->
-      rdone_sent_r[wb_r[0].slot]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_free[wb_head.slot] |->
+      rdone_sent_r[wb_head.slot]);
   a_div_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) div_take |-> div_done && !div_flush);
 `endif

@@ -146,6 +146,18 @@ package scp_alu_pkg;
     logic [NRP-1:0][GEG_W-1:0] index;
   } alu_step_t;
 
+  // write buffer entry
+  typedef struct packed {
+    preg_t             preg;
+    logic [EG_W-1:0]   eg;
+    tag_t              tag;
+    eg_data_t          data;
+    logic [SLOT_W-1:0] slot;
+    logic              last;
+    logic              write;
+    logic              chained;
+  } alu_write_t;
+
   function automatic logic is_div(alu_op_e op);
     return op inside {ALU_DIVU, ALU_DIV, ALU_REMU, ALU_REM};
   endfunction

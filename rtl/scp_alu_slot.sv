@@ -10,6 +10,11 @@ module scp_alu_slot
     input  logic                                      i_free,
     input  logic                                      i_pop,
     input  vrf_wr_t   [           NBANK-1:0]          i_wbus,
+    // the own write request needs no tag, since a killed request is never granted
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  vrf_wr_t                                   i_own,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                      i_own_grant,
     input  logic      [NPHYS*EG_PER_REG-1:0]          i_eg_ready,
     input  logic      [             NRP-1:0]          i_grant,
     input  logic      [             NRP-1:0]          i_grant_entry,
@@ -19,6 +24,7 @@ module scp_alu_slot
     output logic                                      o_head_full,
     output logic                                      o_head_ready,
     output logic                                      o_head_chained,
+    output logic                                      o_head_own,
     output alu_step_t                                 o_head_step,
     output eg_data_t  [             NRP-1:0]          o_head_data,
     output eg_data_t                                  o_held_vs1,
@@ -59,6 +65,11 @@ module scp_alu_slot
   logic [QUEUE_DEPTH-1:0][NRP-1:0] hit;
   logic [NRP-1:0] push_hit;
 
+  // own write request
+  logic [QUEUE_DEPTH-1:0][NRP-1:0] own_hit;
+  logic [QUEUE_DEPTH-1:0][NRP-1:0] own_take;
+  logic [NRP-1:0] push_own_take;
+
   // capture path, one per port
   logic [QUEUE_DEPTH-1:0][NRP-1:0] take;
   logic [NRP-1:0] push_take;
@@ -87,6 +98,11 @@ module scp_alu_slot
     logic [1:0] bank;
     bank = vrf_bank(preg, eg);
     return i_wbus[bank].valid && i_wbus[bank].preg == preg && i_wbus[bank].eg == eg;
+  endfunction
+
+  // the eg is at the head of this unit's own write buffer
+  function automatic logic on_own(preg_t preg, logic [EG_W-1:0] eg);
+    return i_own.valid && i_own.preg == preg && i_own.eg == eg;
   endfunction
 
   // registers behind each operand of the step being fetched
@@ -146,13 +162,26 @@ module scp_alu_slot
     end
   end
 
+  // the own write needs no bank select, so every waiting source takes it when it is granted
+  always_comb begin
+    for (int p = 0; p < NRP; p++) begin
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        own_hit[e][p] = state_r[e][p] == OPERAND_WAIT && p != SRC_OLD &&
+            on_own(preg_r[e][p], eg_r[e][p]);
+        own_take[e][p] = own_hit[e][p] && i_own_grant;
+      end
+      push_own_take[p] = p != SRC_OLD && on_own(fetch_preg[p], fetch_eg[p]) && i_own_grant;
+    end
+  end
+
   // state of each entry at the end of the cycle, before a push
   always_comb begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       for (int p = 0; p < NRP; p++) begin
         case (state_r[e][p])
           OPERAND_WAIT: begin
-            state_base[e][p] = take[e][p] ? OPERAND_FULL : hit[e][p] ? OPERAND_REQ : OPERAND_WAIT;
+            state_base[e][p] = take[e][p] || own_take[e][p] ? OPERAND_FULL :
+                hit[e][p] ? OPERAND_REQ : OPERAND_WAIT;
           end
           OPERAND_REQ: begin
             state_base[e][p] = i_grant[p] && i_grant_entry[p] == 1'(e) ? OPERAND_INFLIGHT :
@@ -169,7 +198,7 @@ module scp_alu_slot
         push_state[p] = OPERAND_FULL;
       end else if (i_eg_ready[{fetch_preg[p], fetch_eg[p]}]) begin
         push_state[p] = OPERAND_REQ;
-      end else if (push_take[p]) begin
+      end else if (push_take[p] || push_own_take[p]) begin
         push_state[p] = OPERAND_FULL;
       end else if (push_hit[p]) begin
         push_state[p] = OPERAND_REQ;
@@ -188,6 +217,8 @@ module scp_alu_slot
       for (int p = 0; p < NRP; p++) begin
         if (take[e][p]) begin
           entry_data[e][p] = capture_data[p];
+        end else if (own_take[e][p]) begin
+          entry_data[e][p] = operand(i_own.data, p, step_r[e].v0_offset[7:5]);
         end else if (state_r[e][p] == OPERAND_INFLIGHT) begin
           entry_data[e][p] = operand(i_rdata[p], p, step_r[e].v0_offset[7:5]);
         end else begin
@@ -212,7 +243,11 @@ module scp_alu_slot
         state_nxt[push_entry][p] = push_state[p];
         preg_nxt[push_entry][p] = fetch_preg[p];
         eg_nxt[push_entry][p] = fetch_eg[p];
-        if (p != SRC_OLD) data_nxt[push_entry][p] = capture_data[p];
+        if (push_own_take[p]) begin
+          data_nxt[push_entry][p] = operand(i_own.data, p, fetch_step.v0_offset[7:5]);
+        end else if (p != SRC_OLD) begin
+          data_nxt[push_entry][p] = capture_data[p];
+        end
       end
     end
   end
@@ -259,15 +294,25 @@ module scp_alu_slot
     data_r <= data_nxt;
   end
 
-  // head entry towards the pipe: complete now, and complete by the end of this cycle
+  // head entry towards the pipe. an operand captured off the write bus counts from the next cycle,
+  // which keeps the bus compare off issue select. an operand that waits for the own write request
+  // counts at once, and the pipe drops the step when that request is not granted.
   always_comb begin
     o_head_full  = valid_r && count_r != '0;
     o_head_ready = valid_r && count_r != '0;
+    o_head_own   = 1'b0;
     for (int p = 0; p < NRP; p++) begin
       o_head_full = o_head_full && state_r[head_r][p] == OPERAND_FULL;
-      o_head_ready = o_head_ready && (take[head_r][p] || state_r[head_r][p] == OPERAND_FULL ||
+      o_head_ready = o_head_ready && (own_hit[head_r][p] || state_r[head_r][p] == OPERAND_FULL ||
           state_r[head_r][p] == OPERAND_INFLIGHT);
-      o_head_data[p] = entry_data[head_r][p];
+      o_head_own = o_head_own || own_hit[head_r][p];
+      if (own_hit[head_r][p]) begin
+        o_head_data[p] = operand(i_own.data, p, step_r[head_r].v0_offset[7:5]);
+      end else if (state_r[head_r][p] == OPERAND_INFLIGHT) begin
+        o_head_data[p] = operand(i_rdata[p], p, step_r[head_r].v0_offset[7:5]);
+      end else begin
+        o_head_data[p] = operand(data_r[head_r][p], p, '0);
+      end
     end
     o_head_chained = chained_r[head_r] || source_open;
   end
@@ -351,10 +396,15 @@ module scp_alu_slot
       a_take_waiting :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) take[e][p] |->
           state_r[e][p] == OPERAND_WAIT && p != SRC_OLD);
+      // a granted own write is on the write bus as well
+      a_own_on_bus :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) own_take[e][p] |-> hit[e][p]);
     end
   end
   a_pop_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_head_ready);
+  a_pop_own_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop && o_head_own |-> i_own_grant);
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= 2'd2);
   a_load_free :

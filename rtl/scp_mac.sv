@@ -20,15 +20,6 @@ module scp_mac
 );
 
   typedef logic [INSN_W-1:0] insn_idx_t;
-  typedef logic [QUEUE_W-1:0] queue_idx_t;
-  typedef logic [WB_W-1:0] wb_idx_t;
-
-  typedef struct packed {
-    insn_idx_t        insn;
-    logic [GEG_W-1:0] dest;
-    logic             body;
-    logic             last;
-  } entry_t;
 
   typedef struct packed {
     insn_idx_t        insn;
@@ -45,132 +36,106 @@ module scp_mac
     logic             trap_en;
   } stage_t;
 
-  typedef struct packed {
-    preg_t           preg;
-    logic [EG_W-1:0] eg;
-    tag_t            tag;
-    eg_data_t        data;
-    logic            last;
-    logic            vxsat;
-  } wb_entry_t;
 
   // instructions
-  logic           [   MAC_INSNS-1:0]                     insn_valid_r;
-  mac_insn_t      [   MAC_INSNS-1:0]                     insn_r;
-  logic           [   MAC_INSNS-1:0]                     insn_fetched_r;
-  logic           [   MAC_INSNS-1:0]                     insn_rdone_r;
-  logic           [   MAC_INSNS-1:0]                     insn_vxsat_r;
-  logic           [   MAC_INSNS-1:0]                     insn_cut_r;
-  logic           [   MAC_INSNS-1:0]                     insn_killed;
-  insn_idx_t                                             insn_head_r;
-  insn_idx_t                                             insn_tail_r;
-  logic                                                  dispatch;
-  logic                                                  retire;
-  logic           [        INSN_W:0]                     insn_survivors;
+  logic       [   MAC_INSNS-1:0]           insn_valid_r;
+  mac_insn_t  [   MAC_INSNS-1:0]           insn_r;
+  logic       [   MAC_INSNS-1:0]           insn_fetched_r;
+  logic       [   MAC_INSNS-1:0]           insn_rdone_r;
+  logic       [   MAC_INSNS-1:0]           insn_vxsat_r;
+  logic       [   MAC_INSNS-1:0]           insn_cut_r;
+  logic       [   MAC_INSNS-1:0]           insn_killed;
+  insn_idx_t                               insn_head_r;
+  insn_idx_t                               insn_tail_r;
+  logic                                    dispatch;
+  logic                                    retire;
+  logic       [        INSN_W:0]           insn_survivors;
 
   // fetch
-  logic                                                  fetch_valid;
-  insn_idx_t                                             fetch_insn;
-  logic           [       GEG_W-1:0]                     fetch_dest_r;
-  mac_insn_t                                             fetch_info;
-  mac_step_t                                             fetch_step;
-  preg_t          [         NRP-1:0]                     fetch_preg;
-  logic           [         NRP-1:0][EG_W-1:0]           fetch_eg;
-  logic                                                  fetch_last;
-  logic                                                  push;
+  logic                                    fetch_valid;
+  insn_idx_t                               fetch_insn;
+  logic       [       GEG_W-1:0]           fetch_dest_r;
+  mac_insn_t                               fetch_info;
+  mac_step_t                               fetch_step;
+  preg_t      [         NRP-1:0]           fetch_preg;
+  logic       [         NRP-1:0][EG_W-1:0] fetch_eg;
+  logic                                    fetch_last;
+  logic                                    push;
 
   // operand queue
-  logic           [ QUEUE_DEPTH-1:0]                     queue_valid_r;
-  logic           [ QUEUE_DEPTH-1:0]                     queue_valid_nxt;
-  entry_t         [ QUEUE_DEPTH-1:0]                     queue_r;
-  entry_t         [ QUEUE_DEPTH-1:0]                     queue_nxt;
-  operand_state_e [ QUEUE_DEPTH-1:0][ NRP-1:0]           state_r;
-  operand_state_e [ QUEUE_DEPTH-1:0][ NRP-1:0]           state_nxt;
-  preg_t          [ QUEUE_DEPTH-1:0][ NRP-1:0]           preg_r;
-  preg_t          [ QUEUE_DEPTH-1:0][ NRP-1:0]           preg_nxt;
-  logic           [ QUEUE_DEPTH-1:0][ NRP-1:0][EG_W-1:0] eg_r;
-  logic           [ QUEUE_DEPTH-1:0][ NRP-1:0][EG_W-1:0] eg_nxt;
-  eg_data_t       [ QUEUE_DEPTH-1:0][ NRP-1:0]           data_r;
-  eg_data_t       [ QUEUE_DEPTH-1:0][ NRP-1:0]           data_nxt;
-  queue_idx_t                                            queue_head_r;
-  queue_idx_t                                            queue_tail;
-  logic           [ QUEUE_DEPTH-1:0]                     queue_killed;
-  logic                                                  queue_full;
-
-  // read requests
-  vrf_rreq_t      [         NRP-1:0]                     rreq_r;
-  vrf_rreq_t      [         NRP-1:0]                     rreq_nxt;
-  queue_idx_t     [         NRP-1:0]                     rreq_entry_r;
-  queue_idx_t     [         NRP-1:0]                     rreq_entry_nxt;
+  mac_entry_t                              push_entry;
+  tag_t       [   MAC_INSNS-1:0]           insn_tag;
+  logic                                    queue_full;
+  logic       [ QUEUE_DEPTH-1:0]           queue_reading;
+  mac_entry_t [ QUEUE_DEPTH-1:0]           queue_entry;
+  logic                                    head_killed;
 
   // issue
-  entry_t                                                head;
+  mac_entry_t                              head;
   // issue and the sum stage look at a few fields of the instruction
   /* verilator lint_off UNUSEDSIGNAL */
-  mac_insn_t                                             head_info;
-  logic                                                  policy_active;
+  mac_insn_t                               head_info;
+  logic                                    policy_active;
   /* verilator lint_on UNUSEDSIGNAL */
-  eg_data_t       [         NRP-1:0]                     head_data;
-  logic                                                  head_ready;
-  logic           [             1:0]                     pass_r;
-  logic           [             1:0]                     pass_last;
-  logic                                                  issue;
-  logic                                                  pop;
-  logic           [          WB_W:0]                     wb_commitments;
-  eg_data_t                                              operand_b;
-  wide_data_t                                            mul_sum;
-  wide_data_t                                            mul_carry;
-  eg_data_t                                              policy_new;
-  eg_data_t                                              policy_ones;
+  eg_data_t   [         NRP-1:0]           head_data;
+  logic                                    head_ready;
+  logic       [             1:0]           pass_r;
+  logic       [             1:0]           pass_last;
+  logic                                    issue;
+  logic                                    pop;
+  logic       [          WB_W:0]           wb_commitments;
+  eg_data_t                                operand_b;
+  wide_data_t                              mul_sum;
+  wide_data_t                              mul_carry;
+  eg_data_t                                policy_new;
+  eg_data_t                                policy_ones;
 
   // multiply stage register
-  logic                                                  stage_valid_r;
-  stage_t                                                stage_r;
-  wide_data_t                                            stage_sum_r;
-  wide_data_t                                            stage_carry_r;
-  eg_data_t                                              stage_new_r;
-  eg_data_t                                              stage_ones_r;
-  eg_data_t                                              stage_old_r;
-  eg_data_t                                              stage_addend_r;
+  logic                                    stage_valid_r;
+  stage_t                                  stage_r;
+  wide_data_t                              stage_sum_r;
+  wide_data_t                              stage_carry_r;
+  eg_data_t                                stage_new_r;
+  eg_data_t                                stage_ones_r;
+  eg_data_t                                stage_old_r;
+  eg_data_t                                stage_addend_r;
 
   // sum stage
-  logic                                                  stage_live;
-  logic                                                  stage_write;
-  wide_data_t                                            partial_r;
-  wide_data_t                                            partial_in;
-  wide_data_t                                            total;
-  eg_data_t                                              result;
-  logic           [MAX_EG_ELEMS-1:0]                     sat;
-  logic           [MAX_EG_ELEMS-1:0]                     overflow;
-  logic           [MAX_EG_ELEMS-1:0]                     active;
-  logic           [MAX_EG_ELEMS-1:0]                     offending;
-  logic           [MAX_EG_ELEMS-1:0]                     before_offender;
-  logic           [        VL_W-1:0]                     offender;
-  logic                                                  trap_now;
-  logic                                                  sat_any;
-  eg_data_t                                              keep_new;
-  eg_data_t                                              merge_new;
-  eg_data_t                                              merge_ones;
-  eg_data_t                                              write_data;
+  logic                                    stage_live;
+  logic                                    stage_write;
+  wide_data_t                              partial_r;
+  wide_data_t                              partial_in;
+  wide_data_t                              total;
+  eg_data_t                                result;
+  logic       [MAX_EG_ELEMS-1:0]           sat;
+  logic       [MAX_EG_ELEMS-1:0]           overflow;
+  logic       [MAX_EG_ELEMS-1:0]           active;
+  logic       [MAX_EG_ELEMS-1:0]           offending;
+  logic       [MAX_EG_ELEMS-1:0]           before_offender;
+  logic       [        VL_W-1:0]           offender;
+  logic                                    trap_now;
+  logic                                    sat_any;
+  eg_data_t                                keep_new;
+  eg_data_t                                merge_new;
+  eg_data_t                                merge_ones;
+  eg_data_t                                write_data;
 
   // write buffer
-  logic           [    WB_DEPTH-1:0]                     wb_valid_r;
-  wb_entry_t      [    WB_DEPTH-1:0]                     wb_r;
-  wb_idx_t                                               wb_head_r;
-  wb_idx_t                                               wb_tail;
-  logic           [          WB_W:0]                     wb_count;
-  logic           [          WB_W:0]                     wb_end;
-  logic           [    WB_DEPTH-1:0]                     wb_killed;
-  logic                                                  wb_push;
-  logic                                                  wb_pop;
-  wb_entry_t                                             wb_new;
+  logic       [          WB_W:0]           wb_count;
+  logic                                    wb_push;
+  logic                                    wb_pop;
+  mac_write_t                              wb_new;
+  // reports take the tag, vxsat and last flag of the head
+  /* verilator lint_off UNUSEDSIGNAL */
+  mac_write_t                              wb_head;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // reports
-  logic                                                  rdone_found;
-  insn_idx_t                                             rdone_insn;
-  logic                                                  rdone_ok;
-  unit_rpt_t                                             rpt_nxt;
-  unit_rpt_t                                             rpt_r;
+  logic                                    rdone_found;
+  insn_idx_t                               rdone_insn;
+  logic                                    rdone_ok;
+  unit_rpt_t                               rpt_nxt;
+  unit_rpt_t                               rpt_r;
 
   function automatic logic killed(tag_t tag);
     return i_kill.valid && tag_older(i_kill.tag, tag);
@@ -199,11 +164,6 @@ module scp_mac
     return out;
   endfunction
 
-  function automatic logic on_bus(preg_t preg, logic [EG_W-1:0] eg);
-    logic [1:0] bank;
-    bank = vrf_bank(preg, eg);
-    return i_wbus[bank].valid && i_wbus[bank].preg == preg && i_wbus[bank].eg == eg;
-  endfunction
 
   // instruction slots, allocated in order
   assign o_disp_ready = !insn_valid_r[insn_tail_r];
@@ -280,8 +240,6 @@ module scp_mac
     end
   end
 
-  assign queue_full = &queue_valid_r;
-  assign push = fetch_valid && !i_kill.valid && (!queue_full || pop);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -294,135 +252,48 @@ module scp_mac
   end
 
   // operand queue
-  always_comb begin
-    queue_tail = queue_head_r;
-    for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      if (queue_valid_r[e]) queue_tail = queue_tail + 1'b1;
-      queue_killed[e] = queue_valid_r[e] && killed(insn_r[queue_r[e].insn].tag);
-    end
-  end
+  assign push = fetch_valid && !i_kill.valid && (!queue_full || pop);
 
   always_comb begin
-    queue_valid_nxt = queue_valid_r & ~queue_killed;
-    queue_nxt = queue_r;
-    state_nxt = state_r;
-    preg_nxt = preg_r;
-    eg_nxt = eg_r;
-    data_nxt = data_r;
-
-    for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      for (int p = 0; p < NRP; p++) begin
-        case (state_r[e][p])
-          OPERAND_WAIT: begin
-            if (on_bus(preg_r[e][p], eg_r[e][p])) begin
-              state_nxt[e][p] = OPERAND_FULL;
-              data_nxt[e][p]  = i_wbus[vrf_bank(preg_r[e][p], eg_r[e][p])].data;
-            end
-          end
-          OPERAND_REQ: begin
-            if (rreq_r[p].valid && i_rgnt[p] && rreq_entry_r[p] == QUEUE_W'(e))
-              state_nxt[e][p] = OPERAND_INFLIGHT;
-          end
-          OPERAND_INFLIGHT: begin
-            state_nxt[e][p] = OPERAND_FULL;
-            data_nxt[e][p]  = i_rdata[p];
-          end
-          default: ;
-        endcase
-      end
-    end
-
-    if (pop) queue_valid_nxt[queue_head_r] = 1'b0;
-
-    if (push) begin
-      queue_valid_nxt[queue_tail] = 1'b1;
-      queue_nxt[queue_tail].insn  = fetch_insn;
-      queue_nxt[queue_tail].dest  = fetch_dest_r;
-      queue_nxt[queue_tail].body  = fetch_step.body;
-      queue_nxt[queue_tail].last  = fetch_last;
-      for (int p = 0; p < NRP; p++) begin
-        preg_nxt[queue_tail][p] = fetch_preg[p];
-        eg_nxt[queue_tail][p]   = fetch_eg[p];
-        if (!fetch_step.need[p]) begin
-          state_nxt[queue_tail][p] = OPERAND_FULL;
-        end else if (i_eg_ready[{fetch_preg[p], fetch_eg[p]}]) begin
-          state_nxt[queue_tail][p] = OPERAND_REQ;
-        end else if (on_bus(fetch_preg[p], fetch_eg[p])) begin
-          state_nxt[queue_tail][p] = OPERAND_FULL;
-          data_nxt[queue_tail][p]  = i_wbus[vrf_bank(fetch_preg[p], fetch_eg[p])].data;
-        end else begin
-          state_nxt[queue_tail][p] = OPERAND_WAIT;
-        end
-      end
-    end
-
-    // a dropped entry asks for nothing
-    for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      if (!queue_valid_nxt[e]) state_nxt[e] = {NRP{OPERAND_FULL}};
+    push_entry.insn = fetch_insn;
+    push_entry.dest = fetch_dest_r;
+    push_entry.body = fetch_step.body;
+    push_entry.last = fetch_last;
+    for (int i = 0; i < MAC_INSNS; i++) begin
+      insn_tag[i] = insn_r[i].tag;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      queue_valid_r <= '0;
-      queue_head_r <= '0;
-      state_r <= {(QUEUE_DEPTH * NRP) {OPERAND_FULL}};
-    end else begin
-      queue_valid_r <= queue_valid_nxt;
-      queue_head_r <= queue_head_r + QUEUE_W'(pop);
-      state_r <= state_nxt;
-    end
-  end
+  scp_mac_queue u_queue (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push       (push),
+      .i_push_entry (push_entry),
+      .i_push_preg  (fetch_preg),
+      .i_push_eg    (fetch_eg),
+      .i_push_need  (fetch_step.need),
+      .i_pop        (pop),
+      .i_insn_killed(insn_killed),
+      .i_insn_tag   (insn_tag),
+      .i_wbus       (i_wbus),
+      .i_eg_ready   (i_eg_ready),
+      .i_rgnt       (i_rgnt),
+      .i_rvalid     (i_rvalid),
+      .i_rdata      (i_rdata),
+      .o_rreq       (o_rreq),
+      .o_full       (queue_full),
+      .o_head       (head),
+      .o_head_killed(head_killed),
+      .o_head_ready (head_ready),
+      .o_head_data  (head_data),
+      .o_reading    (queue_reading),
+      .o_entry      (queue_entry)
+  );
 
-  always_ff @(posedge i_clk) begin
-    queue_r <= queue_nxt;
-    preg_r  <= preg_nxt;
-    eg_r    <= eg_nxt;
-    data_r  <= data_nxt;
-  end
-
-  // read requests, oldest entry first on each port
-  always_comb begin
-    for (int p = 0; p < NRP; p++) begin
-      rreq_nxt[p] = '0;
-      rreq_entry_nxt[p] = '0;
-      for (int i = QUEUE_DEPTH - 1; i >= 0; i--) begin
-        queue_idx_t e;
-        e = queue_head_r + QUEUE_W'(pop) + QUEUE_W'(i);
-        if (queue_valid_nxt[e] && state_nxt[e][p] == OPERAND_REQ) begin
-          rreq_nxt[p].valid = 1'b1;
-          rreq_nxt[p].preg = preg_nxt[e][p];
-          rreq_nxt[p].eg = eg_nxt[e][p];
-          rreq_nxt[p].tag = insn_r[queue_nxt[e].insn].tag;
-          rreq_entry_nxt[p] = e;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rreq_r <= '0;
-      rreq_entry_r <= '0;
-    end else begin
-      rreq_r <= rreq_nxt;
-      rreq_entry_r <= rreq_entry_nxt;
-    end
-  end
-
-  assign o_rreq = rreq_r;
 
   // issue the head entry once per pass
   always_comb begin
-    head = queue_r[queue_head_r];
     head_info = insn_r[head.insn];
-    head_ready = queue_valid_r[queue_head_r] && !queue_killed[queue_head_r];
-    for (int p = 0; p < NRP; p++) begin
-      head_ready = head_ready && (state_r[queue_head_r][p] == OPERAND_FULL ||
-          state_r[queue_head_r][p] == OPERAND_INFLIGHT);
-      head_data[p] = state_r[queue_head_r][p] == OPERAND_INFLIGHT ? i_rdata[p] :
-          data_r[queue_head_r][p];
-    end
     if (head.body && !head_info.dot) begin
       case (head_info.sew)
         SEW8: pass_last = 2'd0;
@@ -436,10 +307,6 @@ module scp_mac
 
   // the write buffer must hold every final pass already issued, with no grant counted
   always_comb begin
-    wb_count = '0;
-    for (int i = 0; i < WB_DEPTH; i++) begin
-      wb_count = wb_count + (WB_W + 1)'(wb_valid_r[i]);
-    end
     wb_commitments = wb_count + (WB_W + 1)'(stage_valid_r && stage_r.final_pass);
   end
 
@@ -449,7 +316,7 @@ module scp_mac
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pass_r <= '0;
-    end else if (pop || queue_killed[queue_head_r]) begin
+    end else if (pop || head_killed) begin
       pass_r <= '0;
     end else if (issue) begin
       pass_r <= pass_r + 1'b1;
@@ -590,43 +457,24 @@ module scp_mac
     wb_new.data = write_data;
     wb_new.last = stage_r.last;
     wb_new.vxsat = insn_vxsat_r[stage_r.insn] || sat_any;
-    wb_push = stage_write;
-    wb_pop = wb_valid_r[wb_head_r] && i_wgnt;
-    for (int i = 0; i < WB_DEPTH; i++) begin
-      wb_killed[i] = wb_valid_r[i] && killed(wb_r[i].tag);
-    end
-    wb_end = (WB_W + 1)'(wb_head_r) + wb_count;
-    if (wb_end >= (WB_W + 1)'(WB_DEPTH)) wb_end = wb_end - (WB_W + 1)'(WB_DEPTH);
-    wb_tail = wb_idx_t'(wb_end);
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wb_valid_r <= '0;
-      wb_head_r  <= '0;
-    end else begin
-      for (int i = 0; i < WB_DEPTH; i++) begin
-        if (wb_killed[i]) wb_valid_r[i] <= 1'b0;
-      end
-      if (wb_pop) begin
-        wb_valid_r[wb_head_r] <= 1'b0;
-        wb_head_r <= wb_head_r == wb_idx_t'(WB_DEPTH - 1) ? '0 : wb_head_r + 1'b1;
-      end
-      if (wb_push) wb_valid_r[wb_tail] <= 1'b1;
-    end
-  end
+  assign wb_push = stage_write;
 
-  always_ff @(posedge i_clk) begin
-    if (wb_push) wb_r[wb_tail] <= wb_new;
-  end
+  scp_mac_wbuf u_wbuf (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (wb_push),
+      .i_write(wb_new),
+      .i_wgnt (i_wgnt),
+      .i_kill (i_kill),
+      .o_wreq (o_wreq),
+      .o_pop  (wb_pop),
+      .o_head (wb_head),
+      .o_count(wb_count)
+  );
 
-  assign o_wreq.valid = wb_valid_r[wb_head_r];
-  assign o_wreq.preg = wb_r[wb_head_r].preg;
-  assign o_wreq.eg = wb_r[wb_head_r].eg;
-  assign o_wreq.tag = wb_r[wb_head_r].tag;
-  assign o_wreq.data = wb_r[wb_head_r].data;
-
-  assign retire = wb_pop && wb_r[wb_head_r].last;
+  assign retire = wb_pop && wb_head.last;
 
   // last read: every eg fetched and no operand still waiting for a read grant
   always_comb begin
@@ -643,10 +491,7 @@ module scp_mac
     rdone_ok = rdone_found && !insn_killed[rdone_insn] &&
         (insn_fetched_r[rdone_insn] || push && fetch_last && fetch_insn == rdone_insn);
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      for (int p = 0; p < NRP; p++) begin
-        if (queue_valid_nxt[e] && queue_nxt[e].insn == rdone_insn && state_nxt[e][p] == OPERAND_REQ)
-          rdone_ok = 1'b0;
-      end
+      if (queue_reading[e] && queue_entry[e].insn == rdone_insn) rdone_ok = 1'b0;
     end
   end
 
@@ -659,8 +504,8 @@ module scp_mac
     end
     if (retire) begin
       rpt_nxt.done_valid = 1'b1;
-      rpt_nxt.done_tag   = wb_r[wb_head_r].tag;
-      rpt_nxt.done_vxsat = wb_r[wb_head_r].vxsat;
+      rpt_nxt.done_tag   = wb_head.tag;
+      rpt_nxt.done_vxsat = wb_head.vxsat;
     end
     if (trap_now) begin
       rpt_nxt.st_valid = 1'b1;
@@ -703,43 +548,18 @@ module scp_mac
   a_write_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_push && stage_r.last |->
       stage_r.dest == insn_r[stage_r.insn].last_dest);
-  a_wb_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_push |->
-      wb_count < (WB_W + 1)'(WB_DEPTH) || wb_pop);
   a_retire_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |->
-      insn_r[insn_head_r].tag == wb_r[wb_head_r].tag &&
+      insn_r[insn_head_r].tag == wb_head.tag &&
       insn_rdone_r[insn_head_r]);
   for (genvar p = 0; p < NRP; p++) begin : g_read_check
     a_request_ready :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) rreq_r[p].valid && !killed(
-        rreq_r[p].tag
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rreq[p].valid && !killed(
+        o_rreq[p].tag
     ) |-> i_eg_ready[{
-      rreq_r[p].preg, rreq_r[p].eg
+      o_rreq[p].preg, o_rreq[p].eg
     }]);
-    a_read_return :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) rreq_r[p].valid && i_rgnt[p] |=>
-        i_rvalid[p]);
   end
-  for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_entry_check
-    for (genvar p = 0; p < NRP; p++) begin : g_operand_check
-      // a waiting operand whose eg became ready has missed its capture and would never fill
-      a_wait_not_ready :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_valid_r[e] &&
-          state_r[e][p] == OPERAND_WAIT |-> !i_eg_ready[{
-        preg_r[e][p], eg_r[e][p]
-      }]);
-    end
-  end
-  a_wreq_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wreq.valid && !i_wgnt && !killed(
-      o_wreq.tag
-  ) |=> o_wreq.valid && $stable(
-      {o_wreq.tag, o_wreq.preg, o_wreq.eg}
-  ));
-  a_queue_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !queue_valid_r[queue_tail] ||
-      pop && queue_tail == queue_head_r);
   a_pass_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> pass_r <= pass_last);
   a_dot_width :

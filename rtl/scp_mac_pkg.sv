@@ -39,6 +39,24 @@ package scp_mac_pkg;
     RESULT_DOT
   } result_e;
 
+  // write buffer entry
+  typedef struct packed {
+    preg_t           preg;
+    logic [EG_W-1:0] eg;
+    tag_t            tag;
+    eg_data_t        data;
+    logic            last;
+    logic            vxsat;
+  } mac_write_t;
+
+  // operand queue entry
+  typedef struct packed {
+    logic [INSN_W-1:0] insn;
+    logic [GEG_W-1:0]  dest;
+    logic              body;
+    logic              last;
+  } mac_entry_t;
+
   typedef enum logic [1:0] {
     OPERAND_WAIT,
     OPERAND_REQ,

@@ -10,7 +10,9 @@ rtl/scp_alu_adder.sv
 rtl/scp_alu_div.sv
 rtl/scp_alu_exec.sv
 rtl/scp_alu_lane.sv
+rtl/scp_alu_pipe.sv
 rtl/scp_alu_slot.sv
+rtl/scp_alu_wbuf.sv
 rtl/scp_issue.sv
 rtl/scp_issue_csr.sv
 rtl/scp_issue_dec.sv
@@ -27,7 +29,9 @@ rtl/scp_lsu_rob.sv
 rtl/scp_lsu_st.sv
 rtl/scp_mac.sv
 rtl/scp_mac_mul.sv
+rtl/scp_mac_queue.sv
 rtl/scp_mac_sum.sv
+rtl/scp_mac_wbuf.sv
 rtl/scp_mask.sv
 rtl/scp_mask_elem.sv
 rtl/scp_perm.sv
