@@ -146,7 +146,13 @@ Write
   that cycle for the same bank and address takes the data from a bypass register.
 Write bus
   For each bank, ``wbus`` shows the write granted in the current cycle. Operand queues that wait for an
-  EG capture it from the write bus in that cycle, matched on preg and EG.
+  EG capture it from the write bus in that cycle, matched on preg and EG. Every capture point (the ALU
+  slots, the MAC and RQ operand queues) only registers what it captures, and no unit decides anything
+  else on the write bus in the grant cycle. The path from a write request through the arbitration and
+  the bus therefore ends at the capture registers, and the captured operand is used from the next
+  cycle. The bus is not registered inside the register file, because that would add a cycle to every
+  chain, and a narrowing ALU consumer, which waits for its producer's second EG, would then miss the
+  3-cycle chaining target.
 
 Requests and write buffers are driven from registers, so that ``rgnt`` and ``wgnt`` are the only
 combinational paths from the register file back into a unit.
@@ -329,21 +335,29 @@ It reads the old mask EG at every body step, and writes the mask EGs past the la
 ones without reading them.
 
 Pipeline
-  The select stage works on the head entries of the slots as they will stand at the end of the cycle,
-  counting an operand captured off the write bus in that cycle and one whose read was granted in the
-  cycle before. The oldest slot with a chained head goes first, then a ``vmv.x.s``, then the oldest.
-  A chained head keeps this priority after its capture cycle, so that a held pipe or a late read does
-  not hand the slot to an older instruction. The chosen step, its decoded lane controls and its operands, with scalars replicated and
-  widened halves extended, are registered at the end of the cycle. The execute stage computes the EG,
+  The select stage works on registered state. A head entry is complete when each of its operands is
+  held, was granted a read in the cycle before, or waits for the EG at the head of the unit's own
+  write buffer. An operand captured off the write bus counts from the cycle after the capture. The
+  oldest slot with a chained head goes first, then a ``vmv.x.s``, then the oldest. A chained head
+  keeps this priority after its capture cycle, so that a held pipe or a late read does not hand the
+  slot to an older instruction. The chosen step, its decoded lane controls and its operands, with
+  scalars replicated and widened halves extended, are registered at the end of the cycle. The step
+  goes on only if its slot is not killed in that cycle and, when it waits for the own write, that
+  write is granted in the same cycle. Otherwise the slot keeps its head and the execute register
+  stays empty. The kill and the write grant reach only these valid and pop bits, never the operand
+  multiplexers. The execute stage computes the EG,
   merges it with the old value through ``scp_mask_elem`` and pushes it into a two-entry write buffer.
   It holds its step while the buffer is full and does not pop in that cycle, and the select stage
   then chooses nothing. The buffer writes in order, except that a chained EG is written ahead of an
   unchained EG of another slot. This covers the case where the older EG lost its bank to an older
   unit, and two lost write ports would miss the chaining target.
 Chaining
-  A producer writes EG0 in c0. A dependent instruction captures it at the end of c0, is selected in
-  c0, executes in c1 and is written in c2. A narrowing consumer needs the producer's EG1 and is written
-  in c3.
+  An ALU producer writes EG0 in c0 from the head of its write buffer. A dependent instruction that
+  waits for that EG is selected in c0 with the EG taken from the buffer head, executes in c1 and is
+  written in c2. Every waiting source takes a granted own write, whatever its port's capture path is
+  serving. A narrowing consumer needs the producer's EG1 and is written in c3. The EG of a producer
+  in another unit (a load, a multiply) is captured at the end of c0, so the consumer is selected in
+  c1 and written in c3.
 Datapath
   The EG is computed in four 64-bit lanes, each with one segmented shifter, one split adder and one set
   of result logic, all cut at the element boundaries of the current element width (8, 16 or 32 bits,
@@ -381,7 +395,8 @@ EGs of the oldest instruction not yet fetched and places each in a four-entry op
 requests the EG's operands on the unit's four read ports and captures any operand that is not yet
 written from the write bus, as the ALU slots do. The queue head is issued once per pass into the
 multiply stage, then the sum stage forms the result, merges it with the old destination value and places
-it in a three-entry write buffer.
+it in a three-entry write buffer. The buffer entries shift towards the head, so the write request is
+driven straight from a register.
 
 .. list-table::
    :header-rows: 1

@@ -285,11 +285,11 @@ The figures below were measured by ``make test`` (the test named in the last col
      - 3 cycles
      - 2 cycles for ALU producers at LMUL 1 to 8, with and without an instruction between, behind a
        load at the window head up to LMUL 4, and in three-deep chains up to LMUL 4, and 3 cycles for a
-       narrowing consumer (``alu_chain_timing``). 2 to 3 cycles for load producers, 2 cycles at memory
-       latency 40. Missed where three
-       LMUL 8 groups are in flight: 7 cycles behind a head load, 64 with an instruction between
-       (``alu_chain_timing_three_groups``), 7 to 67 in ``chain_random``, and 4 cycles for a load
-       producer at LMUL 8 with an ALU instruction between (``chain_random``).
+       narrowing consumer and for a load producer (``alu_chain_timing``). Missed where three LMUL 8
+       groups are in flight: 7 cycles behind a head load, 64 with an instruction between
+       (``alu_chain_timing_three_groups``), 5 to 68 in ``chain_random``. Load producers in
+       ``chain_random`` take 3 or 4 cycles at memory latency 0 and 40, 4 where the consumer's first
+       write meets the load's fourth EG in its bank.
      - ``alu_chain_timing``, ``alu_chain_timing_three_groups``, ``chain_random``
    * - Fused requantize, first EG written after the dot product that feeds it
      - 9 cycles
@@ -795,8 +795,8 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
    * - Issue
      - Reason
    * - Chaining misses 3 cycles where three LMUL 8 groups are in flight: 7 cycles behind a load at
-       the window head and 64 with an instruction between (``alu_chain_timing_three_groups``), 7 to
-       67 cycles in ``chain_random``.
+       the window head and 64 with an instruction between (``alu_chain_timing_three_groups``), 5 to
+       68 cycles in ``chain_random``.
      - The head load or the instruction between, the producer and the consumer need 24 registers
        against 16 shadow slots, so the consumer is renamed only after a release. Counted from the head
        load's rename in cycle L, the producer is renamed in L + 1 and writes its first EG in L + 7. The
@@ -808,11 +808,14 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        come back before the producer's last read, about 32 cycles after its first. Behind a head load
        the consumer reads the producer's first EGs from the register file and is marked chained from
        then on, which gives 7 cycles.
-   * - A load producer at LMUL 8 with an ALU instruction between chains in 4 cycles
-       (``chain_random``, seed 0xc4a10001, pair ``chain_15``).
-     - The consumer reaches the ALU two cycles before the load's first write, so its other source
-       arrives from the register file one cycle after the capture. Its first write then loses its bank
-       to the load's fourth EG.
+   * - A load producer chains in 4 cycles in ``chain_random`` at LMUL 1 with an instruction between
+       and at LMUL 2, 4 and 8 (seeds 0xc4a10001 and 0xc4a10002, pairs ``chain_9`` to ``chain_15``),
+       at memory latency 0 and 40.
+     - An EG written by another unit is captured into the ALU operand queue at the end of its write
+       cycle and selected in the next cycle, so the consumer is written in c3 at the earliest, and in c4
+       when that write loses its bank to the load's fourth EG. Only the unit's own write request is
+       selected in its write cycle, because the grant of another unit's request would put the write
+       arbitration back on the path into issue select.
    * - The unit-stride load stream misses one beat per cycle when the memory holds back a burst of an
        early load: 0.831 beats per cycle at LMUL 4 and at LMUL 8 in ``load_stream_rate``, while
        ``load_stream_rate_target`` meets it with another memory seed.
@@ -844,7 +847,8 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - It reads two index EGs.
    * - ``scp_perm`` and ``scp_mask`` read every operand from the register file and never capture from
        the write bus, and each holds one instruction at a time with a one-cycle gap.
-     - A chained permutation or mask consumer waits one cycle longer than an ALU consumer.
+     - A chained permutation or mask consumer of an ALU producer waits one cycle longer than an ALU
+       consumer.
    * - A long reader holds the reads-done pointer (``release_long_divide``: the third of three LMUL 4
        adds behind an LMUL 8 divide waits 1,179 cycles for a register).
      - The pointer is in order, so registers superseded by younger instructions wait for the divide's

@@ -33,10 +33,9 @@ KNOWN_ISSUES = {
     "load or the instruction between, the producer and the consumer need 24 registers against 16 shadow slots, so the "
     "consumer is renamed only after the producer's first write, and with an instruction between only after the producer "
     "has finished, when it waits for the older instruction in the ALU",
-    "chain_random": "7 to 67 cycles at LMUL 8 with three groups in flight, as in alu_chain_timing_three_groups; 4 cycles "
-    "for a load producer at LMUL 8 with an ALU instruction between (seed 0xc4a10001, chain_15), where the consumer "
-    "reaches the ALU two cycles before the load's first write, so its other source arrives a cycle after the capture, "
-    "and its first write then loses its bank to the load",
+    "chain_random": "5 to 68 cycles at LMUL 8 with three groups in flight, as in alu_chain_timing_three_groups; 4 cycles "
+    "for load producers (seeds 0xc4a10001 and 0xc4a10002, chain_9 to chain_15), where the ALU selects an EG captured "
+    "from another unit's write in the next cycle and the consumer's first write then loses its bank to the load",
     "lsu_element_rate": "0.965 elements per cycle for strided and 0.960 for indexed loads at latency 0 against one, because "
     "the element engine takes the next access only after the last EG of the one before is written, 15 and 17 idle cycles",
 }
