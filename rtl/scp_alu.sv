@@ -386,7 +386,7 @@ module scp_alu
   // so its old value and mask are held in the operand queue meanwhile.
   always_comb begin
     for (int s = 0; s < ALU_SLOTS; s++) begin
-      div_wanted[s] = slot_full[s] && slot_div_body[s] && !slot_kill[s];
+      div_wanted[s] = slot_full[s] && slot_div_body[s];
     end
     for (int s = 0; s < ALU_SLOTS; s++) begin
       div_pick[s] = div_wanted[s];
@@ -400,7 +400,9 @@ module scp_alu
     end
   end
 
-  assign div_start = !div_busy && |div_pick;
+  // the kill only holds back the start, to keep it off the operand select. a killed pick has no
+  // older divide waiting, since every younger slot is killed with it.
+  assign div_start = !div_busy && |(div_pick & ~slot_kill);
   assign div_flush = div_busy && killed(slot_info[div_slot_r].tag);
   assign div_divisor = slot_info[div_pick_slot].src1_scalar ? replicate(
       slot_info[div_pick_slot].scalar, slot_info[div_pick_slot].sew
