@@ -66,9 +66,7 @@ module scp_alu_slot
   logic [NRP-1:0] push_hit;
 
   // own write request
-  logic [QUEUE_DEPTH-1:0][NRP-1:0] own_hit;
-  logic [QUEUE_DEPTH-1:0][NRP-1:0] own_take;
-  logic [NRP-1:0] push_own_take;
+  logic [NRP-1:0] own_hit;
 
   // capture path, one per port
   logic [QUEUE_DEPTH-1:0][NRP-1:0] take;
@@ -162,26 +160,13 @@ module scp_alu_slot
     end
   end
 
-  // the own write needs no bank select, so every waiting source takes it when it is granted
-  always_comb begin
-    for (int p = 0; p < NRP; p++) begin
-      for (int e = 0; e < QUEUE_DEPTH; e++) begin
-        own_hit[e][p] = state_r[e][p] == OPERAND_WAIT && p != SRC_OLD &&
-            on_own(preg_r[e][p], eg_r[e][p]);
-        own_take[e][p] = own_hit[e][p] && i_own_grant;
-      end
-      push_own_take[p] = p != SRC_OLD && on_own(fetch_preg[p], fetch_eg[p]) && i_own_grant;
-    end
-  end
-
   // state of each entry at the end of the cycle, before a push
   always_comb begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       for (int p = 0; p < NRP; p++) begin
         case (state_r[e][p])
           OPERAND_WAIT: begin
-            state_base[e][p] = take[e][p] || own_take[e][p] ? OPERAND_FULL :
-                hit[e][p] ? OPERAND_REQ : OPERAND_WAIT;
+            state_base[e][p] = take[e][p] ? OPERAND_FULL : hit[e][p] ? OPERAND_REQ : OPERAND_WAIT;
           end
           OPERAND_REQ: begin
             state_base[e][p] = i_grant[p] && i_grant_entry[p] == 1'(e) ? OPERAND_INFLIGHT :
@@ -198,7 +183,7 @@ module scp_alu_slot
         push_state[p] = OPERAND_FULL;
       end else if (i_eg_ready[{fetch_preg[p], fetch_eg[p]}]) begin
         push_state[p] = OPERAND_REQ;
-      end else if (push_take[p] || push_own_take[p]) begin
+      end else if (push_take[p]) begin
         push_state[p] = OPERAND_FULL;
       end else if (push_hit[p]) begin
         push_state[p] = OPERAND_REQ;
@@ -217,8 +202,6 @@ module scp_alu_slot
       for (int p = 0; p < NRP; p++) begin
         if (take[e][p]) begin
           entry_data[e][p] = capture_data[p];
-        end else if (own_take[e][p]) begin
-          entry_data[e][p] = operand(i_own.data, p, step_r[e].v0_offset[7:5]);
         end else if (state_r[e][p] == OPERAND_INFLIGHT) begin
           entry_data[e][p] = operand(i_rdata[p], p, step_r[e].v0_offset[7:5]);
         end else begin
@@ -243,11 +226,7 @@ module scp_alu_slot
         state_nxt[push_entry][p] = push_state[p];
         preg_nxt[push_entry][p] = fetch_preg[p];
         eg_nxt[push_entry][p] = fetch_eg[p];
-        if (push_own_take[p]) begin
-          data_nxt[push_entry][p] = operand(i_own.data, p, fetch_step.v0_offset[7:5]);
-        end else if (p != SRC_OLD) begin
-          data_nxt[push_entry][p] = capture_data[p];
-        end
+        if (p != SRC_OLD) data_nxt[push_entry][p] = capture_data[p];
       end
     end
   end
@@ -296,17 +275,23 @@ module scp_alu_slot
 
   // head entry towards the pipe. an operand captured off the write bus counts from the next cycle,
   // which keeps the bus compare off issue select. an operand that waits for the own write request
-  // counts at once, and the pipe drops the step when that request is not granted.
+  // counts at once, and the pipe drops the step when that request is not granted. when it is granted
+  // the head also captures it off the bus, since its port serves the head first.
   always_comb begin
+    for (int p = 0; p < NRP; p++) begin
+      own_hit[p] = state_r[head_r][p] == OPERAND_WAIT && p != SRC_OLD &&
+          on_own(preg_r[head_r][p], eg_r[head_r][p]);
+    end
+
     o_head_full  = valid_r && count_r != '0;
     o_head_ready = valid_r && count_r != '0;
     o_head_own   = 1'b0;
     for (int p = 0; p < NRP; p++) begin
       o_head_full = o_head_full && state_r[head_r][p] == OPERAND_FULL;
-      o_head_ready = o_head_ready && (own_hit[head_r][p] || state_r[head_r][p] == OPERAND_FULL ||
+      o_head_ready = o_head_ready && (own_hit[p] || state_r[head_r][p] == OPERAND_FULL ||
           state_r[head_r][p] == OPERAND_INFLIGHT);
-      o_head_own = o_head_own || own_hit[head_r][p];
-      if (own_hit[head_r][p]) begin
+      o_head_own = o_head_own || own_hit[p];
+      if (own_hit[p]) begin
         o_head_data[p] = operand(i_own.data, p, step_r[head_r].v0_offset[7:5]);
       end else if (state_r[head_r][p] == OPERAND_INFLIGHT) begin
         o_head_data[p] = operand(i_rdata[p], p, step_r[head_r].v0_offset[7:5]);
@@ -396,15 +381,19 @@ module scp_alu_slot
       a_take_waiting :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) take[e][p] |->
           state_r[e][p] == OPERAND_WAIT && p != SRC_OLD);
-      // a granted own write is on the write bus as well
-      a_own_on_bus :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) own_take[e][p] |-> hit[e][p]);
+
     end
   end
   a_pop_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_head_ready);
   a_pop_own_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop && o_head_own |-> i_own_grant);
+  for (genvar p = 0; p < NRP; p++) begin : g_own_check
+    // a granted own write is on the write bus, where the head takes it
+    a_own_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) own_hit[p] && i_own_grant |->
+        take[head_r][p]);
+  end
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= 2'd2);
   a_load_free :
