@@ -354,10 +354,9 @@ Pipeline
 Chaining
   An ALU producer writes EG0 in c0 from the head of its write buffer. A dependent instruction that
   waits for that EG is selected in c0 with the EG taken from the buffer head, executes in c1 and is
-  written in c2. Every waiting source takes a granted own write, whatever its port's capture path is
-  serving. A narrowing consumer needs the producer's EG1 and is written in c3. The EG of a producer
-  in another unit (a load, a multiply) is captured at the end of c0, so the consumer is selected in
-  c1 and written in c3.
+  written in c2. A narrowing consumer needs the producer's EG1 and is written in c3. The EG of a
+  producer in another unit (a load, a multiply) is captured at the end of c0, so the consumer is
+  selected in c1 and written in c3.
 Datapath
   The EG is computed in four 64-bit lanes, each with one segmented shifter, one split adder and one set
   of result logic, all cut at the element boundaries of the current element width (8, 16 or 32 bits,
