@@ -38,104 +38,110 @@ module scp_mac
 
 
   // instructions
-  logic       [   MAC_INSNS-1:0]           insn_valid_r;
-  mac_insn_t  [   MAC_INSNS-1:0]           insn_r;
-  logic       [   MAC_INSNS-1:0]           insn_fetched_r;
-  logic       [   MAC_INSNS-1:0]           insn_rdone_r;
-  logic       [   MAC_INSNS-1:0]           insn_vxsat_r;
-  logic       [   MAC_INSNS-1:0]           insn_cut_r;
-  logic       [   MAC_INSNS-1:0]           insn_killed;
-  insn_idx_t                               insn_head_r;
-  insn_idx_t                               insn_tail_r;
-  logic                                    dispatch;
-  logic                                    retire;
-  logic       [        INSN_W:0]           insn_survivors;
+  logic           [   MAC_INSNS-1:0]           insn_valid_r;
+  mac_insn_t      [   MAC_INSNS-1:0]           insn_r;
+  logic           [   MAC_INSNS-1:0]           insn_fetched_r;
+  logic           [   MAC_INSNS-1:0]           insn_rdone_r;
+  logic           [   MAC_INSNS-1:0]           insn_vxsat_r;
+  logic           [   MAC_INSNS-1:0]           insn_cut_r;
+  logic           [   MAC_INSNS-1:0]           insn_killed;
+  insn_idx_t                                   insn_head_r;
+  insn_idx_t                                   insn_tail_r;
+  logic                                        dispatch;
+  logic                                        retire;
+  logic           [        INSN_W:0]           insn_survivors;
 
   // fetch
-  logic                                    fetch_valid;
-  insn_idx_t                               fetch_insn;
-  logic       [       GEG_W-1:0]           fetch_dest_r;
-  mac_insn_t                               fetch_info;
-  mac_step_t                               fetch_step;
-  preg_t      [         NRP-1:0]           fetch_preg;
-  logic       [         NRP-1:0][EG_W-1:0] fetch_eg;
-  logic                                    fetch_last;
-  logic                                    push;
+  logic                                        fetch_valid;
+  insn_idx_t                                   fetch_insn;
+  logic           [       GEG_W-1:0]           fetch_dest_r;
+  mac_insn_t                                   fetch_info;
+  mac_step_t                                   fetch_step;
+  preg_t          [         NRP-1:0]           fetch_preg;
+  logic           [         NRP-1:0][EG_W-1:0] fetch_eg;
+  logic                                        fetch_last;
+  logic                                        push;
 
   // operand queue
-  mac_entry_t                              push_entry;
-  tag_t       [   MAC_INSNS-1:0]           insn_tag;
-  logic                                    queue_full;
-  logic       [ QUEUE_DEPTH-1:0]           queue_reading;
-  mac_entry_t [ QUEUE_DEPTH-1:0]           queue_entry;
-  logic                                    head_killed;
+  mac_entry_t                                  push_entry;
+  tag_t           [   MAC_INSNS-1:0]           insn_tag;
+  logic                                        queue_full;
+  logic           [ QUEUE_DEPTH-1:0]           queue_reading;
+  mac_entry_t     [ QUEUE_DEPTH-1:0]           queue_entry;
+  logic                                        head_killed;
+  logic           [     QUEUE_W-1:0]           queue_head;
+  logic           [ QUEUE_DEPTH-1:0]           queue_valid;
+  logic           [ QUEUE_DEPTH-1:0]           queue_killed;
+  mac_entry_t     [ QUEUE_DEPTH-1:0]           queue;
+  operand_state_e [ QUEUE_DEPTH-1:0][ NRP-1:0] queue_state;
+  eg_data_t       [ QUEUE_DEPTH-1:0][ NRP-1:0] queue_data;
 
   // issue
-  mac_entry_t                              head;
+  mac_entry_t                                  head;
   // issue and the sum stage look at a few fields of the instruction
   /* verilator lint_off UNUSEDSIGNAL */
-  mac_insn_t                               head_info;
-  logic                                    policy_active;
+  mac_insn_t                                   head_info;
+  logic                                        policy_active;
   /* verilator lint_on UNUSEDSIGNAL */
-  eg_data_t   [         NRP-1:0]           head_data;
-  logic                                    head_ready;
-  logic       [             1:0]           pass_r;
-  logic       [             1:0]           pass_last;
-  logic                                    issue;
-  logic                                    pop;
-  logic       [          WB_W:0]           wb_commitments;
-  eg_data_t                                operand_b;
-  wide_data_t                              mul_sum;
-  wide_data_t                              mul_carry;
-  eg_data_t                                policy_new;
-  eg_data_t                                policy_ones;
+  eg_data_t       [         NRP-1:0]           head_data;
+  logic                                        head_ready;
+  logic           [             1:0]           pass_r;
+  logic           [             1:0]           pass_last;
+  logic                                        issue;
+  logic                                        pop;
+  logic           [          WB_W:0]           wb_commitments;
+  eg_data_t                                    operand_b;
+  wide_data_t                                  mul_sum;
+  wide_data_t                                  mul_carry;
+  eg_data_t                                    policy_new;
+  eg_data_t                                    policy_ones;
 
   // multiply stage register
-  logic                                    stage_valid_r;
-  stage_t                                  stage_r;
-  wide_data_t                              stage_sum_r;
-  wide_data_t                              stage_carry_r;
-  eg_data_t                                stage_new_r;
-  eg_data_t                                stage_ones_r;
-  eg_data_t                                stage_old_r;
-  eg_data_t                                stage_addend_r;
+  logic                                        stage_valid_r;
+  stage_t                                      stage_r;
+  wide_data_t                                  stage_sum_r;
+  wide_data_t                                  stage_carry_r;
+  eg_data_t                                    stage_new_r;
+  eg_data_t                                    stage_ones_r;
+  eg_data_t                                    stage_old_r;
+  eg_data_t                                    stage_addend_r;
 
   // sum stage
-  logic                                    stage_live;
-  logic                                    stage_write;
-  wide_data_t                              partial_r;
-  wide_data_t                              partial_in;
-  wide_data_t                              total;
-  eg_data_t                                result;
-  logic       [MAX_EG_ELEMS-1:0]           sat;
-  logic       [MAX_EG_ELEMS-1:0]           overflow;
-  logic       [MAX_EG_ELEMS-1:0]           active;
-  logic       [MAX_EG_ELEMS-1:0]           offending;
-  logic       [MAX_EG_ELEMS-1:0]           before_offender;
-  logic       [        VL_W-1:0]           offender;
-  logic                                    trap_now;
-  logic                                    sat_any;
-  eg_data_t                                keep_new;
-  eg_data_t                                merge_new;
-  eg_data_t                                merge_ones;
-  eg_data_t                                write_data;
+  logic                                        stage_live;
+  logic                                        stage_write;
+  wide_data_t                                  partial_r;
+  wide_data_t                                  partial_in;
+  wide_data_t                                  total;
+  eg_data_t                                    result;
+  logic           [MAX_EG_ELEMS-1:0]           sat;
+  logic           [MAX_EG_ELEMS-1:0]           overflow;
+  logic           [MAX_EG_ELEMS-1:0]           active;
+  logic           [MAX_EG_ELEMS-1:0]           offending;
+  logic           [MAX_EG_ELEMS-1:0]           before_offender;
+  logic           [        VL_W-1:0]           offender;
+  logic                                        trap_now;
+  logic                                        sat_any;
+  eg_data_t                                    keep_new;
+  eg_data_t                                    merge_new;
+  eg_data_t                                    merge_ones;
+  eg_data_t                                    write_data;
 
   // write buffer
-  logic       [          WB_W:0]           wb_count;
-  logic                                    wb_push;
-  logic                                    wb_pop;
-  mac_write_t                              wb_new;
+  logic           [          WB_W:0]           wb_count;
+  logic                                        wb_push;
+  logic                                        wb_pop;
+  mac_write_t                                  wb_new;
   // reports take the tag, vxsat and last flag of the head
   /* verilator lint_off UNUSEDSIGNAL */
-  mac_write_t                              wb_head;
+  mac_write_t                                  wb_head;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // reports
-  logic                                    rdone_found;
-  insn_idx_t                               rdone_insn;
-  logic                                    rdone_ok;
-  unit_rpt_t                               rpt_nxt;
-  unit_rpt_t                               rpt_r;
+  logic                                        rdone_found;
+  insn_idx_t                                   rdone_insn;
+  logic                                        rdone_ok;
+  unit_rpt_t                                   rpt_nxt;
+  unit_rpt_t                                   rpt_r;
 
   function automatic logic killed(tag_t tag);
     return i_kill.valid && tag_older(i_kill.tag, tag);
@@ -282,10 +288,12 @@ module scp_mac
       .i_rdata      (i_rdata),
       .o_rreq       (o_rreq),
       .o_full       (queue_full),
-      .o_head       (head),
-      .o_head_killed(head_killed),
-      .o_head_ready (head_ready),
-      .o_head_data  (head_data),
+      .o_head       (queue_head),
+      .o_valid      (queue_valid),
+      .o_killed     (queue_killed),
+      .o_queue      (queue),
+      .o_state      (queue_state),
+      .o_data       (queue_data),
       .o_reading    (queue_reading),
       .o_entry      (queue_entry)
   );
@@ -293,7 +301,16 @@ module scp_mac
 
   // issue the head entry once per pass
   always_comb begin
+    head = queue[queue_head];
+    head_killed = queue_killed[queue_head];
     head_info = insn_r[head.insn];
+    head_ready = queue_valid[queue_head] && !head_killed;
+    for (int p = 0; p < NRP; p++) begin
+      head_ready = head_ready && (queue_state[queue_head][p] == OPERAND_FULL ||
+          queue_state[queue_head][p] == OPERAND_INFLIGHT);
+      head_data[p] = queue_state[queue_head][p] == OPERAND_INFLIGHT ? i_rdata[p] :
+          queue_data[queue_head][p];
+    end
     if (head.body && !head_info.dot) begin
       case (head_info.sew)
         SEW8: pass_last = 2'd0;

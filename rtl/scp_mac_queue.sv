@@ -2,29 +2,31 @@ module scp_mac_queue
   import scp_pkg::*;
   import scp_mac_pkg::*;
 (
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
-    input  logic                                        i_push,
-    input  mac_entry_t                                  i_push_entry,
-    input  preg_t      [             NRP-1:0]           i_push_preg,
-    input  logic       [             NRP-1:0][EG_W-1:0] i_push_eg,
-    input  logic       [             NRP-1:0]           i_push_need,
-    input  logic                                        i_pop,
-    input  logic       [       MAC_INSNS-1:0]           i_insn_killed,
-    input  tag_t       [       MAC_INSNS-1:0]           i_insn_tag,
-    input  vrf_wr_t    [           NBANK-1:0]           i_wbus,
-    input  logic       [NPHYS*EG_PER_REG-1:0]           i_eg_ready,
-    input  logic       [             NRP-1:0]           i_rgnt,
-    input  logic       [             NRP-1:0]           i_rvalid,
-    input  eg_data_t   [             NRP-1:0]           i_rdata,
-    output vrf_rreq_t  [             NRP-1:0]           o_rreq,
-    output logic                                        o_full,
-    output mac_entry_t                                  o_head,
-    output logic                                        o_head_killed,
-    output logic                                        o_head_ready,
-    output eg_data_t   [             NRP-1:0]           o_head_data,
-    output logic       [     QUEUE_DEPTH-1:0]           o_reading,
-    output mac_entry_t [     QUEUE_DEPTH-1:0]           o_entry
+    input  logic                                            i_clk,
+    input  logic                                            i_rst_n,
+    input  logic                                            i_push,
+    input  mac_entry_t                                      i_push_entry,
+    input  preg_t          [             NRP-1:0]           i_push_preg,
+    input  logic           [             NRP-1:0][EG_W-1:0] i_push_eg,
+    input  logic           [             NRP-1:0]           i_push_need,
+    input  logic                                            i_pop,
+    input  logic           [       MAC_INSNS-1:0]           i_insn_killed,
+    input  tag_t           [       MAC_INSNS-1:0]           i_insn_tag,
+    input  vrf_wr_t        [           NBANK-1:0]           i_wbus,
+    input  logic           [NPHYS*EG_PER_REG-1:0]           i_eg_ready,
+    input  logic           [             NRP-1:0]           i_rgnt,
+    input  logic           [             NRP-1:0]           i_rvalid,
+    input  eg_data_t       [             NRP-1:0]           i_rdata,
+    output vrf_rreq_t      [             NRP-1:0]           o_rreq,
+    output logic                                            o_full,
+    output logic           [         QUEUE_W-1:0]           o_head,
+    output logic           [     QUEUE_DEPTH-1:0]           o_valid,
+    output logic           [     QUEUE_DEPTH-1:0]           o_killed,
+    output mac_entry_t     [     QUEUE_DEPTH-1:0]           o_queue,
+    output operand_state_e [     QUEUE_DEPTH-1:0][ NRP-1:0] o_state,
+    output eg_data_t       [     QUEUE_DEPTH-1:0][ NRP-1:0] o_data,
+    output logic           [     QUEUE_DEPTH-1:0]           o_reading,
+    output mac_entry_t     [     QUEUE_DEPTH-1:0]           o_entry
 );
 
   typedef logic [QUEUE_W-1:0] queue_idx_t;
@@ -186,22 +188,17 @@ module scp_mac_queue
     end
   end
 
-  assign o_rreq = rreq_r;
+  assign o_rreq   = rreq_r;
 
-  // head towards the multiply stage
-  always_comb begin
-    o_head = queue_r[queue_head_r];
-    o_head_killed = queue_killed[queue_head_r];
-    o_head_ready = queue_valid_r[queue_head_r] && !queue_killed[queue_head_r];
-    for (int p = 0; p < NRP; p++) begin
-      o_head_ready = o_head_ready && (state_r[queue_head_r][p] == OPERAND_FULL ||
-          state_r[queue_head_r][p] == OPERAND_INFLIGHT);
-      o_head_data[p] = state_r[queue_head_r][p] == OPERAND_INFLIGHT ? i_rdata[p] :
-          data_r[queue_head_r][p];
-    end
-  end
+  // the head is picked beside the multipliers, so that the pick and the multiply are mapped together
+  assign o_head   = queue_head_r;
+  assign o_valid  = queue_valid_r;
+  assign o_killed = queue_killed;
+  assign o_queue  = queue_r;
+  assign o_state  = state_r;
+  assign o_data   = data_r;
 
-  assign o_full = &queue_valid_r;
+  assign o_full   = &queue_valid_r;
 
   // entries that will still ask for a read
   always_comb begin
@@ -241,8 +238,9 @@ module scp_mac_queue
           (queue_valid_nxt[e] && state_nxt[e][p] == OPERAND_REQ));
     end
   end
-  a_pop_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_head_ready);
+  a_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |->
+      queue_valid_r[queue_head_r] && !queue_killed[queue_head_r]);
 `endif
 
 endmodule
