@@ -286,7 +286,7 @@ The figures below were measured by ``make test`` (the test named in the last col
      - 2 cycles for ALU producers at LMUL 1 to 8, with and without an instruction between, behind a
        load at the window head up to LMUL 4, and in three-deep chains up to LMUL 4, and 3 cycles for a
        narrowing consumer and for a load producer (``alu_chain_timing``). Missed where three LMUL 8
-       groups are in flight: 7 cycles behind a head load, 64 with an instruction between
+       groups are in flight: 5 cycles behind a head load, 64 and 65 with an instruction between
        (``alu_chain_timing_three_groups``), 5 to 68 in ``chain_random``. Load producers in
        ``chain_random`` take 3 or 4 cycles at memory latency 0 and 40, 4 where the consumer's first
        write meets the load's fourth EG in its bank.
@@ -416,7 +416,29 @@ its worst slack went from -36.4 ps to 127.7 ps (121,862 cells), the write reques
 from 1,036 ps to 829 ps and the kill to write bus delay from 1,002 ps to 546 ps.
 
 ``scp_alu`` was then given one capture path per operand port and reads its old destination operand,
-which brought it to 181,131 cells and 28.1 ps alone. ``scp_lsu``, with its 16-entry load-store table,
+which brought it to 181,131 cells and 28.1 ps alone. Its issue select now works on registered state,
+so a write-bus capture ends in the operand queue and the step is selected in the next cycle, and only
+the unit's own write request, with its grant, reaches select in the write cycle. ``scp_mac`` drives
+its write request straight from the head of a shifting write buffer and keeps the write bus out of its
+read requests. The figures of these two units alone are in the table below. The ALU move costs one
+cycle of chaining for producers in other units (3 cycles, 4 when the consumer's first write loses its
+bank to the producer), while ALU producers keep 2 cycles and a narrowing consumer 3.
+
+.. list-table:: Changed units alone
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst setup slack
+     - Worst path
+   * - ``scp_alu``
+     - ALU_CELLS
+     - ALU_SLACK
+     - ALU_PATH
+   * - ``scp_mac``
+     - MAC_CELLS
+     - MAC_SLACK
+     - MAC_PATH ``scp_lsu``, with its 16-entry load-store table,
 the 256-row reorder buffer and the element checks, has 213,633 cells and misses by 9.9 ps alone, on the
 check pointer ``chk_r``. The whole block has not been synthesized again since.
 
@@ -794,9 +816,9 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
 
    * - Issue
      - Reason
-   * - Chaining misses 3 cycles where three LMUL 8 groups are in flight: 7 cycles behind a load at
-       the window head and 64 with an instruction between (``alu_chain_timing_three_groups``), 5 to
-       68 cycles in ``chain_random``.
+   * - Chaining misses 3 cycles where three LMUL 8 groups are in flight: 5 cycles behind a load at
+       the window head and 64 and 65 with an instruction between (``alu_chain_timing_three_groups``),
+       5 to 68 cycles in ``chain_random``.
      - The head load or the instruction between, the producer and the consumer need 24 registers
        against 16 shadow slots, so the consumer is renamed only after a release. Counted from the head
        load's rename in cycle L, the producer is renamed in L + 1 and writes its first EG in L + 7. The
@@ -807,7 +829,7 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        between, the producer and that instruction hold all 16 slots, and nothing they supersede can
        come back before the producer's last read, about 32 cycles after its first. Behind a head load
        the consumer reads the producer's first EGs from the register file and is marked chained from
-       then on, which gives 7 cycles.
+       then on, which gives 5 cycles.
    * - A load producer chains in 4 cycles in ``chain_random`` at LMUL 1 with an instruction between
        and at LMUL 2, 4 and 8 (seeds 0xc4a10001 and 0xc4a10002, pairs ``chain_9`` to ``chain_15``),
        at memory latency 0 and 40.
@@ -868,8 +890,9 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        not run again since. ``make pnr`` has not been run. ``scp_lsu`` alone misses by 9.9 ps
        (``make synth UNIT=scp_lsu``, then ``make sta UNIT=scp_lsu``).
      - A write request, the write arbitration, the write bus and the ALU operand capture and slot
-       select share one cycle. The ``scp_lsu`` and ``scp_mac`` write requests are selected after their
-       registers. In ``scp_lsu`` alone the check pointer ``chk_r`` reads its entry of the 16-entry
+       select shared one cycle in that run. The ALU has since split capture and select, and the
+       ``scp_mac`` write request leaves from a register, but the whole block has not been synthesized
+       again. The ``scp_lsu`` write request is selected after its registers. In ``scp_lsu`` alone the check pointer ``chk_r`` reads its entry of the 16-entry
        load-store table, runs through ``scp_lsu_check`` and advances itself in one cycle. Registering
        the checked entry is the next fix.
    * - The hold slack of ``i_axi_rid`` into the reorder-buffer macro is 0.0 ps at the fast corner

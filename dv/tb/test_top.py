@@ -29,7 +29,7 @@ CASES = [(module, case) for module in TEST_MODULES for case in TEST_FUNCTION.fin
 
 # failing tests kept in the suite, each a line of the known-issues list in doc/verification.rst
 KNOWN_ISSUES = {
-    "alu_chain_timing_three_groups": "7 cycles behind a head load and 64 with an instruction between: at LMUL 8 the head "
+    "alu_chain_timing_three_groups": "5 cycles behind a head load and 64 and 65 with an instruction between: at LMUL 8 the head "
     "load or the instruction between, the producer and the consumer need 24 registers against 16 shadow slots, so the "
     "consumer is renamed only after the producer's first write, and with an instruction between only after the producer "
     "has finished, when it waits for the older instruction in the ALU",

@@ -72,7 +72,7 @@ The targets are the customer's; misses are in the known-issues list of doc/verif
 
 | target | required | measured |
 |---|---|---|
-| dependent ALU instruction writes its first EG after the producer's first EG | 3 cycles | 2 cycles for ALU producers at LMUL 1 to 8 with and without an instruction between and behind a 40-cycle load at the window head up to LMUL 4, 3 for a narrowing consumer and for a load producer (`alu_chain_timing`); missed with three LMUL 8 groups in flight, which need 24 registers against 16 shadow slots: 7 cycles behind a head load and 64 with an instruction between (`alu_chain_timing_three_groups`), 5 to 68 in `chain_random`, and 4 cycles for load producers whose consumer loses its first write to the load (`chain_random`) |
+| dependent ALU instruction writes its first EG after the producer's first EG | 3 cycles | 2 cycles for ALU producers at LMUL 1 to 8 with and without an instruction between and behind a 40-cycle load at the window head up to LMUL 4, 3 for a narrowing consumer and for a load producer (`alu_chain_timing`); missed with three LMUL 8 groups in flight, which need 24 registers against 16 shadow slots: 5 cycles behind a head load and 64 and 65 with an instruction between (`alu_chain_timing_three_groups`), 5 to 68 in `chain_random`, and 4 cycles for load producers whose consumer loses its first write to the load (`chain_random`) |
 | fused requantize writes its first EG after the dot product's first EG | 9 cycles | 8 cycles (`rq_chain_timing`) |
 | MAC use in the 1x1 convolution loop, 64 channels, LMUL 4, 40-cycle memory latency | 85% | 90.8% with both trap enables clear on a memory that answers in order; 82.1% with them set, 83.9% on a memory that reorders bursts across IDs (`conv_throughput`) |
 | clear-or-trap response after the instruction's last EG | 12 cycles | at most 4 cycles in every top-level test |
