@@ -432,13 +432,19 @@ bank to the producer), while ALU producers keep 2 cycles and a narrowing consume
      - Worst setup slack
      - Worst path
    * - ``scp_alu``
-     - ALU_CELLS
-     - ALU_SLACK
-     - ALU_PATH
+     - 203,331
+     - 217.2 ps
+     - ``i_kill`` through the divider pick into the divider start
    * - ``scp_mac``
-     - MAC_CELLS
-     - MAC_SLACK
-     - MAC_PATH ``scp_lsu``, with its 16-entry load-store table,
+     - 145,905
+     - -49.2 ps
+     - queue head pointer through the operand queue boundary and the multipliers
+
+Both figures were taken on earlier steps of this version. The ALU was synthesized while every
+queue entry still took the own write request and before the kill was taken off the divider pick. The
+MAC had its queue head picked inside ``scp_mac_queue``, where the module boundary kept synthesis from
+mapping the pick with the multipliers, so the head is now picked in ``scp_mac``. Neither unit has
+been synthesized again at this commit. ``scp_lsu``, with its 16-entry load-store table,
 the 256-row reorder buffer and the element checks, has 213,633 cells and misses by 9.9 ps alone, on the
 check pointer ``chk_r``. The whole block has not been synthesized again since.
 
