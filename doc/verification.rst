@@ -432,19 +432,20 @@ bank to the producer), while ALU producers keep 2 cycles and a narrowing consume
      - Worst setup slack
      - Worst path
    * - ``scp_alu``
-     - 203,331
-     - 217.2 ps
-     - ``i_kill`` through the divider pick into the divider start
+     - 182,380
+     - 391.3 ps
+     - ``i_wbus`` through a capture that falls back to a read, into the read request register
    * - ``scp_mac``
      - 145,905
      - -49.2 ps
      - queue head pointer through the operand queue boundary and the multipliers
 
-Both figures were taken on earlier steps of this version. The ALU was synthesized while every
-queue entry still took the own write request and before the kill was taken off the divider pick. The
-MAC had its queue head picked inside ``scp_mac_queue``, where the module boundary kept synthesis from
-mapping the pick with the multipliers, so the head is now picked in ``scp_mac``. Neither unit has
-been synthesized again at this commit. ``scp_lsu``, with its 16-entry load-store table,
+The ALU figure is of this commit. An earlier step, in which every queue entry also took the own
+write request and the kill still reached the divider pick, gave 203,331 cells and 217.2 ps, on the
+path from ``i_kill`` into the divider start. The MAC figure was taken with the queue head picked
+inside ``scp_mac_queue``, where the module boundary kept synthesis from mapping the pick with the
+multipliers, so the head is now picked in ``scp_mac``. The MAC has not been synthesized again at this
+commit. ``scp_lsu``, with its 16-entry load-store table,
 the 256-row reorder buffer and the element checks, has 213,633 cells and misses by 9.9 ps alone, on the
 check pointer ``chk_r``. The whole block has not been synthesized again since.
 

@@ -94,8 +94,7 @@ with 750 ps of external delay on its ports.
 
 | unit | cells | worst setup slack alone |
 |---|---|---|
-| scp_alu, before the capture rework | 248,912 | +170 ps |
-| scp_alu | 181,131 | +28.1 ps |
+| scp_alu | 182,380 | +391.3 ps |
 | scp_mac | 148,165 | +269 ps |
 | scp_rq | 129,784 | +234 ps |
 | scp_vrf | 121,862 | +127.7 ps |
