@@ -436,16 +436,16 @@ bank to the producer), while ALU producers keep 2 cycles and a narrowing consume
      - 391.3 ps
      - ``i_wbus`` through a capture that falls back to a read, into the read request register
    * - ``scp_mac``
-     - 145,905
-     - -49.2 ps
-     - queue head pointer through the operand queue boundary and the multipliers
+     - 147,808
+     - 217.3 ps
+     - ``i_kill`` through the read-done and retire logic into the report register
 
-The ALU figure is of this commit. An earlier step, in which every queue entry also took the own
+Both figures are of this commit. An earlier ALU step, in which every queue entry also took the own
 write request and the kill still reached the divider pick, gave 203,331 cells and 217.2 ps, on the
-path from ``i_kill`` into the divider start. The MAC figure was taken with the queue head picked
-inside ``scp_mac_queue``, where the module boundary kept synthesis from mapping the pick with the
-multipliers, so the head is now picked in ``scp_mac``. The MAC has not been synthesized again at this
-commit. ``scp_lsu``, with its 16-entry load-store table,
+path from ``i_kill`` into the divider start. An earlier MAC step picked the queue head inside
+``scp_mac_queue``, where the module boundary kept synthesis from mapping the pick with the
+multipliers, and missed by 49.2 ps on that path. The MAC stays 33 ps short of the 250 ps aimed at for
+a unit alone. ``scp_lsu``, with its 16-entry load-store table,
 the 256-row reorder buffer and the element checks, has 213,633 cells and misses by 9.9 ps alone, on the
 check pointer ``chk_r``. The whole block has not been synthesized again since.
 
@@ -905,7 +905,7 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
    * - The hold slack of ``i_axi_rid`` into the reorder-buffer macro is 0.0 ps at the fast corner
        before clock-tree synthesis.
      - The ID goes from the port to the macro write address without a register.
-   * - ``scp_lsu`` (213,633 cells), ``scp_alu`` (181,131), ``scp_mac`` (148,165), ``scp_rq`` (129,784),
+   * - ``scp_lsu`` (213,633 cells), ``scp_alu`` (182,380), ``scp_mac`` (147,808), ``scp_rq`` (129,784),
        ``scp_vrf`` (121,862), ``scp_perm`` (about 112,900), ``scp_seq`` (86,091) and ``scp_mask``
        (47,188) are each above 40,000 cells.
      - Layout must go unit by unit at reduced size. Each ALU slot still holds two entries of three

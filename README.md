@@ -95,7 +95,7 @@ with 750 ps of external delay on its ports.
 | unit | cells | worst setup slack alone |
 |---|---|---|
 | scp_alu | 182,380 | +391.3 ps |
-| scp_mac | 148,165 | +269 ps |
+| scp_mac | 147,808 | +217.3 ps |
 | scp_rq | 129,784 | +234 ps |
 | scp_vrf | 121,862 | +127.7 ps |
 | scp_perm | about 112,900 | +610 ps |
