@@ -317,10 +317,11 @@ The figures below were measured by ``make test`` (the test named in the last col
      - 3 cycles
      - 2 cycles for ALU producers at LMUL 1 to 8, with and without an instruction between, behind a
        load at the window head up to LMUL 4, and in three-deep chains up to LMUL 4, and 3 cycles for a
-       narrowing consumer (``alu_chain_timing``). 2 to 3 cycles for load producers at LMUL 1 to 8 with
-       and without an instruction between, 2 cycles at memory latency 40 (``chain_random``). Missed where
-       three LMUL 8 groups are in flight: 7 cycles behind a head load, 64 with an instruction between
-       (``alu_chain_timing_three_groups``), 5 to 68 in ``chain_random``.
+       narrowing consumer and for a load producer (``alu_chain_timing``). Missed where three LMUL 8
+       groups are in flight: 5 cycles behind a head load, 64 and 65 with an instruction between
+       (``alu_chain_timing_three_groups``), 5 to 68 in ``chain_random``. Load producers in
+       ``chain_random`` take 3 or 4 cycles at memory latency 0 and 40, 4 where the consumer's first
+       write meets the load's fourth EG in its bank.
      - ``alu_chain_timing``, ``alu_chain_timing_three_groups``, ``chain_random``
    * - Fused requantize, first EG written after the dot product that feeds it
      - 9 cycles
@@ -535,8 +536,39 @@ its worst slack went from -36.4 ps to 127.7 ps (121,862 cells), the write reques
 from 1,036 ps to 829 ps and the kill to write bus delay from 1,002 ps to 546 ps.
 
 ``scp_alu`` was then given one capture path per operand port and reads its old destination operand,
-which brought it to 181,131 cells and 28.1 ps alone. ``scp_lsu`` missed by 9.9 ps alone, on the check
-pointer ``chk_r``, which read its table entry and ran through the region compare in one cycle. It now
+which brought it to 181,131 cells and 28.1 ps alone. Its issue select now works on registered state,
+so a write-bus capture ends in the operand queue and the step is selected in the next cycle, and only
+the unit's own write request, with its grant, reaches select in the write cycle. ``scp_mac`` drives
+its write request straight from the head of a shifting write buffer and keeps the write bus out of its
+read requests. The figures of these two units alone are in the table below. The ALU move costs one
+cycle of chaining for producers in other units (3 cycles, 4 when the consumer's first write loses its
+bank to the producer), while ALU producers keep 2 cycles and a narrowing consumer 3.
+
+.. list-table:: Changed units alone
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst setup slack
+     - Worst path
+   * - ``scp_alu``
+     - 182,380
+     - 391.3 ps
+     - ``i_wbus`` through a capture that falls back to a read, into the read request register
+   * - ``scp_mac``
+     - 147,808
+     - 217.3 ps
+     - ``i_kill`` through the read-done and retire logic into the report register
+
+An earlier ALU step, in which every queue entry also took the own
+write request and the kill still reached the divider pick, gave 203,331 cells and 217.2 ps, on the
+path from ``i_kill`` into the divider start. An earlier MAC step picked the queue head inside
+``scp_mac_queue``, where the module boundary kept synthesis from mapping the pick with the
+multipliers, and missed by 49.2 ps on that path. The MAC stays 33 ps short of the 250 ps aimed at for
+a unit alone.
+
+``scp_lsu`` missed by 9.9 ps alone, on the check pointer ``chk_r``, which read its table entry and ran
+through the region compare in one cycle. It now
 checks a copy of the entry taken a cycle ahead, registers every AXI channel in both directions and its
 register-file write request, and compares each element of the element check with the regions from a
 registered address. Alone (``make synth UNIT=scp_lsu``, then ``make sta UNIT=scp_lsu``) it has 225,974
@@ -929,9 +961,9 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
 
    * - Issue
      - Reason
-   * - Chaining misses 3 cycles where three LMUL 8 groups are in flight: 7 cycles behind a load at
-       the window head and 64 with an instruction between (``alu_chain_timing_three_groups``), 5 to
-       68 cycles in ``chain_random``.
+   * - Chaining misses 3 cycles where three LMUL 8 groups are in flight: 5 cycles behind a load at
+       the window head and 64 and 65 with an instruction between (``alu_chain_timing_three_groups``),
+       5 to 68 cycles in ``chain_random``.
      - The head load or the instruction between, the producer and the consumer need 24 registers
        against 16 shadow slots, so the consumer is renamed only after a release. Counted from the head
        load's rename in cycle L, the producer is renamed in L + 1 and writes its first EG in L + 7. The
@@ -942,7 +974,15 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        between, the producer and that instruction hold all 16 slots, and nothing they supersede can
        come back before the producer's last read, about 32 cycles after its first. Behind a head load
        the consumer reads the producer's first EGs from the register file and is marked chained from
-       then on, which gives 7 cycles.
+       then on, which gives 5 cycles.
+   * - A load producer chains in 4 cycles in ``chain_random`` at LMUL 1 with an instruction between
+       and at LMUL 2, 4 and 8 (seeds 0xc4a10001 and 0xc4a10002, pairs ``chain_9`` to ``chain_15``),
+       at memory latency 0 and 40.
+     - An EG written by another unit is captured into the ALU operand queue at the end of its write
+       cycle and selected in the next cycle, so the consumer is written in c3 at the earliest, and in c4
+       when that write loses its bank to the load's fourth EG. Only the unit's own write request is
+       selected in its write cycle, because the grant of another unit's request would put the write
+       arbitration back on the path into issue select.
    * - The unit-stride load stream misses one beat per cycle when the memory holds back a burst of an
        early load: 0.800 beats per cycle at LMUL 4 and 0.821 at LMUL 8 in ``load_stream_rate`` (expected
        failure), while ``load_stream_rate_target`` meets it with another memory seed.
@@ -983,7 +1023,8 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - It reads two index EGs.
    * - ``scp_perm`` and ``scp_mask`` read every operand from the register file and never capture from
        the write bus, and each holds one instruction at a time with a one-cycle gap.
-     - A chained permutation or mask consumer waits one cycle longer than an ALU consumer.
+     - A chained permutation or mask consumer of an ALU producer waits one cycle longer than an ALU
+       consumer.
    * - A long reader holds the reads-done pointer (``release_long_divide``: the third of three LMUL 4
        adds behind an LMUL 8 divide waits 1,179 cycles for a register).
      - The pointer is in order, so registers superseded by younger instructions wait for the divide's
@@ -1002,9 +1043,10 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        ``make sta``), measured before the ALU, mask, register-file and LSU changes of this version and
        not run again since. ``make pnr`` has not been run.
      - A write request, the write arbitration, the write bus and the ALU operand capture and slot
-       select share one cycle. The ``scp_mac`` write request is selected after its register. The
-       ``scp_lsu`` write request now leaves from a register, which that run does not include.
-   * - ``scp_lsu`` (225,974 cells), ``scp_alu`` (181,131), ``scp_mac`` (148,165), ``scp_rq`` (129,784),
+       select shared one cycle in that run. The ALU has since split capture and select, and the
+       ``scp_mac`` and ``scp_lsu`` write requests leave from registers, but the whole block has not
+       been synthesized again.
+   * - ``scp_lsu`` (225,974 cells), ``scp_alu`` (182,380), ``scp_mac`` (147,808), ``scp_rq`` (129,784),
        ``scp_vrf`` (121,862), ``scp_perm`` (about 112,900), ``scp_seq`` (86,091) and ``scp_mask``
        (46,793) are each above 40,000 cells.
      - Layout must go unit by unit at reduced size. Each ALU slot still holds two entries of three
