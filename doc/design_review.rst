@@ -297,7 +297,7 @@ and the other two models have a constant per rule for the same purpose.
        program order. A drained machine holds the committed program state, and a pending register
        always has a writer that finishes. The window always drains again.
    * - ``dv/murphi/scp_lsu_order.m``
-     - The instruction table of ``scp_lsu`` with 3 loads and stores to 2 addresses, the address check,
+     - The instruction table of ``scp_lsu`` with 2 loads and stores to 2 addresses, the address check,
        in-order responses, traps of an entry or of an instruction outside the unit at any time, reads
        on 2 IDs with one reorder slot each, the AR register, one outstanding write, and an AXI slave
        that reads, writes and responds in any order across IDs, with one bus error.
@@ -328,9 +328,9 @@ and the other two models have a constant per rule for the same purpose.
      - 139 s at a load average of 24
      - No error
    * - ``scp_lsu_order``
-     - 2 addresses, 3 table entries, 2 read IDs, 1 write outstanding
-     - 3,426,540
-     - 66 s
+     - 2 addresses, 2 table entries, 2 read IDs, 1 write outstanding
+     - 209,540
+     - 21 s at a load average of about 30
      - No error
 
 The times were measured in ``make model`` with two threads on a shared machine. The pipeline model runs
@@ -466,6 +466,13 @@ Decisions taken while writing the model:
 
 What the load-store model leaves out:
 
+* A third table entry. With three entries the model has 3,426,540 states and took 66 s on a shared
+  machine but more than 252 s at a load average of 24, so it was cut to two. Each of its three
+  counterexamples needs only two entries (a store and a load of one address, or a faulting entry and a
+  killed load) and is still found with two: the load that reads memory before an older store reaches
+  it, the store that reaches memory before an older load has read it, and the read response for a
+  freed slot. Orderings that need three entries in flight, such as a store between two loads of the
+  same address, are left to ``memory_same_bytes`` and the random memory streams.
 * Bursts of more than one beat, faults inside an access, partly overlapping byte ranges and ranges
   that wrap. Every access is one beat at one of 2 addresses, and the interleaving of beats within R
   responses is not modelled.

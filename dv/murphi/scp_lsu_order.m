@@ -1,6 +1,6 @@
 const
   NADDR: 2;
-  DEPTH: 3;
+  DEPTH: 2;
   NSLOT: 2;
   NVAL: 8;
 
