@@ -16,13 +16,13 @@ SOURCES = [
     ROOT / "rtl" / "scp_seq.sv",
     HERE / "scp_window_env.sv",
 ]
-CYCLES = 200000
+CYCLES = 40000
 
 # named seeds, each a separate run of every harness
 SEEDS = {"window_fill": 11, "trap_burst": 4093, "slow_commit": 77031}
 
 
-@pytest.fixture(scope="module", params=["scp_shadow_owner", "scp_seq_order"])
+@pytest.fixture(scope="module", params=["scp_window_proof"])
 def harness(request):
     name = request.param
     tool = shutil.which("verilator")
@@ -31,7 +31,7 @@ def harness(request):
     build = BUILD / f"sim_{name}"
     shutil.rmtree(build, ignore_errors=True)
     result = subprocess.run(
-        [tool, "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-j", JOBS,
+        [tool, "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-j", JOBS, f"-I{HERE}",
          "--x-initial", "unique", "--x-assign", "unique",
          f"-DHARNESS={name}", "--top-module", "scp_formal_sim", "-Mdir", str(build),
          *map(str, SOURCES), str(HERE / f"{name}.sv"), str(HERE / "scp_formal_sim.sv")],

@@ -43,7 +43,7 @@ instruction, in program order. Memory is reached through one 256-bit AXI4 master
 
 ## Running
 
-The checks need Verilator 5, slang, Yosys, SymbiYosys with Yices, eqy, Verible, cocotb 2.1,
+The checks need Verilator 5, slang, Yosys, SymbiYosys with Yices and Bitwuzla, eqy, Verible, cocotb 2.1,
 cocotbext-axi, NumPy, onnx, onnxruntime, pytest with pytest-xdist, `gcc-riscv64-unknown-elf` and
 `qemu-user`. `.ci/run` installs the Python and Debian packages, checks that the other tools are on PATH,
 and runs the CI targets.
@@ -53,7 +53,7 @@ make lint      # Verilator -Wall, slang, Verible
 make test      # python3 -m pytest -n JOBS dv, then the cover points of the top-level tests
 make coverage  # line, branch and cover-point coverage from the data make test leaves
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
-make formal    # SymbiYosys bounded proofs of scp_shadow and scp_seq
+make formal    # SymbiYosys induction proof of scp_shadow with scp_seq at reduced sizes
 make mutants   # deliberate test bugs in copies of the RTL, each against its test
 make model     # Murphi models of commit, release and rollback, and of load-store ordering (outside CI)
 make synth     # OpenROAD flow synthesis for ASAP7, whole block or UNIT=scp_<unit> (outside CI)
@@ -113,6 +113,7 @@ CI (`.ci/run`) runs `make lint`, `make test`, `make coverage`, `make elab`, `mak
 NumPy, the unit testbenches of scp_shadow, scp_seq, scp_rq, the scp_shadow and scp_seq pair and the RAM
 wrapper, and the top-level tests, with assertions on and random initial state. Failing tests stay in the
 suite as expected failures, each listed in the known-issues list. `make coverage` reports line and
-branch coverage (96.1% of lines and 98.8% of branches) and the test plan's cover points. `make formal` runs two bounded proofs.
+branch coverage (96.1% of lines and 98.8% of branches) and the test plan's cover points. `make formal` proves the
+ownership, ordering and release properties of scp_shadow with scp_seq by induction at reduced sizes.
 `make mutants` runs the 30 deliberate one-line faults (see doc/verification.rst for the results).
 `make model` runs the Murphi models outside CI. Layout (`make pnr`) has not been run.
