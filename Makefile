@@ -72,12 +72,11 @@ test:
 coverage:
 	python3 dv/coverage_report.py
 
-# the proofs run at reduced sizes (8 shadow slots, a 4-entry window) from a copy of the package;
-# sby exits non-zero on a failed, undecided or erroring proof and on an unreached cover, and a run
-# past ten minutes is stopped
+# the proofs run at reduced sizes (8 shadow slots, a 4-entry window) from a copy of the package, and
+# the Verilator run of their properties at full size runs beside them; sby exits non-zero on a
+# failed, undecided or erroring proof and on an unreached cover, and a run past ten minutes is stopped
 FORMAL_SIZES := -e 's/NSLOT = 16;/NSLOT = 8;/' -e 's/WIN = 16;/WIN = 4;/' -e 's/TAG_W = 6;/TAG_W = 4;/'
-# FORMAL_TASKS="order owner" FORMAL_SIM= leaves out the covers and the simulation, as the planted
-# faults do
+# FORMAL_TASKS=order FORMAL_SIM= runs the induction alone, as the planted faults do
 FORMAL_TASKS ?= order owner cover
 FORMAL_SIM ?= yes
 
@@ -87,14 +86,22 @@ formal:
 	sed $(FORMAL_SIZES) rtl/scp_pkg.sv > $(BUILD)/formal/scp_pkg.sv
 	test $$(diff rtl/scp_pkg.sv $(BUILD)/formal/scp_pkg.sv | grep -c '^>') -eq 3 \
 	  || { echo "error: the package sizes the proofs change were not found" >&2; exit 1; }
+	sim=; if [ -n "$(FORMAL_SIM)" ]; then \
+	  python3 -m pytest -q -o cache_dir=$(BUILD)/pytest_cache dv/formal/sim_harness.py > $(BUILD)/formal/sim.log 2>&1 & \
+	  sim=$$!; fi; \
 	printf '%s\n' $(foreach proof,$(FORMAL_PROOFS),$(foreach task,$(FORMAL_TASKS),$(proof):$(task))) \
 	  | xargs -P $(JOBS) -I{} sh -c 'proof=$${1%:*}; task=$${1#*:}; \
 	    dir=$(abspath $(BUILD))/formal/$${proof}_$$task; \
 	    (cd dv/formal && TMPDIR=/tmp timeout 600 sby -f -d $$dir $$proof.sby $$task > /dev/null 2>&1); \
 	    grep -q "^PASS" $$dir/status 2>/dev/null && echo "$$proof $$task: pass" \
 	    || { grep -hE "failed|DONE" $$dir/logfile.txt >&2; \
-	      echo "error: $$proof $$task failed, was undecided or ran past ten minutes" >&2; exit 1; }' _ {}
-	$(if $(FORMAL_SIM),python3 -m pytest -q -o cache_dir=$(BUILD)/pytest_cache dv/formal/sim_harness.py)
+	      echo "error: $$proof $$task failed, was undecided or ran past ten minutes" >&2; exit 1; }' _ {}; \
+	status=$$?; \
+	if [ -n "$$sim" ]; then \
+	  wait $$sim || { cat $(BUILD)/formal/sim.log; echo "error: the simulation of the properties failed" >&2; status=1; }; \
+	  tail -n 1 $(BUILD)/formal/sim.log; \
+	fi; \
+	exit $$status
 
 # a model that needs more than five minutes must be cut down, so the run is stopped there
 model:

@@ -42,11 +42,12 @@ responses. Simulations start from random initial state with assertions enabled.
        ``make test`` leaves, against 90%.
      - CI, after ``test``
    * - ``formal``
-     - SymbiYosys bounded proofs and reachability covers of the harnesses in ``dv/formal``, then a
-       Verilator run of each harness with its concurrent assertions.
+     - SymbiYosys induction proof and reachability covers of the harness in ``dv/formal`` at reduced
+       sizes, then a Verilator run of the harness with its concurrent assertions at full size.
      - CI
    * - ``model``
-     - The Murphi models in ``dv/murphi`` with Rumur, each stopped after five minutes.
+     - The Murphi models in ``dv/murphi`` with Rumur, each stopped after five minutes. At a load
+       average of about 30 the whole target took 242 s, of which ``scp_lsu_order`` ran 21 s.
      - outside CI
    * - ``mutants``
      - Every row of ``dv/mutants.tsv`` applied to its own copy of the RTL and run against its test,
@@ -550,129 +551,290 @@ pool there, and the test checks that one of them is given an old v6 register. Bo
 a seeded random search of such programs on the second copy, which varied LMUL, vl, the entries behind
 the trap and the fresh groups at a memory latency of 100 cycles. The search is not part of the suite.
 
+Faults of reset and of the pending-release bitmap
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four more deliberate test bugs plant faults of reset and of the pending-release bitmap. They are rows
+of ``dv/planted.tsv``, which ``scripts/planted.sh`` applies to a copy of the tree under
+``build/planted``, and are never part of the design. Each was run against the unit benches of
+``scp_shadow``, ``scp_seq`` and the pair and against ``reset_release_pending`` and
+``release_bus_error_pending``, first as ``make test`` builds them, with assertions, and then on a copy
+built with ``--no-assert`` (``scripts/planted.sh ID --no-assert``), which shows whether the two
+top-level tests see the fault by their own checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Fault
+     - Change
+     - With assertions
+     - Top-level tests without assertions
+   * - Reset leaves the bitmap set (``reset_bitmap``)
+     - ``pending_r <= '0;`` becomes ``pending_r <= pending_r;`` in ``rtl/scp_shadow.sv``
+     - Both top-level tests and ``dv/unit/shadow_seq`` fail on ``a_owner_disjoint`` of ``scp_shadow``
+       in the first cycle after reset, because the random initial state leaves bits set.
+       ``dv/unit/shadow`` passes, because it starts from zero state.
+     - Both tests stop on their watchdog (no response for 20,000 cycles).
+   * - Reset leaves the reads-done pointer set (``reset_pointer``)
+     - ``rd_tag_r <= '0;`` becomes ``rd_tag_r <= rd_tag_r;`` in ``rtl/scp_seq.sv``
+     - Both top-level tests, ``dv/unit/seq`` and ``dv/unit/shadow_seq`` fail on ``a_rd_inside`` of
+       ``scp_seq``.
+     - ``release_bus_error_pending`` stops on its watchdog (no response for 20,000 cycles).
+       ``reset_release_pending`` passes.
+   * - Dropped bitmap bit (``bitmap_drop``)
+     - ``pending_nxt = (pending_r | release_mask) & ~i_reg_written;`` becomes
+       ``pending_nxt = release_mask & ~i_reg_written;``, so a register that waits more than one cycle
+       for its writer leaves the bitmap and is lost
+     - Both top-level tests, ``dv/unit/shadow`` and ``dv/unit/shadow_seq`` fail on ``a_owner_cover`` of
+       ``scp_shadow``.
+     - ``release_bus_error_pending`` fails its own check that a younger writer is given the load's
+       registers (p24 to p31). ``reset_release_pending`` passes.
+   * - Duplicated bitmap bit (``bitmap_duplicate``)
+     - The same line becomes ``pending_nxt = pending_r | release_mask;``, so a drained register stays
+       in the bitmap and is freed again after it is given out
+     - Both top-level tests, ``dv/unit/shadow`` and ``dv/unit/shadow_seq`` fail on
+       ``a_owner_disjoint`` of ``scp_shadow``.
+     - Both tests stop on their watchdog (no response for 20,000 cycles).
+
+Every fault is caught by a test of ``make test``, so no test was added. Without assertions
+``reset_release_pending`` misses ``reset_pointer`` and ``bitmap_drop``, which is listed under Known
+issues.
+
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``, one ``.sby`` file and one harness per
-proof. Both harnesses contain ``scp_window_env``, which connects ``scp_shadow`` and ``scp_seq`` as
-``scp_vpu`` does and stands in for decode and the units. The environment turns free choices into legal
-stimulus: instructions for the ALU, the LSU or no unit, with aligned destination groups of 1, 2, 4 or 8
-registers and traps from decode or from a unit's status report, dispatch backpressure, commit
-backpressure, and the reports and register-file writes that a unit could legally make. A unit reports
-only entries dispatched to it, each report once, and reports done only after every EG of the entry's
-group is written. Each EG of an entry's group is written once, on the bank of that register and EG. A
-killed entry may still report until the units see the kill, one cycle after the trap response, and
-may still write only in the trap-response cycle. The environment keeps its own record of the window
-(tags, groups, reports and pointers), and the properties compare the design with that record.
+``make formal`` proves properties of ``scp_shadow`` and ``scp_seq`` together with SymbiYosys. The
+harness ``dv/formal/scp_window_proof.sv`` contains ``scp_window_env``, which connects the two units as
+``scp_vpu`` does and stands in for decode and the functional units. The environment turns free choices
+into legal stimulus: instructions for the ALU, the LSU or no unit, with aligned destination and source
+groups of 1, 2, 4 or 8 registers and traps from decode or from a unit's status report, dispatch and
+commit backpressure, and the reports and register-file writes that a unit could legally make. A unit
+reports only entries dispatched to it, each report once, and reports done only after every EG of the
+entry's group is written. Each EG of an entry's group is written once, on the bank of that register and
+EG. A killed entry may still report until the units see the kill, one cycle after the trap response,
+and may still write only in the trap-response cycle. The environment marks a load quiet by making it
+unmasked with an agnostic tail, and a quiet load whose status is clear reads no register.
 
-The units are proved at full size (48 physical registers, 16 window entries, 6-bit tags), because their
-sizes are package constants and neither module has a parameter. Both proofs are bounded model checks
-from reset with the ``smtbmc`` engine and Yices, ``scp_seq_order`` 7 cycles deep and
-``scp_shadow_owner`` 6 cycles deep. The rename stage can take a writing instruction from the second
-cycle after reset. In 7 cycles the window reaches its first retirement and kill (cycle 4), its first
-release at the reads-done pointer (cycle 6) and a pointer pass over a quiet load that has not yet
-reported ``rdone`` (cycle 6). The environment marks a load quiet by making it unmasked with an
-agnostic tail. In 6 cycles the shadow state reaches a rollback that
-returns registers (cycle 5) but no release, so the ownership properties are proved only over rename,
-commit and rollback. A run of ``scp_shadow_owner`` at 7 cycles was stopped after seven minutes in its
-last step, on a loaded machine. Each ``.sby`` file has a ``cover`` task that checks these events are
-reached at its depth, and ``make formal`` fails if one is not.
+The environment keeps its own record of the window (tags, destination, source and superseded
+registers, reports and pointers), of the committed map, and of the EGs written since each physical
+register was last allocated. The properties compare the design with that record. Besides the ports,
+they read the pool, speculative set, pending-release bitmap, maps and free-register preselection of
+``scp_shadow``, and the window status, payload and pointers of ``scp_seq``, including the reads-done
+pointer ``rd_tag_r``.
 
-The depths do not reach a full window (17 cycles), a register that waits in the pending bitmap for its
-writer, or a drained register given out again. These cases, and release in ``scp_shadow``, are checked
-only by the random simulation of the same properties described below. No unbounded proof is run,
-since k-induction on the window would need auxiliary invariants over the window payload that have not
-been written.
+Sizes and method
+~~~~~~~~~~~~~~~~
 
-Yosys reads only immediate assertions and single-expression clocked assertions, so every property is
-written twice in its harness: an immediate assertion (``f_`` labels) for the solver and a concurrent
-assertion (``a_`` labels, in the ``ifndef SYNTHESIS`` section) for Verilator.
+The proofs run at reduced sizes. ``make formal`` writes a copy of ``rtl/scp_pkg.sv`` to
+``build/formal`` with 8 shadow slots (40 physical registers), a window of 4 entries and 4-bit tags, and
+fails if the three constants are not found. The RTL of both units is read unchanged. The 32
+architectural registers, four EGs per register, four banks and groups of up to 8 registers are kept, so
+an 8-register group still needs every shadow slot. Neither module has a parameter, so the package copy
+is the only way to set the sizes.
 
-.. list-table:: Properties of ``scp_shadow_owner``
+The ``order`` task is unbounded. It proves its properties by k-induction of length 1 (sby ``prove``
+mode, depth 1, the ``smtbmc`` engine with Bitwuzla): the induction step assumes every property in one
+cycle and proves them in the next, so they hold in every state reachable from reset, after any number
+of cycles. The invariants that make them inductive are properties of their own and are listed below.
+
+The ownership properties form the ``owner`` task of the same harness. Their induction did not finish:
+Yices was stopped after 15 minutes and Bitwuzla after 12 minutes in the induction step without a
+result, and a bounded search 8 cycles deep spent more than 4 minutes on its fifth cycle, on a machine
+at a load average of about 30. ``make formal`` therefore runs the ``owner`` task as a bounded search
+from reset only 4 cycles deep, which reaches renames, EG writes, commits and retirements but no
+release, reallocation or kill. These properties are otherwise checked only by the Verilator run below,
+at the full sizes, besides the ownership assertions of the RTL in every test. This is listed under
+Known issues.
+
+The ``cover`` task is a bounded search from reset, 10 cycles deep, which shows that each deep case the
+harness claims is reachable in the reduced machine. ``make formal`` fails if a cover is not reached.
+
+Yosys reads only immediate assertions, so every property is written once, in a macro of
+``dv/formal/scp_formal.svh``, which makes it an immediate assertion for the solver (``f_`` labels) and
+a concurrent assertion for Verilator (``a_`` labels).
+
+Properties
+~~~~~~~~~~
+
+.. list-table:: Properties of the ``order`` task, proved by induction
    :header-rows: 1
    :widths: 26 74
 
    * - Property
      - Checked
-   * - ``owner_disjoint``, ``owner_cover``
-     - Every physical register is in exactly one of the free pool, the committed set, the superseded
-       registers awaiting release, the speculative set and the pending-release bitmap.
-   * - ``arch_is_cmt_map``, ``cmt_map_distinct``, ``spec_map_owned``
-     - The committed set is exactly the registers of the committed map, which holds 32 distinct
-       registers. The speculative map names only committed or speculative registers.
-   * - ``idle_exact``
-     - With the window empty, every register is free, committed or pending, once each.
-   * - ``alloc_free``, ``alloc_count``, ``alloc_leaves_pool``
-     - A renamed group takes exactly ``nreg_vd`` distinct registers, all from the pool, and they leave
-       the pool.
-   * - ``release_once``, ``release_held``
-     - A released register is a superseded one and is neither free nor pending already.
-   * - ``killed_not_free``, ``rollback_exact``
-     - A trap returns to the pool exactly the registers of the younger entries in the environment's
-       record of the window, none of which was free, together with the registers that drain in the
-       same cycle.
-   * - ``drain_next``
-     - A pending register whose four EGs are written is free in the next cycle.
-
-.. list-table:: Properties of ``scp_seq_order``
-   :header-rows: 1
-   :widths: 26 74
-
-   * - Property
-     - Checked
-   * - ``window_count``, ``rename_tag``
-     - Rename is ready exactly when the window holds fewer than 16 entries, and each entry gets the
-       next tag.
-   * - ``commit_pointer``, ``commit_in_order``
-     - The commit candidate is the oldest uncommitted entry, by tag.
-   * - ``retire_in_order``
-     - Only the head retires, once it has committed and reported its last read and its completion.
+   * - ``commit_known``, ``commit_trap``, ``arch_map``
+     - No group becomes architectural while an older instruction may still trap. Only the oldest
+       uncommitted entry commits, and only once it cannot trap any more (it goes to no unit, cannot
+       trap, or its status has arrived). It kills exactly when its status or decode reports a trap. The
+       committed map is the record's map, which changes only at those commits.
    * - ``reads_done_inside``, ``reads_done_reported``
-     - The reads-done pointer stays inside the window and never passes an entry that has not
-       reported its last read, unless it is a quiet load whose clear status has arrived.
+     - The reads-done pointer stays inside the window and never passes an entry that has not reported
+       its last read, unless it is a quiet load whose clear status has arrived. This holds for the
+       entries renamed on reused tags after a kill has moved the pointer back.
    * - ``release_at_pointer``
-     - Registers are released only for the committed entry the reads-done pointer is passing.
-   * - ``dispatch_in_order``
-     - Each unit is offered its oldest undispatched entry.
-   * - ``write_once``, ``alloc_unwritten``
-     - The scoreboard marks no EG as written ahead of its write, and clears every EG of a newly
-       allocated register.
-   * - ``kill_tag``, ``kill_follows``
-     - The kill reaches the units exactly one cycle after the trap response, with its tag.
-   * - ``retire_bound``
-     - A head entry that has committed and reported everything retires within one cycle.
+     - The window releases registers only for the committed entry the pointer is passing, and exactly
+       that entry's superseded registers.
+   * - ``window_count``, ``rename_tag``, ``commit_pointer``, ``retire_in_order``, ``dispatch_in_order``,
+       ``kill_follows``, ``kill_tag``
+     - Rename is ready exactly when the window has room, and each entry gets the next tag. The commit
+       candidate is the oldest uncommitted entry. Only the head retires, once it has committed, been
+       passed by the pointer and reported its last read and completion. Each unit is offered its oldest
+       undispatched entry. The kill reaches the units exactly one cycle after the trap response, with
+       its tag.
+   * - ``response_ready``, ``reads_done_advances``, ``retire_next``
+     - Progress steps. An entry at the commit point that cannot trap any more presents its response (or,
+       going to no unit, commits) in that cycle. A pointer at an entry that has made its last read moves
+       on in the next cycle, and a head that may retire retires in the next cycle.
+   * - ``env_pointers``, ``env_window``, ``env_records``, ``env_status``, ``env_order``,
+       ``env_reports``, ``env_kill``
+     - The design's window (pointers, the payload fields that the two units use, and report status)
+       agrees with the environment's record.
 
-``dv/formal/sim_harness.py``, run by ``make formal`` after the proofs, builds each harness with
-Verilator (``scp_formal_sim`` draws the choices at random, traps kept rare) and runs 200,000 cycles for
-each of three named seeds from random initial state. The concurrent copies and the RTL's own assertion
-sections are checked in every cycle. A run fails unless renames, commits, kills, retirements,
-releases and pointer passes over quiet loads ahead of their ``rdone`` all occurred.
+.. list-table:: Properties of the ``owner`` task, bounded at 4 cycles and checked in simulation
+   :header-rows: 1
+   :widths: 26 74
 
-.. list-table:: Proof results (``make formal``)
+   * - Property
+     - Checked
+   * - ``owner_disjoint``, ``owner_cover``, ``arch_distinct``
+     - Every physical register is in exactly one of the free pool, the committed set, the superseded
+       registers not yet released, the speculative set and the pending-release bitmap. The committed
+       map names distinct registers.
+   * - ``speculative_exact``, ``group_distinct``, ``maps``
+     - The speculative set is exactly the groups of the uncommitted entries, which are distinct and
+       disjoint. The speculative map and the superseded registers of every uncommitted entry follow
+       from the committed map and the uncommitted entries in program order.
+   * - ``release_once``, ``alloc_free``, ``alloc_leaves_pool``, ``pick_free``, ``rollback_exact``
+     - A released register is superseded and not yet released, so it is freed once. A renamed group
+       takes distinct registers from the pool, and they leave it. The preselected registers are the
+       lowest of a subset of the pool, in order. A trap returns to the pool exactly the registers of the
+       younger entries and those that drain in the same cycle.
+   * - ``unfinished_kept``, ``writer_known``
+     - A register whose writer has not written all its EGs is not free and belongs to that writer. A
+       register that is not free is written, or its writer is in the window and has not finished it.
+   * - ``scoreboard``, ``read_kept``
+     - No chained consumer is granted a read of an EG before the EG is written. The ready bits are
+       exactly the EGs written since each register was last allocated. A register that an entry may
+       still read (a source, or the superseded register it merges) is neither free nor pending, is not
+       given to a younger entry, and is not superseded by an older entry that has not released it.
+   * - ``drain_next``, ``pick_follows_pool``, ``pick_complete``, ``wide_renamed``, ``idle_pool``
+     - Progress steps. A pending register whose four EGs are written is free in the next cycle. After a
+       cycle without a rename the preselection holds the lowest registers of that cycle's pool, and all
+       of them if there are fewer than 8. An 8-register instruction is renamed when 8 registers are
+       preselected, the window has room and no trap is at the commit point or was in the cycle before.
+       With the window empty and nothing pending, every shadow slot is free.
+
+The bounds of progress are composed from these steps and are not proved as one property. With units
+that report status within U cycles of their last EG, the response leaves the window one cycle after
+the status report or after the previous response is taken (``response_ready``), which leaves the rest
+of the specification's 12 cycles to the units and ``scp_issue``. An 8-register instruction that finds
+every shadow slot held waits for the older entries to commit, for the pointer to pass them at one
+entry per cycle, for their superseded registers to drain and for one preselection cycle. With units
+that finish each entry within U cycles and a window of W entries, this is at most W(U + 1) + 3
+cycles. The pool steps of this sum are among the properties checked only in simulation.
+
+.. list-table:: Covers (``cover`` task, 10 cycles from reset)
+   :header-rows: 1
+   :widths: 26 58 16
+
+   * - Cover
+     - Deep case
+     - Reached at cycle
+   * - ``wide_after_full``
+     - An 8-register instruction renamed after it was offered with every shadow slot held
+     - 4
+   * - ``chained_kill``
+     - A kill while a younger consumer of the trapping instruction's destination is dispatched
+     - 5
+   * - ``quiet_pass``
+     - The pointer passing a quiet load that has not reported its last read
+     - 5
+   * - ``release_retire``
+     - A release in the cycle of a retirement
+     - 6
+   * - ``reallocated``
+     - A released register given out again
+     - 7
+   * - ``pointer_back``
+     - A kill that moves the reads-done pointer back
+     - 7
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each group of properties was shown to catch a planted fault. The faults are deliberate test bugs, rows
+of ``dv/planted.tsv`` that ``scripts/planted.sh`` applies to a copy of the tree, and are never part of
+the design. A fault of the ``order`` properties was run with
+``scripts/planted.sh ID -- make formal FORMAL_TASKS=order FORMAL_SIM=``, and a fault of the
+``owner`` properties with ``scripts/planted.sh ID -- python3 -m pytest -q dv/formal/sim_harness.py``.
+
+.. list-table:: Planted faults against ``make formal``
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Fault
+     - Change
+     - Result on the copy
+   * - ``commit_early``
+     - In ``rtl/scp_shadow.sv`` a trappable candidate counts as known before its status arrives
+       (``|| i_cand_st_valid);`` becomes ``|| 1'b1);``)
+     - ``make formal`` fails: the ``order`` induction fails on ``commit_known``. The ``order`` task run
+       on the copy as a bounded search (``bmc`` mode, 8 cycles) reaches the violation at cycle 2.
+   * - ``pointer_kill``
+     - In ``rtl/scp_seq.sv`` the kill no longer moves the reads-done pointer back
+       (``if (tag_older(cmt_tag_r + 1'b1, rd_tag_nxt))`` becomes ``if (1'b0)``)
+     - ``make formal`` fails: the ``order`` induction fails on ``reads_done_inside``. The same bounded
+       search reaches the violation at cycle 6.
+   * - ``ready_on_alloc``
+     - In ``rtl/scp_seq.sv`` a renamed register is marked written instead of unwritten
+       (``EG_PER_REG] = '0;`` becomes ``EG_PER_REG] = '1;``)
+     - The Verilator run of ``make formal`` fails on ``a_scoreboard`` of the harness for every seed,
+       within the first 10 cycles.
+   * - ``bitmap_duplicate``
+     - The duplicated bitmap bit of Deliberate test bugs
+     - The Verilator run fails on ``a_owner_disjoint`` of the harness for every seed, within the first
+       152 cycles.
+
+Simulation of the properties
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/sim_harness.py``, run by ``make formal`` after the proofs, builds the harness with
+Verilator at the full sizes of ``rtl/scp_pkg.sv`` (16 shadow slots, a window of 16), where
+``scp_formal_sim`` draws the choices at random with traps kept rare. It runs 40,000 cycles for each of
+three named seeds from random initial state, and checks the concurrent copies of every property of
+both tasks and the RTL's own assertion sections in every cycle. A run fails unless renames, commits,
+kills, retirements, releases and pointer passes over quiet loads ahead of their ``rdone`` all occurred.
+
+.. list-table:: Results (``make formal``)
    :header-rows: 1
    :widths: 22 30 30 18
 
-   * - Proof
-     - Mode and depth
+   * - Task
+     - Mode
      - Result
-     - Run time
-   * - ``scp_shadow_owner``
-     - bmc, 6 cycles, and cover
-     - pass, rollback reached at cycle 5
-     - 70 s and 48 s
-   * - ``scp_seq_order``
-     - bmc, 7 cycles, and cover
-     - pass, retirement and kill reached at cycle 4, release and the pass over a quiet load at
-       cycle 6
-     - 102 s and 58 s
+     - Time
+   * - ``order``
+     - k-induction, length 1
+     - pass
+     - 52 s (103 s wall)
+   * - ``owner``
+     - bounded search, 4 cycles
+     - pass
+     - 74 s (127 s wall)
+   * - ``cover``
+     - bounded search, 10 cycles
+     - pass, every cover reached
+     - 90 s (146 s wall)
    * - ``sim_harness.py``
-     - 2 harnesses, 3 seeds, 200,000 cycles each
-     - pass, 6 runs
-     - 314 s with the two builds
+     - 3 seeds, 40,000 cycles each, full sizes
+     - pass, 3 runs
+     - 268 s with the build
 
-Run times are solver process times. The whole target took about 15 minutes on a machine shared with
-other builds, the proofs running one at a time, and the ``scp_seq_order`` bmc task took 571 s of wall
-time against the 600 s limit.
+Times are solver process times with the wall time in brackets, from one run of
+``make formal JOBS=3`` on a shared 8-core machine at a load average of about 12, where the three tasks
+and the Verilator run go in parallel. The whole target took 269 s. A run with ``JOBS=2`` and without
+the ``owner`` task took 197 s at a load average of about 8.
 
 Coverage
 --------
@@ -880,17 +1042,22 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
    * - ``scp.vrq`` at LMUL 8 with vd equal to vs2 is illegal.
      - The rule that vd may overlap only the lowest register of the vs2 group is applied literally,
        although the narrowing rule of the vector specification would allow this overlap.
-   * - The formal proofs are bounded at 7 cycles from reset for ``scp_seq`` and 6 for ``scp_shadow``
-       (``make formal``), so no release is proved in ``scp_shadow``.
-     - Deeper runs take too long for CI. Release, a full window, a register drained from the pending
-       bitmap and a drained register given out again are checked only by the random simulation of the
-       same properties.
-   * - ``reset_release_pending`` and ``release_bus_error_pending`` infer from the write bus that the
-       load's registers wait in the pending bitmap, and no planted fault of reset or of the bitmap has
-       been run against them.
-     - No probe shows the bitmap. The reset or the error comes after the superseding writer has answered
-       and before the load's first write, which releases the registers only if the load has reported
-       ``rdone`` by then, as an unmasked unit-stride load may at dispatch.
+   * - The ownership, scoreboard and release properties of ``scp_shadow`` with ``scp_seq`` (the
+       ``owner`` task of ``dv/formal/scp_window_proof.sby``) are proved only 4 cycles deep from reset,
+       which reaches no release, reallocation or kill. The order properties are proved by induction at
+       reduced sizes (8 shadow slots, a window of 4 entries), and the progress bounds are composed from
+       one-cycle steps rather than proved as one property.
+     - The induction of the ``owner`` task gave no result in 15 minutes with Yices or 12 with Bitwuzla,
+       and a bounded search did not get past its fifth cycle in 4 minutes. The
+       properties are checked by the Verilator run of ``make formal`` at full size and by the
+       assertions of the RTL in every test. The full sizes are checked only in simulation.
+   * - Without assertions, ``reset_release_pending`` passes with a reset that leaves the reads-done
+       pointer set and with a bitmap that drops a waiting register (``reset_pointer`` and
+       ``bitmap_drop`` in Deliberate test bugs).
+     - The test compares results and the registers given out after the reset, and both faults show
+       only later, as a hang or a lost register. With assertions, as in ``make test``, it fails on
+       ``a_rd_inside`` and ``a_owner_cover``, and ``release_bus_error_pending`` catches both without
+       them.
    * - A planted off-by-one in the model's ``vslidedown`` was caught by ``perm_cover_e16`` but not by
        ``perm_cover_e8`` or ``random_stream_perm``.
      - The slide amounts of those streams do not reach the faulty case at every SEW.
@@ -898,9 +1065,6 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        window entry without a register.
      - With stores it has 2.6 million states and runs past the five-minute limit on a loaded machine.
        The store reads it leaves out are covered by ``release_store_backpressure``.
-   * - ``make model`` fails on a heavily loaded machine because ``scp_lsu_order`` passes the five-minute
-       limit. At a load average of 24 it had explored 2.44 million of its 3,426,540 states after 252 s.
-     - The load-store model has not been cut down. Its time in the design review is 66 s.
    * - QEMU stands in for Spike and departs from the specification in four places.
      - Masked instructions that also read v0 as data are legal in RVV 1.0 but rejected by QEMU,
        ``vmv.s.x`` with 0 < vstart < vl writes element 0 in QEMU, ``vmv.s.x`` under ta does not write

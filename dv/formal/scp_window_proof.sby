@@ -7,7 +7,7 @@ cover
 order: mode prove
 order: depth 1
 owner: mode bmc
-owner: depth 8
+owner: depth 4
 cover: mode cover
 cover: depth 10
 

@@ -9,7 +9,6 @@ module scp_window_proof
     input choice_t i_choice
 );
 
-
   scp_window_env u_env (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),

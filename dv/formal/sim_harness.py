@@ -30,6 +30,7 @@ def harness(request):
         pytest.fail("verilator is not on PATH")
     build = BUILD / f"sim_{name}"
     shutil.rmtree(build, ignore_errors=True)
+    build.mkdir(parents=True)
     result = subprocess.run(
         [tool, "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-j", JOBS, f"-I{HERE}",
          "--x-initial", "unique", "--x-assign", "unique",

@@ -53,7 +53,7 @@ make lint      # Verilator -Wall, slang, Verible
 make test      # python3 -m pytest -n JOBS dv, then the cover points of the top-level tests
 make coverage  # line, branch and cover-point coverage from the data make test leaves
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
-make formal    # SymbiYosys induction proof of scp_shadow with scp_seq at reduced sizes
+make formal    # SymbiYosys induction proof of scp_shadow with scp_seq, and a simulation of its properties
 make mutants   # deliberate test bugs in copies of the RTL, each against its test
 make model     # Murphi models of commit, release and rollback, and of load-store ordering (outside CI)
 make synth     # OpenROAD flow synthesis for ASAP7, whole block or UNIT=scp_<unit> (outside CI)
@@ -114,6 +114,7 @@ NumPy, the unit testbenches of scp_shadow, scp_seq, scp_rq, the scp_shadow and s
 wrapper, and the top-level tests, with assertions on and random initial state. Failing tests stay in the
 suite as expected failures, each listed in the known-issues list. `make coverage` reports line and
 branch coverage (96.1% of lines and 98.8% of branches) and the test plan's cover points. `make formal` proves the
-ownership, ordering and release properties of scp_shadow with scp_seq by induction at reduced sizes.
+commit order and reads-done pointer of scp_shadow with scp_seq by induction at reduced sizes, and checks
+the register-ownership properties, which are not proved, in a Verilator run.
 `make mutants` runs the 30 deliberate one-line faults (see doc/verification.rst for the results).
 `make model` runs the Murphi models outside CI. Layout (`make pnr`) has not been run.
