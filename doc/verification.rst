@@ -687,7 +687,7 @@ Properties
        going to no unit, commits) in that cycle. A pointer at an entry that has made its last read moves
        on in the next cycle, and a head that may retire retires in the next cycle.
    * - ``env_pointers``, ``env_window``, ``env_records``, ``env_status``, ``env_order``,
-       ``env_reports``, ``env_kill``
+       ``env_reports``, ``env_kill``, ``env_arch_map``
      - The design's window (pointers, the payload fields that the two units use, and report status)
        agrees with the environment's record.
 
@@ -732,7 +732,8 @@ of the specification's 12 cycles to the units and ``scp_issue``. An 8-register i
 every shadow slot held waits for the older entries to commit, for the pointer to pass them at one
 entry per cycle, for their superseded registers to drain and for one preselection cycle. With units
 that finish each entry within U cycles and a window of W entries, this is at most W(U + 1) + 3
-cycles. The pool steps of this sum are among the properties checked only in simulation.
+cycles. The pool steps of this sum belong to the ``owner`` task, so they are proved only 4 cycles deep
+and otherwise checked in simulation.
 
 .. list-table:: Covers (``cover`` task, 10 cycles from reset)
    :header-rows: 1
