@@ -25,7 +25,7 @@ FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=
   DESIGN_NAME=$(UNIT) DESIGN_NICKNAME=$(UNIT)
 
 .PHONY: all lint lint-verilator lint-slang lint-verible lint-format elab test coverage formal model synth sta pnr \
-  mutants clean
+  netlist-test netlist-reset mutants clean
 
 all: lint test elab
 
@@ -110,6 +110,20 @@ sta:
 pnr:
 	$(if $(FLOW_HOME),,$(error FLOW_HOME must point to the OpenROAD flow directory))
 	$(FLOW)
+
+# gate-level cases of dv/tb/top_tests_netlist.py on the netlist that synth leaves, in Icarus with the
+# ASAP7 cell models; both targets share one build
+NETLIST ?= $(FLOW_WORK)/results/asap7/$(TOP)/base/1_2_yosys.v
+NETLIST_RUN = python3 dv/gate/run_netlist.py --netlist $(NETLIST) \
+  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --build $(BUILD)/gate
+
+netlist-test:
+	$(if $(FLOW_HOME),,$(error FLOW_HOME must point to the OpenROAD flow directory))
+	$(NETLIST_RUN) --case netlist_smoke
+
+netlist-reset:
+	$(if $(FLOW_HOME),,$(error FLOW_HOME must point to the OpenROAD flow directory))
+	$(NETLIST_RUN) --case netlist_reset
 
 mutants:
 	scripts/mutants.sh run
