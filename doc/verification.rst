@@ -56,6 +56,11 @@ responses. Simulations start from random initial state with assertions enabled.
      - The OpenROAD flow for ASAP7 from ``syn/config.mk`` and ``syn/constraint.sdc``, synthesized unit by
        unit, and OpenSTA on the synthesized netlist at the slow corner.
      - outside CI
+   * - ``netlist-test``, ``netlist-reset``
+     - The top-level cases ``netlist_smoke`` and ``netlist_reset`` on the netlist that ``synth`` leaves
+       (``NETLIST``), in Icarus Verilog with the ASAP7 cell models and the macro models. See Gate-level
+       checks.
+     - outside CI
 
 Test plan
 ---------
@@ -201,6 +206,11 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        encoding and register-group rule), ``rq_chain_timing``, ``rq_accuracy_onnx``,
        ``random_stream_rq``
      - pass
+   * - Gate-level checks
+     - ``netlist_smoke`` (a load, ``scp.vqdot.vx``, a trapping ``scp.vrq`` resumed from vstart 45, a
+       store and the register dump), ``netlist_reset`` (the control outputs in and after a reset of one
+       edge). Both also run on the RTL in ``make test``.
+     - pass on the RTL
    * - Convolution loop
      - ``conv_throughput`` (the 1x1 convolution at a fixed 40-cycle memory latency, with the trap enables
        clear and set, and with a memory that reorders bursts across IDs). The loop starts after the
@@ -419,6 +429,40 @@ from 1,036 ps to 829 ps and the kill to write bus delay from 1,002 ps to 546 ps.
 which brought it to 181,131 cells and 28.1 ps alone. ``scp_lsu``, with its 16-entry load-store table,
 the 256-row reorder buffer and the element checks, has 213,633 cells and misses by 9.9 ps alone, on the
 check pointer ``chk_r``. The whole block has not been synthesized again since.
+
+Gate-level checks
+-----------------
+
+``make netlist-test`` and ``make netlist-reset`` simulate the netlist of ``make synth``
+(``build/syn/results/asap7/scp_vpu/base/1_2_yosys.v``, or the file named by ``NETLIST``) in Icarus
+Verilog with the ASAP7 cell models (the ``*RVT*.v`` files and ``empty.v`` of the platform) and the macro
+models of ``rtl/ram/sim``. ``dv/gate/run_netlist.py`` builds the netlist under ``dv/gate/tb_netlist.v``
+with the cocotb Icarus runner and runs one case of ``dv/tb/top_tests_netlist.py``. The two targets share
+the build in ``build/gate``, which is compiled again only when a source is newer. A missing netlist or
+cell library, an initial value in any design source, a failed case or a simulation that ends without
+results fails the target.
+
+Icarus starts every net, flop and RAM word at X, and the run refuses sources that set an initial
+value, so no state is known before reset. The macro models turn a whole array to X on a write with an
+unknown enable or address.
+
+``netlist_reset`` holds ``i_rst_n`` low for exactly one rising edge, with every input at zero. Before
+that edge it checks that ``o_issue_ready``, ``o_resp_valid``, ``o_axi_arvalid``, ``o_axi_awvalid``,
+``o_axi_wvalid``, ``o_axi_rready`` and ``o_axi_bready`` are 0. After it, and still in reset, it also
+checks that ``o_idle`` is 1 and ``o_irq_buserr`` is 0. From the first cycle with reset released it
+checks 64 cycles, with the AXI and response ready inputs high: ``o_issue_ready``, ``o_axi_rready``,
+``o_axi_bready`` and ``o_idle`` are 1, and the valid outputs and ``o_irq_buserr`` are 0. An X or Z on
+any of them fails.
+
+``netlist_smoke`` runs ``dv/tests/cases/netlist_smoke.S`` in the usual environment, with its reference
+model, port checker and watchdog. The program loads 64 int32 accumulators, adds a dot product of
+register bytes with ``scp.vqdot.vx`` at e32 m2, requantizes with the saturation trap enabled, and stores
+the result. Element 45 saturates, the handler disables the trap and resumes, and the program stores its
+output and dumps every vector register and the vector CSRs. The response bound, the whole-group check
+and the kill check need the write-bus and kill probes, which ``tb_netlist.v`` takes from the ports of
+``u_vrf`` (``o_wbus``) and ``u_seq`` (``o_kill``) that synthesis keeps, with the bit offsets of
+``vrf_wr_t`` and ``kill_t`` written out. Both cases pass on the RTL with ``tb_netlist.v`` in Verilator,
+which checks those offsets.
 
 Lint waivers
 ------------

@@ -45,19 +45,22 @@ instruction, in program order. Memory is reached through one 256-bit AXI4 master
 
 The checks need Verilator 5, slang, Yosys, SymbiYosys with Yices, eqy, Verible, cocotb 2.1,
 cocotbext-axi, NumPy, onnx, onnxruntime, pytest with pytest-xdist, `gcc-riscv64-unknown-elf` and
-`qemu-user`. `.ci/run` installs the Python and Debian packages, checks that the other tools are on PATH,
-and runs the CI targets.
+`qemu-user`. The gate-level checks also need Icarus Verilog and the OpenROAD flow (`FLOW_HOME`).
+`.ci/run` installs the Python and Debian packages, checks that the other tools are on PATH, and runs
+the CI targets.
 
 ```
-make lint      # Verilator -Wall, slang, Verible
-make test      # python3 -m pytest -n JOBS dv, then the cover points of the top-level tests
-make coverage  # line, branch and cover-point coverage from the data make test leaves
-make elab      # Yosys: no latch, loop, undriven or multiply driven net
-make formal    # SymbiYosys bounded proofs of scp_shadow and scp_seq
-make mutants   # deliberate test bugs in copies of the RTL, each against its test
-make model     # Murphi models of commit, release and rollback, and of load-store ordering (outside CI)
-make synth     # OpenROAD flow synthesis for ASAP7, whole block or UNIT=scp_<unit> (outside CI)
-make sta       # slow-corner timing of the synthesized netlist (outside CI)
+make lint           # Verilator -Wall, slang, Verible
+make test           # python3 -m pytest -n JOBS dv, then the cover points of the top-level tests
+make coverage       # line, branch and cover-point coverage from the data make test leaves
+make elab           # Yosys: no latch, loop, undriven or multiply driven net
+make formal         # SymbiYosys bounded proofs of scp_shadow and scp_seq
+make mutants        # deliberate test bugs in copies of the RTL, each against its test
+make model          # Murphi models of commit, release and rollback, and of load-store ordering (outside CI)
+make synth          # OpenROAD flow synthesis for ASAP7, whole block or UNIT=scp_<unit> (outside CI)
+make sta            # slow-corner timing of the synthesized netlist (outside CI)
+make netlist-test   # the synth netlist on one top-level case, Icarus with ASAP7 cell models (outside CI)
+make netlist-reset  # the same netlist from X: control outputs known in and after reset (outside CI)
 ```
 
 The standard instructions are checked against QEMU (`qemu-riscv32` with `v=true,vlen=1024` and
