@@ -212,7 +212,7 @@ copy_tree() {
 run_tests() {
   local copy=$1 jobs=$2 limit=$3
   shift 3
-  (cd "$copy" && unset SCP_TB_BUILD SCP_TB_FILELIST &&
+  (cd "$copy" && unset SCP_TB_BUILD SCP_TB_FILELIST SCP_TB_RUNS &&
     CCACHE_BASEDIR=$PWD SCP_JOBS=$jobs timeout "$limit" python3 -m pytest -q -p no:cacheprovider "$@")
 }
 
@@ -314,25 +314,30 @@ run() {
   use_cache
   command -v ccache > /dev/null && ccache --zero-stats > /dev/null
 
-  # a kill counts only if the same tests pass on the unchanged tree
+  # a kill counts only if the same tests pass on the unchanged tree. That is the working tree itself,
+  # so its tests share the top-level simulator of make test, which is built again only if a source
+  # has changed since, and only the results go under the clean folder.
   local tests clean=$work/clean
   tests=$(awk -F'\t' -v ids="$(echo $ids)" 'BEGIN { split(ids, list, " "); for (i in list) want[list[i]] = 1 }
     $1 in want && $7 !~ /^eqy / { print $7 }' "$table" | sort -u)
   rm -rf "$clean"
-  copy_tree "$clean"
+  mkdir -p "$clean"
   echo 0 > "$clean/status"
 
   if [[ -n $tests ]]; then
     local list
     mapfile -t list <<< "$tests"
-    (run_tests "$clean" "${SCP_JOBS:-2}" 0 "${list[@]}" > "$clean/test.log" 2>&1 ||
+    (unset SCP_TB_BUILD SCP_TB_FILELIST && SCP_TB_RUNS=$PWD/$clean \
+      python3 -m pytest -q -p no:cacheprovider "${list[@]}" > "$clean/test.log" 2>&1 ||
       echo 1 > "$clean/status") &
     local unchanged=$!
 
     # mutants wait for the unchanged top level, so that their builds find its objects in the cache.
     # test_top.py writes the stamp once the simulator is built.
     if grep -q '^dv/tb/' <<< "$tests"; then
-      while [[ ! -f $clean/build/tb/sim/sources.sha256 ]] && kill -0 "$unchanged" 2> /dev/null; do
+      local digest
+      digest=$(cd dv/tb && unset SCP_TB_FILELIST && python3 -c 'import test_top; print(test_top.source_digest())')
+      while [[ $(cat build/tb/sim/sources.sha256 2> /dev/null) != "$digest" ]] && kill -0 "$unchanged" 2> /dev/null; do
         sleep 5
       done
     fi

@@ -12,6 +12,8 @@ import pytest
 ROOT = Path(__file__).resolve().parents[2]
 TB = ROOT / "dv" / "tb"
 BUILD = Path(os.environ.get("SCP_TB_BUILD", ROOT / "build" / "tb")).resolve()
+# results and run folders, kept apart from the simulator when a second run shares its build
+RUNS = Path(os.environ.get("SCP_TB_RUNS", BUILD)).resolve()
 FILELIST = Path(os.environ.get("SCP_TB_FILELIST", ROOT / "rtl" / "scp_vpu_sim.f"))
 
 # the runner hands sys.path to the simulator's Python
@@ -163,7 +165,7 @@ def test_case(simulator, module, case):
     from cocotb_tools.runner import get_results
 
     seed = zlib.crc32(case.encode()) & 0x7FFFFFFF
-    results = BUILD / "results" / f"{case}.xml"
+    results = RUNS / "results" / f"{case}.xml"
     results.parent.mkdir(parents=True, exist_ok=True)
     results.unlink(missing_ok=True)
     try:
@@ -174,7 +176,7 @@ def test_case(simulator, module, case):
             testcase=case,
             seed=seed,
             build_dir=BUILD / "sim",
-            test_dir=BUILD / "run" / case,
+            test_dir=RUNS / "run" / case,
             results_xml=str(results),
             plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed % 1000000 + 1}"],
             extra_env={"SCP_TB_BUILD": str(BUILD)},
@@ -182,7 +184,7 @@ def test_case(simulator, module, case):
     except SystemExit:
         pass
     if not results.is_file():
-        pytest.fail(f"{case}: the simulation ended without results, see {BUILD / 'run' / case}")
+        pytest.fail(f"{case}: the simulation ended without results, see {RUNS / 'run' / case}")
     total, failed = get_results(results)
     assert total == 1, f"{case}: {total} cocotb tests ran"
     reasons = [node.get("message", "") for node in ElementTree.parse(results).iter() if node.tag in ("failure", "error")]
