@@ -464,6 +464,15 @@ and the kill check need the write-bus and kill probes, which ``tb_netlist.v`` ta
 ``vrf_wr_t`` and ``kill_t`` written out. Both cases pass on the RTL with ``tb_netlist.v`` in Verilator,
 which checks those offsets.
 
+Neither target has been run on the whole-block netlist yet, because it was not ready in time. Both
+cases pass on the RTL in ``make test`` and under ``tb_netlist.v`` in Verilator. The Icarus path of
+``run_netlist.py`` was checked on a small stand-in for ``scp_vpu`` whose ``o_axi_arvalid`` comes from a
+flop without reset, and ``netlist_reset`` fails on it with that output at X from the first cycle after
+reset. Icarus memory grows with the cell count. Ten copies of the ``scp_issue`` netlist (about 104,000
+cells) took 0.91 GB and 49 s to compile, and 0.37 GB and 213 s to simulate for 1,000 cycles, 69 s of it
+loading, at a load average of about 30. At that rate a netlist of about a million cells needs about
+9 GB to compile, above the aim of 8 GB for one run.
+
 Lint waivers
 ------------
 
@@ -490,14 +499,25 @@ not run and fails the run. ``scripts/mutants.sh check`` lists the rows that have
 several copies and those that cannot be placed, so that a gone row can leave the table and be replaced
 by a new draw after a merge.
 
-The unchanged top level is built first, and every simulator is compiled through ccache
-(``OBJCACHE=ccache``), so that a mutant recompiles only the Verilator output files that its line
-changes. An operator swap leaves nearly every output file unchanged, but a row that changes which
-signals Verilator schedules, such as m014, rewrites most of them and gains little. In CI the builds of
-``make test`` fill the cache. The rows run ``JOBS`` at a time
-(``MUTANT_JOBS``) with two compile jobs each (``MUTANT_BUILD_JOBS``), and the lint that decides
-whether a mutant builds runs beside its test. An equivalence proof has thousands of partitions, one
-for each matched bit, so it runs them on ``JOBS`` jobs (``MUTANT_PROOF_JOBS``) and starts first.
+The tests of the rows run once more on the working tree itself, which holds the unchanged design.
+They share the top-level simulator that ``make test`` leaves in ``build/tb``, which is built again only
+when its stamp (a digest of the sources and build arguments) no longer matches, and their results go to
+``build/mutants/clean``. Every simulator is compiled through ccache (``OBJCACHE=ccache``), and the
+mutants start once that simulator matches the sources, so that a mutant recompiles only the Verilator
+output files that its line changes. An operator swap leaves nearly every output file unchanged, but a
+row that changes which signals Verilator schedules, such as m014, rewrites most of them and gains
+little. The rows run ``JOBS`` at a time (``MUTANT_JOBS``) with two compile jobs each
+(``MUTANT_BUILD_JOBS``), and the lint that decides whether a mutant builds runs beside its test. An
+equivalence proof has thousands of partitions, one for each matched bit, so it runs them on ``JOBS``
+jobs (``MUTANT_PROOF_JOBS``) and starts first.
+
+A row runs against a unit testbench where one compiles the mutated file and catches the fault, because
+that builds one unit instead of the whole top level. The ``scp_mask_elem`` rows m019 and m021 run
+against ``dv/unit/rq``, which compiles ``scp_mask_elem`` with ``scp_rq``. No other row on a top-level
+test lies in a file that a unit testbench compiles. The ALU rows m028 and m029 run against
+``alu_smoke``, which catches both and took 11.6 s against 195 s for ``alu_cover_e16`` in the same run.
+Each changed row was run with ``scripts/mutants.sh run`` on a copy of the tree with its new test and
+was killed by a failed comparison with the reference model.
 
 .. list-table:: Mutant run times (``scripts/mutants.sh run`` on a shared 8-core machine)
    :header-rows: 1
@@ -518,7 +538,37 @@ for each matched bit, so it runs them on ``JOBS`` jobs (``MUTANT_PROOF_JOBS``) a
      - 200 s, 547 s and 1,306 s (8,501 partitions), 67 minutes for the whole run
 
 Rows m007, m008, m014 and m028 had been run once before on the same cache, so their times in that run
-(38 to 142 s) are shorter than on a new cache. CI has not been timed with these changes.
+(38 to 142 s) are shorter than on a new cache.
+
+The runs below were made on a machine shared with a whole-block synthesis and other builds, at load
+averages of 18 to 65 on 8 cores, each from a new cache. They are far slower than CI on an idle machine
+and show where the time goes rather than what CI takes.
+
+.. list-table:: Mutant run times on a heavily loaded 8-core machine
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Run
+     - Rows
+     - Time
+   * - ``make mutants JOBS=3`` on the tree before the changes below
+     - the three proofs and the test rows up to m022
+     - m017 2,079 s, m020 2,799 s and m031 5,306 s. Test rows 174 to 854 s, unit testbench rows 237 to
+       781 s. The unchanged top level took about 17 minutes to build before any mutant started.
+   * - ``scripts/mutants.sh run m019 m021 m028 m029`` with the new tests (``MUTANT_JOBS=2``)
+     - m019 and m021 on ``dv/unit/rq``, m028 and m029 on ``alu_smoke``
+     - 221 s, 224 s, 432 s and 593 s, 1,035 s for the run
+   * - ``scripts/mutants.sh run m010`` with the unchanged run on the shared simulator
+     - m010
+     - The unchanged ``alu_smoke`` ran in 28 s with no build. The mutant reached the 900 s limit while
+       its simulator was still compiling, at a load average of 40, and counts as a time-out. The same
+       row was killed in 585 s in the run before the changes, at a load average of 28.
+
+``make mutants`` after the changes and ``.ci/run`` have not been timed. In ``.ci/run`` the targets
+``lint``, ``elab`` and ``formal`` now run side by side before ``make test``, because each spends most of
+its time in one single-threaded tool. ``make test``, ``make coverage`` and ``make mutants`` follow one
+after another as before. ``formal`` is kept apart from the simulations because its ``scp_seq_order``
+bmc task already needs most of its ten-minute limit on a shared machine.
 
 The table holds three rows for each of the ten units: ``scp_issue``, ``scp_shadow``, ``scp_seq``,
 ``scp_vrf``, ``scp_alu``, ``scp_mac``, ``scp_rq``, ``scp_perm``, ``scp_lsu`` and ``scp_mask`` (its
@@ -945,6 +995,9 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
    * - ``make model`` fails on a heavily loaded machine because ``scp_lsu_order`` passes the five-minute
        limit. At a load average of 24 it had explored 2.44 million of its 3,426,540 states after 252 s.
      - The load-store model has not been cut down. Its time in the design review is 66 s.
+   * - ``make netlist-test`` and ``make netlist-reset`` have not been run on the whole-block netlist.
+     - The netlist of ``make synth`` was not ready in time. Measured on copies of a unit netlist, the
+       Icarus build of the whole block should need about 9 GB, above the 8 GB aim.
    * - QEMU stands in for Spike and departs from the specification in four places.
      - Masked instructions that also read v0 as data are legal in RVV 1.0 but rejected by QEMU,
        ``vmv.s.x`` with 0 < vstart < vl writes element 0 in QEMU, ``vmv.s.x`` under ta does not write

@@ -118,4 +118,6 @@ wrapper, and the top-level tests, with assertions on and random initial state. F
 suite as expected failures, each listed in the known-issues list. `make coverage` reports line and
 branch coverage (96.1% of lines and 98.8% of branches) and the test plan's cover points. `make formal` runs two bounded proofs.
 `make mutants` runs the 30 deliberate one-line faults (see doc/verification.rst for the results).
-`make model` runs the Murphi models outside CI. Layout (`make pnr`) has not been run.
+`make model` runs the Murphi models outside CI. Layout (`make pnr`) has not been run. `make netlist-test`
+and `make netlist-reset` run the top-level cases `netlist_smoke` and `netlist_reset` on the synthesized
+netlist in Icarus, and have not yet been run on the whole block. Both cases pass on the RTL.
