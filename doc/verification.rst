@@ -468,10 +468,12 @@ Neither target has been run on the whole-block netlist yet, because it was not r
 cases pass on the RTL in ``make test`` and under ``tb_netlist.v`` in Verilator. The Icarus path of
 ``run_netlist.py`` was checked on a small stand-in for ``scp_vpu`` whose ``o_axi_arvalid`` comes from a
 flop without reset, and ``netlist_reset`` fails on it with that output at X from the first cycle after
-reset. Icarus memory grows with the cell count. Ten copies of the ``scp_issue`` netlist (about 104,000
-cells) took 0.91 GB and 49 s to compile, and 0.37 GB and 213 s to simulate for 1,000 cycles, 69 s of it
-loading, at a load average of about 30. At that rate a netlist of about a million cells needs about
-9 GB to compile, above the aim of 8 GB for one run.
+reset. The memory of the Icarus compiler grows with the cell count, by about 10 KB a cell. The netlist
+of ``scp_seq`` alone (``make synth UNIT=scp_seq``, 87,319 cells) took 0.91 GB and 52 s to compile, and
+ten copies of the ``scp_issue`` netlist (about 104,000 cells) took 0.91 GB and 49 s to compile and
+0.37 GB and 213 s to simulate 1,000 idle cycles, 69 s of it loading, at a load average of about 30. At
+that rate the whole block (1,064,478 cells at its last synthesis) needs about 10 GB to compile, above
+the aim of 8 GB for one run on a shared machine.
 
 Lint waivers
 ------------
@@ -488,7 +490,7 @@ Mutants
 and picks one fault per line from a fixed list of operators. ``scripts/mutants.sh run`` applies each row
 of ``dv/mutants.tsv`` to a copy of the tree under ``build/mutants`` and runs its test. A mutant that does
 not build counts as no build, not as killed. A failing test (assertion, check or watchdog) kills it, and
-the same test must pass on an unchanged copy. A test stopped by the wall-clock limit (900 s,
+the same test must pass on the unchanged tree. A test stopped by the wall-clock limit (900 s,
 ``MUTANT_TIMEOUT``) counts as a time-out, not as a kill. A row whose test is ``eqy`` is run as an
 equivalence proof of the named module with the other modules as black boxes.
 
@@ -996,8 +998,8 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        limit. At a load average of 24 it had explored 2.44 million of its 3,426,540 states after 252 s.
      - The load-store model has not been cut down. Its time in the design review is 66 s.
    * - ``make netlist-test`` and ``make netlist-reset`` have not been run on the whole-block netlist.
-     - The netlist of ``make synth`` was not ready in time. Measured on copies of a unit netlist, the
-       Icarus build of the whole block should need about 9 GB, above the 8 GB aim.
+     - The whole-block netlist of ``make synth`` was not ready in time. Measured on unit netlists, the
+       Icarus compiler needs about 10 GB for the whole block, above the aim of 8 GB for one run.
    * - QEMU stands in for Spike and departs from the specification in four places.
      - Masked instructions that also read v0 as data are legal in RVV 1.0 but rejected by QEMU,
        ``vmv.s.x`` with 0 < vstart < vl writes element 0 in QEMU, ``vmv.s.x`` under ta does not write
