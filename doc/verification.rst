@@ -554,10 +554,14 @@ and show where the time goes rather than what CI takes.
      - Rows
      - Time
    * - ``make mutants JOBS=3`` on the tree before the changes below
-     - the three proofs and the test rows up to m022
-     - m017 2,079 s, m020 2,799 s and m031 5,306 s. Test rows 174 to 854 s, unit testbench rows 237 to
-       781 s. The unchanged top level took about 17 minutes to build before any mutant started.
-   * - ``scripts/mutants.sh run m019 m021 m028 m029`` with the new tests (``MUTANT_JOBS=2``)
+     - all 28 rows that are not waived, every one killed or proved
+     - 7,174 s (2.0 hours) at load averages of 5 to 65. The unchanged top level took about 17 minutes
+       to build before the first mutant started. Proofs m017 2,079 s, m020 2,799 s and m031 5,306 s,
+       which sets the length of the run. Top-level rows 84 to 854 s (m019 717 s and m021 620 s on
+       ``alu_smoke``, m028 94 s and m029 122 s on ``alu_cover_e16`` near the end, when the load had
+       fallen), unit testbench rows 38 to 781 s.
+   * - ``scripts/mutants.sh run m019 m021 m028 m029`` with the new tests (``MUTANT_JOBS=2``), at a load
+       average of about 38
      - m019 and m021 on ``dv/unit/rq``, m028 and m029 on ``alu_smoke``
      - 221 s, 224 s, 432 s and 593 s, 1,035 s for the run
    * - ``scripts/mutants.sh run m010`` with the unchanged run on the shared simulator
@@ -566,7 +570,10 @@ and show where the time goes rather than what CI takes.
        its simulator was still compiling, at a load average of 40, and counts as a time-out. The same
        row was killed in 585 s in the run before the changes, at a load average of 28.
 
-``make mutants`` after the changes and ``.ci/run`` have not been timed. In ``.ci/run`` the targets
+On this machine the row times follow the load and the state of the cache more than the test, so they
+show no saving for m028 and m029, although ``alu_smoke`` runs in 11.6 s against 195 s. The proof of m031
+is the longest item, and it is not changed here. ``make mutants`` after the changes and ``.ci/run``
+have not been timed. In ``.ci/run`` the targets
 ``lint``, ``elab`` and ``formal`` now run side by side before ``make test``, because each spends most of
 its time in one single-threaded tool. ``make test``, ``make coverage`` and ``make mutants`` follow one
 after another as before. ``formal`` is kept apart from the simulations because its ``scp_seq_order``
