@@ -464,8 +464,8 @@ and the kill check need the write-bus and kill probes, which ``tb_netlist.v`` ta
 ``vrf_wr_t`` and ``kill_t`` written out. Both cases pass on the RTL with ``tb_netlist.v`` in Verilator,
 which checks those offsets.
 
-Neither target has been run on the whole-block netlist yet, because it was not ready in time. Both
-cases pass on the RTL in ``make test`` and under ``tb_netlist.v`` in Verilator. The Icarus path of
+Neither target has been run on the whole-block netlist yet, because it was not ready in time. The
+Icarus path of
 ``run_netlist.py`` was checked on a small stand-in for ``scp_vpu`` whose ``o_axi_arvalid`` comes from a
 flop without reset, and ``netlist_reset`` fails on it with that output at X from the first cycle after
 reset. The memory of the Icarus compiler grows with the cell count, by about 10 KB a cell. The netlist
