@@ -57,6 +57,11 @@ responses. Simulations start from random initial state with assertions enabled.
      - The OpenROAD flow for ASAP7 from ``syn/config.mk`` and ``syn/constraint.sdc``, synthesized unit by
        unit, and OpenSTA on the synthesized netlist at the slow corner.
      - outside CI
+   * - ``netlist-test``, ``netlist-reset``
+     - The top-level cases ``netlist_smoke`` and ``netlist_reset`` on the netlist that ``synth`` leaves
+       (``NETLIST``), in Icarus Verilog with the ASAP7 cell models and the macro models. See Gate-level
+       checks.
+     - outside CI
 
 Test plan
 ---------
@@ -222,6 +227,15 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        forms with vd on the upper part of vs2 at LMUL 1, 2 and 4, and at LMUL 8, where no narrowing
        instruction is legal, each trapping with cause 2 and its word as tval). At fractional LMUL the
        source is a single register, so no upper part exists.
+   * - Gate-level checks
+     - ``netlist_smoke`` (a load, ``scp.vqdot.vx``, a trapping ``scp.vrq`` resumed from vstart 45, a
+       store and the register dump), ``netlist_reset`` (the control outputs in and after a reset of one
+       edge). Both also run on the RTL in ``make test``.
+     - pass on the RTL
+   * - Convolution loop
+     - ``conv_throughput`` (the 1x1 convolution at a fixed 40-cycle memory latency, with the trap enables
+       clear and set, and with a memory that reorders bursts across IDs). The loop starts after the
+       prologue's loads have completed.
      - pass
    * - Convolution loop
      - ``conv_throughput``, ``conv_throughput_traps``, ``conv_throughput_reordering``,
@@ -578,6 +592,51 @@ delay) through the store start to the store pointer ``st_r``. Its worst hold sla
 1.8 ps, from the R-channel register into the write data of the reorder-buffer macro, so no AXI input
 reaches a macro any more. The whole block has not been synthesized again since.
 
+Gate-level checks
+-----------------
+
+``make netlist-test`` and ``make netlist-reset`` simulate the netlist of ``make synth``
+(``build/syn/results/asap7/scp_vpu/base/1_2_yosys.v``, or the file named by ``NETLIST``) in Icarus
+Verilog with the ASAP7 cell models (the ``*RVT*.v`` files and ``empty.v`` of the platform) and the macro
+models of ``rtl/ram/sim``. ``dv/gate/run_netlist.py`` builds the netlist under ``dv/gate/tb_netlist.v``
+with the cocotb Icarus runner and runs one case of ``dv/tb/top_tests_netlist.py``. The two targets share
+the build in ``build/gate``, which is compiled again only when a source is newer. A missing netlist or
+cell library, an initial value in any design source, a failed case or a simulation that ends without
+results fails the target.
+
+Icarus starts every net, flop and RAM word at X, and the run refuses sources that set an initial
+value, so no state is known before reset. The macro models turn a whole array to X on a write with an
+unknown enable or address.
+
+``netlist_reset`` holds ``i_rst_n`` low for exactly one rising edge, with every input at zero. Before
+that edge it checks that ``o_issue_ready``, ``o_resp_valid``, ``o_axi_arvalid``, ``o_axi_awvalid``,
+``o_axi_wvalid``, ``o_axi_rready`` and ``o_axi_bready`` are 0. After it, and still in reset, it also
+checks that ``o_idle`` is 1 and ``o_irq_buserr`` is 0. From the first cycle with reset released it
+checks 64 cycles, with the AXI and response ready inputs high: ``o_issue_ready``, ``o_axi_rready``,
+``o_axi_bready`` and ``o_idle`` are 1, and the valid outputs and ``o_irq_buserr`` are 0. An X or Z on
+any of them fails.
+
+``netlist_smoke`` runs ``dv/tests/cases/netlist_smoke.S`` in the usual environment, with its reference
+model, port checker and watchdog. The program loads 64 int32 accumulators, adds a dot product of
+register bytes with ``scp.vqdot.vx`` at e32 m2, requantizes with the saturation trap enabled, and stores
+the result. Element 45 saturates, the handler disables the trap and resumes, and the program stores its
+output and dumps every vector register and the vector CSRs. The response bound, the whole-group check
+and the kill check need the write-bus and kill probes, which ``tb_netlist.v`` takes from the ports of
+``u_vrf`` (``o_wbus``) and ``u_seq`` (``o_kill``) that synthesis keeps, with the bit offsets of
+``vrf_wr_t`` and ``kill_t`` written out. Both cases pass on the RTL with ``tb_netlist.v`` in Verilator,
+which checks those offsets.
+
+Neither target has been run on the whole-block netlist yet, because it was not ready in time. The
+Icarus path of
+``run_netlist.py`` was checked on a small stand-in for ``scp_vpu`` whose ``o_axi_arvalid`` comes from a
+flop without reset, and ``netlist_reset`` fails on it with that output at X from the first cycle after
+reset. The memory of the Icarus compiler grows with the cell count, by about 10 KB a cell. The netlist
+of ``scp_seq`` alone (``make synth UNIT=scp_seq``, 87,319 cells) took 0.91 GB and 52 s to compile, and
+ten copies of the ``scp_issue`` netlist (about 104,000 cells) took 0.91 GB and 49 s to compile and
+0.37 GB and 213 s to simulate 1,000 idle cycles, 69 s of it loading, at a load average of about 30. At
+that rate the whole block (1,064,478 cells at its last synthesis) needs about 10 GB to compile, above
+the aim of 8 GB for one run on a shared machine.
+
 Lint waivers
 ------------
 
@@ -593,7 +652,7 @@ Mutants
 and picks one fault per line from a fixed list of operators. ``scripts/mutants.sh run`` applies each row
 of ``dv/mutants.tsv`` to a copy of the tree under ``build/mutants`` and runs its test. A mutant that does
 not build counts as no build, not as killed. A failing test (assertion, check or watchdog) kills it, and
-the same test must pass on an unchanged copy. A test stopped by the wall-clock limit (900 s,
+the same test must pass on the unchanged tree. A test stopped by the wall-clock limit (900 s,
 ``MUTANT_TIMEOUT``) counts as a time-out, not as a kill. A row whose test is ``eqy`` is run as an
 equivalence proof of the named module with the other modules as black boxes.
 
@@ -604,14 +663,25 @@ not run and fails the run. ``scripts/mutants.sh check`` lists the rows that have
 several copies and those that cannot be placed, so that a gone row can leave the table and be replaced
 by a new draw after a merge.
 
-The unchanged top level is built first, and every simulator is compiled through ccache
-(``OBJCACHE=ccache``), so that a mutant recompiles only the Verilator output files that its line
-changes. An operator swap leaves nearly every output file unchanged, but a row that changes which
-signals Verilator schedules, such as m014, rewrites most of them and gains little. In CI the builds of
-``make test`` fill the cache. The rows run ``JOBS`` at a time
-(``MUTANT_JOBS``) with two compile jobs each (``MUTANT_BUILD_JOBS``), and the lint that decides
-whether a mutant builds runs beside its test. An equivalence proof has thousands of partitions, one
-for each matched bit, so it runs them on ``JOBS`` jobs (``MUTANT_PROOF_JOBS``) and starts first.
+The tests of the rows run once more on the working tree itself, which holds the unchanged design.
+They share the top-level simulator that ``make test`` leaves in ``build/tb``, which is built again only
+when its stamp (a digest of the sources and build arguments) no longer matches, and their results go to
+``build/mutants/clean``. Every simulator is compiled through ccache (``OBJCACHE=ccache``), and the
+mutants start once that simulator matches the sources, so that a mutant recompiles only the Verilator
+output files that its line changes. An operator swap leaves nearly every output file unchanged, but a
+row that changes which signals Verilator schedules, such as m014, rewrites most of them and gains
+little. The rows run ``JOBS`` at a time (``MUTANT_JOBS``) with two compile jobs each
+(``MUTANT_BUILD_JOBS``), and the lint that decides whether a mutant builds runs beside its test. An
+equivalence proof has thousands of partitions, one for each matched bit, so it runs them on ``JOBS``
+jobs (``MUTANT_PROOF_JOBS``) and starts first.
+
+A row runs against a unit testbench where one compiles the mutated file and catches the fault, because
+that builds one unit instead of the whole top level. The ``scp_mask_elem`` rows m019 and m021 run
+against ``dv/unit/rq``, which compiles ``scp_mask_elem`` with ``scp_rq``. No other row on a top-level
+test lies in a file that a unit testbench compiles. The ALU rows m028 and m029 run against
+``alu_smoke``, which catches both and took 11.6 s against 195 s for ``alu_cover_e16`` in the same run.
+Each changed row was run with ``scripts/mutants.sh run`` on a copy of the tree with its new test and
+was killed by a failed comparison with the reference model.
 
 .. list-table:: Mutant run times (``scripts/mutants.sh run`` on a shared 8-core machine)
    :header-rows: 1
@@ -632,7 +702,44 @@ for each matched bit, so it runs them on ``JOBS`` jobs (``MUTANT_PROOF_JOBS``) a
      - 200 s, 547 s and 1,306 s (8,501 partitions), 67 minutes for the whole run
 
 Rows m007, m008, m014 and m028 had been run once before on the same cache, so their times in that run
-(38 to 142 s) are shorter than on a new cache. CI has not been timed with these changes.
+(38 to 142 s) are shorter than on a new cache.
+
+The runs below were made on a machine shared with a whole-block synthesis and other builds, at load
+averages of 18 to 65 on 8 cores, each from a new cache. They are far slower than CI on an idle machine
+and show where the time goes rather than what CI takes.
+
+.. list-table:: Mutant run times on a heavily loaded 8-core machine
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Run
+     - Rows
+     - Time
+   * - ``make mutants JOBS=3`` on the tree before the changes below
+     - all 28 rows that are not waived, every one killed or proved
+     - 7,174 s (2.0 hours) at load averages of 5 to 65. The unchanged top level took about 17 minutes
+       to build before the first mutant started. Proofs m017 2,079 s, m020 2,799 s and m031 5,306 s,
+       which sets the length of the run. Top-level rows 84 to 854 s (m019 717 s and m021 620 s on
+       ``alu_smoke``, m028 94 s and m029 122 s on ``alu_cover_e16`` near the end, when the load had
+       fallen), unit testbench rows 38 to 781 s.
+   * - ``scripts/mutants.sh run m019 m021 m028 m029`` with the new tests (``MUTANT_JOBS=2``), at a load
+       average of about 38
+     - m019 and m021 on ``dv/unit/rq``, m028 and m029 on ``alu_smoke``
+     - 221 s, 224 s, 432 s and 593 s, 1,035 s for the run
+   * - ``scripts/mutants.sh run m010`` with the unchanged run on the shared simulator
+     - m010
+     - The unchanged ``alu_smoke`` ran in 28 s with no build. The mutant reached the 900 s limit while
+       its simulator was still compiling, at a load average of 40, and counts as a time-out. The same
+       row was killed in 585 s in the run before the changes, at a load average of 28.
+
+On this machine the row times follow the load and the state of the cache more than the test, so they
+show no saving for m028 and m029, although ``alu_smoke`` runs in 11.6 s against 195 s. The proof of m031
+is the longest item, and it is not changed here. ``make mutants`` after the changes and ``.ci/run``
+have not been timed. In ``.ci/run`` the targets
+``lint``, ``elab`` and ``formal`` now run side by side before ``make test``, because each spends most of
+its time in one single-threaded tool. ``make test``, ``make coverage`` and ``make mutants`` follow one
+after another as before. ``formal`` is kept apart from the simulations because its ``scp_seq_order``
+bmc task already needs most of its ten-minute limit on a shared machine.
 
 The table holds three rows for each of the ten units: ``scp_issue``, ``scp_shadow``, ``scp_seq``,
 ``scp_vrf``, ``scp_alu``, ``scp_mac``, ``scp_rq``, ``scp_perm``, ``scp_lsu`` and ``scp_mask`` (its
@@ -1236,6 +1343,9 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        window entry without a register.
      - With stores it has 2.6 million states and runs past the five-minute limit on a loaded machine.
        The store reads it leaves out are covered by ``release_store_backpressure``.
+   * - ``make netlist-test`` and ``make netlist-reset`` have not been run on the whole-block netlist.
+     - The whole-block netlist of ``make synth`` was not ready in time. Measured on unit netlists, the
+       Icarus compiler needs about 10 GB for the whole block, above the aim of 8 GB for one run.
    * - QEMU stands in for Spike and departs from the specification in four places.
      - Masked instructions that also read v0 as data are legal in RVV 1.0 but rejected by QEMU,
        ``vmv.s.x`` with 0 < vstart < vl writes element 0 in QEMU, ``vmv.s.x`` under ta does not write
