@@ -21,11 +21,13 @@ ELAB_TOP ?= $(TOP)
 ELAB_SOURCES ?= -f $(RTL_LIST) $(addprefix -v ,$(MACRO_MODELS))
 
 FLOW_WORK := $(CURDIR)/$(BUILD)/syn
+PNR_RUNS ?= scp_issue scp_shadow
+PNR_UNPLANNED ?=
 FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(FLOW_WORK) \
   DESIGN_NAME=$(UNIT) DESIGN_NICKNAME=$(UNIT)
 
 .PHONY: all lint lint-verilator lint-slang lint-verible lint-format elab test coverage formal model synth sta pnr \
-  mutants clean
+  pnr-run mutants clean
 
 all: lint test elab
 
@@ -107,8 +109,16 @@ sta:
 	NETLIST=$(FLOW_WORK)/results/asap7/$(UNIT)/base/1_2_yosys.v SDC=syn/constraint.sdc TOP=$(UNIT) \
 	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 sta -no_init -exit scripts/sta.tcl
 
+# one layout at a time, each in its own folder under build/syn, then the figures of every run
 pnr:
 	$(if $(FLOW_HOME),,$(error FLOW_HOME must point to the OpenROAD flow directory))
+	status=0; \
+	  for run in $(PNR_RUNS); do $(MAKE) UNIT=$$run pnr-run || status=1; done; \
+	  python3 scripts/pnr_report.py --work $(FLOW_WORK) $(PNR_RUNS) || status=1; \
+	  $(if $(PNR_UNPLANNED),echo "error: no layout for $(PNR_UNPLANNED)" >&2; status=1;) \
+	  exit $$status
+
+pnr-run:
 	$(FLOW)
 
 mutants:

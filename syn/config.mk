@@ -37,3 +37,6 @@ export GDS_ALLOW_EMPTY = fake.*
 # floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+
+# slack per corner and the routed-net count, read by scripts/pnr_report.py
+export POST_FINAL_REPORT_TCL = $(SCP_ROOT)/syn/corner_report.tcl
