@@ -22,7 +22,7 @@ ELAB_SOURCES ?= -f $(RTL_LIST) $(addprefix -v ,$(MACRO_MODELS))
 
 FLOW_WORK := $(CURDIR)/$(BUILD)/syn
 PNR_RUNS ?= scp_issue scp_shadow
-PNR_UNPLANNED ?=
+PNR_PENDING ?= scp_mask scp_perm scp_rq scp_mac scp_alu scp_lsu scp_seq scp_vrf
 FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(FLOW_WORK) \
   DESIGN_NAME=$(UNIT) DESIGN_NICKNAME=$(UNIT)
 
@@ -115,7 +115,7 @@ pnr:
 	status=0; \
 	  for run in $(PNR_RUNS); do $(MAKE) UNIT=$$run pnr-run || status=1; done; \
 	  python3 scripts/pnr_report.py --work $(FLOW_WORK) $(PNR_RUNS) || status=1; \
-	  $(if $(PNR_UNPLANNED),echo "error: no layout for $(PNR_UNPLANNED)" >&2; status=1;) \
+	  $(if $(PNR_PENDING),echo "error: no layout run yet for $(PNR_PENDING)" >&2; status=1;) \
 	  exit $$status
 
 pnr-run:
