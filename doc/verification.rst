@@ -52,9 +52,15 @@ responses. Simulations start from random initial state with assertions enabled.
      - Every row of ``dv/mutants.tsv`` applied to its own copy of the RTL and run against its test,
        or proved equivalent with eqy.
      - CI
-   * - ``synth``, ``sta``, ``pnr``
+   * - ``synth``, ``sta``
      - The OpenROAD flow for ASAP7 from ``syn/config.mk`` and ``syn/constraint.sdc``, synthesized unit by
        unit, and OpenSTA on the synthesized netlist at the slow corner.
+     - outside CI
+   * - ``pnr``
+     - The same flow to a routed layout for each run in ``PNR_RUNS``, one at a time, then
+       ``scripts/pnr_report.py``, which fails on a missing report or section, an unrouted net, a router
+       DRC violation or negative setup or hold slack at either corner. It also fails while any unit in
+       ``PNR_PENDING`` has no layout run.
      - outside CI
 
 Test plan
@@ -419,6 +425,48 @@ from 1,036 ps to 829 ps and the kill to write bus delay from 1,002 ps to 546 ps.
 which brought it to 181,131 cells and 28.1 ps alone. ``scp_lsu``, with its 16-entry load-store table,
 the 256-row reorder buffer and the element checks, has 213,633 cells and misses by 9.9 ps alone, on the
 check pointer ``chk_r``. The whole block has not been synthesized again since.
+
+Layout
+------
+
+Layout runs the same flow, configuration and constraints to a routed design, unit by unit. The clock
+is 2,500 ps. Every input except ``i_clk`` has an input delay of 750 ps maximum and 50 ps minimum, and
+every output an output delay of 750 ps maximum and -20 ps minimum, the hold time of the receiving flop.
+Setup and hold are checked at the slow (WC) and the fast (BC) corner after detailed routing, with
+parasitics from OpenRCX. The flow's own reports take the worst slack over both corners together, so
+``syn/corner_report.tcl`` runs after the final report and writes the slack of each corner and the count
+of routed signal nets to ``6_corners.rpt``. ``scripts/pnr_report.py`` reads that file, the
+floorplan metrics (cells as synthesized, before tap and filler cells) and the router log (violations
+after the last iteration).
+
+Units above 40,000 cells are laid out by sub-module, as the README lists per unit. The sub-module
+runs, the parameters of their instances and the runs of the unit tops with the sub-modules as macros
+are not yet set up in ``syn/config.mk``.
+
+.. list-table:: Layout runs (``make pnr``)
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Nets routed
+     - DRC
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+   * - ``scp_issue``
+     - 10,375
+     - 11,534 of 11,534
+     - 0
+     - 87.5 ps
+     - 25.0 ps
+     - 890.3 ps
+     - 21.7 ps
+
+The worst setup path of ``scp_issue`` runs from the issue-queue head pointer ``iq_head_r`` to the
+region registers of ``scp_issue_csr``, and the worst hold path from ``i_issue_insn`` into the issue
+queue. Its detailed route took 63 minutes and 4.5 GB on a loaded machine. ``scp_shadow`` (21,961 cells)
+has been synthesized but not laid out, and no other unit has been laid out.
 
 Lint waivers
 ------------
@@ -861,7 +909,7 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        path cost about a third of each slot.
    * - The whole block misses 400 MHz by 716.9 ps at the slow corner (``make synth``, then
        ``make sta``), measured before the ALU, mask, register-file and LSU changes of this version and
-       not run again since. ``make pnr`` has not been run. ``scp_lsu`` alone misses by 9.9 ps
+       not run again since. ``scp_lsu`` alone misses by 9.9 ps
        (``make synth UNIT=scp_lsu``, then ``make sta UNIT=scp_lsu``).
      - A write request, the write arbitration, the write bus and the ALU operand capture and slot
        select share one cycle. The ``scp_lsu`` and ``scp_mac`` write requests are selected after their
@@ -873,10 +921,11 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - The ID goes from the port to the macro write address without a register.
    * - ``scp_lsu`` (213,633 cells), ``scp_alu`` (181,131), ``scp_mac`` (148,165), ``scp_rq`` (129,784),
        ``scp_vrf`` (121,862), ``scp_perm`` (about 112,900), ``scp_seq`` (86,091) and ``scp_mask``
-       (47,188) are each above 40,000 cells.
-     - Layout must go unit by unit at reduced size. Each ALU slot still holds two entries of three
-       256-bit operands, about 26,000 cells per slot. ``scp_mask_elem`` works out classes for 256
-       elements where ``scp_rq`` needs 32.
+       (46,793) are each above 40,000 cells and have no layout yet, so ``make pnr`` fails.
+     - They must be laid out by sub-module, since no unit has a size parameter at its top. Each ALU
+       slot still holds two entries of three 256-bit operands, about 26,000 cells per slot.
+       ``scp_mask_elem`` works out classes for 256 elements where ``scp_rq`` needs 32. ``scp_seq`` and
+       ``scp_vrf`` have no sub-module to lay out alone and need a split in the RTL.
    * - ``scp.vrq`` at LMUL 8 with vd equal to vs2 is illegal.
      - The rule that vd may overlap only the lowest register of the vs2 group is applied literally,
        although the narrowing rule of the vector specification would allow this overlap.

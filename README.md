@@ -88,7 +88,7 @@ The whole block was synthesized with `make synth` (1,064,478 cells, each unit ma
 timed with `make sta` before the ALU, mask, register-file and LSU changes of this version: worst setup
 slack -716.9 ps at the slow corner against the 2,500 ps clock, on the path from the `scp_lsu` write
 request through the write arbitration and the write bus into the ALU operand capture, and 0.0 ps hold
-slack at the fast corner. It has not been run again since, and `make pnr` has not been run. Each unit
+slack at the fast corner. It has not been run again since. Each unit
 was then synthesized alone with `make synth UNIT=scp_<unit>` and timed with `make sta UNIT=scp_<unit>`,
 with 750 ps of external delay on its ports.
 
@@ -106,6 +106,36 @@ with 750 ps of external delay on its ports.
 | scp_shadow | 21,961 | +399 ps |
 | scp_issue | 10,419 | +94 ps |
 
+## Layout
+
+`make pnr` lays out each run in `PNR_RUNS` with the stock OpenROAD flow for ASAP7 (`FLOW_HOME` must
+point to the flow), one after another and each in its own folder under `build/syn`, then prints every
+run's figures with `scripts/pnr_report.py`. Every run takes `syn/config.mk` and `syn/constraint.sdc`.
+A run passes when every signal net is routed, the detailed router leaves no DRC violation, and the worst
+setup and hold slack are not negative at the slow (WC) and the fast (BC) corner. The report fails on a
+missing report or section, and `make pnr` fails while a unit has no layout run (`PNR_PENDING`).
+`make pnr PNR_RUNS=scp_issue PNR_PENDING=` lays out one run alone. The constraints and the
+figures of each run are in doc/verification.rst.
+
+The flow's memory and run time grow with the cell count, so a unit above 40,000 cells is laid out in
+parts. No unit has a size parameter at its top, because lanes, slots and queue depths are constants of
+the packages, which the flow cannot override. Such a unit is therefore laid out by sub-module. Each
+large sub-module is a run of its own with the parameters of its instance, a sub-module instantiated
+several times is laid out once, and the unit's own top is laid out last with those runs as macros.
+
+| unit | cells, synthesized | method | layout (`make pnr`) |
+|---|---|---|---|
+| scp_issue | 10,375 | whole | passes: 11,534 nets routed, no DRC violation, worst setup slack +87.5 ps (WC), worst hold slack +21.7 ps (BC) |
+| scp_shadow | 21,961 | whole | not yet laid out |
+| scp_mask | 46,793 | `scp_perm_fetch` (23,157 cells) alone, then `scp_mask` (23,636 cells of its own) | not yet laid out |
+| scp_perm | about 112,900 | `scp_perm_plan`, `scp_perm_fetch`, `scp_perm_reduce`, `scp_perm_exec` and `scp_perm_wbuf` alone, then `scp_perm` | not yet laid out |
+| scp_rq | 129,784 | `scp_rq_queue` and one each of the eight `scp_rq_mul`, `scp_rq_sum` and `scp_rq_clip` alone, then `scp_rq` | not yet laid out |
+| scp_mac | 148,165 | `scp_mac_mul` and `scp_mac_sum` alone, then `scp_mac` | not yet laid out |
+| scp_alu | 181,131 | one of the four `scp_alu_slot` (about 26,000 cells each), `scp_alu_exec` and `scp_alu_div` alone, then `scp_alu` | not yet laid out |
+| scp_lsu | 213,633 | `scp_lsu_check`, `scp_lsu_rob`, `scp_lsu_drain`, `scp_lsu_st`, `scp_lsu_elem` and one `scp_lsu_fetch` alone, then `scp_lsu` | not yet laid out |
+| scp_seq | 86,091 | none yet: it has neither a sub-module nor a size parameter, so it needs a split in the RTL | not yet laid out |
+| scp_vrf | 121,862 | none yet: its only sub-module is the RAM wrapper, so it needs a split in the RTL | not yet laid out |
+
 ## What was run
 
 CI (`.ci/run`) runs `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and
@@ -115,4 +145,5 @@ wrapper, and the top-level tests, with assertions on and random initial state. F
 suite as expected failures, each listed in the known-issues list. `make coverage` reports line and
 branch coverage (96.1% of lines and 98.8% of branches) and the test plan's cover points. `make formal` runs two bounded proofs.
 `make mutants` runs the 30 deliberate one-line faults (see doc/verification.rst for the results).
-`make model` runs the Murphi models outside CI. Layout (`make pnr`) has not been run.
+`make model` runs the Murphi models outside CI. `make pnr` has laid out `scp_issue` only, so it fails
+until every unit has a layout.
