@@ -465,8 +465,10 @@ are not yet set up in ``syn/config.mk``.
 
 The worst setup path of ``scp_issue`` runs from the issue-queue head pointer ``iq_head_r`` to the
 region registers of ``scp_issue_csr``, and the worst hold path from ``i_issue_insn`` into the issue
-queue. Its detailed route took 63 minutes and 4.5 GB on a loaded machine. ``scp_shadow`` (21,961 cells)
-has been synthesized but not laid out, and no other unit has been laid out.
+queue. Its detailed route took 63 minutes and 4.5 GB on a loaded machine. A run of ``scp_shadow``
+(21,961 cells) was stopped in detailed routing with 12,722 violations after the first iteration, so it
+has no layout yet. After global routing its worst setup slack was 117.7 ps and its worst hold slack
+5.2 ps over both corners. No other unit has been laid out.
 
 Lint waivers
 ------------
