@@ -573,8 +573,8 @@ pushes nothing into the queue.
 
 Synthesized alone (``make synth UNIT=scp_mac``, then ``make sta UNIT=scp_mac``), the unit has 147,808
 cells and meets the 2,500 ps clock at the slow corner with 217.3 ps of slack. The worst path runs from
-``i_kill`` through the read-done and retire logic into the report register. Layout (``make pnr``) has not been
-run.
+``i_kill`` through the read-done and retire logic into the report register. The unit has not been laid
+out.
 
 Requantize unit
 ---------------
