@@ -338,10 +338,9 @@ The figures below were measured by ``make test`` (the test named in the last col
      - 2 cycles for ALU producers at LMUL 1 to 8, with and without an instruction between, behind a
        load at the window head up to LMUL 4, and in three-deep chains up to LMUL 4, and 3 cycles for a
        narrowing consumer and for a load producer (``alu_chain_timing``). Missed where three LMUL 8
-       groups are in flight: 5 cycles behind a head load, 64 and 65 with an instruction between
-       (``alu_chain_timing_three_groups``), 5 to 68 in ``chain_random``. Load producers in
-       ``chain_random`` take 3 or 4 cycles at memory latency 0 and 40, 4 where the consumer's first
-       write meets the load's fourth EG in its bank.
+       groups are in flight: 6 cycles behind a head load, 64 with an instruction between
+       (``alu_chain_timing_three_groups``), 6 to 67 in ``chain_random``. Load producers in
+       ``chain_random`` take 3 to 5 cycles at memory latency 0 and 40.
      - ``alu_chain_timing``, ``alu_chain_timing_three_groups``, ``chain_random``
    * - Fused requantize, first EG written after the dot product that feeds it
      - 9 cycles
@@ -349,8 +348,8 @@ The figures below were measured by ``make test`` (the test named in the last col
      - ``rq_chain_timing``
    * - MAC use in the 1x1 convolution loop, 64 channels, LMUL 4, 40-cycle memory
      - 85% of 32 MACs per cycle
-     - In order: 90.8% with both trap enables clear (2,256 cycles) and 86.6% with them set (2,366).
-       Reordering memory: 84.1% with them clear (2,435) and 79.5% with them set (2,575), both missed.
+     - In order: 90.0% with both trap enables clear (2,276 cycles) and 85.6% with them set (2,393).
+       Reordering memory: 83.3% with them clear (2,460) and 78.4% with them set (2,613), both missed.
      - ``conv_throughput``, ``conv_throughput_traps``, ``conv_throughput_reordering``,
        ``conv_throughput_traps_reordering``
    * - Clear-or-trap response after the last element group (or the previous response)
@@ -455,6 +454,12 @@ Reordering memory
 
 The remaining gaps of the clear in-order case (1-cycle gaps between and inside dot products and a 4-cycle
 gap at each pixel start) have not been traced further, since the case is within its target.
+
+The table above was taken before the AXI channels and the load write request of ``scp_lsu`` were
+registered, which adds about two cycles to every memory round trip. On this version the four cases take
+2,276, 2,393, 2,460 and 2,613 cycles (90.0%, 85.6%, 83.3% and 78.4%). Their logs put the MAC idle
+cycles between dot products down to the weights for 15, 14, 122 and 162 cycles, to the scalar core for
+0, 180, 0 and 127, and to other causes for 38, 2, 4 and 54, in the order of the table.
 
 The control units were synthesized alone (``make synth UNIT=...``) and timed at the slow corner
 (``make sta UNIT=...``) against the 2,500 ps clock. Ports are timed with 750 ps of external delay.
@@ -1278,9 +1283,9 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
 
    * - Issue
      - Reason
-   * - Chaining misses 3 cycles where three LMUL 8 groups are in flight: 5 cycles behind a load at
-       the window head and 64 and 65 with an instruction between (``alu_chain_timing_three_groups``),
-       5 to 68 cycles in ``chain_random``.
+   * - Chaining misses 3 cycles where three LMUL 8 groups are in flight: 6 cycles behind a load at
+       the window head and 64 with an instruction between (``alu_chain_timing_three_groups``),
+       6 to 67 cycles in ``chain_random``.
      - The head load or the instruction between, the producer and the consumer need 24 registers
        against 16 shadow slots, so the consumer is renamed only after a release. Counted from the head
        load's rename in cycle L, the producer is renamed in L + 1 and writes its first EG in L + 7. The
@@ -1291,26 +1296,30 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        between, the producer and that instruction hold all 16 slots, and nothing they supersede can
        come back before the producer's last read, about 32 cycles after its first. Behind a head load
        the consumer reads the producer's first EGs from the register file and is marked chained from
-       then on, which gives 5 cycles.
-   * - A load producer chains in 4 cycles in ``chain_random`` at LMUL 1 with an instruction between
-       and at LMUL 2, 4 and 8 (seeds 0xc4a10001 and 0xc4a10002, pairs ``chain_9`` to ``chain_15``),
-       at memory latency 0 and 40.
+       then on, which gives 6 cycles.
+   * - A load producer chains in 4 or 5 cycles in ``chain_random`` at LMUL 1 with an instruction
+       between and at LMUL 2, 4 and 8 (seeds 0xc4a10001 and 0xc4a10003, pairs ``chain_9`` to
+       ``chain_15``), at memory latency 0 and 40.
      - An EG written by another unit is captured into the ALU operand queue at the end of its write
        cycle and selected in the next cycle, so the consumer is written in c3 at the earliest, and in c4
-       when that write loses its bank to the load's fourth EG. Only the unit's own write request is
+       when that write loses its bank to the load's fourth EG. The load's write request leaves the
+       ``scp_lsu`` write buffer one cycle after its data is known, which costs the fifth cycle in some
+       pairs. Only the unit's own write request is
        selected in its write cycle, because the grant of another unit's request would put the write
        arbitration back on the path into issue select.
    * - The unit-stride load stream misses one beat per cycle when the memory holds back a burst of an
        early load: 0.800 beats per cycle at LMUL 4 and 0.821 at LMUL 8 in ``load_stream_rate`` (expected
        failure), while ``load_stream_rate_target`` meets it with another memory seed.
-     - The shadow pool runs empty. In the LMUL 8 gap the next load waits for rename while 6 of the 16
+     - The load drain writes the register file in program order, so a burst that the memory holds
+       back keeps every younger load unwritten, and their superseded registers stay out of the pool.
+       The shadow pool then runs empty. In the LMUL 8 gap the next load waits for rename while 6 of the 16
        table entries and 24 of the 32 reorder slots are in use. In these streams an LMUL 4 load finds
        free registers only once the load 12 places ahead of it has finished writing (6 places at
        LMUL 8), so a late burst of that load holds back the loads that would keep the read channel
        busy. A stream longer than the 32 reorder slots can also stall in the LSU itself,
        because a burst may be held back for any time.
-   * - The convolution loop misses 85% on a memory that reorders bursts across IDs: 84.1% with the trap
-       enables clear (``conv_throughput_reordering``) and 79.5% with them set
+   * - The convolution loop misses 85% on a memory that reorders bursts across IDs: 83.3% with the trap
+       enables clear (``conv_throughput_reordering``) and 78.4% with them set
        (``conv_throughput_traps_reordering``), both expected failures.
      - A weight load is renamed only once the dot product two places ahead has read its weights, which
        the 16 shadow slots allow, and its AR leaves about 70 cycles before its data is needed. A burst

@@ -31,17 +31,17 @@ CASES = [(module, case) for module in TEST_MODULES for case in TEST_FUNCTION.fin
 
 # failing tests kept in the suite, each a line of the known-issues list in doc/verification.rst
 KNOWN_ISSUES = {
-    "alu_chain_timing_three_groups": "5 cycles behind a head load and 64 and 65 with an instruction between: at LMUL 8 the head "
+    "alu_chain_timing_three_groups": "6 cycles behind a head load and 64 with an instruction between: at LMUL 8 the head "
     "load or the instruction between, the producer and the consumer need 24 registers against 16 shadow slots, so the "
     "consumer is renamed only after the producer's first write, and with an instruction between only after the producer "
     "has finished, when it waits for the older instruction in the ALU",
-    "chain_random": "5 to 68 cycles at LMUL 8 with three groups in flight, as in alu_chain_timing_three_groups; 4 cycles "
-    "for load producers (seeds 0xc4a10001 and 0xc4a10002, chain_9 to chain_15), where the ALU selects an EG captured "
-    "from another unit's write in the next cycle and the consumer's first write then loses its bank to the load",
-    "conv_throughput_reordering": "MAC use 0.841 against 0.85 with the trap enables clear on a memory that reorders bursts "
+    "chain_random": "6 to 67 cycles at LMUL 8 with three groups in flight, as in alu_chain_timing_three_groups; 4 or 5 "
+    "cycles for load producers (seeds 0xc4a10001 and 0xc4a10003, chain_9 to chain_15), where the ALU selects an EG "
+    "captured from another unit's write in the next cycle and the consumer's first write then loses its bank to the load",
+    "conv_throughput_reordering": "MAC use 0.833 against 0.85 with the trap enables clear on a memory that reorders bursts "
     "across IDs: the weight loads are renamed only once the dot product two ahead has read its weights, about 70 cycles "
     "before their data is needed, and a burst that the memory holds back past that stalls the MAC",
-    "conv_throughput_traps_reordering": "MAC use 0.795 against 0.85 with the trap enables set on a memory that reorders "
+    "conv_throughput_traps_reordering": "MAC use 0.784 against 0.85 with the trap enables set on a memory that reorders "
     "bursts across IDs: late weight bursts as in conv_throughput_reordering, and the scalar core waiting at each pixel "
     "end for the response of scp.vrq, which comes after its last element group",
     "load_stream_rate": "0.800 beats per cycle at LMUL 4 and 0.821 at LMUL 8 against one: the load drain writes the register file in "
