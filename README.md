@@ -128,13 +128,13 @@ several times is laid out once, and the unit's own top is laid out last with tho
 | unit | cells, synthesized | method | layout (`make pnr`) |
 |---|---|---|---|
 | scp_issue | 10,375 | whole | passes: 11,534 nets routed, no DRC violation, worst setup slack +87.5 ps (WC), worst hold slack +21.7 ps (BC) |
-| scp_shadow | 21,961 | whole | not yet laid out |
+| scp_shadow | 31,179 | whole | not yet laid out |
 | scp_mask | 46,793 | `scp_perm_fetch` (23,157 cells) alone, then `scp_mask` (23,636 cells of its own) | not yet laid out |
 | scp_perm | about 112,900 | `scp_perm_plan`, `scp_perm_fetch`, `scp_perm_reduce`, `scp_perm_exec` and `scp_perm_wbuf` alone, then `scp_perm` | not yet laid out |
 | scp_rq | 129,784 | `scp_rq_queue` and one each of the eight `scp_rq_mul`, `scp_rq_sum` and `scp_rq_clip` alone, then `scp_rq` | not yet laid out |
-| scp_mac | 148,165 | `scp_mac_mul` and `scp_mac_sum` alone, then `scp_mac` | not yet laid out |
-| scp_alu | 181,131 | one of the four `scp_alu_slot` (about 26,000 cells each), `scp_alu_exec` and `scp_alu_div` alone, then `scp_alu` | not yet laid out |
-| scp_lsu | 213,633 | `scp_lsu_check`, `scp_lsu_rob`, `scp_lsu_drain`, `scp_lsu_st`, `scp_lsu_elem` and one `scp_lsu_fetch` alone, then `scp_lsu` | not yet laid out |
+| scp_mac | 147,808 | `scp_mac_mul`, `scp_mac_sum` and `scp_mac_queue` alone, then `scp_mac` | not yet laid out |
+| scp_alu | 182,380 | one of the four `scp_alu_slot` (about 26,000 cells each), `scp_alu_exec`, `scp_alu_pipe` and `scp_alu_div` alone, then `scp_alu` | not yet laid out |
+| scp_lsu | 225,974 | `scp_lsu_table`, `scp_lsu_check`, `scp_lsu_rob`, `scp_lsu_drain`, `scp_lsu_st`, `scp_lsu_elem` and one `scp_lsu_fetch` alone, then `scp_lsu` | not yet laid out |
 | scp_seq | 86,091 | none yet: it has neither a sub-module nor a size parameter, so it needs a split in the RTL | not yet laid out |
 | scp_vrf | 121,862 | none yet: its only sub-module is the RAM wrapper, so it needs a split in the RTL | not yet laid out |
 
