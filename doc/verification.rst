@@ -1207,7 +1207,7 @@ in its results file).
      - Branch points hit
      - Branches
    * - ``scp_alu``
-     - 347 of 359
+     - 355 of 367
      - 96.7%
      - 211 of 212
      - 99.5%
@@ -1222,10 +1222,10 @@ in its results file).
      - 486 of 494
      - 98.4%
    * - ``scp_mac``
-     - 151 of 155
-     - 97.4%
-     - 120 of 122
-     - 98.4%
+     - 162 of 166
+     - 97.6%
+     - 119 of 120
+     - 99.2%
    * - ``scp_mask``
      - 93 of 93
      - 100.0%
@@ -1262,12 +1262,12 @@ in its results file).
      - 24 of 24
      - 100.0%
    * - Whole design
-     - 1,383 of 1,439
-     - 96.1%
-     - 1,370 of 1,388
-     - 98.7%
+     - 1,409 of 1,465
+     - 96.2%
+     - 1,375 of 1,392
+     - 98.8%
 
-The exclusions remove 48 line and 60 branch points. All 24 cover points are hit in the 116 top-level
+The exclusions remove 48 line and 60 branch points. All 24 cover points are hit in the 126 top-level
 cases, so ``make coverage`` passes. The whole-design rows include the RAM wrapper (1 line point and 2
 branch points), which has no row of its own. ``dv/coverage_known`` lists misses accepted as known issues, each
 with its reason; it is empty, and a listed miss that is met again fails the report.
@@ -1365,13 +1365,19 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        that step two cycles after the write instead of in its cycle.
      - The old value carries only tail, prestart, inactive and masked-off elements, and its capture
        path cost about a third of each slot.
-   * - The whole block misses 400 MHz by 716.9 ps at the slow corner (``make synth``, then
-       ``make sta``), measured before the ALU, mask, register-file and LSU changes of this version and
-       not run again since.
-     - A write request, the write arbitration, the write bus and the ALU operand capture and slot
-       select shared one cycle in that run. The ALU has since split capture and select, and the
-       ``scp_mac`` and ``scp_lsu`` write requests leave from registers, but the whole block has not
-       been synthesized again.
+   * - The whole block of this version has not been synthesized. The version before it misses
+       400 MHz by 507.0 ps at the slow corner (``make synth``, then ``make sta``: 1,052,105 cells,
+       0.0 ps hold slack at the fast corner).
+     - In that version the worst paths run from the ``scp_lsu`` element engine state through its write
+       request, the write arbitration and the write bus into the ALU operand capture of a slot, all in
+       one cycle. This version drives the ``scp_lsu`` and ``scp_mac`` write requests from registers and
+       keeps the ALU issue select off the write bus, which closes that path in each unit alone, but the
+       whole block takes over two hours to synthesize and was not run again.
+   * - ``scp_shadow`` alone meets the clock by 23.6 ps (``make synth UNIT=scp_shadow``, then
+       ``make sta UNIT=scp_shadow``), against 399 ps before the accumulator bounds.
+     - The bound lookup runs from the decoded vd through the speculative map and the bound table into
+       the ``trappable`` bit of the renamed instruction in one cycle. Keeping a registered per-register
+       flag of the bounds that allow an unchecked dot product would take the bound table off that path.
    * - ``scp_lsu`` (225,974 cells), ``scp_alu`` (182,380), ``scp_mac`` (147,808), ``scp_rq`` (129,784),
        ``scp_vrf`` (121,862), ``scp_perm`` (about 112,900), ``scp_seq`` (86,091) and ``scp_mask``
        (46,793) are each above 40,000 cells and have no layout yet, so ``make pnr`` fails.

@@ -87,13 +87,14 @@ Strided and indexed loads move 1.0 element per cycle within one access at memory
 (strided) and 0.955 (indexed) over three back-to-back loads; at 40-cycle latency the 16 read IDs limit
 them to 0.338 and 0.336 (`lsu_element_rate`).
 
-The whole block was synthesized with `make synth` (1,064,478 cells, each unit mapped on its own) and
-timed with `make sta` before the ALU, mask, register-file and LSU changes of this version: worst setup
-slack -716.9 ps at the slow corner against the 2,500 ps clock, on the path from the `scp_lsu` write
-request through the write arbitration and the write bus into the ALU operand capture, and 0.0 ps hold
-slack at the fast corner. It has not been run again since. Each unit
-was then synthesized alone with `make synth UNIT=scp_<unit>` and timed with `make sta UNIT=scp_<unit>`,
-with 750 ps of external delay on its ports.
+The whole block of this version has not been synthesized. The version before it was synthesized with
+`make synth` (1,052,105 cells, each unit mapped on its own, 128 minutes on a shared 8-core machine) and
+timed with `make sta`: worst setup slack -507.0 ps at the slow corner against the 2,500 ps clock, on the
+path from the `scp_lsu` element engine through its write request, the write arbitration and the write
+bus into the ALU operand capture, and 0.0 ps hold slack at the fast corner. This version drives the
+`scp_lsu` and `scp_mac` write requests from registers and keeps the ALU issue select off the write bus.
+Each unit was synthesized alone with `make synth UNIT=scp_<unit>` and timed with
+`make sta UNIT=scp_<unit>`, with 750 ps of external delay on its ports.
 
 | unit | cells | worst setup slack alone |
 |---|---|---|
@@ -140,17 +141,21 @@ several times is laid out once, and the unit's own top is laid out last with tho
 
 ## What was run
 
-CI (`.ci/run`) runs `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and
-`make mutants` on a clean checkout. `make test` runs the reference model's self-tests against QEMU and
-NumPy, the unit testbenches of scp_shadow, scp_seq, scp_rq, the scp_shadow and scp_seq pair and the RAM
-wrapper, and the top-level tests, with assertions on and random initial state. Failing tests stay in the
-suite as expected failures, each listed in the known-issues list. `make coverage` reports line and
-branch coverage (96.1% of lines and 98.8% of branches) and the test plan's cover points. `make formal` proves the
-commit order and reads-done pointer of scp_shadow with scp_seq by induction at reduced sizes, and checks
-the register-ownership properties, which are not proved, in a Verilator run.
-`make mutants` runs the 30 deliberate one-line faults (see doc/verification.rst for the results).
-`make model` runs the Murphi models outside CI. `make pnr` has laid out `scp_issue` only, so it fails
-until every unit has a layout.
-`make netlist-test`
-and `make netlist-reset` run the top-level cases `netlist_smoke` and `netlist_reset` on the synthesized
-netlist in Icarus, and have not yet been run on the whole block. Both cases pass on the RTL.
+CI (`.ci/run`) runs `make lint`, `make elab` and `make formal` side by side, then `make test`,
+`make coverage` and `make mutants`, on a clean checkout. `make test` runs the reference model's
+self-tests against QEMU and NumPy, the unit testbenches of scp_issue decode, scp_shadow, scp_seq, scp_rq,
+the scp_shadow and scp_seq pair and the RAM wrapper, and the top-level tests, with assertions on and
+random initial state. Failing tests stay in the suite as expected failures, each listed in the
+known-issues list. On this version `.ci/run` passed on a clean clone in 27 minutes on 8 cores at a load
+average of about 15: 518 tests passed and 6 failed as expected, 24 of 24 cover points were hit,
+`make coverage` reported 96.2% of lines and 98.8% of branches, `make formal` passed its induction
+proof, its bounded search and its covers, and `make mutants` killed 25 of the 30 deliberate faults,
+found 3 equivalent by eqy and kept the 2 waived rows.
+
+`make formal` proves the commit order and the reads-done pointer of scp_shadow with scp_seq by
+induction at reduced sizes, checks the register-ownership properties by a bounded search of 4 cycles
+only, and runs the same properties at full size in a Verilator simulation. `make model` runs the Murphi
+models outside CI. `make pnr` has laid out `scp_issue` only, so it fails until every unit has a layout.
+`make netlist-test` and `make netlist-reset` run the top-level cases `netlist_smoke` and
+`netlist_reset` on the synthesized netlist in Icarus. Both cases pass on the RTL in `make test`. Neither
+target has been run on the netlist of this version, which has not been synthesized.
