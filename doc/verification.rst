@@ -238,11 +238,6 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        edge). Both also run on the RTL in ``make test``.
      - pass on the RTL
    * - Convolution loop
-     - ``conv_throughput`` (the 1x1 convolution at a fixed 40-cycle memory latency, with the trap enables
-       clear and set, and with a memory that reorders bursts across IDs). The loop starts after the
-       prologue's loads have completed.
-     - pass
-   * - Convolution loop
      - ``conv_throughput``, ``conv_throughput_traps``, ``conv_throughput_reordering``,
        ``conv_throughput_traps_reordering`` (the 1x1 convolution at 40-cycle memory latency with the trap
        enables clear and set, on a memory that answers in order and on one that picks at random among
@@ -636,16 +631,13 @@ and the kill check need the write-bus and kill probes, which ``tb_netlist.v`` ta
 ``vrf_wr_t`` and ``kill_t`` written out. Both cases pass on the RTL with ``tb_netlist.v`` in Verilator,
 which checks those offsets.
 
-Neither target has been run on the whole-block netlist yet, because it was not ready in time. The
-Icarus path of
-``run_netlist.py`` was checked on a small stand-in for ``scp_vpu`` whose ``o_axi_arvalid`` comes from a
-flop without reset, and ``netlist_reset`` fails on it with that output at X from the first cycle after
-reset. The memory of the Icarus compiler grows with the cell count, by about 10 KB a cell. The netlist
-of ``scp_seq`` alone (``make synth UNIT=scp_seq``, 87,319 cells) took 0.91 GB and 52 s to compile, and
-ten copies of the ``scp_issue`` netlist (about 104,000 cells) took 0.91 GB and 49 s to compile and
-0.37 GB and 213 s to simulate 1,000 idle cycles, 69 s of it loading, at a load average of about 30. At
-that rate the whole block (1,064,478 cells at its last synthesis) needs about 10 GB to compile, above
-the aim of 8 GB for one run on a shared machine.
+``make netlist-reset`` passes on the whole-block netlist of the version before this one
+(``make synth``, 1,052,105 cells): the build took 152 s and the simulation 109 s, each with a peak of
+10.0 GB. That is above the aim of 8 GB for one run on a shared machine, so the run needs the machine
+to itself. The netlist of this version has not been synthesized, and neither target has been run on
+it. The Icarus path of ``run_netlist.py`` was also checked on a small stand-in for ``scp_vpu`` whose
+``o_axi_arvalid`` comes from a flop without reset, and ``netlist_reset`` fails on it with that output at
+X from the first cycle after reset.
 
 Layout
 ------
@@ -1408,9 +1400,10 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        window entry without a register.
      - With stores it has 2.6 million states and runs past the five-minute limit on a loaded machine.
        The store reads it leaves out are covered by ``release_store_backpressure``.
-   * - ``make netlist-test`` and ``make netlist-reset`` have not been run on the whole-block netlist.
-     - The whole-block netlist of ``make synth`` was not ready in time. Measured on unit netlists, the
-       Icarus compiler needs about 10 GB for the whole block, above the aim of 8 GB for one run.
+   * - ``make netlist-test`` and ``make netlist-reset`` have not been run on the netlist of this
+       version. ``make netlist-reset`` passes on the netlist of the version before it.
+     - The whole block of this version has not been synthesized. The Icarus build of the whole block
+       needs 10.0 GB, above the aim of 8 GB for one run.
    * - QEMU stands in for Spike and departs from the specification in four places.
      - Masked instructions that also read v0 as data are legal in RVV 1.0 but rejected by QEMU,
        ``vmv.s.x`` with 0 < vstart < vl writes element 0 in QEMU, ``vmv.s.x`` under ta does not write

@@ -157,5 +157,6 @@ induction at reduced sizes, checks the register-ownership properties by a bounde
 only, and runs the same properties at full size in a Verilator simulation. `make model` runs the Murphi
 models outside CI. `make pnr` has laid out `scp_issue` only, so it fails until every unit has a layout.
 `make netlist-test` and `make netlist-reset` run the top-level cases `netlist_smoke` and
-`netlist_reset` on the synthesized netlist in Icarus. Both cases pass on the RTL in `make test`. Neither
-target has been run on the netlist of this version, which has not been synthesized.
+`netlist_reset` on the synthesized netlist in Icarus. Both cases pass on the RTL in `make test`.
+`make netlist-reset` passes on the whole-block netlist of the version before this one (10.0 GB in
+Icarus). Neither target has been run on the netlist of this version, which has not been synthesized.
