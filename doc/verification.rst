@@ -633,7 +633,8 @@ which checks those offsets.
 
 ``make netlist-reset`` passes on the whole-block netlist of the version before this one
 (``make synth``, 1,052,105 cells): the build took 152 s and the simulation 109 s, each with a peak of
-10.0 GB. That is above the aim of 8 GB for one run on a shared machine, so the run needs the machine
+10.0 GB. ``make netlist-test`` fails on the same netlist at 280 ns, when the write-bus probe first
+carries X (see the known issues). That is above the aim of 8 GB for one run on a shared machine, so the run needs the machine
 to itself. The netlist of this version has not been synthesized, and neither target has been run on
 it. The Icarus path of ``run_netlist.py`` was also checked on a small stand-in for ``scp_vpu`` whose
 ``o_axi_arvalid`` comes from a flop without reset, and ``netlist_reset`` fails on it with that output at
@@ -1401,9 +1402,14 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - With stores it has 2.6 million states and runs past the five-minute limit on a loaded machine.
        The store reads it leaves out are covered by ``release_store_backpressure``.
    * - ``make netlist-test`` and ``make netlist-reset`` have not been run on the netlist of this
-       version. ``make netlist-reset`` passes on the netlist of the version before it.
-     - The whole block of this version has not been synthesized. The Icarus build of the whole block
-       needs 10.0 GB, above the aim of 8 GB for one run.
+       version. On the netlist of the version before it, ``make netlist-reset`` passes and
+       ``make netlist-test`` fails: ``netlist_smoke`` stops at 280 ns because the write-bus probe
+       ``u_vrf.o_wbus`` carries X in its valid bits.
+     - The whole block of this version has not been synthesized. The X has not been traced. In the RTL
+       the bank a request drives is decoded from its register number, a payload field that no unit
+       resets, and only the winner flag keeps an idle request off the bus, so a netlist in which that
+       select is restructured can pass the X of an idle request to a valid bit. The Icarus build of the
+       whole block needs 10.0 GB, above the aim of 8 GB for one run.
    * - QEMU stands in for Spike and departs from the specification in four places.
      - Masked instructions that also read v0 as data are legal in RVV 1.0 but rejected by QEMU,
        ``vmv.s.x`` with 0 < vstart < vl writes element 0 in QEMU, ``vmv.s.x`` under ta does not write

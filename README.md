@@ -158,5 +158,5 @@ only, and runs the same properties at full size in a Verilator simulation. `make
 models outside CI. `make pnr` has laid out `scp_issue` only, so it fails until every unit has a layout.
 `make netlist-test` and `make netlist-reset` run the top-level cases `netlist_smoke` and
 `netlist_reset` on the synthesized netlist in Icarus. Both cases pass on the RTL in `make test`.
-`make netlist-reset` passes on the whole-block netlist of the version before this one (10.0 GB in
-Icarus). Neither target has been run on the netlist of this version, which has not been synthesized.
+On the whole-block netlist of the version before this one `make netlist-reset` passes (10.0 GB in
+Icarus) and `make netlist-test` fails, because the write-bus probe carries X (a known issue). Neither target has been run on the netlist of this version, which has not been synthesized.
