@@ -35,6 +35,8 @@ class MemoryProfile:
     w_pause: float = 0.0
     b_pause: float = 0.0
     aw_waits_w: float = 0.0
+    # a due burst waits at most this long before it is taken ahead of the random pick (0: no bound)
+    max_wait: int = 0
 
 
 PROFILES = {
@@ -46,6 +48,7 @@ PROFILES = {
     "busy0": MemoryProfile(latency=0, jitter=3, ar_pause=0.3, r_pause=0.3, aw_pause=0.3, w_pause=0.3, b_pause=0.3),
     "busy100": MemoryProfile(latency=100, jitter=20, ar_pause=0.2, r_pause=0.2, aw_pause=0.2, w_pause=0.2, b_pause=0.2),
     "steady40": MemoryProfile(latency=40),
+    "bounded40": MemoryProfile(latency=40, max_wait=16),
     "fixed40": MemoryProfile(latency=40, reorder=False),
     "ordered": MemoryProfile(latency=10, reorder=False),
     "aw_after_w": MemoryProfile(latency=4, aw_waits_w=1.0),
@@ -221,7 +224,13 @@ class AxiMemory:
         candidates = [burst for burst in ready if heads[burst.ident] is burst]
         if not candidates:
             return None
-        choice = self.random.choice(candidates) if self.profile.reorder else candidates[0]
+        overdue = [burst for burst in candidates if self.profile.max_wait and now - burst.due >= self.profile.max_wait]
+        if overdue:
+            choice = min(overdue, key=lambda burst: burst.due)
+        elif self.profile.reorder:
+            choice = self.random.choice(candidates)
+        else:
+            choice = candidates[0]
         self.reads.remove(choice)
         return choice
 
