@@ -129,7 +129,7 @@ Register file
 
 Physical register p, EG k is held in bank (p + k) mod 4 at address p. Each bank has two read ports and
 one write port. The register file has ``NRP`` (4) read request ports and one write request port per
-unit, numbered by ``unit_e``; ports of units that are not built are tied off at the top level.
+unit, numbered by ``unit_e``.
 
 Read
   A unit drives ``vrf_rreq_t`` {valid, preg, eg, tag} from a register. The request is granted

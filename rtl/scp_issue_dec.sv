@@ -204,13 +204,9 @@ module scp_issue_dec
       !((cls.vd_kind == OPND_GRP) || (cls.vd_kind == OPND_WHOLE) || cls.v0_excl);
 
   // legality
-  logic unit_built;
-
-  assign unit_built = UNIT_BUILT[cls.unit[2:0]] && (!cls.lsu_full || LSU_FULL_BUILT);
-
   assign o_legal = cls.valid && !bad_dest && !bad_src1 && !bad_src2 && ovl_src1_ok &&
       ovl_src2_ok && vrq_ok && mask_ok && !(cls.vtype_dep && i_vtype.vill) &&
-      !(cls.vstart_zero && (i_vstart != '0)) && unit_built;
+      !(cls.vstart_zero && (i_vstart != '0));
 
   // element counts
   vlen_t           evl;

@@ -73,7 +73,6 @@ module scp_issue_mem
     cls.keep_old = 1'b1;
     cls.trap = TRAP_MEM;
     cls.nf = nf;
-    cls.lsu_full = nf != 3'd0;
 
     case (mop)
       MOP_UNIT: begin
@@ -81,7 +80,6 @@ module scp_issue_mem
           UMOP_UNIT: cls.lsu_mode = LSU_UNIT;
           UMOP_WHOLE: begin
             cls.lsu_mode = LSU_WHOLE;
-            cls.lsu_full = 1'b0;
             cls.vd_kind = OPND_WHOLE;
             cls.vtype_dep = 1'b0;
             cls.masked = 1'b0;
@@ -90,7 +88,6 @@ module scp_issue_mem
           end
           UMOP_MASK: begin
             cls.lsu_mode = LSU_MASK;
-            cls.lsu_full = 1'b0;
             cls.vd_kind = OPND_MASK;
             cls.masked = 1'b0;
             cls.evl = EVL_MASK;
@@ -106,12 +103,10 @@ module scp_issue_mem
       end
       MOP_STRIDED: begin
         cls.lsu_mode = LSU_STRIDED;
-        cls.lsu_full = 1'b1;
       end
       default: begin
         // indexed: the data takes SEW and the index vector takes the encoded width
         cls.lsu_mode = (mop == MOP_INDEXED_U) ? LSU_INDEXED_U : LSU_INDEXED_O;
-        cls.lsu_full = 1'b1;
         cls.vd_eew   = i_sew;
         cls.vs2_kind = OPND_GRP;
         cls.vs2_eew  = eew;

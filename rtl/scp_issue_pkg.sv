@@ -71,7 +71,6 @@ package scp_issue_pkg;
     evl_e            evl;
     lsu_mode_e       lsu_mode;
     logic [2:0]      nf;
-    logic            lsu_full;
     logic            hold_vl;
     logic            vrq;
   } insn_class_t;
@@ -108,7 +107,6 @@ package scp_issue_pkg;
       evl: EVL_VL,
       lsu_mode: LSU_UNIT,
       nf: 3'd0,
-      lsu_full: 1'b0,
       hold_vl: 1'b0,
       vrq: 1'b0
   };

@@ -57,19 +57,6 @@ package scp_pkg;
     UNIT_LSU  = 3'd5
   } unit_e;
 
-  // units present in this build; instructions of the others decode as illegal
-  localparam bit ALU_BUILT = 1'b1;
-  localparam bit MAC_BUILT = 1'b1;
-  localparam bit RQ_BUILT = 1'b1;
-  localparam bit PERM_BUILT = 1'b1;
-  localparam bit MASK_BUILT = 1'b1;
-  localparam bit LSU_BUILT = 1'b1;
-  localparam logic [NUNIT-1:0] UNIT_BUILT = {
-    LSU_BUILT, MASK_BUILT, PERM_BUILT, RQ_BUILT, MAC_BUILT, ALU_BUILT
-  };
-  // strided, indexed and segment accesses
-  localparam bit LSU_FULL_BUILT = 1'b1;
-
   typedef enum logic [2:0] {
     SEW8  = 3'd0,
     SEW16 = 3'd1,

@@ -87,10 +87,7 @@ module scp_vpu
   // window towards the units
   logic [NUNIT-1:0] disp_valid;
   logic [NUNIT-1:0] disp_ready;
-  // the slices of units that are not in this build stay unread
-  /* verilator lint_off UNUSEDSIGNAL */
   ruop_t [NUNIT-1:0] disp_uop;
-  /* verilator lint_on UNUSEDSIGNAL */
   unit_rpt_t [NUNIT-1:0] unit_rpt;
   kill_t seq_kill;
   tag_t cmt_tag;
@@ -296,112 +293,78 @@ module scp_vpu
       .i_axi_bresp  (i_axi_bresp)
   );
 
-  // units that are not in this build decode their instructions as illegal, so their ports stay idle
-  if (MAC_BUILT) begin : g_mac
-    scp_mac u_mac (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_disp_valid(disp_valid[UNIT_MAC]),
-        .o_disp_ready(disp_ready[UNIT_MAC]),
-        .i_disp_uop  (disp_uop[UNIT_MAC]),
-        .o_rreq      (vrf_rreq[UNIT_MAC*NRP+:NRP]),
-        .i_rgnt      (vrf_rgnt[UNIT_MAC*NRP+:NRP]),
-        .i_rvalid    (vrf_rvalid[UNIT_MAC*NRP+:NRP]),
-        .i_rdata     (vrf_rdata[UNIT_MAC*NRP+:NRP]),
-        .o_wreq      (vrf_wreq[UNIT_MAC]),
-        .i_wgnt      (vrf_wgnt[UNIT_MAC]),
-        .i_wbus      (vrf_wbus),
-        .i_eg_ready  (eg_ready),
-        .i_kill      (seq_kill),
-        .o_rpt       (unit_rpt[UNIT_MAC])
-    );
-  end else begin : g_no_mac
-    assign disp_ready[UNIT_MAC] = 1'b0;
-    assign vrf_rreq[UNIT_MAC*NRP+:NRP] = '0;
-    assign vrf_wreq[UNIT_MAC] = '0;
-    assign unit_rpt[UNIT_MAC] = '0;
-  end
+  scp_mac u_mac (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_disp_valid(disp_valid[UNIT_MAC]),
+      .o_disp_ready(disp_ready[UNIT_MAC]),
+      .i_disp_uop  (disp_uop[UNIT_MAC]),
+      .o_rreq      (vrf_rreq[UNIT_MAC*NRP+:NRP]),
+      .i_rgnt      (vrf_rgnt[UNIT_MAC*NRP+:NRP]),
+      .i_rvalid    (vrf_rvalid[UNIT_MAC*NRP+:NRP]),
+      .i_rdata     (vrf_rdata[UNIT_MAC*NRP+:NRP]),
+      .o_wreq      (vrf_wreq[UNIT_MAC]),
+      .i_wgnt      (vrf_wgnt[UNIT_MAC]),
+      .i_wbus      (vrf_wbus),
+      .i_eg_ready  (eg_ready),
+      .i_kill      (seq_kill),
+      .o_rpt       (unit_rpt[UNIT_MAC])
+  );
 
-  if (RQ_BUILT) begin : g_rq
-    scp_rq u_rq (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_disp_valid(disp_valid[UNIT_RQ]),
-        .o_disp_ready(disp_ready[UNIT_RQ]),
-        .i_disp_uop  (disp_uop[UNIT_RQ]),
-        .o_rreq      (vrf_rreq[UNIT_RQ*NRP+:NRP]),
-        .i_rgnt      (vrf_rgnt[UNIT_RQ*NRP+:NRP]),
-        .i_rvalid    (vrf_rvalid[UNIT_RQ*NRP+:NRP]),
-        .i_rdata     (vrf_rdata[UNIT_RQ*NRP+:NRP]),
-        .o_wreq      (vrf_wreq[UNIT_RQ]),
-        .i_wgnt      (vrf_wgnt[UNIT_RQ]),
-        .i_wbus      (vrf_wbus),
-        .i_eg_ready  (eg_ready),
-        .i_kill      (seq_kill),
-        .o_rpt       (unit_rpt[UNIT_RQ])
-    );
-  end else begin : g_no_rq
-    assign disp_ready[UNIT_RQ] = 1'b0;
-    assign vrf_rreq[UNIT_RQ*NRP+:NRP] = '0;
-    assign vrf_wreq[UNIT_RQ] = '0;
-    assign unit_rpt[UNIT_RQ] = '0;
-  end
+  scp_rq u_rq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_disp_valid(disp_valid[UNIT_RQ]),
+      .o_disp_ready(disp_ready[UNIT_RQ]),
+      .i_disp_uop  (disp_uop[UNIT_RQ]),
+      .o_rreq      (vrf_rreq[UNIT_RQ*NRP+:NRP]),
+      .i_rgnt      (vrf_rgnt[UNIT_RQ*NRP+:NRP]),
+      .i_rvalid    (vrf_rvalid[UNIT_RQ*NRP+:NRP]),
+      .i_rdata     (vrf_rdata[UNIT_RQ*NRP+:NRP]),
+      .o_wreq      (vrf_wreq[UNIT_RQ]),
+      .i_wgnt      (vrf_wgnt[UNIT_RQ]),
+      .i_wbus      (vrf_wbus),
+      .i_eg_ready  (eg_ready),
+      .i_kill      (seq_kill),
+      .o_rpt       (unit_rpt[UNIT_RQ])
+  );
 
-  if (PERM_BUILT) begin : g_perm
-    scp_perm u_perm (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_disp_valid(disp_valid[UNIT_PERM]),
-        .o_disp_ready(disp_ready[UNIT_PERM]),
-        .i_disp_uop  (disp_uop[UNIT_PERM]),
-        .o_rreq      (vrf_rreq[UNIT_PERM*NRP+:NRP]),
-        .i_rgnt      (vrf_rgnt[UNIT_PERM*NRP+:NRP]),
-        .i_rvalid    (vrf_rvalid[UNIT_PERM*NRP+:NRP]),
-        .i_rdata     (vrf_rdata[UNIT_PERM*NRP+:NRP]),
-        .o_wreq      (vrf_wreq[UNIT_PERM]),
-        .i_wgnt      (vrf_wgnt[UNIT_PERM]),
-        .i_wbus      (vrf_wbus),
-        .i_eg_ready  (eg_ready),
-        .i_kill      (seq_kill),
-        .o_rpt       (unit_rpt[UNIT_PERM])
-    );
-  end else begin : g_no_perm
-    assign disp_ready[UNIT_PERM] = 1'b0;
-    assign vrf_rreq[UNIT_PERM*NRP+:NRP] = '0;
-    assign vrf_wreq[UNIT_PERM] = '0;
-    assign unit_rpt[UNIT_PERM] = '0;
-  end
+  scp_perm u_perm (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_disp_valid(disp_valid[UNIT_PERM]),
+      .o_disp_ready(disp_ready[UNIT_PERM]),
+      .i_disp_uop  (disp_uop[UNIT_PERM]),
+      .o_rreq      (vrf_rreq[UNIT_PERM*NRP+:NRP]),
+      .i_rgnt      (vrf_rgnt[UNIT_PERM*NRP+:NRP]),
+      .i_rvalid    (vrf_rvalid[UNIT_PERM*NRP+:NRP]),
+      .i_rdata     (vrf_rdata[UNIT_PERM*NRP+:NRP]),
+      .o_wreq      (vrf_wreq[UNIT_PERM]),
+      .i_wgnt      (vrf_wgnt[UNIT_PERM]),
+      .i_wbus      (vrf_wbus),
+      .i_eg_ready  (eg_ready),
+      .i_kill      (seq_kill),
+      .o_rpt       (unit_rpt[UNIT_PERM])
+  );
 
-  if (MASK_BUILT) begin : g_mask
-    scp_mask u_mask (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_disp_valid(disp_valid[UNIT_MASK]),
-        .o_disp_ready(disp_ready[UNIT_MASK]),
-        .i_disp_uop  (disp_uop[UNIT_MASK]),
-        .o_rreq      (vrf_rreq[UNIT_MASK*NRP+:NRP]),
-        .i_rgnt      (vrf_rgnt[UNIT_MASK*NRP+:NRP]),
-        .i_rvalid    (vrf_rvalid[UNIT_MASK*NRP+:NRP]),
-        .i_rdata     (vrf_rdata[UNIT_MASK*NRP+:NRP]),
-        .o_wreq      (vrf_wreq[UNIT_MASK]),
-        .i_wgnt      (vrf_wgnt[UNIT_MASK]),
-        .i_wbus      (vrf_wbus),
-        .i_eg_ready  (eg_ready),
-        .i_kill      (seq_kill),
-        .o_rpt       (unit_rpt[UNIT_MASK])
-    );
-  end else begin : g_no_mask
-    assign disp_ready[UNIT_MASK] = 1'b0;
-    assign vrf_rreq[UNIT_MASK*NRP+:NRP] = '0;
-    assign vrf_wreq[UNIT_MASK] = '0;
-    assign unit_rpt[UNIT_MASK] = '0;
-  end
+  scp_mask u_mask (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_disp_valid(disp_valid[UNIT_MASK]),
+      .o_disp_ready(disp_ready[UNIT_MASK]),
+      .i_disp_uop  (disp_uop[UNIT_MASK]),
+      .o_rreq      (vrf_rreq[UNIT_MASK*NRP+:NRP]),
+      .i_rgnt      (vrf_rgnt[UNIT_MASK*NRP+:NRP]),
+      .i_rvalid    (vrf_rvalid[UNIT_MASK*NRP+:NRP]),
+      .i_rdata     (vrf_rdata[UNIT_MASK*NRP+:NRP]),
+      .o_wreq      (vrf_wreq[UNIT_MASK]),
+      .i_wgnt      (vrf_wgnt[UNIT_MASK]),
+      .i_wbus      (vrf_wbus),
+      .i_eg_ready  (eg_ready),
+      .i_kill      (seq_kill),
+      .o_rpt       (unit_rpt[UNIT_MASK])
+  );
 
   assign o_idle = !issue_busy && !win_busy && lsu_idle;
-
-`ifndef SYNTHESIS
-  a_absent_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (disp_valid & ~UNIT_BUILT) == '0);
-`endif
 
 endmodule

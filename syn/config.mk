@@ -12,8 +12,7 @@ export SYNTH_HDL_FRONTEND = slang
 # yosys's SAT-based share pass ran for more than 20 minutes on this design without finishing, and
 # the datapaths share their adders by hand, so the pass is skipped
 export SYNTH_ARGS = -noabc -noshare
-# flat mapping of the whole block ran past 50 minutes in ABC, so each unit is mapped on its own; the
-# tie-offs of units not yet built are pushed into the register file and the window
+# flat mapping of the whole block ran past 50 minutes in ABC, so each unit is mapped on its own
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_OPT_HIER = 1
 export ADDER_MAP_FILE =

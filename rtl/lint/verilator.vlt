@@ -1,5 +1,5 @@
 `verilator_config
 
-// the package also holds constants for the testbench, the register header and units
-// not yet built, so a constant that no module reads is expected there
+// the package also holds constants for the testbench and the register header, so a constant
+// that no module reads is expected there
 lint_off -rule UNUSEDPARAM -file "*rtl/scp_pkg.sv"
