@@ -104,8 +104,8 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - ``alu_chain_timing`` passes, the other two fail (known issue)
    * - Memory and AXI
      - ``memory_latency_0``, ``memory_latency_40``, ``memory_latency_100``, ``memory_backpressure``,
-       ``lsu_cover_latency_0``, ``lsu_cover_latency_40``, ``lsu_cover_latency_100`` (every built access
-       at each EEW, unaligned bases, bursts across 4 KB, reordered responses), ``memory_same_bytes``,
+       ``lsu_cover_latency_0``, ``lsu_cover_latency_40``, ``lsu_cover_latency_100`` (every access
+       form at each EEW, unaligned bases, bursts across 4 KB, reordered responses), ``memory_same_bytes``,
        ``memory_order_scalar``, ``lsu_fault_only_first``, ``bus_error``, ``bus_error_data``,
        ``random_stream_memory``, ``lsu_reads_outstanding_split`` (16 reads
        outstanding from single-register loads that cross 4 KB, two bursts each)
@@ -275,7 +275,7 @@ The known failing tests stay in the suite, marked as expected failures with thei
      - pass
    * - Programs of the memory forms and of ``scp_perm`` and ``scp_mask``
      - ``dv/tb/test_programs_forms.py``: the generated strided, indexed, segment, permutation and mask
-       programs and streams against QEMU on the model with every group built, the fault and legality
+       programs and streams against QEMU on the model, the fault and legality
        programs against their expected trap lists, and model streams of permutations chained behind
        ALU instructions and loads
      - pass
@@ -792,9 +792,8 @@ The table holds three rows for each of the ten units: ``scp_issue``, ``scp_shado
 ``scp_vrf``, ``scp_alu``, ``scp_mac``, ``scp_rq``, ``scp_perm``, ``scp_lsu`` and ``scp_mask`` (its
 element-policy file). The rows are deliberate test bugs, never part of the design. Of the 30, 15 are in
 control logic and 15 in datapath. Two ALU rows (m013 and m015) left the table because the rewritten ALU
-no longer holds their lines, and two new rows (m028, m029) were drawn in their place. The equivalence
-proof of m002 held only while the custom units were not built, so it is now run against
-``custom_legality``, which sends the unassigned custom-2 operand forms.
+no longer holds their lines, and two new rows (m028, m029) were drawn in their place. m002 is run
+against ``custom_legality``, which sends the unassigned custom-2 operand forms.
 
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1

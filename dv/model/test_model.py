@@ -57,9 +57,9 @@ def configure(model, sew, lmul="m1", vl=None, ta=True, ma=True):
     return response.data
 
 
-def fresh_model(seed=1, unbuilt=()):
+def fresh_model(seed=1):
     """Model with every register written from a seeded pattern and all memory open."""
-    model = VectorModel(unbuilt=unbuilt)
+    model = VectorModel()
     generator = random.Random(seed)
     for reg in range(32):
         model.set_vreg(reg, bytes(generator.getrandbits(8) for _ in range(VLENB)))
@@ -737,37 +737,6 @@ def test_illegal_instruction_changes_nothing():
     assert _illegal(model, asm.vadd_vv(1, 2, 4))
     assert model.vstart == 7 and model.vl == 20
     assert [model.vreg_bytes(reg) for reg in range(32)] == registers
-
-
-@pytest.mark.parametrize(
-    "group,word,other",
-    [
-        (isa.GROUP_MAC, asm.vmul_vv(1, 2, 3), asm.vadd_vv(1, 2, 3)),
-        (isa.GROUP_MAC, asm.scp_vqdot_vv(1, 2, 3), asm.vdivu_vv(1, 2, 3)),
-        (isa.GROUP_RQ, asm.vrq(1, 8, 16, 0), asm.vssra_vi(1, 2, 3)),
-        (isa.GROUP_PERM, asm.vmv_s_x(1, 10), asm.vmv_x_s(5, 1)),
-        (isa.GROUP_PERM, asm.vredsum_vs(1, 2, 3), asm.vmseq_vv(1, 2, 3)),
-        (isa.GROUP_MASK, asm.vid_v(1), asm.vmv_v_i(1, 3)),
-        (isa.GROUP_MASK, asm.vmand_mm(1, 2, 3), asm.vmadc_vv(1, 2, 3)),
-        (isa.GROUP_STRIDED, asm.vlse32_v(1, 10, 11), asm.vle32_v(1, 10)),
-        (isa.GROUP_INDEXED, asm.vluxei32_v(1, 10, 2), asm.vlm_v(1, 10)),
-        (isa.GROUP_SEGMENT, asm.vlseg2e32_v(2, 10), asm.vl2re32_v(2, 10)),
-    ],
-)
-def test_unbuilt_groups_are_illegal(group, word, other):
-    model = fresh_model(unbuilt={group})
-    configure(model, 32, "m1", vl=8)
-    assert model.group_of(word) == group
-    assert _illegal(model, word, opa=0x1000, opb=4)
-    assert not model.step(other, opa=0x1000).trap
-    full = fresh_model()
-    configure(full, 32, "m1", vl=8)
-    assert not _illegal(full, word, opa=0x1000, opb=4)
-
-
-def test_unknown_group_name_is_rejected():
-    with pytest.raises(ValueError):
-        VectorModel(unbuilt={"fpu"})
 
 
 # configuration

@@ -33,37 +33,10 @@ def region_preamble(regions):
 WHOLE_MEMORY = [(0, 0x00000000, 0xFFFFFFE0, PERM_R | PERM_W)]
 
 
-# build flags of rtl/scp_pkg.sv and the instruction groups each one enables
-BUILD_FLAGS = {
-    "MAC_BUILT": ("mac",),
-    "RQ_BUILT": ("rq",),
-    "PERM_BUILT": ("perm",),
-    "MASK_BUILT": ("mask",),
-    "LSU_FULL_BUILT": ("strided", "indexed", "segment"),
-}
-PACKAGE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl", "scp_pkg.sv")
-
-
-def unbuilt_groups():
-    """Instruction groups this build answers with an illegal-instruction trap, from the package's build flags."""
-    import re
-
-    with open(PACKAGE) as package:
-        text = package.read()
-    groups = set()
-    for flag, names in BUILD_FLAGS.items():
-        match = re.search(rf"localparam bit {flag} = 1'b([01]);", text)
-        if not match:
-            raise RuntimeError(f"{flag} is not set in {PACKAGE}")
-        if match.group(1) == "0":
-            groups.update(names)
-    return groups
-
-
 def make_model(memory):
     from scpmodel import VectorModel
 
-    return VectorModel(memory=memory, unbuilt=unbuilt_groups())
+    return VectorModel(memory=memory)
 
 
 class CheckedMemory:

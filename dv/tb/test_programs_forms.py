@@ -36,7 +36,7 @@ class RecordingMemory(SparseMemory):
 
 
 def full_reference(elf, regions=env.WHOLE_MEMORY):
-    """The model with every instruction group built, whatever the package's build flags say."""
+    """The reference model run of a program, with the regions set before it starts."""
     from scpmodel import VectorModel
 
     memory = SparseMemory()

@@ -24,7 +24,6 @@ for path in (ROOT / "dv" / "model", TB):
 # every cocotb test of the top-level modules is one case, run in its own simulation
 TEST_MODULES = sorted(path.stem for path in TB.glob("top_tests*.py"))
 TEST_FUNCTION = re.compile(r"^@cocotb\.test\(\)\s*\nasync def (\w+)", re.MULTILINE)
-from env import unbuilt_groups  # noqa: E402
 
 CASES = [(module, case) for module in TEST_MODULES for case in TEST_FUNCTION.findall((TB / f"{module}.py").read_text())]
 
@@ -50,75 +49,6 @@ KNOWN_ISSUES = {
     "lsu_element_rate": "0.960 elements per cycle for strided and 0.955 for indexed loads at latency 0 against one, because "
     "the element engine takes the next access only after the last EG of the one before is written, 16 and 18 idle cycles",
 }
-
-# cases that stay expected failures while an instruction group they need is not built
-NEEDS_GROUPS = {
-    "lsu_strided": ("strided",),
-    "lsu_indexed": ("indexed",),
-    "lsu_segment": ("segment",),
-    "lsu_fault_forms": ("strided", "indexed", "segment"),
-    "lsu_address_range_load": ("strided", "indexed", "segment"),
-    "lsu_address_range_store": ("strided", "indexed", "segment"),
-    "lsu_legality": ("strided", "indexed", "segment"),
-    "lsu_bus_error_strided": ("strided",),
-    "lsu_reset_strided": ("strided", "indexed", "segment"),
-    "lsu_reset_indexed": ("strided", "indexed", "segment"),
-    "lsu_reset_segment": ("strided", "indexed", "segment"),
-    "lsu_reads_outstanding": ("strided",),
-    "lsu_element_rate": ("strided", "indexed"),
-    "random_stream_memory_forms": ("strided", "indexed", "segment"),
-    "random_stream_memory_forms_full": ("strided", "indexed", "segment", "mask"),
-    "perm_cover_e8": ("perm",),
-    "perm_cover_e16": ("perm",),
-    "perm_cover_e32": ("perm",),
-    "perm_legality": ("perm",),
-    "perm_chain": ("perm", "mask"),
-    "perm_rate": ("perm",),
-    "random_stream_perm": ("perm", "mask"),
-    "random_stream_perm_traps": ("perm", "mask"),
-    "mask_cover": ("mask",),
-    "mask_legality": ("mask",),
-    "mask_chain": ("mask",),
-    "mask_rate": ("mask",),
-    "random_stream_mask": ("mask",),
-}
-UNBUILT = unbuilt_groups()
-for case_name, groups in NEEDS_GROUPS.items():
-    missing = sorted(set(groups) & UNBUILT)
-    if missing and case_name not in KNOWN_ISSUES:
-        KNOWN_ISSUES[case_name] = f"{', '.join(missing)} not built (build flags in rtl/scp_pkg.sv), so the case fails at its first check"
-
-
-# cases that need units behind build flags, known issues only while a flag is clear
-NEEDS_UNITS = {
-    **dict.fromkeys(
-        ("mac_cover_e8", "mac_cover_e16", "mac_cover_e32", "mac_vsmul_most_negative", "random_stream_mac", "dot_numpy",
-         "random_stream_dot", "dot_trap_first_element", "dot_trap_last_element", "dot_trap_resume_mid_group",
-         "dot_trap_masked_inactive", "dot_response_full_window", "dot_chain_timing", "trap_consumer_shadowed",
-         "dot_bounded_response"),
-        ("mac",),
-    ),
-    **dict.fromkeys(
-        ("rq_unfused_qemu", "rq_trap_first_element", "rq_trap_last_element", "rq_trap_resume_mid_group",
-         "rq_trap_consumer_shadowed", "rq_legality", "rq_in_place_trap_m2", "rq_in_place_trap_m4",
-         "rq_in_place_trap_m8", "rq_in_place_saturate", "rq_in_place_legality"),
-        ("rq",),
-    ),
-    **dict.fromkeys(("rq_chain_timing", "rq_accuracy_onnx", "conv_throughput", "conv_throughput_traps", "conv_throughput_reordering",
-         "conv_throughput_traps_reordering", "random_stream_rq"), ("mac", "rq")),
-}
-
-
-def known_issue(case):
-    from env import unbuilt_groups
-
-    if case in KNOWN_ISSUES:
-        return KNOWN_ISSUES[case]
-    missing = [f"scp_{group}" for group in NEEDS_UNITS.get(case, ()) if group in unbuilt_groups()]
-    if missing:
-        return f"{' and '.join(missing)} not built, and the test fails rather than pass on illegal-instruction traps"
-    return None
-
 
 BUILD_ARGS = ["--assert", "--coverage-user", "--coverage-line", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
 
@@ -166,8 +96,8 @@ def simulator():
 @pytest.mark.parametrize(
     "module, case",
     [
-        pytest.param(module, case, id=case, marks=pytest.mark.xfail(strict=True, reason=known_issue(case)))
-        if known_issue(case)
+        pytest.param(module, case, id=case, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[case]))
+        if case in KNOWN_ISSUES
         else pytest.param(module, case, id=case)
         for module, case in CASES
     ],

@@ -6,7 +6,7 @@ import program
 import streams
 from axi_memory import PROFILES, RESP_DECERR, RESP_SLVERR, MemoryProfile
 from core import CheckFailure
-from env import WHOLE_MEMORY, Env, PERM_R, PERM_W, unbuilt_groups
+from env import WHOLE_MEMORY, Env, PERM_R, PERM_W
 
 RW = PERM_R | PERM_W
 
@@ -21,19 +21,6 @@ def guarded(elf, extra=()):
     """Every address but the guard page, which only the handler or extra regions open."""
     guard, after = elf.symbols["guard"], elf.symbols["after_guard"]
     return [(0, 0, guard - 32, RW), (1, after, 0xFFFFFFE0, RW), *extra]
-
-
-def built(group):
-    from scpmodel import isa
-
-    return getattr(isa, group) not in unbuilt_groups()
-
-
-def require_groups(noun, *groups):
-    """Fail at once, before any simulation time is spent, when a group the case needs is not built."""
-    missing = sorted(set(groups) & unbuilt_groups())
-    if missing:
-        raise CheckFailure(f"{', '.join(missing)} {noun} are not built in this configuration")
 
 
 def trap_log(env, elf):
@@ -389,11 +376,6 @@ async def reduction_and_vl_zero(dut):
     env = await start(dut, "reduction_and_vl_zero")
     elf = program.build("vl_zero")
     await env.run_program(elf)
-    if not built("GROUP_PERM"):
-        # waiting for scp_perm: the reductions and vmv.s.x answer cause 2
-        for pc, cause, tval, _ in trap_log(env, elf):
-            if cause != 2:
-                raise CheckFailure(f"trap at {pc:#x} with cause {cause}, only illegal-instruction traps expected")
 
 
 @cocotb.test()
@@ -401,9 +383,7 @@ async def trap_timing_older_load(dut):
     env = await start(dut, "trap_timing_older_load", profile="lat40")
     elf = program.build("trap_timing")
     await env.run_program(elf, regions=guarded(elf))
-    dot_cause = 25 if built("GROUP_MAC") else 2
-    dot_tval = 0 if dot_cause == 25 else None
-    expect_traps(env, elf, [("dot_trap", dot_cause, dot_tval, None), ("load_trap", 5, elf.symbols["guard"], 24)])
+    expect_traps(env, elf, [("dot_trap", 25, 0, None), ("load_trap", 5, elf.symbols["guard"], 24)])
     if len(env.measurements.get("handler_accept", [])) < 2:
         raise CheckFailure("handler acceptance was not measured for every trap")
 
@@ -438,18 +418,10 @@ async def trap_store_mid_group(dut):
 
 @cocotb.test()
 async def trap_consumer_shadowed(dut):
-    # loads in this build fetch nothing below a fault before the trap response, so until scp_mac is
-    # built the case is attempted with two stepped loads and is expected to fail as not reached
     env = await start(dut, "trap_consumer_shadowed")
-    if built("GROUP_MAC"):
-        elf = program.build("trap_consumer_dot")
-        core = await env.run_program(elf)
-        expect_traps(env, elf, [("trap_dot", 25, 0, 255)])
-    else:
-        elf = program.build("trap_consumer")
-        guard = elf.symbols["guard"]
-        core = await env.run_program(elf, regions=guarded(elf, [(3, guard, guard + 2048 - 32, RW)]))
-        expect_traps(env, elf, [("trap_load", 5, guard + 2048, 1000)])
+    elf = program.build("trap_consumer_dot")
+    core = await env.run_program(elf)
+    expect_traps(env, elf, [("trap_dot", 25, 0, 255)])
     trap_cycle = core.trap_cycles[0]
     shadowed = [entry for entry in core.discarded if any(write[0] < trap_cycle for write in entry.writes)]
     if not shadowed:
@@ -489,39 +461,31 @@ async def custom_legality(dut):
     env = await start(dut, "custom_legality")
     elf = program.build("custom_legality")
     await env.run_program(elf)
-    expected = [("illegal_rq_overlap", 2, None, None)]
-    if not built("GROUP_RQ"):
-        expected.append(("legal_rq_overlap", 2, None, None))
-    expected += [("illegal_dot_masked", 2, None, None), ("illegal_rq_masked", 2, None, None), ("illegal_dot_sew", 2, None, None)]
-    if not built("GROUP_MAC"):
-        expected.append(("legal_dot", 2, None, None))
-    expected += [("illegal_custom_funct3_2", 2, None, None), ("illegal_custom_funct3_7", 2, None, None)]
+    expected = [
+        ("illegal_rq_overlap", 2, None, None),
+        ("illegal_dot_masked", 2, None, None),
+        ("illegal_rq_masked", 2, None, None),
+        ("illegal_dot_sew", 2, None, None),
+        ("illegal_custom_funct3_2", 2, None, None),
+        ("illegal_custom_funct3_7", 2, None, None),
+    ]
     expect_traps(env, elf, expected)
 
 
 @cocotb.test()
 async def dot_overflow_trap(dut):
-    # waiting for scp_mac: until it is built every scp.vqdot answers cause 2
     env = await start(dut, "dot_overflow_trap")
     elf = program.build("dot_overflow")
     await env.run_program(elf)
-    if built("GROUP_MAC"):
-        expected = [("dot_first", 25, 0, 0), ("dot_last", 25, 0, 31)]
-    else:
-        expected = [("dot_clean", 2, None, None), ("dot_first", 2, None, None), ("dot_last", 2, None, None)]
-    expect_traps(env, elf, expected)
+    expect_traps(env, elf, [("dot_first", 25, 0, 0), ("dot_last", 25, 0, 31)])
 
 
 @cocotb.test()
 async def requantize_saturation_trap(dut):
-    # waiting for scp_rq: until it is built every scp.vrq answers cause 2
     env = await start(dut, "requantize_saturation_trap")
     elf = program.build("rq_saturation")
     await env.run_program(elf)
-    cause = 24 if built("GROUP_RQ") else 2
-    expected = [("rq_first", cause, 0 if cause == 24 else None, 0 if cause == 24 else None)]
-    expected.append(("rq_last", cause, 0 if cause == 24 else None, 31 if cause == 24 else None))
-    expect_traps(env, elf, expected)
+    expect_traps(env, elf, [("rq_first", 24, 0, 0), ("rq_last", 24, 0, 31)])
 
 
 async def random_streams(dut, name, kind, profile, resp_ready_pause, qemu):

@@ -9,20 +9,10 @@ import streams
 from axi_memory import PROFILES
 from core import CheckFailure
 from program import CASES, run_qemu
-from top_tests import built, expect_traps, read_words, start
+from top_tests import expect_traps, read_words, start
 from top_tests_release import entry_at, first_write
 
 DUMP_REGISTERS = 32 * 128
-
-
-def require(group, unit):
-    if not built(group):
-        raise CheckFailure(f"{unit} is not built in this configuration of rtl/scp_pkg.sv")
-
-
-async def start_mac(dut, name, profile="fast", resp_ready_pause=0.0, group="GROUP_MAC", unit="scp_mac"):
-    require(group, unit)
-    return await start(dut, name, profile=profile, resp_ready_pause=resp_ready_pause)
 
 
 def response_delay(history, entry, reference):
@@ -41,7 +31,7 @@ def in_flight(core, entry):
 # standard multiply instructions
 
 async def mac_cover(dut, sew):
-    env = await start_mac(dut, f"mac_cover_e{sew}", resp_ready_pause=0.1)
+    env = await start(dut, f"mac_cover_e{sew}", resp_ready_pause=0.1)
     path, _ = streams.mac_cover_stream(sew, streams.MAC_COVER_SEEDS[sew])
     await env.run_program(program.build(str(path)), qemu=True)
 
@@ -63,7 +53,7 @@ async def mac_cover_e32(dut):
 
 @cocotb.test()
 async def mac_vsmul_most_negative(dut):
-    env = await start_mac(dut, "mac_vsmul_most_negative")
+    env = await start(dut, "mac_vsmul_most_negative")
     elf = program.build("mac_vsmul")
     await env.run_program(elf, qemu=True)
 
@@ -76,7 +66,7 @@ async def mac_vsmul_most_negative(dut):
 
 @cocotb.test()
 async def random_stream_mac(dut):
-    env = await start_mac(dut, "random_stream_mac", profile="lat40", resp_ready_pause=0.2)
+    env = await start(dut, "random_stream_mac", profile="lat40", resp_ready_pause=0.2)
     for seed in streams.MAC_STREAM_SEEDS:
         env.log.info("stream mac seed %#x", seed)
         await env.run_program(program.build(str(streams.mac_stream(seed))), qemu=True)
@@ -138,7 +128,7 @@ def initial_registers(env, elf):
 
 @cocotb.test()
 async def dot_numpy(dut):
-    env = await start_mac(dut, "dot_numpy")
+    env = await start(dut, "dot_numpy")
     elf = program.build("dot_numpy")
     await env.run_program(elf)
     body = (CASES / "dot_numpy.S").read_text().split("init_vregs", 1)[1].split("dump_and_exit", 1)[0]
@@ -153,7 +143,7 @@ async def dot_numpy(dut):
 
 @cocotb.test()
 async def random_stream_dot(dut):
-    env = await start_mac(dut, "random_stream_dot", profile="lat40", resp_ready_pause=0.2)
+    env = await start(dut, "random_stream_dot", profile="lat40", resp_ready_pause=0.2)
     for seed in streams.DOT_STREAM_SEEDS:
         env.log.info("stream dot seed %#x", seed)
         await env.run_program(program.build(str(streams.dot_stream(seed))))
@@ -162,8 +152,7 @@ async def random_stream_dot(dut):
 
 @cocotb.test()
 async def random_stream_rq(dut):
-    env = await start_mac(dut, "random_stream_rq", profile="lat40", resp_ready_pause=0.2, group="GROUP_RQ", unit="scp_rq")
-    require("GROUP_MAC", "scp_mac")
+    env = await start(dut, "random_stream_rq", profile="lat40", resp_ready_pause=0.2)
     for seed in streams.RQ_STREAM_SEEDS:
         env.log.info("stream requantize seed %#x", seed)
         await env.run_program(program.build(str(streams.dot_stream(seed, requantize=True))))
@@ -172,7 +161,7 @@ async def random_stream_rq(dut):
 
 @cocotb.test()
 async def dot_bounded_response(dut):
-    env = await start_mac(dut, "dot_bounded_response", profile="lat40")
+    env = await start(dut, "dot_bounded_response", profile="lat40")
     elf = program.build("dot_bound")
     core = await env.run_program(elf)
     expect_traps(env, elf, [("after_halfword_splat", 25, 0, 0), ("after_prestart_splat", 25, 0, 0), ("after_merge", 25, 0, 0)])
@@ -190,7 +179,7 @@ async def dot_bounded_response(dut):
 
 
 async def dot_trap(dut, name, defines, fault):
-    env = await start_mac(dut, name, profile="lat40")
+    env = await start(dut, name, profile="lat40")
     elf = program.build("dot_trap", defines)
     core = await env.run_program(elf)
     expect_traps(env, elf, [("dot", 25, 0, fault)])
@@ -225,7 +214,7 @@ async def dot_trap_masked_inactive(dut):
 
 @cocotb.test()
 async def dot_response_full_window(dut):
-    env = await start_mac(dut, "dot_response_full_window")
+    env = await start(dut, "dot_response_full_window")
     elf = program.build("dot_response")
     core = await env.run_program(elf)
     expect_traps(env, elf, [("dot_trap", 25, 0, 255)])
@@ -247,7 +236,7 @@ async def dot_response_full_window(dut):
 
 @cocotb.test()
 async def dot_chain_timing(dut):
-    env = await start_mac(dut, "dot_chain_timing", profile="lat40")
+    env = await start(dut, "dot_chain_timing", profile="lat40")
     elf = program.build("dot_chain")
     core = await env.run_program(elf)
     failures = []
@@ -277,7 +266,7 @@ async def dot_chain_timing(dut):
 
 @cocotb.test()
 async def rq_unfused_qemu(dut):
-    env = await start_mac(dut, "rq_unfused_qemu", group="GROUP_RQ", unit="scp_rq")
+    env = await start(dut, "rq_unfused_qemu")
     fused = program.build("rq_unfused")
     core = await env.run_program(fused)
 
@@ -290,7 +279,7 @@ async def rq_unfused_qemu(dut):
 
 
 async def rq_trap(dut, name, defines, fault):
-    env = await start_mac(dut, name, profile="lat40", group="GROUP_RQ", unit="scp_rq")
+    env = await start(dut, name, profile="lat40")
     elf = program.build("rq_trap", defines)
     core = await env.run_program(elf)
     expect_traps(env, elf, [("requantize", 24, 0, fault)])
@@ -327,7 +316,7 @@ async def rq_trap_consumer_shadowed(dut):
 
 @cocotb.test()
 async def rq_legality(dut):
-    env = await start_mac(dut, "rq_legality", group="GROUP_RQ", unit="scp_rq")
+    env = await start(dut, "rq_legality")
     elf = program.build("rq_legality")
     await env.run_program(elf)
     labels = sorted((address, name) for name, address in elf.symbols.items() if name.startswith("illegal_"))
@@ -336,8 +325,7 @@ async def rq_legality(dut):
 
 @cocotb.test()
 async def rq_chain_timing(dut):
-    env = await start_mac(dut, "rq_chain_timing", group="GROUP_RQ", unit="scp_rq")
-    require("GROUP_MAC", "scp_mac")
+    env = await start(dut, "rq_chain_timing")
     elf = program.build("rq_chain")
     core = await env.run_program(elf)
     dot = entry_at(core.history, elf, "dot")
@@ -388,8 +376,7 @@ def onnx_qlinear_matmul(inputs):
 
 @cocotb.test()
 async def rq_accuracy_onnx(dut):
-    env = await start_mac(dut, "rq_accuracy_onnx", group="GROUP_RQ", unit="scp_rq")
-    require("GROUP_MAC", "scp_mac")
+    env = await start(dut, "rq_accuracy_onnx")
     inputs = check_generated("rq_accuracy")
     elf = program.build("rq_accuracy")
     await env.run_program(elf)
@@ -475,8 +462,7 @@ def conv_timeline(env, core, elf, reads, beats):
 
 
 async def conv_throughput_run(dut, name, traps, profile):
-    env = await start_mac(dut, name, profile=profile, group="GROUP_RQ", unit="scp_rq")
-    require("GROUP_MAC", "scp_mac")
+    env = await start(dut, name, profile=profile)
     check_generated("conv_loop")
     responses = []
     reads = []

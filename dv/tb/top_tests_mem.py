@@ -1,5 +1,3 @@
-from functools import partial
-
 import cocotb
 from cocotb.triggers import RisingEdge
 
@@ -9,15 +7,12 @@ import streams
 from axi_memory import PROFILES, RESP_DECERR, RESP_SLVERR
 from core import CheckFailure
 from env import PERM_R, PERM_W, WHOLE_MEMORY
-from top_tests import expect_traps, expect_words, hold_reset, require_groups, start, stop_mid_run, watch_read_beats
+from top_tests import expect_traps, expect_words, hold_reset, start, stop_mid_run, watch_read_beats
 
 RW = PERM_R | PERM_W
-FORMS = ("strided", "indexed", "segment")
-require = partial(require_groups, "accesses")
 
 
 async def forms_cover(dut, name, kind, profile):
-    require(kind)
     env = await start(dut, name, profile=profile, resp_ready_pause=0.2)
     path, _ = cover_streams.lsu_forms_stream(kind, cover_streams.LSU_FORM_SEEDS[kind])
     await env.run_program(program.build(str(path)), qemu=True)
@@ -41,7 +36,6 @@ async def lsu_segment(dut):
 
 @cocotb.test()
 async def lsu_fault_forms(dut):
-    require(*FORMS)
     env = await start(dut, "lsu_fault_forms", profile="lat40")
     elf = program.build("lsu_fault_forms")
     symbols = elf.symbols
@@ -138,7 +132,6 @@ def address_range_defines(part, store):
 
 
 async def address_range(dut, name, store):
-    require(*FORMS)
     env = await start(dut, name, profile="busy40", resp_ready_pause=0.2)
 
     async def watch_addresses():
@@ -177,7 +170,6 @@ async def lsu_address_range_store(dut):
 
 @cocotb.test()
 async def lsu_legality(dut):
-    require(*FORMS)
     env = await start(dut, "lsu_legality")
     elf = program.build("lsu_legality")
     await env.run_program(elf)
@@ -190,7 +182,6 @@ async def lsu_legality(dut):
 
 @cocotb.test()
 async def lsu_bus_error_strided(dut):
-    require("strided")
     env = await start(dut, "lsu_bus_error_strided", profile="lat40")
     elf = program.build("lsu_bus_error_strided")
     buffer = elf.symbols["buffer"]
@@ -210,7 +201,6 @@ async def lsu_bus_error_strided(dut):
 
 async def reset_under_forms(dut, name, traffic, first_program, defines=()):
     """Reset with one form's traffic outstanding, then another form's access right behind the vsetivli."""
-    require(*FORMS)
     env = await start(dut, name, profile="busy100")
     path, _ = cover_streams.lsu_forms_stream(traffic, cover_streams.LSU_FORM_SEEDS[traffic])
     task = cocotb.start_soon(env.run_program(program.build(str(path))))
@@ -260,7 +250,6 @@ async def lsu_reset_segment(dut):
 
 @cocotb.test()
 async def lsu_reads_outstanding(dut):
-    require("strided")
     env = await start(dut, "lsu_reads_outstanding", profile="steady40")
     elf = program.build(str(cover_streams.strided_load_stream()))
     await env.run_program(elf, qemu=True)
@@ -303,7 +292,6 @@ async def load_stream_rate_target(dut):
 
 @cocotb.test()
 async def lsu_element_rate(dut):
-    require("strided", "indexed")
     env = await start(dut, "lsu_element_rate", profile="fast")
     beats = watch_read_beats(env)
     failures = []
@@ -332,7 +320,6 @@ async def lsu_element_rate(dut):
 
 @cocotb.test()
 async def random_stream_memory_forms(dut):
-    require(*FORMS)
     env = await start(dut, "random_stream_memory_forms", profile="busy40", resp_ready_pause=0.3)
     for seed in streams.FORMS_STREAM_SEEDS:
         env.log.info("stream memory forms seed %#x", seed)
@@ -342,7 +329,6 @@ async def random_stream_memory_forms(dut):
 
 @cocotb.test()
 async def random_stream_memory_forms_full(dut):
-    require_groups("instruction groups", *FORMS, "mask")
     env = await start(dut, "random_stream_memory_forms_full", profile="busy40", resp_ready_pause=0.3)
     for seed in streams.FORMS_FULL_STREAM_SEEDS:
         env.log.info("stream memory forms seed %#x", seed)

@@ -6,7 +6,6 @@ import program
 from core import CheckFailure
 from env import PERIOD_NS
 from top_tests import expect_traps, start
-from top_tests_mac import require
 
 FAULT_INDEX = 45
 CYCLES_AFTER_RESET = 64
@@ -70,8 +69,6 @@ async def netlist_reset(dut):
 
 @cocotb.test()
 async def netlist_smoke(dut):
-    require("GROUP_MAC", "scp_mac")
-    require("GROUP_RQ", "scp_rq")
     env = await start(dut, "netlist_smoke")
     elf = program.build("netlist_smoke", [f"FAULT_INDEX={FAULT_INDEX}"])
     await env.run_program(elf)

@@ -5,7 +5,7 @@ from core import CheckFailure
 from program import run_qemu
 from scpmodel import asm, requantize
 from top_tests import expect_traps, start
-from top_tests_mac import response_delay, start_mac
+from top_tests_mac import response_delay
 from top_tests_release import entry_at
 
 # operands of rq_in_place.S
@@ -43,7 +43,7 @@ def words(data, offset, count):
 # scp.vrq with vd on the lowest part of vs2
 
 async def rq_in_place_trap(dut, lmul, fault):
-    env = await start_mac(dut, f"rq_in_place_trap_m{lmul}", profile="lat40", group="GROUP_RQ", unit="scp_rq")
+    env = await start(dut, f"rq_in_place_trap_m{lmul}", profile="lat40")
     elf = program.build("rq_in_place", [f"LMUL={lmul}", f"FAULT_INDEX={fault}"])
     core = await env.run_program(elf)
     expect_traps(env, elf, [("requantize", 24, 0, fault)])
@@ -102,7 +102,7 @@ async def rq_in_place_trap_m8(dut):
 
 @cocotb.test()
 async def rq_in_place_saturate(dut):
-    env = await start_mac(dut, "rq_in_place_saturate", group="GROUP_RQ", unit="scp_rq")
+    env = await start(dut, "rq_in_place_saturate")
     core = await env.run_program(program.build("rq_in_place_saturate"))
 
     # three output blocks, then a vxsat word per block
@@ -117,7 +117,7 @@ async def rq_in_place_saturate(dut):
 
 @cocotb.test()
 async def rq_in_place_legality(dut):
-    env = await start_mac(dut, "rq_in_place_legality", group="GROUP_RQ", unit="scp_rq")
+    env = await start(dut, "rq_in_place_legality")
     elf = program.build("rq_in_place_legality")
     await env.run_program(elf)
     expect_illegal_labels(env, elf, 5)

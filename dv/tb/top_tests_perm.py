@@ -1,5 +1,3 @@
-from functools import partial
-
 import cocotb
 
 import cover_streams
@@ -7,14 +5,10 @@ import program
 import streams
 from core import CheckFailure
 from env import WHOLE_MEMORY
-from top_tests import expect_traps, guarded, require_groups, start
-
-PERM_GROUPS = ("perm", "mask")
-require = partial(require_groups, "instructions")
+from top_tests import expect_traps, guarded, start
 
 
 async def perm_cover(dut, sew):
-    require("perm")
     env = await start(dut, f"perm_cover_e{sew}", resp_ready_pause=0.1)
     path, _ = cover_streams.perm_cover_stream(sew, cover_streams.PERM_COVER_SEEDS[sew], "perm")
     await env.run_program(program.build(str(path)), qemu=True)
@@ -37,7 +31,6 @@ async def perm_cover_e32(dut):
 
 @cocotb.test()
 async def mask_cover(dut):
-    require("mask")
     env = await start(dut, "mask_cover", resp_ready_pause=0.1)
     for sew in (8, 16, 32):
         path, _ = cover_streams.perm_cover_stream(sew, cover_streams.MASK_COVER_SEEDS[sew], "mask")
@@ -63,13 +56,11 @@ async def legality(dut, name, builds):
 
 @cocotb.test()
 async def perm_legality(dut):
-    require("perm")
     await legality(dut, "perm_legality", ((), ("VSTART_RULE",)))
 
 
 @cocotb.test()
 async def mask_legality(dut):
-    require("mask")
     await legality(dut, "mask_legality", (("MASK_RULES",),))
 
 
@@ -89,7 +80,6 @@ def log_chains(env, elf, core):
 
 @cocotb.test()
 async def perm_chain(dut):
-    require(*PERM_GROUPS)
     env = await start(dut, "perm_chain", profile="lat40")
     elf = program.build("perm_chain")
     core = await env.run_program(elf, regions=guarded(elf))
@@ -106,7 +96,6 @@ async def perm_chain(dut):
 
 @cocotb.test()
 async def mask_chain(dut):
-    require("mask")
     env = await start(dut, "mask_chain", profile="lat40")
     elf = program.build("perm_chain", ["MASK_ONLY"])
     core = await env.run_program(elf, regions=guarded(elf), qemu=True)
@@ -163,13 +152,11 @@ async def rate(dut, name, group):
 
 @cocotb.test()
 async def perm_rate(dut):
-    require("perm")
     await rate(dut, "perm_rate", "perm")
 
 
 @cocotb.test()
 async def mask_rate(dut):
-    require("mask")
     await rate(dut, "mask_rate", "mask")
 
 
@@ -184,17 +171,14 @@ async def perm_streams(dut, name, seeds, maker, profile, qemu, regions=None):
 
 @cocotb.test()
 async def random_stream_perm(dut):
-    require(*PERM_GROUPS)
     await perm_streams(dut, "random_stream_perm", streams.PERM_STREAM_SEEDS, streams.perm_stream, "busy40", qemu=True)
 
 
 @cocotb.test()
 async def random_stream_mask(dut):
-    require("mask")
     await perm_streams(dut, "random_stream_mask", streams.MASK_STREAM_SEEDS, streams.mask_stream, "busy40", qemu=True)
 
 
 @cocotb.test()
 async def random_stream_perm_traps(dut):
-    require(*PERM_GROUPS)
     await perm_streams(dut, "random_stream_perm_traps", streams.PERM_TRAP_SEEDS, streams.perm_trap_stream, "lat40", qemu=False, regions=guarded)

@@ -17,25 +17,6 @@ GROUP_RQ = "rq"
 GROUP_PERM = "perm"
 GROUP_MASK = "mask"
 GROUP_LSU = "lsu"
-GROUP_STRIDED = "strided"
-GROUP_INDEXED = "indexed"
-GROUP_SEGMENT = "segment"
-
-ALL_GROUPS = frozenset(
-    {
-        GROUP_CONFIG,
-        GROUP_CSR,
-        GROUP_ALU,
-        GROUP_MAC,
-        GROUP_RQ,
-        GROUP_PERM,
-        GROUP_MASK,
-        GROUP_LSU,
-        GROUP_STRIDED,
-        GROUP_INDEXED,
-        GROUP_SEGMENT,
-    }
-)
 
 
 @dataclass(frozen=True)

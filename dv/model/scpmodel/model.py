@@ -36,12 +36,8 @@ def _overlaps(first, first_count, second, second_count):
 class VectorModel:
     """Architectural state of the unit, stepped one instruction at a time in program order."""
 
-    def __init__(self, memory=None, unbuilt=()):
+    def __init__(self, memory=None):
         self.memory = memory if memory is not None else SparseMemory()
-        self.unbuilt = frozenset(unbuilt)
-        unknown_groups = self.unbuilt - isa.ALL_GROUPS
-        if unknown_groups:
-            raise ValueError(f"unknown instruction groups {sorted(unknown_groups)}")
         self.unknown_memory = set()
         self.reset()
 
@@ -114,13 +110,6 @@ class VectorModel:
             self.scpbuserr = 1 | (int(write) << 1) | ((resp & 3) << 2)
             self.scpbusaddr = address & MASK32
 
-    def group_of(self, insn):
-        """Instruction group of a word, or None when it decodes to nothing."""
-        try:
-            return self._decode_group(insn)
-        except Trap:
-            return None
-
     # stepping
 
     def step(self, insn, opa=0, opb=0):
@@ -144,17 +133,6 @@ class VectorModel:
                 return isa.GROUP_RQ
             return self._lookup(insn).group
         if opcode in (isa.OPCODE_LOAD, isa.OPCODE_STORE):
-            mop = (insn >> 26) & 3
-            nf = (insn >> 29) + 1
-            lumop = (insn >> 20) & 31
-            if mop == isa.MOP_UNIT and lumop in (isa.LUMOP_WHOLE, isa.LUMOP_MASK):
-                return isa.GROUP_LSU
-            if nf > 1:
-                return isa.GROUP_SEGMENT
-            if mop == isa.MOP_STRIDED:
-                return isa.GROUP_STRIDED
-            if mop != isa.MOP_UNIT:
-                return isa.GROUP_INDEXED
             return isa.GROUP_LSU
         if opcode == isa.OPCODE_SYSTEM and funct3 != 0:
             return isa.GROUP_CSR
@@ -175,8 +153,6 @@ class VectorModel:
 
     def _execute(self, insn, opa, opb):
         group = self._decode_group(insn)
-        if group in self.unbuilt:
-            raise Illegal(insn)
         opcode = insn & 0x7F
         if group == isa.GROUP_CSR:
             return self._csr(insn, opa)

@@ -1,7 +1,5 @@
 #include "case.h"
 
-// the unit answers cause 2 until scp_mac is built; the expected cause comes from the model
-
   .text
   .globl _start
 _start:

@@ -1,7 +1,5 @@
 #include "case.h"
 
-// the unit answers cause 2 until scp_rq is built; the expected cause comes from the model
-
   .text
   .globl _start
 _start:

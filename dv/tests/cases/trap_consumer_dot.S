@@ -1,7 +1,5 @@
 #include "case.h"
 
-// waits for scp_mac, which answers cause 2 until it is built
-
   .text
   .globl _start
 _start:
