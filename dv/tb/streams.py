@@ -691,19 +691,14 @@ def quantized_multiplier(scale):
     return multiplier, -exponent
 
 
-def conv_source(seed, dot, signed_activations, headroom):
+def conv_source(seed, dot, signed_activations, headroom, pipelined=False):
     """The 1x1 convolution loop over CONV_PIXELS pixels, with weight loads CONV_LEAD quads ahead."""
+    if pipelined:
+        return conv_pipelined_source(seed, dot, signed_activations, headroom)
     inputs = ConvInputs(seed, signed_activations, headroom)
     macro = {"vqdot": "SCP_VQDOT_VX", "vqdotus": "SCP_VQDOTUS_VX"}[dot]
     quads = CONV_CHANNELS // 4
-    text = ['#include "case.h"', "", "  .text", "  .globl _start", "_start:", "  init_vregs"]
-    text += ["#ifdef TRAPS", "  li a0, SCP_SCPTRAP_RQSAT | SCP_SCPTRAP_DOTOVF", "  csrw SCP_CSR_SCPTRAP, a0", "#endif"]
-    text += ["  csrwi vxrm, 0", f"  li a0, {CONV_OUTPUTS}", "  vsetvli x0, a0, e32, m4, ta, ma"]
-    text += ["  la a0, multipliers", "  vle32.v v0, (a0)", "  la a0, shifts", "  vle32.v v4, (a0)"]
-    text += [f"  la {pointer}, weights + {512 * quad}" for quad, pointer in enumerate(WEIGHT_POINTERS)]
-    # the vxsat read completes after every prologue load, and the scalar instructions behind it wait for
-    # its response, so the measured loop does not share the bus with the register initialization
-    text += ["  csrr a0, vxsat", "  la s7, outputs", f"  li s8, {inputs.y_zero_point}", ""]
+    text = conv_prologue(inputs)
 
     def load(index):
         return f"  vle32.v v{16 + 4 * (index % 4)}, ({WEIGHT_POINTERS[index % quads]})"
@@ -727,15 +722,79 @@ def conv_source(seed, dot, signed_activations, headroom):
         text.append(f"  {macro}(8, {16 + 4 * (index % 4)}, {ACTIVATION_REGISTERS[quad % block]}, 1)")
         if quad == quads - 1:
             text += ["  SCP_VRQ(12, 8, 0, s8, 1)", "  vse8.v v12, (s7)", f"  addi s7, s7, {CONV_OUTPUTS}"]
-    text += ["loop_end:", "  csrr a0, vxsat", "  dump_and_exit", "", "  .data", "  .balign 64"]
+    text += ["loop_end:", "  csrr a0, vxsat", "  dump_and_exit", ""]
+    return "\n".join(text + conv_data(inputs)), inputs
+
+
+def conv_prologue(inputs):
+    text = ['#include "case.h"', "", "  .text", "  .globl _start", "_start:", "  init_vregs"]
+    text += ["#ifdef TRAPS", "  li a0, SCP_SCPTRAP_RQSAT | SCP_SCPTRAP_DOTOVF", "  csrw SCP_CSR_SCPTRAP, a0", "#endif"]
+    text += ["  csrwi vxrm, 0", f"  li a0, {CONV_OUTPUTS}", "  vsetvli x0, a0, e32, m4, ta, ma"]
+    text += ["  la a0, multipliers", "  vle32.v v0, (a0)", "  la a0, shifts", "  vle32.v v4, (a0)"]
+    text += [f"  la {pointer}, weights + {512 * quad}" for quad, pointer in enumerate(WEIGHT_POINTERS)]
+    # the vxsat read completes after every prologue load, and the scalar instructions behind it wait for
+    # its response, so the measured loop does not share the bus with the register initialization
+    text += ["  csrr a0, vxsat", "  la s7, outputs", f"  li s8, {inputs.y_zero_point}", ""]
+    return text
+
+
+def conv_data(inputs):
+    quads = CONV_CHANNELS // 4
 
     # each weight quad is 4 bytes per output channel, channel-major within the quad
     layout = inputs.weights.reshape(quads, 4, CONV_OUTPUTS).transpose(0, 2, 1).reshape(-1)
-    text += ["weights:"] + byte_lines(layout.tobytes())
+    text = ["  .data", "  .balign 64", "weights:"] + byte_lines(layout.tobytes())
     text += ["multipliers:"] + [f"  .word {value:#010x}" for value in inputs.multipliers]
     text += ["shifts:"] + [f"  .word {value}" for value in inputs.shifts]
     text += ["  .bss", "  .balign 64", "outputs:", f"  .space {CONV_PIXELS * CONV_OUTPUTS}", "", "  case_data", ""]
-    return "\n".join(text), inputs
+    return text
+
+
+# the pipelined loop alternates two accumulator groups and requantizes each in place
+CONV_ACCUMULATORS = (8, 12)
+CONV_RQ_QUAD = 1
+
+
+def conv_pipelined_source(seed, dot, signed_activations, headroom):
+    """The convolution loop with the requantize and store of each pixel moved into the next pixel.
+
+    Every scalar instruction waits for the response of every older instruction, so none is placed
+    behind the requantize: the pointer increment joins the activation block of the next half pixel.
+    """
+    inputs = ConvInputs(seed, signed_activations, headroom)
+    macro = {"vqdot": "SCP_VQDOT_VX", "vqdotus": "SCP_VQDOTUS_VX"}[dot]
+    quads = CONV_CHANNELS // 4
+    block = len(ACTIVATION_REGISTERS)
+    text = conv_prologue(inputs)
+
+    def load(index):
+        return f"  vle32.v v{16 + 4 * (index % 4)}, ({WEIGHT_POINTERS[index % quads]})"
+
+    def finish(accumulator):
+        return [f"  SCP_VRQ({accumulator}, {accumulator}, 0, s8, 1)", f"  vse8.v v{accumulator}, (s7)"]
+
+    total = CONV_PIXELS * quads
+    text.append("loop_start:")
+    text += [load(index) for index in range(CONV_LEAD)]
+    for index in range(total):
+        pixel, quad = divmod(index, quads)
+        accumulator = CONV_ACCUMULATORS[pixel % 2]
+        if quad == 0:
+            text += ["", f"  # pixel {pixel}", f"  vmv.v.i v{accumulator}, 0"]
+        if index + CONV_LEAD < total:
+            text.append(load(index + CONV_LEAD))
+        if quad % block == 0:
+            if quad == block and pixel > 0:
+                text.append(f"  addi s7, s7, {CONV_OUTPUTS}")
+            for offset in range(block):
+                word = int.from_bytes(inputs.activations[pixel, 4 * (quad + offset) : 4 * (quad + offset) + 4].tobytes(), "little")
+                text.append(f"  li {ACTIVATION_REGISTERS[offset]}, {word:#010x}")
+        text.append(f"  {macro}({accumulator}, {16 + 4 * (index % 4)}, {ACTIVATION_REGISTERS[quad % block]}, 1)")
+        if quad == CONV_RQ_QUAD and pixel > 0:
+            text += finish(CONV_ACCUMULATORS[(pixel - 1) % 2])
+    text += ["", "  # last pixel"] + finish(CONV_ACCUMULATORS[(CONV_PIXELS - 1) % 2])
+    text += ["loop_end:", "  csrr a0, vxsat", "  dump_and_exit", ""]
+    return "\n".join(text + conv_data(inputs)), inputs
 
 
 def byte_lines(data, per_line=16):
@@ -745,6 +804,7 @@ def byte_lines(data, per_line=16):
 CONV_PROGRAMS = {
     "rq_accuracy": (CONV_SEEDS["accuracy"], "vqdot", True, False),
     "conv_loop": (CONV_SEEDS["throughput"], "vqdotus", False, True),
+    "conv_loop_pipelined": (CONV_SEEDS["throughput"], "vqdotus", False, True, True),
 }
 
 
