@@ -105,7 +105,8 @@ NEEDS_UNITS = {
         ("rq",),
     ),
     **dict.fromkeys(("rq_chain_timing", "rq_accuracy_onnx", "conv_throughput", "conv_throughput_traps", "conv_throughput_reordering",
-         "conv_throughput_traps_reordering", "random_stream_rq"), ("mac", "rq")),
+         "conv_throughput_traps_reordering", "conv_pipelined", "conv_pipelined_traps", "conv_pipelined_bounded",
+         "conv_pipelined_traps_bounded", "random_stream_rq"), ("mac", "rq")),
 }
 
 

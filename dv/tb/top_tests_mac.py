@@ -359,12 +359,17 @@ def onnx_qlinear_matmul(inputs):
     import onnxruntime
     from onnx import TensorProto, helper, numpy_helper
 
+    # onnxruntime has no uint8 x int8 kernel, so uint8 activations go in as int8 with zero point -128
     activations = inputs.activations
+    zero_point = 0
+    if activations.dtype == np.uint8:
+        activations = (activations.astype(np.int16) - 128).astype(np.int8)
+        zero_point = -128
     outputs = inputs.weights.shape[1]
     types = {np.dtype(np.int8): TensorProto.INT8, np.dtype(np.uint8): TensorProto.UINT8}
     constants = [
         numpy_helper.from_array(np.array(inputs.a_scale, np.float32), "a_scale"),
-        numpy_helper.from_array(np.array(0, activations.dtype), "a_zero_point"),
+        numpy_helper.from_array(np.array(zero_point, activations.dtype), "a_zero_point"),
         numpy_helper.from_array(inputs.weights, "b"),
         numpy_helper.from_array(inputs.b_scale, "b_scale"),
         numpy_helper.from_array(np.zeros(outputs, np.int8), "b_zero_point"),
@@ -474,10 +479,74 @@ def conv_timeline(env, core, elf, reads, beats):
         env.log.info("conv R channel: %d beats in %d cycles from the first loop beat at %d", len(loop_beats), span, loop_beats[0] - first)
 
 
-async def conv_throughput_run(dut, name, traps, profile):
+MEMORY_SETTINGS = {
+    "fixed40": "in-order memory",
+    "steady40": "reordering memory",
+    "bounded40": "reordering memory with bounded wait",
+}
+
+
+def conv_lost_cycles(env, core, elf, first, last_store):
+    """Split the cycles of the loop that the MAC spends on no dot-product EG."""
+    start, end = elf.symbols["loop_start"], elf.symbols["loop_end"]
+    dots = [entry for entry in core.history if entry.pc is not None and start <= entry.pc < end and entry.decoded.opcode == 0x5B and entry.decoded.funct3 != 1]
+    spans = [(min(w[0] for w in entry.writes), max(w[0] for w in entry.writes)) for entry in dots]
+    between = sum(later[0] - earlier[1] - 1 for earlier, later in zip(spans, spans[1:]))
+    inside = sum(last - begin + 1 - len(entry.writes) for (begin, last), entry in zip(spans, dots))
+    lost = {"before the first write": spans[0][0] - first, "between dot products": between, "inside dot products": inside, "after the last write": last_store - spans[-1][1]}
+    env.log.info("measure conv lost cycles: %s", ", ".join(f"{where} {cycles}" for where, cycles in lost.items()))
+    return lost
+
+
+def requantize_reference(accumulators, inputs):
+    """The five steps of scp.vrq at vxrm 0 (round to nearest, ties up) on int64 arrays."""
+    multipliers = np.array(inputs.multipliers, np.int64)
+    shifts = np.array(inputs.shifts, np.int64) & 31
+    product = np.minimum((accumulators * multipliers + (1 << 30)) >> 31, (1 << 31) - 1)
+    rounding = np.where(shifts > 0, np.left_shift(1, np.maximum(shifts - 1, 0)), 0)
+    shifted = (product + rounding) >> shifts
+    offset = np.clip(shifted + inputs.y_zero_point, -(1 << 31), (1 << 31) - 1)
+    return np.clip(np.clip(offset, -(1 << 15), (1 << 15) - 1), -128, 127).astype(np.int8)
+
+
+def check_conv_results(env, elf, inputs):
+    """Outputs against NumPy and onnxruntime, and the accumulators left in the register dump against NumPy."""
+    accumulators = inputs.activations.astype(np.int64) @ inputs.weights.astype(np.int64)
+    count = streams.CONV_PIXELS * streams.CONV_OUTPUTS
+    seen = np.frombuffer(env.bus_memory.read(elf.symbols["outputs"], count), np.int8).reshape(streams.CONV_PIXELS, -1)
+    expected = requantize_reference(accumulators, inputs)
+    failures = []
+    if not np.array_equal(seen, expected):
+        pixel, channel = (int(axis[0]) for axis in np.nonzero(seen != expected))
+        failures.append(f"{int(np.sum(seen != expected))} outputs differ from NumPy, first pixel {pixel} channel {channel}: "
+                        f"{seen[pixel, channel]}, expected {expected[pixel, channel]}")
+
+    # the in-place requantize overwrites the first register of each group, so elements 32 to 127 remain
+    dump = np.frombuffer(env.bus_memory.read(elf.symbols["dump"], DUMP_REGISTERS), np.int32)
+    for pixel in (streams.CONV_PIXELS - 2, streams.CONV_PIXELS - 1):
+        group = streams.CONV_ACCUMULATORS[pixel % 2]
+        left = dump[32 * (group + 1) : 32 * (group + 4)]
+        if not np.array_equal(left, accumulators[pixel, 32:]):
+            channel = 32 + int(np.nonzero(left != accumulators[pixel, 32:])[0][0])
+            failures.append(f"accumulator of pixel {pixel} channel {channel} in v{group + channel // 32}: {left[channel - 32]}, "
+                            f"NumPy {accumulators[pixel, channel]}")
+
+    onnx = onnx_qlinear_matmul(inputs)
+    error = np.abs(seen.astype(np.int32) - onnx.astype(np.int32))
+    for pixel, channel in zip(*np.nonzero(error > 1)):
+        env.log.info("miss at pixel %d channel %d: unit %d, onnxruntime %d", pixel, channel, seen[pixel, channel], onnx[pixel, channel])
+    share = float(np.mean(error <= 1))
+    env.log.info("conv outputs within one LSB of onnxruntime: %.4f of %d (%d exact)", share, count, int(np.sum(error == 0)))
+    if share < 0.999:
+        failures.append(f"{share:.4f} of outputs within one LSB of onnxruntime, target 0.999")
+    if failures:
+        raise CheckFailure("; ".join(failures))
+
+
+async def conv_throughput_run(dut, name, traps, profile, source="conv_loop"):
     env = await start_mac(dut, name, profile=profile, group="GROUP_RQ", unit="scp_rq")
     require("GROUP_MAC", "scp_mac")
-    check_generated("conv_loop")
+    inputs = check_generated(source)
     responses = []
     reads = []
     beats = []
@@ -494,7 +563,7 @@ async def conv_throughput_run(dut, name, traps, profile):
 
     cocotb.start_soon(watch_bus())
     macs = streams.CONV_PIXELS * streams.CONV_CHANNELS * streams.CONV_OUTPUTS
-    elf = program.build("conv_loop", ["TRAPS"] if traps else [])
+    elf = program.build(source, ["TRAPS"] if traps else [])
     core = await env.run_program(elf)
     conv_timeline(env, core, elf, reads, beats)
 
@@ -503,9 +572,12 @@ async def conv_throughput_run(dut, name, traps, profile):
     stores = [cycle for cycle in responses if cycle > first]
     if len(stores) < streams.CONV_PIXELS:
         raise CheckFailure(f"{len(stores)} B responses after the loop started, expected at least {streams.CONV_PIXELS}")
+    if source != "conv_loop":
+        conv_lost_cycles(env, core, elf, first, stores[streams.CONV_PIXELS - 1])
+        check_conv_results(env, elf, inputs)
     cycles = stores[streams.CONV_PIXELS - 1] - first + 1
     use = macs / (32 * cycles)
-    setting = f"trap enables {'set' if traps else 'clear'}, {'reordering' if profile == 'steady40' else 'in-order'} memory"
+    setting = f"trap enables {'set' if traps else 'clear'}, {MEMORY_SETTINGS[profile]}"
     env.log.info("measure convolution loop with %s: %d cycles, MAC use %.3f (target 0.85)", setting, cycles, use)
     if use < 0.85:
         raise CheckFailure(f"MAC use {use:.3f} with {setting} ({cycles} cycles), target 0.85")
@@ -531,3 +603,25 @@ async def conv_throughput_reordering(dut):
 @cocotb.test()
 async def conv_throughput_traps_reordering(dut):
     await conv_throughput_run(dut, "conv_throughput_traps_reordering", traps=True, profile="steady40")
+
+
+# the loop as firmware schedules it, with each pixel's requantize and store inside the next pixel, on
+# the in-order memory and on one that takes a burst due for 16 cycles ahead of the random pick (bounded40)
+@cocotb.test()
+async def conv_pipelined(dut):
+    await conv_throughput_run(dut, "conv_pipelined", traps=False, profile="fixed40", source="conv_loop_pipelined")
+
+
+@cocotb.test()
+async def conv_pipelined_traps(dut):
+    await conv_throughput_run(dut, "conv_pipelined_traps", traps=True, profile="fixed40", source="conv_loop_pipelined")
+
+
+@cocotb.test()
+async def conv_pipelined_bounded(dut):
+    await conv_throughput_run(dut, "conv_pipelined_bounded", traps=False, profile="bounded40", source="conv_loop_pipelined")
+
+
+@cocotb.test()
+async def conv_pipelined_traps_bounded(dut):
+    await conv_throughput_run(dut, "conv_pipelined_traps_bounded", traps=True, profile="bounded40", source="conv_loop_pipelined")
