@@ -301,6 +301,60 @@ async def load_stream_rate_target(dut):
         raise CheckFailure(f"unit-stride load stream below one beat per cycle: {', '.join(failures)}")
 
 
+async def load_stream_bounded(dut, name, lmul, count):
+    env = await start(dut, name, profile="bounded40")
+    beats = watch_read_beats(env)
+    order = []
+
+    async def watch_bursts():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.axi_arvalid.value) and int(dut.axi_arready.value):
+                order.append(("AR", int(dut.axi_arid.value)))
+            if int(dut.axi_rvalid.value) and int(dut.axi_rready.value) and int(dut.axi_rlast.value):
+                order.append(("R", int(dut.axi_rid.value)))
+
+    cocotb.start_soon(watch_bursts())
+    elf = program.build(str(cover_streams.load_stream(count, lmul)))
+    core = await env.run_program(elf, qemu=True)
+    first_load = next(entry for entry in core.history if entry.pc == elf.symbols["stream_start"]).accepted
+    stream = [cycle for cycle in beats if cycle > first_load]
+    if len(stream) != count * 4 * lmul:
+        raise CheckFailure(f"{len(stream)} R beats for {count} loads of {4 * lmul} beats")
+
+    # a burst counts as reordered when it ends ahead of an older burst that is still outstanding
+    outstanding, reordered, bursts = [], 0, 0
+    for channel, ident in order:
+        if channel == "AR":
+            outstanding.append(ident)
+        else:
+            bursts += 1
+            reordered += outstanding.index(ident) > 0
+            outstanding.remove(ident)
+    env.log.info("m%d stream: %d of %d read bursts answered ahead of an older one", lmul, reordered, bursts)
+    span = stream[-1] - stream[0] + 1
+    rate = len(stream) / span
+    gaps = sorted(((later - earlier, earlier - first_load) for earlier, later in zip(stream, stream[1:])), reverse=True)
+    env.log.info("m%d stream: longest gaps between R beats %s (cycles, from cycle after the first load)", lmul, gaps[:4])
+    env.log.info(
+        "measure unit-stride vle32 m%d stream at latency 40 with bounded wait: %d beats in %d cycles, %.3f beats per cycle (target 1.0)",
+        lmul, len(stream), span, rate,
+    )
+    if rate < 1.0:
+        raise CheckFailure(f"unit-stride load stream at LMUL {lmul}: {rate:.3f} beats per cycle, target 1.0")
+
+
+# a burst due for 16 cycles is taken ahead of the random pick, the oldest first (bounded40)
+@cocotb.test()
+async def load_stream_rate_bounded_m4(dut):
+    await load_stream_bounded(dut, "load_stream_rate_bounded_m4", 4, 16)
+
+
+@cocotb.test()
+async def load_stream_rate_bounded_m8(dut):
+    await load_stream_bounded(dut, "load_stream_rate_bounded_m8", 8, 8)
+
+
 @cocotb.test()
 async def lsu_element_rate(dut):
     require("strided", "indexed")
