@@ -1051,6 +1051,32 @@ cycles at SEW 16 and one per four cycles at SEW 32, including the widening forms
 source SEW), with consecutive multiply instructions following each other without a gap. A multiply
 source read in cycle c is written to the destination no earlier than c+3.
 
+Scalar instructions in vector loops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The core retires a scalar instruction only after every older vector instruction has received its
+response, and it sends no younger instruction before then. Since responses leave in order, the scalar
+instruction waits for the latest of them. An instruction that cannot trap is answered at decode, and a
+load or store whose range lies inside one permitting region is answered once its address check has
+passed, without waiting for memory. Two instructions are answered only after their last EG is written:
+
+* ``scp.vrq`` with ``scptrap.RQSAT`` set, and
+* ``scp.vqdot*`` with ``scptrap.DOTOVF`` set, unless the unit can show that its accumulator cannot
+  overflow (see `Dot product`_).
+
+A scalar instruction that the core reaches while one of these is still running costs a pipeline drain.
+The instructions in flight finish, nothing new is sent, and the next vector instruction starts from an
+empty unit. A pointer increment or branch placed right behind the requantize and store of each pixel
+drains the pipeline once per pixel.
+
+Firmware avoids the drain by placing every scalar instruction (pointer increments, loop counters,
+branches and the scalar operands of ``.vx`` forms) where the late-answered instructions ahead of it have
+already been answered. The requantize and store of a loop over pixels are software-pipelined for this.
+The ``scp.vrq`` and store of pixel p are issued inside the iteration of pixel p + 1, after its first dot
+products, and the accumulators of consecutive pixels are kept in two register groups. The pointer
+increment of the store then goes with the next scalar operands of pixel p + 1, several dot products
+later, by which time the requantize has written its last EG.
+
 Permutation and mask rates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
