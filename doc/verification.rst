@@ -136,8 +136,11 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - fail, known issue
    * - Unit-stride load stream against one beat per cycle
      - ``load_stream_rate_target``, ``load_stream_rate`` (LMUL 4 and 8 at 40-cycle latency on a memory
-       that reorders bursts across IDs, each with the memory seed of its own name)
-     - ``load_stream_rate_target`` passes, ``load_stream_rate`` fails (known issue)
+       that reorders bursts across IDs, each with the memory seed of its own name),
+       ``load_stream_rate_bounded_m4``, ``load_stream_rate_bounded_m8`` (the same streams on a memory
+       that also reorders but takes a burst due for 16 cycles ahead of any other, the oldest first)
+     - ``load_stream_rate_target`` and the two bounded-wait cases pass, ``load_stream_rate`` fails
+       (known issue)
    * - Permutation instructions
      - ``perm_cover_e8``, ``perm_cover_e16``, ``perm_cover_e32`` (every instruction of ``scp_perm`` at
        every LMUL, masks, vstart where legal, both policies, vl = 0, slide amounts past VLMAX, gather
@@ -242,8 +245,14 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        ``conv_throughput_traps_reordering`` (the 1x1 convolution at 40-cycle memory latency with the trap
        enables clear and set, on a memory that answers in order and on one that picks at random among
        the bursts that are due, each against 85% of 32 MACs per cycle). The loop starts after the
-       prologue's loads have completed.
-     - the first two pass, the reordering cases fail (known issue)
+       prologue's loads have completed. ``conv_pipelined``, ``conv_pipelined_traps``,
+       ``conv_pipelined_bounded``, ``conv_pipelined_traps_bounded`` (the same layer and data with the
+       requantize and store of each pixel issued inside the next pixel, with the trap enables clear and
+       set, on the in-order memory and on the bounded-wait memory of the load stream cases). These
+       also compare the outputs with NumPy, exactly, and with onnxruntime's QLinearMatMul, within one
+       LSB, and the accumulators left in the register dump with NumPy.
+     - ``conv_throughput``, ``conv_throughput_traps`` and the four pipelined cases pass, the reordering
+       cases fail (known issue)
 
 The test plan's cover points are SVA ``cover property`` statements in ``dv/tb/tb_top.sv`` on the
 ports and the two documented probes: a trap response of each cause, a trap while another instruction is
@@ -345,8 +354,12 @@ The figures below were measured by ``make test`` (the test named in the last col
      - 85% of 32 MACs per cycle
      - In order: 90.0% with both trap enables clear (2,276 cycles) and 85.6% with them set (2,393).
        Reordering memory: 83.3% with them clear (2,460) and 78.4% with them set (2,613), both missed.
+       Pipelined loop, in order: 94.3% with them clear (2,171) and 94.1% with them set (2,176).
+       Pipelined loop, bounded-wait memory: 92.8% with them clear (2,207) and 92.7% with them set
+       (2,209).
      - ``conv_throughput``, ``conv_throughput_traps``, ``conv_throughput_reordering``,
-       ``conv_throughput_traps_reordering``
+       ``conv_throughput_traps_reordering``, ``conv_pipelined``, ``conv_pipelined_traps``,
+       ``conv_pipelined_bounded``, ``conv_pipelined_traps_bounded``
    * - Clear-or-trap response after the last element group (or the previous response)
      - 12 cycles
      - at most 4 cycles in every test
@@ -362,8 +375,11 @@ The figures below were measured by ``make test`` (the test named in the last col
    * - Unit-stride load stream at 40-cycle memory latency
      - 1 beat per cycle
      - 1.000 beats per cycle at LMUL 4 and at LMUL 8 (``load_stream_rate_target``), 0.800 at LMUL 4
-       and 0.821 at LMUL 8 with another memory seed (``load_stream_rate``)
-     - ``load_stream_rate_target``, ``load_stream_rate``
+       and 0.821 at LMUL 8 with another memory seed (``load_stream_rate``). On the bounded-wait memory
+       1.000 at LMUL 4 and at LMUL 8, with 3 and 4 of the program's 52 read bursts answered ahead of an
+       older one.
+     - ``load_stream_rate_target``, ``load_stream_rate``, ``load_stream_rate_bounded_m4``,
+       ``load_stream_rate_bounded_m8``
    * - Strided and indexed loads at memory latency 0 (16 reads outstanding)
      - 1 element per cycle
      - 0.960 (strided) and 0.955 (indexed) elements per cycle over three loads, 1.0 within each load, and
@@ -455,6 +471,65 @@ registered, which adds about two cycles to every memory round trip. On this vers
 2,276, 2,393, 2,460 and 2,613 cycles (90.0%, 85.6%, 83.3% and 78.4%). Their logs put the MAC idle
 cycles between dot products down to the weights for 15, 14, 122 and 162 cycles, to the scalar core for
 0, 180, 0 and 127, and to other causes for 38, 2, 4 and 54, in the order of the table.
+
+The pipelined loop (``dv/tests/cases/conv_loop_pipelined.S``) has the layer, the data and the weight
+loads of the loop above, and differs only in where the requantize, the store and the scalar
+instructions sit. Even pixels accumulate in v8 and odd pixels in v12. The ``scp.vrq`` of pixel p runs
+in place on its accumulators and is issued with its ``vse8.v`` after the second dot product of pixel
+p + 1, and the pointer increment joins the ``li`` block of quads 8 to 15 of pixel p + 1. The last
+pixel's requantize and store follow the last dot product. Every scalar instruction then sits behind a
+load and at least six dot products after the last ``scp.vrq``. The figures were measured on the RTL in
+which the load drain writes the register file in program order.
+
+.. list-table:: Lost cycles of the pipelined loop (``make test``, the log of each case)
+   :header-rows: 1
+
+   * - Case
+     - Cycles
+     - Before the first write
+     - Between dot products
+     - Inside dot products
+     - After the last write
+   * - ``conv_pipelined`` (clear, in order)
+     - 2,171
+     - 59
+     - 4
+     - 8
+     - 52
+   * - ``conv_pipelined_traps`` (set, in order)
+     - 2,176
+     - 59
+     - 4
+     - 8
+     - 57
+   * - ``conv_pipelined_bounded`` (clear, bounded wait)
+     - 2,207
+     - 59
+     - 4
+     - 44
+     - 52
+   * - ``conv_pipelined_traps_bounded`` (set, bounded wait)
+     - 2,209
+     - 59
+     - 13
+     - 32
+     - 57
+
+The timeline puts no cycle down to the scalar core in any of the four cases. Each dot product chains
+behind its weight load and writes its last EG four or five cycles after the load's last EG. The R
+channel carries the loop's 2,048 beats in 2,050 cycles on the in-order memory and in 2,086 and 2,080
+on the bounded-wait memory, so the loop runs at the memory's rate of one beat per cycle. The cycles
+before the first write are the round trip of the first weight burst, whose AR leaves at cycle 9 and
+whose first R beat returns at 51. After the last write, the last ``scp.vrq`` writes its last EG 4
+cycles later and the store's B response follows after the memory's 40-cycle write latency. With the
+trap enables set the store's AW waits for the response of that ``scp.vrq``, which adds 5 cycles, and
+inside the loop the trap enables change nothing on the in-order memory.
+
+On the in-order memory the gaps between dot products are four single cycles put down to the weights,
+and the 8 cycles inside dot products are 1 or 2 at a time in seven dot products, not traced further.
+On the bounded-wait memory 17 of the cycles inside dot products are in the first one, whose second
+weight burst is held back the full 16 cycles, and the rest come 1 to 6 at a time. The one longer gap
+between dot products, 8 cycles with the trap enables set, is put down to the weights.
 
 The control units were synthesized alone (``make synth UNIT=...``) and timed at the slow corner
 (``make sta UNIT=...``) against the 2,500 ps clock. Ports are timed with 750 ps of external delay.
@@ -1310,7 +1385,9 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        free registers only once the load 12 places ahead of it has finished writing (6 places at
        LMUL 8), so a late burst of that load holds back the loads that would keep the read channel
        busy. A stream longer than the 32 reorder slots can also stall in the LSU itself,
-       because a burst may be held back for any time.
+       because a burst may be held back for any time. Where no due burst waits more than 16 cycles
+       (``load_stream_rate_bounded_m4``, ``load_stream_rate_bounded_m8``), the stream keeps one beat
+       per cycle.
    * - The convolution loop misses 85% on a memory that reorders bursts across IDs: 83.3% with the trap
        enables clear (``conv_throughput_reordering``) and 78.4% with them set
        (``conv_throughput_traps_reordering``), both expected failures.
@@ -1319,7 +1396,10 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        that the memory holds back longer stalls the MAC, and the R channel runs dry behind the stall.
        With the trap enables set, each pixel end also waits 24 to 26 cycles for the response of
        ``scp.vrq``. Meeting the target would need the weight reads to start ahead of rename, or more
-       registers for the weights than the four groups the loop has. See Convolution loop cycles.
+       registers for the weights than the four groups the loop has. See Convolution loop cycles. The
+       pixel-end wait is one of scheduling: the pipelined loop, which issues each requantize and store
+       inside the next pixel, reaches 92.7% with the trap enables set where no due burst waits more
+       than 16 cycles (``conv_pipelined_traps_bounded``). It has not been run on this memory.
    * - Three back-to-back strided or indexed loads of 256 elements miss one element per cycle at
        latency 0 (``lsu_element_rate``: 0.960 strided, 0.955 indexed). Each load moves one element per
        cycle, with 16 (strided) or 18 (indexed) idle cycles between loads.
