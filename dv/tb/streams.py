@@ -758,8 +758,8 @@ CONV_RQ_QUAD = 1
 def conv_pipelined_source(seed, dot, signed_activations, headroom):
     """The convolution loop with the requantize and store of each pixel moved into the next pixel.
 
-    Every scalar instruction waits for the response of every older instruction, so none is placed
-    behind the requantize: the pointer increment joins the activation block of the next half pixel.
+    The pointer increment goes with the activation block of the next half pixel rather than behind the
+    store, because a scalar instruction waits for the response of every older instruction.
     """
     inputs = ConvInputs(seed, signed_activations, headroom)
     macro = {"vqdot": "SCP_VQDOT_VX", "vqdotus": "SCP_VQDOTUS_VX"}[dot]
