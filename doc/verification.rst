@@ -1398,9 +1398,9 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        ``scp.vrq``. Meeting the target would need the weight reads to start ahead of rename, or more
        registers for the weights than the four groups the loop has. See Convolution loop cycles. The
        pixel-end wait comes from the loop's schedule. The pipelined loop, which issues each requantize
-       and store inside the next pixel, reaches 92.7% with the trap enables set where no due burst waits more
-       than 16 cycles (``conv_pipelined_traps_bounded``). The suite has no case of the pipelined loop
-       on the unbounded reordering memory.
+       and store inside the next pixel, reaches 92.7% with the trap enables set where no due burst
+       waits more than 16 cycles (``conv_pipelined_traps_bounded``). The suite has no case of the
+       pipelined loop on the unbounded reordering memory.
    * - Three back-to-back strided or indexed loads of 256 elements miss one element per cycle at
        latency 0 (``lsu_element_rate``: 0.960 strided, 0.955 indexed). Each load moves one element per
        cycle, with 16 (strided) or 18 (indexed) idle cycles between loads.
