@@ -61,6 +61,7 @@ responses. Simulations start from random initial state with assertions enabled.
      - The top-level cases ``netlist_smoke`` and ``netlist_reset`` on the netlist that ``synth`` leaves
        (``NETLIST``), in Icarus Verilog with the ASAP7 cell models and the macro models. See Gate-level
        checks.
+     - outside CI
    * - ``pnr``
      - The same flow to a routed layout for each run in ``PNR_RUNS``, one at a time, then
        ``scripts/pnr_report.py``, which fails on a missing report or section, an unrouted net, a router
@@ -235,6 +236,7 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        forms with vd on the upper part of vs2 at LMUL 1, 2 and 4, and at LMUL 8, where no narrowing
        instruction is legal, each trapping with cause 2 and its word as tval). At fractional LMUL the
        source is a single register, so no upper part exists.
+     - pass
    * - Gate-level checks
      - ``netlist_smoke`` (a load, ``scp.vqdot.vx``, a trapping ``scp.vrq`` resumed from vstart 45, a
        store and the register dump), ``netlist_reset`` (the control outputs in and after a reset of one
