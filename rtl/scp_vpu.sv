@@ -367,4 +367,9 @@ module scp_vpu
 
   assign o_idle = !issue_busy && !win_busy && lsu_idle;
 
+  // no port takes a transfer in reset
+  assert property (@(posedge i_clk) !i_rst_n |-> !(o_issue_ready || o_resp_valid || o_axi_arvalid ||
+                                                    o_axi_awvalid || o_axi_wvalid || o_axi_rready ||
+                                                    o_axi_bready));
+
 endmodule
