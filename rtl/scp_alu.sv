@@ -1,6 +1,7 @@
 module scp_alu
   import scp_pkg::*;
   import scp_alu_pkg::*;
+  import scp_unit_pkg::*;
 (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
@@ -117,17 +118,6 @@ module scp_alu
 
   function automatic logic killed(tag_t tag);
     return i_kill.valid && tag_older(i_kill.tag, tag);
-  endfunction
-
-  // replicate the scalar operand at sew
-  function automatic eg_data_t replicate(logic [XLEN-1:0] value, sew_e sew);
-    eg_data_t out;
-    case (sew)
-      SEW8: out = {(DLEN / 8) {value[7:0]}};
-      SEW16: out = {(DLEN / 16) {value[15:0]}};
-      default: out = {(DLEN / 32) {value}};
-    endcase
-    return out;
   endfunction
 
   // widen part of an eg by 2 (shift 1) or 4 (shift 2) from element width sew

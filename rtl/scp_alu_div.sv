@@ -1,5 +1,6 @@
 module scp_alu_div
   import scp_pkg::*;
+  import scp_unit_pkg::*;
 (
     input  logic     i_clk,
     input  logic     i_rst_n,
@@ -94,19 +95,6 @@ module scp_alu_div
     return out;
   endfunction
 
-  // one flag per element, spread over its bits
-  function automatic eg_data_t element_bits(logic [MAX_ELEMS-1:0] flags, sew_e sew);
-    eg_data_t out;
-    for (int i = 0; i < DLEN; i++) begin
-      case (sew)
-        SEW8: out[i] = flags[i/8];
-        SEW16: out[i] = flags[i/16];
-        default: out[i] = flags[i/32];
-      endcase
-    end
-    return out;
-  endfunction
-
   // element index of a bit at the current width
   function automatic logic [4:0] element_of(int bit_index);
     case (sew_r)
@@ -132,7 +120,7 @@ module scp_alu_div
     start_dividend_neg = start_signed ? element_msb(i_dividend, i_sew) : '0;
     start_divisor_neg = start_signed ? element_msb(i_divisor, i_sew) : '0;
     start_divisor_zero = element_zero(i_divisor, i_sew);
-    start_neg_bits = element_bits(start_dividend_neg, i_sew);
+    start_neg_bits = spread_flags(start_dividend_neg, i_sew);
   end
 
   // per element views

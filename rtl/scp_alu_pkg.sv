@@ -1,6 +1,7 @@
 package scp_alu_pkg;
 
   import scp_pkg::*;
+  import scp_unit_pkg::*;
 
   localparam int unsigned ALU_SLOTS = 4;
   localparam int unsigned SLOT_W = 2;
@@ -258,15 +259,6 @@ package scp_alu_pkg;
         c.result inside {RES_MIN, RES_MAX, RES_SSUBU, RES_SSUB} || op == ALU_SBC)
       c.add_mode = ADD_SUB;
     return c;
-  endfunction
-
-  // log2 of the elements in one eg
-  function automatic logic [2:0] elems_log2(sew_e sew);
-    case (sew)
-      SEW8: return 3'd5;
-      SEW16: return 3'd4;
-      default: return 3'd3;
-    endcase
   endfunction
 
   // both functions take whole structs and use part of them

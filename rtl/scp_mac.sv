@@ -1,6 +1,7 @@
 module scp_mac
   import scp_pkg::*;
   import scp_mac_pkg::*;
+  import scp_unit_pkg::*;
 (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
@@ -146,30 +147,6 @@ module scp_mac
   function automatic logic killed(tag_t tag);
     return i_kill.valid && tag_older(i_kill.tag, tag);
   endfunction
-
-  function automatic eg_data_t replicate(logic [XLEN-1:0] value, sew_e sew);
-    eg_data_t out;
-    case (sew)
-      SEW8: out = {(DLEN / 8) {value[7:0]}};
-      SEW16: out = {(DLEN / 16) {value[15:0]}};
-      default: out = {(DLEN / 32) {value}};
-    endcase
-    return out;
-  endfunction
-
-  // one flag per element to one per bit
-  function automatic eg_data_t spread_flags(logic [MAX_EG_ELEMS-1:0] flags, sew_e sew);
-    eg_data_t out;
-    for (int b = 0; b < DLEN_B; b++) begin
-      case (sew)
-        SEW8: out[8*b+:8] = {8{flags[b]}};
-        SEW16: out[8*b+:8] = {8{flags[b/2]}};
-        default: out[8*b+:8] = {8{flags[b/4]}};
-      endcase
-    end
-    return out;
-  endfunction
-
 
   // instruction slots, allocated in order
   assign o_disp_ready = !insn_valid_r[insn_tail_r];

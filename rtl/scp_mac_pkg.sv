@@ -1,6 +1,7 @@
 package scp_mac_pkg;
 
   import scp_pkg::*;
+  import scp_unit_pkg::*;
 
   localparam int unsigned MAC_INSNS = 4;
   localparam int unsigned INSN_W = 2;
@@ -102,15 +103,6 @@ package scp_mac_pkg;
     logic [NRP-1:0]            need;
     logic [NRP-1:0][GEG_W-1:0] index;
   } mac_step_t;
-
-  // log2 of the elements in one eg
-  function automatic logic [2:0] elems_log2(sew_e sew);
-    case (sew)
-      SEW8: return 3'd5;
-      SEW16: return 3'd4;
-      default: return 3'd3;
-    endcase
-  endfunction
 
   // the function takes the whole renamed uop and keeps part of it
   /* verilator lint_off UNUSEDSIGNAL */

@@ -1,5 +1,6 @@
 module scp_mask_elem
   import scp_pkg::*;
+  import scp_unit_pkg::*;
 (
     input  sew_e                 i_eew,
     input  logic                 i_vd_mask,
@@ -101,22 +102,8 @@ module scp_mask_elem
       o_new  = element_new;
       o_ones = element_ones;
     end else begin
-      for (int b = 0; b < DLEN_B; b++) begin
-        case (i_eew)
-          SEW8: begin
-            o_new[8*b+:8]  = {8{element_new[b]}};
-            o_ones[8*b+:8] = {8{element_ones[b]}};
-          end
-          SEW16: begin
-            o_new[8*b+:8]  = {8{element_new[b/2]}};
-            o_ones[8*b+:8] = {8{element_ones[b/2]}};
-          end
-          default: begin
-            o_new[8*b+:8]  = {8{element_new[b/4]}};
-            o_ones[8*b+:8] = {8{element_ones[b/4]}};
-          end
-        endcase
-      end
+      o_new  = spread_flags(DLEN_B'(element_new), i_eew);
+      o_ones = spread_flags(DLEN_B'(element_ones), i_eew);
     end
   end
 

@@ -1,6 +1,7 @@
 module scp_perm
   import scp_pkg::*;
   import scp_perm_pkg::*;
+  import scp_unit_pkg::*;
 (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
@@ -59,7 +60,7 @@ module scp_perm
 
     op = perm_op_e'(i_disp_uop.u.op);
     sew = i_disp_uop.u.vtype.vsew;
-    elog2 = elem_log2(sew);
+    elog2 = elems_log2(sew);
     case (i_disp_uop.u.vtype.vlmul)
       3'b001:  lmul_log2 = 4'sd1;
       3'b010:  lmul_log2 = 4'sd2;
@@ -342,7 +343,7 @@ module scp_perm
   always_comb begin
     eg_data_t taken;
     eg_data_t start;
-    taken = spread(b_match_r, b_step_r.sew);
+    taken = spread_flags(b_match_r, b_step_r.sew);
     start = b_step_r.sweep_first ? '0 : gather_r;
     gather_nxt = (start & ~taken) | (b_data_r & taken);
   end
@@ -371,7 +372,7 @@ module scp_perm
     held = b_step_r.sweep_first ? '0 : packed_r;
     fill = b_step_r.sweep_first ? '0 : fill_r;
     emitted = b_step_r.sweep_first ? '0 : emitted_r;
-    per_eg = 6'd1 << elem_log2(b_step_r.sew);
+    per_eg = 6'd1 << elems_log2(b_step_r.sew);
     window = {{DLEN{1'b0}}, held} |
         ({{DLEN{1'b0}}, b_data_r} << {6'({fill, 2'b00} >> (2'd2 - byte_log2(b_step_r.sew))), 3'd0});
     total = 6'(fill) + b_count_r;
@@ -444,7 +445,7 @@ module scp_perm
           wb_write = 1'b0;
           keep_new = '0;
         end else if (eg_count_t'(b_step_r.dest) == emitted_r) begin
-          keep_new = spread(filled, b_step_r.sew);
+          keep_new = spread_flags(filled, b_step_r.sew);
         end else begin
           keep_new = '0;
         end

@@ -1,6 +1,7 @@
 module scp_perm_exec
   import scp_pkg::*;
   import scp_perm_pkg::*;
+  import scp_unit_pkg::*;
 (
     // the stage uses a subset of the step fields
     /* verilator lint_off UNUSEDSIGNAL */
@@ -14,14 +15,6 @@ module scp_perm_exec
 );
 
   typedef logic [XLEN-1:0] word_t;
-
-  function automatic eg_data_t replicate(word_t value, sew_e sew);
-    case (sew)
-      SEW8: return {(DLEN / 8) {value[7:0]}};
-      SEW16: return {(DLEN / 16) {value[15:0]}};
-      default: return {(DLEN / 32) {value}};
-    endcase
-  endfunction
 
   // elements of the eg below a bound, counted from element index base
   function automatic logic [MAX_ELEMS-1:0] below(vlen_t bound, vlen_t first);
@@ -49,7 +42,7 @@ module scp_perm_exec
   logic [2:0] elog2;
 
   assign blog2 = byte_log2(i_step.sew);
-  assign elog2 = elem_log2(i_step.sew);
+  assign elog2 = elems_log2(i_step.sew);
   assign base  = vlen_t'(i_step.dest) << elog2;
 
   // slides: two adjacent source egs through a byte funnel
@@ -67,9 +60,9 @@ module scp_perm_exec
       at_insert[j] = i_step.insert && elem_idx_t'(j) == i_step.insert_elem;
     end
     scalar_bytes = replicate(i_step.scalar, i_step.sew);
-    slide_result = window[DLEN-1:0] & spread(in_range, i_step.sew);
-    slide_result = (slide_result & ~spread(at_insert, i_step.sew)) |
-        (scalar_bytes & spread(at_insert, i_step.sew));
+    slide_result = window[DLEN-1:0] & spread_flags(in_range, i_step.sew);
+    slide_result = (slide_result & ~spread_flags(at_insert, i_step.sew)) |
+        (scalar_bytes & spread_flags(at_insert, i_step.sew));
   end
 
   // gathers with one index for every element

@@ -1,5 +1,6 @@
 package scp_perm_pkg;
   import scp_pkg::*;
+  import scp_unit_pkg::*;
 
   // register-file read ports of the unit
   localparam int unsigned PORT_SRC = 0;
@@ -123,31 +124,9 @@ package scp_perm_pkg;
     endcase
   endfunction
 
-  // elements per element group, as a shift
-  function automatic logic [2:0] elem_log2(sew_e sew);
-    case (sew)
-      SEW8: return 3'd5;
-      SEW16: return 3'd4;
-      default: return 3'd3;
-    endcase
-  endfunction
-
   // mask eg that holds the bits of element group g at width sew
   function automatic logic [EG_W-1:0] mask_eg(logic [GEG_W-1:0] g, sew_e sew);
     return EG_W'(g >> (3'd3 + 3'(byte_log2(sew))));
-  endfunction
-
-  // bit j of the result is set for each element j of the eg, spread to every byte of the element
-  function automatic eg_data_t spread(logic [MAX_ELEMS-1:0] flags, sew_e sew);
-    eg_data_t out;
-    for (int b = 0; b < DLEN_B; b++) begin
-      case (sew)
-        SEW8: out[8*b+:8] = {8{flags[b]}};
-        SEW16: out[8*b+:8] = {8{flags[b/2]}};
-        default: out[8*b+:8] = {8{flags[b/4]}};
-      endcase
-    end
-    return out;
   endfunction
 
   // one flag per element from a byte-spread vector

@@ -1,6 +1,7 @@
 module scp_perm_plan
   import scp_pkg::*;
   import scp_perm_pkg::*;
+  import scp_unit_pkg::*;
 (
     // each kind of step reads its own subset of the instruction
     /* verilator lint_off UNUSEDSIGNAL */
@@ -33,7 +34,7 @@ module scp_perm_plan
 
     d = GEG_W'(i_dest);
     s = GEG_W'(i_sweep);
-    elog2 = elem_log2(i_inst.sew);
+    elog2 = elems_log2(i_inst.sew);
     blog2 = byte_log2(i_inst.sew);
     body = i_dest < i_inst.body_egs;
     low = '0;

@@ -1,4 +1,5 @@
 rtl/scp_pkg.sv
+rtl/scp_unit_pkg.sv
 rtl/scp_alu_pkg.sv
 rtl/scp_issue_pkg.sv
 rtl/scp_mac_pkg.sv
