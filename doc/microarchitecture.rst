@@ -616,7 +616,9 @@ Stage S
   unlike the fixed-point FFT of *FFT Algoritmalarının FPGA Üzerinde Gerçeklenmesi*, section 4.2.2, so
   the adder is wide enough for any zero point. The stage then applies the element policy through
   ``scp_mask_elem``, finds the first saturating active element, merges the result bytes with the old
-  destination EG and pushes the output EG into the write buffer.
+  destination EG and pushes the output EG into a two-entry write buffer. This is ``scp_perm_wbuf``,
+  the write buffer of ``scp_perm`` and ``scp_mask``. The last write of an instruction always belongs
+  to the oldest slot, because slots finish in order.
 
 .. list-table:: Pipeline, counted from a source EG on the write bus in cycle c
    :header-rows: 1

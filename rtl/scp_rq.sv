@@ -19,17 +19,6 @@ module scp_rq
     output unit_rpt_t                        o_rpt
 );
 
-  localparam int unsigned WB_DEPTH = 2;
-
-  typedef struct packed {
-    preg_t           preg;
-    logic [EG_W-1:0] eg;
-    tag_t            tag;
-    eg_data_t        data;
-    logic            slot;
-    logic            last;
-  } wb_entry_t;
-
   // slots
   logic        [        RQ_SLOTS-1:0]                slot_valid_r;
   rq_slot_t    [        RQ_SLOTS-1:0]                slot_r;
@@ -104,16 +93,11 @@ module scp_rq
   logic        [        RQ_LANES-1:0][RQ_LANE_W-1:0] assembly_r;
 
   // write buffer
-  logic        [        WB_DEPTH-1:0]                wb_valid_r;
-  wb_entry_t   [        WB_DEPTH-1:0]                wb_r;
-  logic        [        WB_DEPTH-1:0]                wb_valid_nxt;
-  wb_entry_t   [        WB_DEPTH-1:0]                wb_nxt;
   logic                                              wb_room;
+  logic                                              wb_empty;
   logic                                              wb_push;
-  wb_entry_t                                         wb_new;
-  logic                                              wb_pop;
-  logic        [        WB_DEPTH-1:0]                wb_killed;
   logic                                              retire;
+  tag_t                                              retire_tag;
 
   // reports
   unit_rpt_t                                         rpt_nxt;
@@ -203,7 +187,7 @@ module scp_rq
         if (!stage_s_info.trappable && |stage_s_hit) slot_vxsat_r[stage_b_r.step.slot] <= 1'b1;
       end
       if (retire) begin
-        slot_valid_r[wb_r[0].slot] <= 1'b0;
+        slot_valid_r[head_r] <= 1'b0;
         head_r <= !head_r;
       end
       for (int s = 0; s < RQ_SLOTS; s++) begin
@@ -249,7 +233,6 @@ module scp_rq
   );
 
   // the pipe holds only while a write waits for a full write buffer
-  assign wb_room = !wb_valid_r[1];
   assign pipe_go = !(stage_b_valid_r && stage_b_r.step.writes && !wb_room);
   assign pop = head_ready && (head_step.mask || pipe_go);
 
@@ -377,63 +360,28 @@ module scp_rq
     if (stage_s_fire && stage_b_r.step.compute) assembly_r[stage_s_lane] <= stage_s_result;
   end
 
-  // write buffer
-  always_comb begin
-    wb_new.preg = stage_s_info.pvd[stage_s_out[2]];
-    wb_new.eg = stage_s_out[EG_W-1:0];
-    wb_new.tag = stage_s_info.tag;
-    wb_new.data = write_data;
-    wb_new.slot = stage_b_r.step.slot;
-    wb_new.last = stage_b_r.step.last;
-    wb_push = stage_s_fire && stage_b_r.step.writes;
+  // write buffer. the last write of an instruction always belongs to the head slot, because
+  // slots retire in order.
+  assign wb_push = stage_s_fire && stage_b_r.step.writes;
 
-    wb_pop = wb_valid_r[0] && i_wgnt;
-    for (int i = 0; i < WB_DEPTH; i++) begin
-      wb_killed[i] = wb_valid_r[i] && killed(wb_r[i].tag);
-    end
-
-    wb_valid_nxt = '0;
-    wb_nxt = wb_r;
-    if (wb_valid_r[0] && !wb_pop && !wb_killed[0]) begin
-      wb_valid_nxt[0] = 1'b1;
-      if (wb_valid_r[1] && !wb_killed[1]) begin
-        wb_valid_nxt[1] = 1'b1;
-      end else if (wb_push) begin
-        wb_valid_nxt[1] = 1'b1;
-        wb_nxt[1] = wb_new;
-      end
-    end else if (wb_valid_r[1] && !wb_killed[1]) begin
-      wb_valid_nxt[0] = 1'b1;
-      wb_nxt[0] = wb_r[1];
-      if (wb_push) begin
-        wb_valid_nxt[1] = 1'b1;
-        wb_nxt[1] = wb_new;
-      end
-    end else if (wb_push) begin
-      wb_valid_nxt[0] = 1'b1;
-      wb_nxt[0] = wb_new;
-    end
-  end
-
-  assign retire = wb_pop && wb_r[0].last && !wb_killed[0];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wb_valid_r <= '0;
-    end else begin
-      wb_valid_r <= wb_valid_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    wb_r <= wb_nxt;
-  end
-
-  assign o_wreq.valid = wb_valid_r[0];
-  assign o_wreq.preg = wb_r[0].preg;
-  assign o_wreq.eg = wb_r[0].eg;
-  assign o_wreq.tag = wb_r[0].tag;
-  assign o_wreq.data = wb_r[0].data;
+  scp_perm_wbuf u_wbuf (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (wb_push),
+      .i_preg      (stage_s_info.pvd[stage_s_out[2]]),
+      .i_eg        (stage_s_out[EG_W-1:0]),
+      .i_tag       (stage_s_info.tag),
+      .i_data      (write_data),
+      .i_write     (1'b1),
+      .i_last      (stage_b_r.step.last),
+      .o_room      (wb_room),
+      .o_empty     (wb_empty),
+      .o_wreq      (o_wreq),
+      .i_wgnt      (i_wgnt),
+      .i_kill      (i_kill),
+      .o_done_valid(retire),
+      .o_done_tag  (retire_tag)
+  );
 
   // reports
   always_comb begin
@@ -444,8 +392,8 @@ module scp_rq
     end
     if (retire) begin
       rpt_nxt.done_valid = 1'b1;
-      rpt_nxt.done_tag   = wb_r[0].tag;
-      rpt_nxt.done_vxsat = slot_vxsat_r[wb_r[0].slot];
+      rpt_nxt.done_tag   = retire_tag;
+      rpt_nxt.done_vxsat = slot_vxsat_r[head_r];
     end
     if (stage_s_fire && stage_s_info.trappable &&
         (stage_s_trap || stage_b_r.step.last && !slot_trap_r[stage_b_r.step.slot])) begin
@@ -475,36 +423,22 @@ module scp_rq
   a_trap_reads_old :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_disp_valid && o_disp_ready &&
       i_disp_uop.u.trappable |-> i_disp_uop.u.rd_vd);
-  a_wb_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_valid_r[1] |-> wb_valid_r[0]);
-  a_wb_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_push |->
-      !(wb_valid_r[1] && !wb_killed[1] && wb_valid_r[0] && !wb_pop && !wb_killed[0]));
+  a_wb_drains :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_empty |-> !o_wreq.valid);
   a_head_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |slot_valid_r |-> slot_valid_r[head_r]);
   a_retire_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |->
-      wb_r[0].slot == head_r && slot_valid_r[head_r]);
+      retire_tag == slot_r[head_r].tag && slot_valid_r[head_r]);
   a_fire_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_b_valid_r |->
       slot_valid_r[stage_b_r.step.slot]);
-  a_wgnt_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wgnt |-> o_wreq.valid);
   a_active_policy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_s_fire && |stage_s_active |->
       policy_active);
   a_cut_no_new :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_s_fire &&
       slot_trap_r[stage_b_r.step.slot] |-> !stage_s_trap);
-  logic wreq_waiting;
-  logic [TAG_W+PREG_W+EG_W-1:0] wreq_target;
-  assign wreq_waiting = o_wreq.valid && !i_wgnt && !killed(o_wreq.tag);
-  assign wreq_target  = {o_wreq.tag, o_wreq.preg, o_wreq.eg};
-
-  a_wreq_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wreq_waiting |=> o_wreq.valid && $stable(
-      wreq_target
-  ));
   for (genvar p = 0; p < NRP; p++) begin : g_read_return
     a_read_return :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rreq[p].valid && i_rgnt[p] |=>
