@@ -14,11 +14,11 @@ the window. Responses leave in program order from the window through ``scp_issue
               decode,        commit,        scoreboard,    v                                       v
               CSRs)          rollback)      dispatch)     scp_vrf (4 banks, 2R1W each)       AXI4 master
 
-Shared types, opcodes and sizes are in ``rtl/scp_pkg.sv``. Functions that several units apply to an
-EG (a scalar replicated at SEW, element flags spread over the bytes of their elements, and the number
-of elements per EG as a shift) are in ``rtl/scp_unit_pkg.sv``. The rest of this document defines the
-interfaces between the units. The ports and registers seen by software and by the system are specified
-in ``interface.rst``.
+Shared types, opcodes and sizes are in ``rtl/scp_pkg.sv``. Functions that several units use (a scalar
+replicated at SEW, element flags spread over the bytes of their elements, the number of elements per EG
+as a shift, and the rounding increment under vxrm) are in ``rtl/scp_unit_pkg.sv``. The rest of this
+document defines the interfaces between the units. The ports and registers seen by software and by the
+system are specified in ``interface.rst``.
 
 Tags and age
 ------------

@@ -1,6 +1,7 @@
 module scp_alu_lane
   import scp_pkg::*;
   import scp_alu_pkg::*;
+  import scp_unit_pkg::*;
 (
     input  lane_ctrl_t                  i_ctrl,
     input  logic       [    LANE_W-1:0] i_a,
@@ -225,12 +226,7 @@ module scp_alu_lane
     sticky = any_in_element(sticky_byte, width);
     kept_lsb = any_in_element(kept_byte, width);
     for (int b = 0; b < NBYTE; b++) begin
-      case (i_ctrl.vxrm)
-        VXRM_RNU: shift_round[b] = round_bit[b];
-        VXRM_RNE: shift_round[b] = round_bit[b] & (sticky[b] | kept_lsb[b]);
-        VXRM_RDN: shift_round[b] = 1'b0;
-        default:  shift_round[b] = !kept_lsb[b] & (round_bit[b] | sticky[b]);
-      endcase
+      shift_round[b] = round_increment(i_ctrl.vxrm, kept_lsb[b], round_bit[b], sticky[b]);
     end
   end
 
@@ -260,24 +256,8 @@ module scp_alu_lane
       odd = a0[b] ^ b0[b];
       add_bit1 = a1[b] ^ b1[b] ^ (a0[b] & b0[b]);
       sub_bit1 = a1[b] ^ !b1[b] ^ (a0[b] | !b0[b]);
-      case (i_ctrl.vxrm)
-        VXRM_RNU: begin
-          avg_round[b] = odd;
-          avg_sub_round[b] = odd;
-        end
-        VXRM_RNE: begin
-          avg_round[b] = odd & add_bit1;
-          avg_sub_round[b] = odd & sub_bit1;
-        end
-        VXRM_RDN: begin
-          avg_round[b] = 1'b0;
-          avg_sub_round[b] = 1'b0;
-        end
-        default: begin
-          avg_round[b] = odd & !add_bit1;
-          avg_sub_round[b] = odd & !sub_bit1;
-        end
-      endcase
+      avg_round[b] = round_increment(i_ctrl.vxrm, add_bit1, odd, 1'b0);
+      avg_sub_round[b] = round_increment(i_ctrl.vxrm, sub_bit1, odd, 1'b0);
     end
   end
 

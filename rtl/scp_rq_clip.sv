@@ -1,6 +1,7 @@
 module scp_rq_clip
   import scp_pkg::*;
   import scp_rq_pkg::*;
+  import scp_unit_pkg::*;
 (
     input  logic  [   XLEN-1:0] i_product,
     input  logic                i_mul_sat,
@@ -33,14 +34,7 @@ module scp_rq_clip
   assign sticky = |(i_product & (below >> 1));
   assign lsb = |(i_product & lsb_bit);
 
-  always_comb begin
-    case (i_vxrm)
-      VXRM_RNU: round = half;
-      VXRM_RNE: round = half && (sticky || lsb);
-      VXRM_RDN: round = 1'b0;
-      default:  round = !lsb && (half || sticky);
-    endcase
-  end
+  assign round = round_increment(i_vxrm, lsb, half, sticky);
 
   // zero point, with the rounding bit as carry-in
   assign sum = SUM_W'($signed(shifted)) + SUM_W'($signed(i_zero_point)) + SUM_W'(round);

@@ -1,6 +1,7 @@
 module scp_rq_sum
   import scp_pkg::*;
   import scp_rq_pkg::*;
+  import scp_unit_pkg::*;
 (
     input  logic  [     3:0][PARTIAL_W-1:0] i_partial,
     input  logic                            i_both_min,
@@ -56,20 +57,13 @@ module scp_rq_sum
   assign high_carry = carry_second[WIDTH-1:POINT];
   assign lsb = high_sum[0] ^ high_carry[0] ^ low_carry;
 
-  always_comb begin
-    case (i_vxrm)
-      VXRM_RNU: round = half;
-      VXRM_RNE: round = half && (sticky || lsb);
-      VXRM_RDN: round = 1'b0;
-      default:  round = !lsb && (half || sticky);
-    endcase
-  end
+  assign round = round_increment(i_vxrm, lsb, half, sticky);
 
   // compound adder: the carry from the low bits and the rounding bit pick one of three sums
-  assign increment  = {1'b0, low_carry} + {1'b0, round};
+  assign increment = {1'b0, low_carry} + {1'b0, round};
   assign high_plain = high_sum + high_carry;
-  assign high_one   = high_sum + high_carry + XLEN'(1);
-  assign high_two   = high_sum + high_carry + XLEN'(2);
+  assign high_one = high_sum + high_carry + XLEN'(1);
+  assign high_two = high_sum + high_carry + XLEN'(2);
 
   always_comb begin
     case (increment)

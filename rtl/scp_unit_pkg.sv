@@ -33,4 +33,14 @@ package scp_unit_pkg;
     return out;
   endfunction
 
+  // rounding increment under vxrm from the lowest kept bit, the first dropped bit and the rest
+  function automatic logic round_increment(vxrm_e vxrm, logic lsb, logic half, logic sticky);
+    case (vxrm)
+      VXRM_RNU: return half;
+      VXRM_RNE: return half && (sticky || lsb);
+      VXRM_RDN: return 1'b0;
+      default:  return !lsb && (half || sticky);
+    endcase
+  endfunction
+
 endpackage
