@@ -14,9 +14,11 @@ the window. Responses leave in program order from the window through ``scp_issue
               decode,        commit,        scoreboard,    v                                       v
               CSRs)          rollback)      dispatch)     scp_vrf (4 banks, 2R1W each)       AXI4 master
 
-Shared types, opcodes and sizes are in ``rtl/scp_pkg.sv``. The rest of this document defines the
-interfaces between the units. The ports and registers seen by software and by the system are specified
-in ``interface.rst``.
+Shared types, opcodes and sizes are in ``rtl/scp_pkg.sv``. Functions that several units use (a scalar
+replicated at SEW, element flags spread over the bytes of their elements, the number of elements per EG
+as a shift, and the rounding increment under vxrm) are in ``rtl/scp_unit_pkg.sv``. The rest of this
+document defines the interfaces between the units. The ports and registers seen by software and by the
+system are specified in ``interface.rst``.
 
 Tags and age
 ------------
@@ -614,7 +616,9 @@ Stage S
   unlike the fixed-point FFT of *FFT Algoritmalarının FPGA Üzerinde Gerçeklenmesi*, section 4.2.2, so
   the adder is wide enough for any zero point. The stage then applies the element policy through
   ``scp_mask_elem``, finds the first saturating active element, merges the result bytes with the old
-  destination EG and pushes the output EG into the write buffer.
+  destination EG and pushes the output EG into a two-entry write buffer. This is ``scp_perm_wbuf``,
+  the write buffer of ``scp_perm`` and ``scp_mask``. The last write of an instruction always belongs
+  to the oldest slot, because slots finish in order.
 
 .. list-table:: Pipeline, counted from a source EG on the write bus in cycle c
    :header-rows: 1
