@@ -59,3 +59,5 @@ rtl/scp_shadow.sv
 rtl/scp_unit_check.sv
 rtl/scp_vpu.sv
 rtl/scp_vrf.sv
+rtl/scp_vrf_bank.sv
+rtl/scp_vrf_return.sv

@@ -61,3 +61,5 @@ rtl/scp_shadow.sv
 rtl/scp_unit_check.sv
 rtl/scp_vpu.sv
 rtl/scp_vrf.sv
+rtl/scp_vrf_bank.sv
+rtl/scp_vrf_return.sv

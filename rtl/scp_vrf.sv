@@ -68,118 +68,67 @@ module scp_vrf
 
   assign o_rgnt = rd_gnt;
 
-  // bank read ports
-  logic [NBANK-1:0][NVRF_RD-1:0] bank_ren;
-  logic [NBANK-1:0][NVRF_RD-1:0][PREG_W-1:0] bank_raddr;
+  // read grants by bank
+  logic [NBANK-1:0][NRREQ-1:0] bank_read_grant;
+  preg_t [NRREQ-1:0] rd_preg;
 
   always_comb begin
-    bank_ren   = '0;
-    bank_raddr = '0;
-    for (int i = 0; i < NRREQ; i++) begin
-      if (rd_gnt[i]) begin
-        bank_ren[rd_bank[i]][rd_port[i]]   = 1'b1;
-        bank_raddr[rd_bank[i]][rd_port[i]] = i_rreq[i].preg;
-      end
-    end
-  end
-
-  // write arbitration, oldest first per bank
-  // The winner of a bank is chosen without the kill, and the kill clears only the valid bit of the bus.
-  // A request older than a live one is live as well, so this grants exactly the oldest live request, and
-  // the kill compare stays off the select of the 256-bit data.
-  logic [NUNIT-1:0] wr_valid;
-  logic [NUNIT-1:0][BANK_W-1:0] wr_bank;
-  logic [NUNIT-1:0] wr_win;
-  logic [NUNIT-1:0] wr_gnt;
-
-  always_comb begin
-    for (int u = 0; u < NUNIT; u++) begin
-      wr_bank[u]  = vrf_bank(i_wreq[u].preg, i_wreq[u].eg);
-      wr_valid[u] = i_wreq[u].valid;
-    end
-    for (int u = 0; u < NUNIT; u++) begin
-      wr_win[u] = wr_valid[u];
-      for (int v = 0; v < NUNIT; v++) begin
-        if (v != u && wr_valid[v] && (wr_bank[v] == wr_bank[u]) && (tag_older(
-                i_wreq[v].tag, i_wreq[u].tag
-            ) || ((i_wreq[v].tag == i_wreq[u].tag) && (v < u)))) begin
-          wr_win[u] = 1'b0;
-        end
-      end
-      wr_gnt[u] = wr_win[u] && !(i_kill.valid && tag_older(i_kill.tag, i_wreq[u].tag));
-    end
-  end
-
-  assign o_wgnt = wr_gnt;
-
-  always_comb begin
-    o_wbus = '0;
-    for (int u = 0; u < NUNIT; u++) begin
-      if (wr_win[u]) begin
-        o_wbus[wr_bank[u]] = i_wreq[u];
-        o_wbus[wr_bank[u]].valid = wr_gnt[u];
-      end
-    end
-  end
-
-  // bank writes, one cycle after the grant
-  // The banks are written from a register so that the write bus does not also drive the macro pins. A
-  // read granted in the cycle of that write would get the old word, so it takes the data from a bypass
-  // register instead.
-  logic     [NBANK-1:0] write_valid_r;
-  preg_t    [NBANK-1:0] write_preg_r;
-  eg_data_t [NBANK-1:0] write_data_r;
-  eg_data_t [NBANK-1:0] bypass_data_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      write_valid_r <= '0;
-    end else begin
-      for (int b = 0; b < NBANK; b++) write_valid_r[b] <= o_wbus[b].valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
     for (int b = 0; b < NBANK; b++) begin
-      if (o_wbus[b].valid) begin
-        write_preg_r[b] <= o_wbus[b].preg;
-        write_data_r[b] <= o_wbus[b].data;
+      for (int i = 0; i < NRREQ; i++) begin
+        bank_read_grant[b][i] = rd_gnt[i] && (rd_bank[i] == BANK_W'(b));
       end
-      if (write_valid_r[b]) bypass_data_r[b] <= write_data_r[b];
+    end
+    for (int i = 0; i < NRREQ; i++) rd_preg[i] = i_rreq[i].preg;
+  end
+
+  // write requests by bank, with the age order and kill that every bank shares
+  // The bank decode is qualified with the request valid. The register number and tag of an idle
+  // request are never reset, and a netlist that restructures the bus select must not carry their X
+  // into a valid bit.
+  logic [NBANK-1:0][NUNIT-1:0] bank_write_request;
+  logic [NUNIT-1:0][NUNIT-1:0] wr_beats;
+  logic [NUNIT-1:0] wr_live;
+
+  always_comb begin
+    for (int u = 0; u < NUNIT; u++) begin
+      for (int b = 0; b < NBANK; b++) begin
+        bank_write_request[b][u] = i_wreq[u].valid &&
+            (vrf_bank(i_wreq[u].preg, i_wreq[u].eg) == BANK_W'(b));
+      end
+      for (int v = 0; v < NUNIT; v++) begin
+        wr_beats[u][v] = (v != u) && (tag_older(i_wreq[v].tag, i_wreq[u].tag) ||
+                                      ((i_wreq[v].tag == i_wreq[u].tag) && (v < u)));
+      end
+      wr_live[u] = !(i_kill.valid && tag_older(i_kill.tag, i_wreq[u].tag));
     end
   end
 
-  // banks: each read port has its own copy, written together
-  logic [NBANK-1:0][NVRF_RD-1:0][DLEN-1:0] bank_rdata;
-  logic [NBANK-1:0][NVRF_RD-1:0][DLEN-1:0] bank_read;
-  logic [NBANK-1:0][NVRF_RD-1:0] bypass_r;
+  // banks
+  logic [NBANK-1:0][NVRF_RD-1:0] bank_read_enable;
+  logic [NBANK-1:0][NVRF_RD-1:0][DLEN-1:0] bank_read_data;
+  logic [NBANK-1:0][NUNIT-1:0] bank_write_grant;
 
   for (genvar b = 0; b < NBANK; b++) begin : g_bank
-    for (genvar p = 0; p < NVRF_RD; p++) begin : g_port
-      scp_ram_1r1w #(
-          .DEPTH      (64),
-          .WIDTH      (DLEN),
-          .FORCE_MACRO(1'b1)
-      ) u_ram (
-          .i_clk         (i_clk),
-          .i_rst_n       (i_rst_n),
-          .i_read_enable (bank_ren[b][p]),
-          .i_read_addr   (bank_raddr[b][p]),
-          .o_read_data   (bank_rdata[b][p]),
-          .i_write_enable(write_valid_r[b]),
-          .i_write_addr  (write_preg_r[b]),
-          .i_write_data  (write_data_r[b]),
-          .i_write_mask  ({DLEN{1'b1}})
-      );
+    scp_vrf_bank u_bank (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_read_grant   (bank_read_grant[b]),
+        .i_read_port    (rd_port),
+        .i_read_preg    (rd_preg),
+        .o_read_enable  (bank_read_enable[b]),
+        .o_read_data    (bank_read_data[b]),
+        .i_write_request(bank_write_request[b]),
+        .i_write_beats  (wr_beats),
+        .i_write_live   (wr_live),
+        .i_wreq         (i_wreq),
+        .o_write_grant  (bank_write_grant[b]),
+        .o_wbus         (o_wbus[b])
+    );
+  end
 
-      always_ff @(posedge i_clk) begin
-        if (bank_ren[b][p]) begin
-          bypass_r[b][p] <= write_valid_r[b] && (write_preg_r[b] == bank_raddr[b][p]);
-        end
-      end
-
-      assign bank_read[b][p] = bypass_r[b][p] ? bypass_data_r[b] : bank_rdata[b][p];
-    end
+  always_comb begin
+    o_wgnt = '0;
+    for (int b = 0; b < NBANK; b++) o_wgnt = o_wgnt | bank_write_grant[b];
   end
 
   // read crossbar, one cycle after the grant
@@ -204,30 +153,31 @@ module scp_vrf
     end
   end
 
-  always_comb begin
-    for (int i = 0; i < NRREQ; i++) begin
-      o_rvalid[i] = rvalid_r[i];
-      o_rdata[i]  = bank_read[rbank_r[i]][rport_r[i]];
-    end
+  assign o_rvalid = rvalid_r;
+
+  // read crossbar, one per unit
+  for (genvar n = 0; n < NUNIT; n++) begin : g_return
+    scp_vrf_return u_return (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_bank_read(bank_read_enable),
+        .i_bank_data(bank_read_data),
+        .i_valid    (rvalid_r[n*NRP+:NRP]),
+        .i_bank     (rbank_r[n*NRP+:NRP]),
+        .i_port     (rport_r[n*NRP+:NRP]),
+        .o_data     (o_rdata[n*NRP+:NRP])
+    );
   end
 
 `ifndef SYNTHESIS
   // at most two reads and one write per bank
   for (genvar b = 0; b < NBANK; b++) begin : g_bank_assert
-    logic [NRREQ-1:0] bank_reads;
-    logic [NUNIT-1:0] bank_writes;
-    always_comb begin
-      for (int i = 0; i < NRREQ; i++) begin
-        bank_reads[i] = rd_gnt[i] && (rd_bank[i] == BANK_W'(b));
-      end
-      for (int u = 0; u < NUNIT; u++) begin
-        bank_writes[u] = wr_gnt[u] && (wr_bank[u] == BANK_W'(b));
-      end
-    end
     a_bank_reads :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(bank_reads) <= NVRF_RD);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+        bank_read_grant[b]
+    ) <= NVRF_RD);
     a_bank_writes :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(bank_writes) <= 1);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(bank_write_grant[b]) <= 1);
   end
 
   for (genvar i = 0; i < NRREQ; i++) begin : g_rd_assert
@@ -243,12 +193,12 @@ module scp_vrf
   for (genvar u = 0; u < NUNIT; u++) begin : g_wr_assert
     // every element group is written once per allocation
     a_write_once :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_gnt[u] |-> !i_eg_ready[{
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wgnt[u] |-> !i_eg_ready[{
       i_wreq[u].preg, i_wreq[u].eg
     }]);
     a_write_not_killed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        wr_gnt[u] |-> !(i_kill.valid && tag_older(
+        o_wgnt[u] |-> !(i_kill.valid && tag_older(
         i_kill.tag, i_wreq[u].tag
     )));
     a_write_range :
