@@ -157,6 +157,38 @@ Write bus
 Requests and write buffers are driven from registers, so that ``rgnt`` and ``wgnt`` are the only
 combinational paths from the register file back into a unit.
 
+A unit need not reset the payload of a request (preg, EG, tag and data), so at gate level it is X
+while the request is idle. The bank of a request is therefore decoded from its preg and EG and
+qualified with its valid (a read with its eligibility) before it reaches any select. This keeps the X
+of an idle payload out of the grants, the valid bits of ``wbus`` and the macro read enables of a
+netlist, where a restructured select could otherwise pass it on. The fields of a ``wbus`` slice with
+no request are zero.
+
+``scp_vrf`` is split into the modules below so that each can be laid out alone. The age orders are
+computed once in ``scp_vrf`` and shared by the four banks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Module
+     - Instances
+     - Contents
+   * - ``scp_vrf``
+     - 1
+     - Read eligibility, the pairwise age order of the read requests, the grant and port of each read,
+       and the bank and port of each granted read, registered for the return. For the write requests,
+       the valid-qualified bank decode, the pairwise age order and the kill.
+   * - ``scp_vrf_bank``
+     - 4
+     - The write winner and grants of one bank, its ``wbus`` slice, the write and bypass registers,
+       the address select of its two read ports and its two RAM copies (eight ``fakeregfile_64x64``
+       macros).
+   * - ``scp_vrf_return``
+     - 6
+     - The read crossbar of one unit's four read ports, which selects one of the eight bank read ports
+       by the bank and port registered at the grant.
+
 Unit reports and kill
 ---------------------
 

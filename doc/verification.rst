@@ -555,6 +555,12 @@ the banks from a register with a read bypass, so the write bus no longer drives 
 its worst slack went from -36.4 ps to 127.7 ps (121,862 cells), the write request to write bus delay
 from 1,036 ps to 829 ps and the kill to write bus delay from 1,002 ps to 546 ps.
 
+``scp_vrf`` was then split into banks and read returns for layout, with the bank decode of each
+request qualified by its valid. Alone (``make synth UNIT=scp_vrf``, then ``make sta UNIT=scp_vrf``)
+it now has 112,943 cells, of which 19,411 are in ``scp_vrf`` itself, 4,407 in each ``scp_vrf_bank``
+and 12,644 in each ``scp_vrf_return``. Its worst slack is 161.6 ps, from a read request to
+``o_rgnt``. The write request to write bus delay is 630 ps and the kill to write bus delay 577 ps.
+
 ``scp_alu`` was then given one capture path per operand port and reads its old destination operand,
 which brought it to 181,131 cells and 28.1 ps alone. Its issue select now works on registered state,
 so a write-bus capture ends in the operand queue and the step is selected in the next cycle, and only
@@ -639,6 +645,26 @@ to itself. The netlist of this version has not been synthesized, and neither tar
 it. The Icarus path of ``run_netlist.py`` was also checked on a small stand-in for ``scp_vpu`` whose
 ``o_axi_arvalid`` comes from a flop without reset, and ``netlist_reset`` fails on it with that output at
 X from the first cycle after reset.
+
+``dv/gate/tb_vrf_idle_x.v`` checks the netlist of ``scp_vrf`` alone (``make synth UNIT=scp_vrf``).
+In every cycle it offers a random set of read and write requests, with tags less than 16 apart and
+an occasional kill, and drives X on every field of an idle request but its valid and on the tag of
+an idle kill. It fails on an X on any grant, ``o_rvalid`` bit or write-bus valid bit, on a grant or
+bus valid bit that differs from its own oldest-first model, on a bus that does not carry its
+winner's request, on an ``o_rvalid`` that does not follow the grants of the cycle before, and on
+read data other than the last write to that EG. It has no make target and runs with:
+
+.. code-block:: text
+
+   cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+   iverilog -g2012 -s tb_vrf_idle_x -o build/tb_vrf_idle_x.vvp dv/gate/tb_vrf_idle_x.v \
+     build/syn/results/asap7/scp_vrf/base/1_2_yosys.v $cells/*RVT*.v $cells/empty.v rtl/ram/sim/*.v
+   vvp -n build/tb_vrf_idle_x.vvp +cycles=1000
+
+It passes 1,000 cycles on the netlist of this version, and also on the netlist of the ``scp_vrf``
+before the valid-qualified decode, so the unit alone does not reproduce the X of ``netlist_smoke``.
+On a shared machine the 1,000 cycles took 198 s on the netlist of this version and 308 s on the one
+before, each in about 0.4 GB, after a build of about 30 s.
 
 Layout
 ------
@@ -1372,12 +1398,13 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        the ``trappable`` bit of the renamed instruction in one cycle. Keeping a registered per-register
        flag of the bounds that allow an unchecked dot product would take the bound table off that path.
    * - ``scp_lsu`` (225,974 cells), ``scp_alu`` (182,380), ``scp_mac`` (147,808), ``scp_rq`` (129,784),
-       ``scp_vrf`` (121,862), ``scp_perm`` (about 112,900), ``scp_seq`` (86,091) and ``scp_mask``
+       ``scp_vrf`` (112,943), ``scp_perm`` (about 112,900), ``scp_seq`` (86,091) and ``scp_mask``
        (46,793) are each above 40,000 cells and have no layout yet, so ``make pnr`` fails.
      - They must be laid out by sub-module, since no unit has a size parameter at its top. Each ALU
        slot still holds two entries of three 256-bit operands, about 26,000 cells per slot.
-       ``scp_mask_elem`` works out classes for 256 elements where ``scp_rq`` needs 32. ``scp_seq`` and
-       ``scp_vrf`` have no sub-module to lay out alone and need a split in the RTL.
+       ``scp_mask_elem`` works out classes for 256 elements where ``scp_rq`` needs 32. ``scp_seq`` has
+       no sub-module to lay out alone and needs a split in the RTL. ``scp_vrf`` is split into pieces of
+       at most 19,411 cells, whose runs are not yet set up.
    * - The ownership, scoreboard and release properties of ``scp_shadow`` with ``scp_seq`` (the
        ``owner`` task of ``dv/formal/scp_window_proof.sby``) are proved only 4 cycles deep from reset,
        which reaches no release, reallocation or kill. The order properties are proved by induction at
@@ -1405,10 +1432,15 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        version. On the netlist of the version before it, ``make netlist-reset`` passes and
        ``make netlist-test`` fails: ``netlist_smoke`` stops at 280 ns because the write-bus probe
        ``u_vrf.o_wbus`` carries X in its valid bits.
-     - The whole block of this version has not been synthesized. The X has not been traced. In the RTL
-       the bank a request drives is decoded from its register number, a payload field that no unit
-       resets, and only the winner flag keeps an idle request off the bus, so a netlist in which that
-       select is restructured can pass the X of an idle request to a valid bit. The Icarus build of the
+     - ``scp_vrf`` decoded the bank of every write request from its register number and EG, which no
+       unit resets, and only the winner flag kept an idle request off the bus, so a netlist that
+       restructures that select can pass the X of an idle request to a valid bit. The same held for the
+       macro read enables. ``scp_vrf`` now qualifies the bank decode of every request with its valid
+       before any select. ``dv/gate/tb_vrf_idle_x.v`` finds no X on the grants and bus valid bits of
+       the ``scp_vrf`` netlist alone, either before or after this change, so the failure may instead
+       come from an X on the valid bit or payload of a valid request from another unit, or from a
+       different mapping of ``scp_vrf`` inside the whole block. The whole block
+       has not been synthesized or simulated at gate level since the change. The Icarus build of the
        whole block needs 10.0 GB, above the aim of 8 GB for one run.
    * - QEMU stands in for Spike and departs from the specification in four places.
      - Masked instructions that also read v0 as data are legal in RVV 1.0 but rejected by QEMU,
