@@ -82,9 +82,9 @@ module scp_vrf
   end
 
   // write requests by bank, with the age order and kill that every bank shares
-  // The bank decode is qualified with the request valid. The register number and tag of an idle
-  // request are never reset, and a netlist that restructures the bus select must not carry their X
-  // into a valid bit.
+  // The bank decode is qualified with the request valid. Units do not reset the register number and
+  // tag of a request, so they are X while it is idle at gate level, and a netlist that restructures
+  // the bus select must not carry that X into a valid bit.
   logic [NBANK-1:0][NUNIT-1:0] bank_write_request;
   logic [NUNIT-1:0][NUNIT-1:0] wr_beats;
   logic [NUNIT-1:0] wr_live;
@@ -131,7 +131,7 @@ module scp_vrf
     for (int b = 0; b < NBANK; b++) o_wgnt = o_wgnt | bank_write_grant[b];
   end
 
-  // read crossbar, one cycle after the grant
+  // read return select, registered at the grant
   logic [NRREQ-1:0] rvalid_r;
   logic [NRREQ-1:0][BANK_W-1:0] rbank_r;
   logic [NRREQ-1:0][RPORT_W-1:0] rport_r;
