@@ -280,6 +280,14 @@ dot products to reach 2^31.
 allocated. Bound b means that every element of the register, read at SEW 32, lies within b x 2^18 of
 zero. Bound 31 means that nothing is known, and every register starts there at reset.
 
+The rename decision does not read the bounds. Each architectural register has a speculative flag, set
+while the register mapped to it has a bound of 29 or less, and a committed flag for the committed map.
+A rename sets the flags of its destination group from the new bounds, a commit copies the bounds of
+the committing registers into the committed flags, and a rollback reloads the speculative flags from the
+committed ones. A bound changes only when its register is allocated from the pool, where it is in
+neither map, so release leaves the flags unchanged. The assertions ``a_spec_safe`` and ``a_cmt_safe``
+check in every simulation that each flag matches the bound of its mapped register.
+
 .. list-table:: Bound given to each register of a renamed group
    :header-rows: 1
 
@@ -304,9 +312,10 @@ window then commits it in the cycle after its rename, its clear response leaves 
 last EG, and ``scp_mac`` runs it without the overflow check. The assertion ``a_bounded_dot`` of
 ``scp_mac`` checks in every simulation that such a dot product has no overflowing active element.
 
-Because a bound belongs to a physical register and is written only at allocation, rollback needs no
-repair. Killed registers return to the pool and are given a new bound at their next allocation, and
-the committed registers keep the bounds their writers gave them. The rule keeps the three invariants:
+Because a bound belongs to a physical register and is written only at allocation, rollback only
+reloads the flags. Killed registers return to the pool and are given a new bound at their next
+allocation, and the committed registers keep the bounds their writers gave them. The rule keeps the
+three invariants:
 
 #. No group becomes architectural while an older instruction may still trap. A bounded dot product
    cannot trap, as shown above, so the younger groups that commit behind it do so after every older
@@ -315,8 +324,8 @@ the committed registers keep the bounds their writers gave them. The rule keeps 
    product's destination registers are still written EG by EG, and a younger superseder releases them
    only once all four of their ready bits are set, as for a load cleared after its address check.
 #. Every shadow slot has one owner and is freed once. The rule changes only the ``trappable`` field of
-   the renamed instruction and a table indexed by register, never the pool, the maps or the pending
-   bitmap.
+   the renamed instruction, a table indexed by register and the flags, never the pool, the maps or the
+   pending bitmap.
 
 The three invariants are assertions: commit only at the oldest unresponded entry (``scp_seq``), no read
 granted before its EG is ready (``scp_vrf``), and every register free, committed, speculative,

@@ -471,17 +471,20 @@ The control units were synthesized alone (``make synth UNIT=...``) and timed at 
      - 1,002 ps
      - ``o_disp_uop`` (output)
    * - ``scp_shadow``
-     - 31,179
-     - 23.6 ps
+     - 31,747
+     - 141.3 ps
      - ``o_ren_uop`` (the ``trappable`` bit, from ``i_dec_uop``)
    * - ``scp_issue``
      - 10,419
      - 94 ps
      - ``vstart_r``
 
-``scp_shadow`` had 21,961 cells and 399 ps of slack before the accumulator bounds. The bound lookup
-through the speculative map now sets its worst path, from the decoded ``vd`` to the ``trappable`` bit
-of the renamed instruction, with 750 ps of external delay at each end.
+The same two targets on the version of ``scp_shadow`` that looked the bounds up through the
+speculative map at rename gave 31,901 cells and -271.4 ps. Its hold slack at the fast corner is 23.6 ps,
+as in this version, from ``pick_r`` straight to ``o_ren_uop``. With the bound flags the worst path still
+runs from the decoded ``vd`` to the ``trappable`` bit, with 750 ps of external delay at each end. It
+starts with ten buffers in a chain, because the same ``vd`` also selects the superseded registers from
+the speculative map, a load that synthesis buffers as one chain.
 
 The whole block was synthesized with ``make synth`` (1,064,478 cells, each unit mapped on its own) on
 the tree before the mask policy stage and the register-file changes below, and timed with
@@ -1366,11 +1369,11 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        one cycle. This version drives the ``scp_lsu`` and ``scp_mac`` write requests from registers and
        keeps the ALU issue select off the write bus, which closes that path in each unit alone, but the
        whole block takes over two hours to synthesize and was not run again.
-   * - ``scp_shadow`` alone meets the clock by 23.6 ps (``make synth UNIT=scp_shadow``, then
-       ``make sta UNIT=scp_shadow``), against 399 ps before the accumulator bounds.
-     - The bound lookup runs from the decoded vd through the speculative map and the bound table into
-       the ``trappable`` bit of the renamed instruction in one cycle. Keeping a registered per-register
-       flag of the bounds that allow an unchecked dot product would take the bound table off that path.
+   * - ``scp_shadow`` alone meets the clock by 141.3 ps (``make synth UNIT=scp_shadow``, then
+       ``make sta UNIT=scp_shadow``), less than a tenth of the period.
+     - The rename decision reads only the registered bound flags, but the decoded vd drives the
+       lookup of the superseded registers as well, and before placement its load is buffered as a
+       chain of ten buffers on the way to the ``trappable`` bit of the renamed instruction.
    * - ``scp_lsu`` (225,974 cells), ``scp_alu`` (182,380), ``scp_mac`` (147,808), ``scp_rq`` (129,784),
        ``scp_vrf`` (121,862), ``scp_perm`` (about 112,900), ``scp_seq`` (86,091) and ``scp_mask``
        (46,793) are each above 40,000 cells and have no layout yet, so ``make pnr`` fails.

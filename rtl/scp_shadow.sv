@@ -81,10 +81,26 @@ module scp_shadow
   logic [NPHYS-1:0][BOUND_W-1:0] bound_r;
   logic [NPHYS-1:0][BOUND_W-1:0] bound_nxt;
   logic [MAX_GRP-1:0][BOUND_W-1:0] old_bound;
+  logic [MAX_GRP-1:0][BOUND_W-1:0] new_bound;
   logic signed [XLEN-1:0] splat_value;
   logic ren_dot;
   logic ren_splat;
   logic dot_bounded;
+
+  // Each architectural register keeps a flag that its mapped register's bound allows an unchecked
+  // dot product, so that the rename decision reads no bound. A bound changes only at allocation, so
+  // the flags follow the maps.
+  logic [NARCH-1:0] spec_safe_r;
+  logic [NARCH-1:0] spec_safe_nxt;
+  logic [NARCH-1:0] cmt_safe_r;
+  logic [NARCH-1:0] cmt_safe_nxt;
+  logic bound_grows;
+
+  // position of each architectural register in the renamed group, decoded once for the maps, the flags
+  // and the rename decision to keep the load on vd low
+  logic [NARCH-1:0][AREG_W-1:0] group_offset;
+  logic [NARCH-1:0] in_group;
+  logic [3:0] group_size;
 
   logic [3:0] need;
   logic trap_pending;
@@ -202,11 +218,29 @@ module scp_shadow
       i_dec_uop.vstart == '0 && i_dec_uop.vtype.vta && splat_value >= -SPLAT_LIMIT &&
       splat_value <= SPLAT_LIMIT;
 
+  assign group_size = (i_dec_uop.nreg_vd > 4'(MAX_GRP)) ? 4'(MAX_GRP) : i_dec_uop.nreg_vd;
+
   always_comb begin
-    dot_bounded = ren_dot;
+    for (int r = 0; r < NARCH; r++) begin
+      group_offset[r] = AREG_W'(r) - i_dec_uop.vd;
+      in_group[r] = group_offset[r] < AREG_W'(group_size);
+    end
+  end
+
+  assign dot_bounded = ren_dot && (&(~in_group | spec_safe_r));
+
+  // The bounds take the same decision from the bound table, so that dot_bounded drives the output
+  // alone.
+  always_comb begin
+    bound_grows = ren_dot;
     for (int k = 0; k < MAX_GRP; k++) begin
       old_bound[k] = bound_r[spec_map_r[i_dec_uop.vd+AREG_W'(k)]];
-      if (k < int'(i_dec_uop.nreg_vd) && old_bound[k] > BOUND_SAFE) dot_bounded = 1'b0;
+      if (k < int'(i_dec_uop.nreg_vd) && old_bound[k] > BOUND_SAFE) bound_grows = 1'b0;
+    end
+    for (int k = 0; k < MAX_GRP; k++) begin
+      if (ren_splat) new_bound[k] = BOUND_SPLAT;
+      else if (bound_grows) new_bound[k] = old_bound[k] + 1'b1;
+      else new_bound[k] = BOUND_UNKNOWN;
     end
   end
 
@@ -214,10 +248,19 @@ module scp_shadow
     bound_nxt = bound_r;
     if (ren_fire && i_dec_uop.wr_vd) begin
       for (int k = 0; k < MAX_GRP; k++) begin
-        if (k < int'(i_dec_uop.nreg_vd)) begin
-          if (ren_splat) bound_nxt[pick_r[k]] = BOUND_SPLAT;
-          else if (dot_bounded) bound_nxt[pick_r[k]] = old_bound[k] + 1'b1;
-          else bound_nxt[pick_r[k]] = BOUND_UNKNOWN;
+        if (k < int'(i_dec_uop.nreg_vd)) bound_nxt[pick_r[k]] = new_bound[k];
+      end
+    end
+  end
+
+  // the committed flags take the bounds of the committing registers, which are speculative and so
+  // cannot be reallocated in this cycle
+  always_comb begin
+    cmt_safe_nxt = cmt_safe_r;
+    if (o_cmt_fire && cand_writes) begin
+      for (int k = 0; k < MAX_GRP; k++) begin
+        if (k < int'(i_cand_uop.u.nreg_vd)) begin
+          cmt_safe_nxt[i_cand_uop.u.vd+AREG_W'(k)] = bound_r[i_cand_uop.pvd[k]] <= BOUND_SAFE;
         end
       end
     end
@@ -266,13 +309,16 @@ module scp_shadow
       end
     end
 
-    spec_map_nxt = spec_map_r;
+    spec_map_nxt  = spec_map_r;
+    spec_safe_nxt = spec_safe_r;
     if (o_cmt_kill) begin
-      spec_map_nxt = cmt_map_nxt;
+      spec_map_nxt  = cmt_map_nxt;
+      spec_safe_nxt = cmt_safe_nxt;
     end else if (ren_fire && i_dec_uop.wr_vd) begin
-      for (int k = 0; k < MAX_GRP; k++) begin
-        if (k < int'(i_dec_uop.nreg_vd)) begin
-          spec_map_nxt[i_dec_uop.vd+AREG_W'(k)] = pick_r[k];
+      for (int r = 0; r < NARCH; r++) begin
+        if (in_group[r]) begin
+          spec_map_nxt[r]  = pick_r[group_offset[r][2:0]];
+          spec_safe_nxt[r] = new_bound[group_offset[r][2:0]] <= BOUND_SAFE;
         end
       end
     end
@@ -309,6 +355,8 @@ module scp_shadow
       pick_r <= '0;
       pick_cnt_r <= '0;
       bound_r <= {NPHYS{BOUND_UNKNOWN}};
+      spec_safe_r <= '0;
+      cmt_safe_r <= '0;
     end else begin
       spec_map_r <= spec_map_nxt;
       cmt_map_r <= cmt_map_nxt;
@@ -320,6 +368,8 @@ module scp_shadow
       pick_r <= pick_nxt;
       pick_cnt_r <= pick_cnt_nxt;
       bound_r <= bound_nxt;
+      spec_safe_r <= spec_safe_nxt;
+      cmt_safe_r <= cmt_safe_nxt;
     end
   end
 
@@ -494,6 +544,16 @@ module scp_shadow
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         both_touch[r] |=> spec_map_r[r] != cmt_map_r[r] && speculative_r[spec_map_r[r]] &&
         arch_r[cmt_map_r[r]]);
+  end
+
+  // the bound flags match the bounds of the mapped registers
+  for (genvar r = 0; r < NARCH; r++) begin : g_assert_safe
+    a_spec_safe :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        spec_safe_r[r] == (bound_r[spec_map_r[r]] <= BOUND_SAFE));
+    a_cmt_safe :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        cmt_safe_r[r] == (bound_r[cmt_map_r[r]] <= BOUND_SAFE));
   end
 
   // handshakes

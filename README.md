@@ -106,7 +106,7 @@ Each unit was synthesized alone with `make synth UNIT=scp_<unit>` and timed with
 | scp_seq | 86,091 | +1,002 ps |
 | scp_mask | 46,793 | +430.7 ps |
 | scp_lsu | 225,974 | +244.8 ps |
-| scp_shadow | 31,179 | +23.6 ps |
+| scp_shadow | 31,747 | +141.3 ps |
 | scp_issue | 10,419 | +94 ps |
 
 ## Layout
@@ -129,7 +129,7 @@ several times is laid out once, and the unit's own top is laid out last with tho
 | unit | cells, synthesized | method | layout (`make pnr`) |
 |---|---|---|---|
 | scp_issue | 10,375 | whole | passes: 11,534 nets routed, no DRC violation, worst setup slack +87.5 ps (WC), worst hold slack +21.7 ps (BC) |
-| scp_shadow | 31,179 | whole | not yet laid out |
+| scp_shadow | 31,747 | whole | not yet laid out |
 | scp_mask | 46,793 | `scp_perm_fetch` (23,157 cells) alone, then `scp_mask` (23,636 cells of its own) | not yet laid out |
 | scp_perm | about 112,900 | `scp_perm_plan`, `scp_perm_fetch`, `scp_perm_reduce`, `scp_perm_exec` and `scp_perm_wbuf` alone, then `scp_perm` | not yet laid out |
 | scp_rq | 129,784 | `scp_rq_queue` and one each of the eight `scp_rq_mul`, `scp_rq_sum` and `scp_rq_clip` alone, then `scp_rq` | not yet laid out |
