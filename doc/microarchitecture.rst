@@ -124,6 +124,25 @@ register are cleared when the register is allocated and each is set at the end o
 that EG's write is granted. Registers 0 to 31 are ready after reset. A register-file read is granted
 only for an EG whose ready bit is set.
 
+``scp_seq`` is split into sub-modules so that each can be laid out alone. The reads-done pointer, the
+release of superseded registers and the kill register stay in ``scp_seq`` itself, which also keeps the
+window's registers under their own names as wires, since the proofs and testbenches read them by
+hierarchical name.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``scp_seq_entry``
+     - Payload of eight entries, written at rename (two instances)
+   * - ``scp_seq_window``
+     - Per-entry status, the head, commit and tail pointers, the commit candidate and retirement
+   * - ``scp_seq_disp``
+     - Dispatch of one unit (six instances), oldest entry first from the window head
+   * - ``scp_seq_board``
+     - The scoreboard and ``reg_written``
+
 Register file
 -------------
 

@@ -467,8 +467,8 @@ The control units were synthesized alone (``make synth UNIT=...``) and timed at 
      - Worst setup slack
      - Worst endpoint
    * - ``scp_seq``
-     - 86,091
-     - 1,002 ps
+     - 111,914
+     - 1,015.5 ps
      - ``o_disp_uop`` (output)
    * - ``scp_shadow``
      - 31,747
@@ -478,6 +478,10 @@ The control units were synthesized alone (``make synth UNIT=...``) and timed at 
      - 10,419
      - 94 ps
      - ``vstart_r``
+
+``scp_seq`` is mapped sub-module by sub-module (``scp_seq_window``, two ``scp_seq_entry``, six
+``scp_seq_disp`` and ``scp_seq_board``), which gives 111,914 cells where the same logic in one module
+gave 86,091.
 
 The same two targets on the version of ``scp_shadow`` that looked the bounds up through the
 speculative map at rename gave 31,901 cells and -271.4 ps. Its hold slack at the fast corner is 23.6 ps,
@@ -832,7 +836,7 @@ unchanged tree.
      - Test
      - Result on the copy
    * - Writer condition
-     - ``rtl/scp_seq.sv``: ``o_reg_written[p] = &eg_ready_r[p*EG_PER_REG+:EG_PER_REG];`` becomes
+     - ``rtl/scp_seq_board.sv``: ``o_reg_written[p] = &eg_ready_r[p*EG_PER_REG+:EG_PER_REG];`` becomes
        ``o_reg_written[p] = 1'b1;``
      - ``release_writer_late``
      - Fails. The add writes the divide's register p16 first, and the divide's last write at cycle
@@ -1109,7 +1113,7 @@ the design. A fault of the ``order`` properties was run with
      - ``make formal`` fails: the ``order`` induction fails on ``reads_done_inside``. The same bounded
        search reaches the violation at cycle 6.
    * - ``ready_on_alloc``
-     - In ``rtl/scp_seq.sv`` a renamed register is marked written instead of unwritten
+     - In ``rtl/scp_seq_board.sv`` a renamed register is marked written instead of unwritten
        (``EG_PER_REG] = '0;`` becomes ``EG_PER_REG] = '1;``)
      - The Verilator run of ``make formal`` fails on ``a_scoreboard`` of the harness for every seed,
        within the first 10 cycles.
@@ -1375,12 +1379,12 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        lookup of the superseded registers as well, and before placement its load is buffered as a
        chain of ten buffers on the way to the ``trappable`` bit of the renamed instruction.
    * - ``scp_lsu`` (225,974 cells), ``scp_alu`` (182,380), ``scp_mac`` (147,808), ``scp_rq`` (129,784),
-       ``scp_vrf`` (121,862), ``scp_perm`` (about 112,900), ``scp_seq`` (86,091) and ``scp_mask``
+       ``scp_vrf`` (121,862), ``scp_perm`` (about 112,900), ``scp_seq`` (111,914) and ``scp_mask``
        (46,793) are each above 40,000 cells and have no layout yet, so ``make pnr`` fails.
      - They must be laid out by sub-module, since no unit has a size parameter at its top. Each ALU
        slot still holds two entries of three 256-bit operands, about 26,000 cells per slot.
-       ``scp_mask_elem`` works out classes for 256 elements where ``scp_rq`` needs 32. ``scp_seq`` and
-       ``scp_vrf`` have no sub-module to lay out alone and need a split in the RTL.
+       ``scp_mask_elem`` works out classes for 256 elements where ``scp_rq`` needs 32. ``scp_vrf`` has
+       no sub-module to lay out alone and needs a split in the RTL.
    * - The ownership, scoreboard and release properties of ``scp_shadow`` with ``scp_seq`` (the
        ``owner`` task of ``dv/formal/scp_window_proof.sby``) are proved only 4 cycles deep from reset,
        which reaches no release, reallocation or kill. The order properties are proved by induction at

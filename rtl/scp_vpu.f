@@ -55,6 +55,10 @@ rtl/scp_rq_mul.sv
 rtl/scp_rq_queue.sv
 rtl/scp_rq_sum.sv
 rtl/scp_seq.sv
+rtl/scp_seq_board.sv
+rtl/scp_seq_disp.sv
+rtl/scp_seq_entry.sv
+rtl/scp_seq_window.sv
 rtl/scp_shadow.sv
 rtl/scp_unit_check.sv
 rtl/scp_vpu.sv

@@ -14,6 +14,10 @@ SOURCES = [
     HERE / "scp_formal_pkg.sv",
     ROOT / "rtl" / "scp_shadow.sv",
     ROOT / "rtl" / "scp_seq.sv",
+    ROOT / "rtl" / "scp_seq_board.sv",
+    ROOT / "rtl" / "scp_seq_disp.sv",
+    ROOT / "rtl" / "scp_seq_entry.sv",
+    ROOT / "rtl" / "scp_seq_window.sv",
     HERE / "scp_window_env.sv",
 ]
 CYCLES = 40000

@@ -7,4 +7,5 @@ from bench import run_bench  # noqa: E402
 
 
 def test_scp_seq():
-    run_bench("tb_scp_seq", ["rtl/scp_pkg.sv", "rtl/scp_seq.sv", "dv/unit/seq/tb_scp_seq.sv"], seed=7)
+    run_bench("tb_scp_seq", ["rtl/scp_pkg.sv", "rtl/scp_seq.sv", "rtl/scp_seq_board.sv", "rtl/scp_seq_disp.sv",
+                             "rtl/scp_seq_entry.sv", "rtl/scp_seq_window.sv", "dv/unit/seq/tb_scp_seq.sv"], seed=7)

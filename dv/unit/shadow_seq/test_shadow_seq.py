@@ -8,7 +8,8 @@ from cocotb_tools.check_results import get_results
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 BUILD = ROOT / "build" / "unit_shadow_seq"
-RTL = [ROOT / "rtl" / "scp_pkg.sv", ROOT / "rtl" / "scp_shadow.sv", ROOT / "rtl" / "scp_seq.sv"]
+RTL = [ROOT / "rtl" / name for name in ("scp_pkg.sv", "scp_shadow.sv", "scp_seq.sv", "scp_seq_board.sv", "scp_seq_disp.sv",
+                                         "scp_seq_entry.sv", "scp_seq_window.sv")]
 VERILATOR_SEED = 29
 JOBS = os.environ.get("SCP_JOBS", "2")
 

@@ -103,7 +103,7 @@ Each unit was synthesized alone with `make synth UNIT=scp_<unit>` and timed with
 | scp_rq | 129,784 | +234 ps |
 | scp_vrf | 121,862 | +127.7 ps |
 | scp_perm | about 112,900 | +610 ps |
-| scp_seq | 86,091 | +1,002 ps |
+| scp_seq | 111,914 | +1,015.5 ps |
 | scp_mask | 46,793 | +430.7 ps |
 | scp_lsu | 225,974 | +244.8 ps |
 | scp_shadow | 31,747 | +141.3 ps |
@@ -136,7 +136,7 @@ several times is laid out once, and the unit's own top is laid out last with tho
 | scp_mac | 147,808 | `scp_mac_mul`, `scp_mac_sum` and `scp_mac_queue` alone, then `scp_mac` | not yet laid out |
 | scp_alu | 182,380 | one of the four `scp_alu_slot` (about 26,000 cells each), `scp_alu_exec`, `scp_alu_pipe` and `scp_alu_div` alone, then `scp_alu` | not yet laid out |
 | scp_lsu | 225,974 | `scp_lsu_table`, `scp_lsu_check`, `scp_lsu_rob`, `scp_lsu_drain`, `scp_lsu_st`, `scp_lsu_elem` and one `scp_lsu_fetch` alone, then `scp_lsu` | not yet laid out |
-| scp_seq | 86,091 | none yet: it has neither a sub-module nor a size parameter, so it needs a split in the RTL | not yet laid out |
+| scp_seq | 111,914 | `scp_seq_window` (29,959 cells), `scp_seq_entry` (12,246 cells, two instances), the six `scp_seq_disp` (7,398 to 11,176 cells, one per unit) and `scp_seq_board` alone, then `scp_seq` (2,646 cells of its own) | not yet laid out |
 | scp_vrf | 121,862 | none yet: its only sub-module is the RAM wrapper, so it needs a split in the RTL | not yet laid out |
 
 ## What was run
