@@ -66,12 +66,19 @@ module scp_lsu
   lsu_view_t ar_view;
   lsu_view_t fe_view;
   lsu_view_t dr_view;
+  lsu_view_t ahead_view;
   lsu_view_t st_view;
   lsu_entry_t el_entry;
   /* verilator lint_on UNUSEDSIGNAL */
   lsu_group_t chk_pvs2;
   lsu_group_t fe_pvd_old;
   lsu_group_t dr_pvd;
+  lsu_group_t ahead_pvd;
+  lsu_order_t ahead_order;
+  logic dr_bare;
+  logic ahead_take;
+  logic ahead_next;
+  logic ahead_busy;
   lsu_group_t st_pvd_old;
   lsu_regs_t el_regs;
   logic res_early;
@@ -233,6 +240,13 @@ module scp_lsu
 
   // read address and reorder buffer
   logic ar_next;
+  logic ar_start;
+  lsu_order_t ar_order;
+  logic ahead_rob_en;
+  logic ahead_rob_sel;
+  lsu_order_t ahead_rob_order;
+  logic [2:0] ahead_rob_beat;
+  logic ahead_rob_ready;
   logic rob_en;
   logic [2:0] rob_beat;
   logic rob_ready;
@@ -251,6 +265,8 @@ module scp_lsu
       .i_ar_first   (ar_view.beat_first),
       .i_ar_last    (ar_view.beat_last),
       .o_ar_next    (ar_next),
+      .o_ar_start   (ar_start),
+      .o_ar_order   (ar_order),
       .o_axi_arvalid(rob_arvalid),
       .i_axi_arready(rob_arready),
       .o_axi_arid   (rob_arid),
@@ -268,6 +284,11 @@ module scp_lsu
       .i_rd_beat    (rob_beat),
       .o_rd_ready   (rob_ready),
       .o_rd_data    (rob_data),
+      .i_ahead_en   (ahead_rob_en),
+      .i_ahead_sel  (ahead_rob_sel),
+      .i_ahead_order(ahead_rob_order),
+      .i_ahead_beat (ahead_rob_beat),
+      .o_ahead_ready(ahead_rob_ready),
       .i_kill       (i_kill),
       .o_rerr_valid (rerr_valid),
       .o_rerr_resp  (rerr_resp),
@@ -460,59 +481,81 @@ module scp_lsu
       .i_fe_tag    (fe_view.e.tag),
       .i_fe_pvd_old(fe_pvd_old),
 
-      .i_fe_eew      (fe_view.e.eew),
-      .i_fe_vm       (fe_view.e.vm),
-      .i_fe_vma      (fe_view.e.vma),
-      .i_fe_vta      (fe_view.e.vta || fe_view.e.mask_layout),
-      .i_fe_trap     (fe_view.e.trap),
-      .i_fe_egs      (fe_view.e.egs),
-      .i_fe_new_lo   (fe_view.byte_lo),
-      .i_fe_new_hi   (fe_view.byte_hi),
-      .o_fe_next     (fe_next),
-      .o_old_push    (old_push),
-      .o_old_skip    (old_skip),
-      .i_old_ready   (old_ready),
-      .o_old_preg    (old_preg),
-      .o_old_eg      (old_eg),
-      .o_v0_push     (ld_v0_push),
-      .i_v0_ready    (ld_v0_ready),
-      .o_v0_eg       (ld_v0_eg),
-      .o_fe_tag      (fe_tag),
-      .i_dr_valid    (dr_take),
-      .i_dr_idx      (dr_view.idx),
-      .i_dr_tag      (dr_view.e.tag),
-      .i_dr_pvd      (dr_pvd),
-      .i_dr_eew      (dr_view.e.eew),
-      .i_dr_vm       (dr_view.e.vm),
-      .i_dr_vta      (dr_view.e.vta || dr_view.e.mask_layout),
-      .i_dr_vma      (dr_view.e.vma),
-      .i_dr_vstart   (dr_view.e.vstart),
-      .i_dr_vl       (dr_view.vl),
-      .i_dr_cut_valid(dr_view.e.trap),
-      .i_dr_cut      (dr_view.e.cut),
-      .i_dr_egs      (dr_view.e.egs),
-      .i_dr_off      (dr_view.off),
-      .i_dr_beat0    (dr_view.e.base[7:5]),
-      .i_dr_empty    (dr_view.e.empty),
-      .i_dr_first    (dr_view.pos_first),
-      .i_dr_last     (dr_view.pos_last),
-      .o_dr_next     (dr_next),
-      .i_old_valid   (old_valid),
-      .i_old_data    (old_data),
-      .o_old_pop     (old_pop),
-      .i_v0_valid    (v0_fetch_valid && !v0_fetch_owner),
-      .i_v0_data     (v0_fetch_data),
-      .o_v0_pop      (ld_v0_pop),
-      .o_rob_en      (rob_en),
-      .o_rob_beat    (rob_beat),
-      .i_rob_ready   (rob_ready),
-      .i_rob_data    (rob_data),
-      .o_wreq        (drain_wreq),
-      .i_wgnt        (drain_wgnt),
-      .o_done_valid  (ld_done_valid),
-      .o_done_tag    (ld_done_tag),
-      .o_done_idx    (ld_done_idx),
-      .o_idle        (drain_idle)
+      .i_fe_eew         (fe_view.e.eew),
+      .i_fe_vm          (fe_view.e.vm),
+      .i_fe_vma         (fe_view.e.vma),
+      .i_fe_vta         (fe_view.e.vta || fe_view.e.mask_layout),
+      .i_fe_trap        (fe_view.e.trap),
+      .i_fe_egs         (fe_view.e.egs),
+      .i_fe_new_lo      (fe_view.byte_lo),
+      .i_fe_new_hi      (fe_view.byte_hi),
+      .o_fe_next        (fe_next),
+      .o_old_push       (old_push),
+      .o_old_skip       (old_skip),
+      .i_old_ready      (old_ready),
+      .o_old_preg       (old_preg),
+      .o_old_eg         (old_eg),
+      .o_v0_push        (ld_v0_push),
+      .i_v0_ready       (ld_v0_ready),
+      .o_v0_eg          (ld_v0_eg),
+      .o_fe_tag         (fe_tag),
+      .i_dr_valid       (dr_take),
+      .i_dr_idx         (dr_view.idx),
+      .i_dr_tag         (dr_view.e.tag),
+      .i_dr_pvd         (dr_pvd),
+      .i_dr_eew         (dr_view.e.eew),
+      .i_dr_vm          (dr_view.e.vm),
+      .i_dr_vta         (dr_view.e.vta || dr_view.e.mask_layout),
+      .i_dr_vma         (dr_view.e.vma),
+      .i_dr_vstart      (dr_view.e.vstart),
+      .i_dr_vl          (dr_view.vl),
+      .i_dr_cut_valid   (dr_view.e.trap),
+      .i_dr_cut         (dr_view.e.cut),
+      .i_dr_egs         (dr_view.e.egs),
+      .i_dr_off         (dr_view.off),
+      .i_dr_beat0       (dr_view.e.base[7:5]),
+      .i_dr_empty       (dr_view.e.empty),
+      .i_dr_first       (dr_view.pos_first),
+      .i_dr_last        (dr_view.pos_last),
+      .i_dr_bare        (dr_bare),
+      .o_dr_next        (dr_next),
+      .i_ahead_valid    (ahead_take),
+      .i_ahead_idx      (ahead_view.idx),
+      .i_ahead_tag      (ahead_view.e.tag),
+      .i_ahead_pvd      (ahead_pvd),
+      .i_ahead_eew      (ahead_view.e.eew),
+      .i_ahead_vta      (ahead_view.e.vta || ahead_view.e.mask_layout),
+      .i_ahead_vma      (ahead_view.e.vma),
+      .i_ahead_vl       (ahead_view.vl),
+      .i_ahead_egs      (ahead_view.e.egs),
+      .i_ahead_off      (ahead_view.off),
+      .i_ahead_beat0    (ahead_view.e.base[7:5]),
+      .i_ahead_first    (ahead_view.pos_first),
+      .i_ahead_last     (ahead_view.pos_last),
+      .i_ahead_order    (ahead_order),
+      .o_ahead_next     (ahead_next),
+      .o_ahead_busy     (ahead_busy),
+      .i_old_valid      (old_valid),
+      .i_old_data       (old_data),
+      .o_old_pop        (old_pop),
+      .i_v0_valid       (v0_fetch_valid && !v0_fetch_owner),
+      .i_v0_data        (v0_fetch_data),
+      .o_v0_pop         (ld_v0_pop),
+      .o_rob_en         (rob_en),
+      .o_rob_beat       (rob_beat),
+      .i_rob_ready      (rob_ready),
+      .i_rob_data       (rob_data),
+      .o_ahead_rob_en   (ahead_rob_en),
+      .o_ahead_rob_sel  (ahead_rob_sel),
+      .o_ahead_rob_order(ahead_rob_order),
+      .o_ahead_rob_beat (ahead_rob_beat),
+      .i_ahead_rob_ready(ahead_rob_ready),
+      .o_wreq           (drain_wreq),
+      .i_wgnt           (drain_wgnt),
+      .o_done_valid     (ld_done_valid),
+      .o_done_tag       (ld_done_tag),
+      .o_done_idx       (ld_done_idx),
+      .o_idle           (drain_idle)
   );
 
   // store path
@@ -877,6 +920,8 @@ module scp_lsu
       .o_ar_view      (ar_view),
       .o_ar_take      (ar_take),
       .i_ar_next      (ar_next),
+      .i_ar_start     (ar_start),
+      .i_ar_order     (ar_order),
       .o_fe_view      (fe_view),
       .o_fe_pvd_old   (fe_pvd_old),
       .o_fe_take      (fe_take),
@@ -884,7 +929,14 @@ module scp_lsu
       .o_dr_view      (dr_view),
       .o_dr_pvd       (dr_pvd),
       .o_dr_take      (dr_take),
+      .o_dr_bare      (dr_bare),
       .i_dr_next      (dr_next),
+      .o_ahead_view   (ahead_view),
+      .o_ahead_pvd    (ahead_pvd),
+      .o_ahead_order  (ahead_order),
+      .o_ahead_take   (ahead_take),
+      .i_ahead_next   (ahead_next),
+      .i_ahead_busy   (ahead_busy),
       .i_ld_done_valid(ld_done_valid),
       .i_ld_done_idx  (ld_done_idx),
       .o_st_view      (st_view),

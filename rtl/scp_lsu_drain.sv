@@ -1,5 +1,6 @@
 module scp_lsu_drain
   import scp_pkg::*;
+  import scp_lsu_pkg::*;
 #(
     parameter int unsigned IDX_W = 3
 ) (
@@ -10,59 +11,81 @@ module scp_lsu_drain
     input tag_t                            i_fe_tag,
     input logic  [MAX_GRP-1:0][PREG_W-1:0] i_fe_pvd_old,
 
-    input  sew_e                               i_fe_eew,
-    input  logic                               i_fe_vm,
-    input  logic                               i_fe_vma,
-    input  logic                               i_fe_vta,
-    input  logic                               i_fe_trap,
-    input  logic     [    GEG_W:0]             i_fe_egs,
-    input  logic     [   VL_W+1:0]             i_fe_new_lo,
-    input  logic     [   VL_W+1:0]             i_fe_new_hi,
-    output logic                               o_fe_next,
-    output logic                               o_old_push,
-    output logic                               o_old_skip,
-    input  logic                               i_old_ready,
-    output preg_t                              o_old_preg,
-    output logic     [   EG_W-1:0]             o_old_eg,
-    output logic                               o_v0_push,
-    input  logic                               i_v0_ready,
-    output logic     [   EG_W-1:0]             o_v0_eg,
-    output tag_t                               o_fe_tag,
-    input  logic                               i_dr_valid,
-    input  logic     [  IDX_W-1:0]             i_dr_idx,
-    input  tag_t                               i_dr_tag,
-    input  logic     [MAX_GRP-1:0][PREG_W-1:0] i_dr_pvd,
-    input  sew_e                               i_dr_eew,
-    input  logic                               i_dr_vm,
-    input  logic                               i_dr_vta,
-    input  logic                               i_dr_vma,
-    input  vlen_t                              i_dr_vstart,
-    input  vlen_t                              i_dr_vl,
-    input  logic                               i_dr_cut_valid,
-    input  vlen_t                              i_dr_cut,
-    input  logic     [    GEG_W:0]             i_dr_egs,
-    input  logic     [        4:0]             i_dr_off,
-    input  logic     [        2:0]             i_dr_beat0,
-    input  logic                               i_dr_empty,
-    input  logic     [    GEG_W:0]             i_dr_first,
-    input  logic     [    GEG_W:0]             i_dr_last,
-    output logic                               o_dr_next,
-    input  logic                               i_old_valid,
-    input  eg_data_t                           i_old_data,
-    output logic                               o_old_pop,
-    input  logic                               i_v0_valid,
-    input  eg_data_t                           i_v0_data,
-    output logic                               o_v0_pop,
-    output logic                               o_rob_en,
-    output logic     [        2:0]             o_rob_beat,
-    input  logic                               i_rob_ready,
-    input  eg_data_t                           i_rob_data,
-    output vrf_wr_t                            o_wreq,
-    input  logic                               i_wgnt,
-    output logic                               o_done_valid,
-    output tag_t                               o_done_tag,
-    output logic     [  IDX_W-1:0]             o_done_idx,
-    output logic                               o_idle
+    input  sew_e                                 i_fe_eew,
+    input  logic                                 i_fe_vm,
+    input  logic                                 i_fe_vma,
+    input  logic                                 i_fe_vta,
+    input  logic                                 i_fe_trap,
+    input  logic       [    GEG_W:0]             i_fe_egs,
+    input  logic       [   VL_W+1:0]             i_fe_new_lo,
+    input  logic       [   VL_W+1:0]             i_fe_new_hi,
+    output logic                                 o_fe_next,
+    output logic                                 o_old_push,
+    output logic                                 o_old_skip,
+    input  logic                                 i_old_ready,
+    output preg_t                                o_old_preg,
+    output logic       [   EG_W-1:0]             o_old_eg,
+    output logic                                 o_v0_push,
+    input  logic                                 i_v0_ready,
+    output logic       [   EG_W-1:0]             o_v0_eg,
+    output tag_t                                 o_fe_tag,
+    input  logic                                 i_dr_valid,
+    input  logic       [  IDX_W-1:0]             i_dr_idx,
+    input  tag_t                                 i_dr_tag,
+    input  logic       [MAX_GRP-1:0][PREG_W-1:0] i_dr_pvd,
+    input  sew_e                                 i_dr_eew,
+    input  logic                                 i_dr_vm,
+    input  logic                                 i_dr_vta,
+    input  logic                                 i_dr_vma,
+    input  vlen_t                                i_dr_vstart,
+    input  vlen_t                                i_dr_vl,
+    input  logic                                 i_dr_cut_valid,
+    input  vlen_t                                i_dr_cut,
+    input  logic       [    GEG_W:0]             i_dr_egs,
+    input  logic       [        4:0]             i_dr_off,
+    input  logic       [        2:0]             i_dr_beat0,
+    input  logic                                 i_dr_empty,
+    input  logic       [    GEG_W:0]             i_dr_first,
+    input  logic       [    GEG_W:0]             i_dr_last,
+    input  logic                                 i_dr_bare,
+    output logic                                 o_dr_next,
+    input  logic                                 i_ahead_valid,
+    input  logic       [  IDX_W-1:0]             i_ahead_idx,
+    input  tag_t                                 i_ahead_tag,
+    input  logic       [MAX_GRP-1:0][PREG_W-1:0] i_ahead_pvd,
+    input  sew_e                                 i_ahead_eew,
+    input  logic                                 i_ahead_vta,
+    input  logic                                 i_ahead_vma,
+    input  vlen_t                                i_ahead_vl,
+    input  logic       [    GEG_W:0]             i_ahead_egs,
+    input  logic       [        4:0]             i_ahead_off,
+    input  logic       [        2:0]             i_ahead_beat0,
+    input  logic       [    GEG_W:0]             i_ahead_first,
+    input  logic       [    GEG_W:0]             i_ahead_last,
+    input  lsu_order_t                           i_ahead_order,
+    output logic                                 o_ahead_next,
+    output logic                                 o_ahead_busy,
+    input  logic                                 i_old_valid,
+    input  eg_data_t                             i_old_data,
+    output logic                                 o_old_pop,
+    input  logic                                 i_v0_valid,
+    input  eg_data_t                             i_v0_data,
+    output logic                                 o_v0_pop,
+    output logic                                 o_rob_en,
+    output logic       [        2:0]             o_rob_beat,
+    input  logic                                 i_rob_ready,
+    input  eg_data_t                             i_rob_data,
+    output logic                                 o_ahead_rob_en,
+    output logic                                 o_ahead_rob_sel,
+    output lsu_order_t                           o_ahead_rob_order,
+    output logic       [        2:0]             o_ahead_rob_beat,
+    input  logic                                 i_ahead_rob_ready,
+    output vrf_wr_t                              o_wreq,
+    input  logic                                 i_wgnt,
+    output logic                                 o_done_valid,
+    output tag_t                                 o_done_tag,
+    output logic       [  IDX_W-1:0]             o_done_idx,
+    output logic                                 o_idle
 );
 
   localparam int unsigned WB_DEPTH = 4;
@@ -121,11 +144,14 @@ module scp_lsu_drain
   logic dr_killed;
   logic dr_real;
   logic dr_emit;
+  logic dr_ready;
   logic dr_advance;
   logic credit_ok;
+  logic ahead_owner_r;
   pos_t dr_eg;
 
   logic a_valid_r;
+  logic a_ahead_r;
   logic a_real_r;
   logic a_emit_r;
   logic a_last_r;
@@ -155,18 +181,64 @@ module scp_lsu_drain
   assign dr_emit = i_dr_off == '0 || pos_r != '0;
   assign dr_eg = (i_dr_off == '0) ? pos_r : pos_r - 1'b1;
   assign credit_ok = WB_CNT_W'(a_valid_r) + wb_count_r < WB_CNT_W'(WB_DEPTH);
-  assign dr_advance = i_dr_valid && !dr_killed && credit_ok && (!dr_real || i_rob_ready) &&
-      (!dr_emit || (i_old_valid && (i_dr_vm || i_v0_valid)));
+  assign dr_ready = i_dr_valid && !dr_killed && credit_ok && (!dr_real || i_rob_ready) &&
+      (!dr_emit || i_dr_bare || (i_old_valid && (i_dr_vm || i_v0_valid)));
+  assign dr_advance = !ahead_owner_r && dr_ready;
   assign o_dr_next = dr_advance && pos_r == pos_end;
 
   assign o_rob_en = dr_advance && dr_real;
   assign o_rob_beat = i_dr_beat0 + pos_r[2:0];
-  assign o_old_pop = dr_advance && dr_emit;
-  assign o_v0_pop = dr_advance && dr_emit && !i_dr_vm;
+  assign o_old_pop = dr_advance && dr_emit && !i_dr_bare;
+  assign o_v0_pop = dr_advance && dr_emit && !i_dr_vm && !i_dr_bare;
+
+  // Loads that read no old value and no mask can also drain out of order, on a second sequencer.
+  // The stage belongs to one sequencer per cycle, chosen a cycle ahead so that the reorder-buffer
+  // address is selected by a register. The out-of-order sequencer keeps it until its load is written
+  // or it stalls, which spends one switch cycle per load rather than one per late beat.
+  pos_t ahead_pos_r;
+  pos_t ahead_end;
+  pos_t ahead_eg;
+  lsu_order_t ahead_order_r;
+  lsu_order_t ahead_order;
+  logic [2:0] ahead_beat_r;
+  logic [2:0] ahead_beat;
+  logic ahead_killed;
+  logic ahead_real;
+  logic ahead_emit;
+  logic ahead_ready;
+  logic ahead_advance;
+
+  assign ahead_killed = i_kill.valid && tag_older(i_kill.tag, i_ahead_tag);
+  assign ahead_end = i_ahead_egs - pos_t'(i_ahead_off == '0);
+  assign ahead_real = ahead_pos_r >= i_ahead_first && ahead_pos_r <= i_ahead_last;
+  assign ahead_emit = i_ahead_off == '0 || ahead_pos_r != '0;
+  assign ahead_eg = (i_ahead_off == '0) ? ahead_pos_r : ahead_pos_r - 1'b1;
+  assign ahead_ready = i_ahead_valid && !ahead_killed && credit_ok &&
+      (!ahead_real || i_ahead_rob_ready);
+  assign ahead_advance = ahead_owner_r && ahead_ready;
+  assign o_ahead_next = ahead_advance && ahead_pos_r == ahead_end;
+  assign o_ahead_busy = ahead_pos_r != '0;
+
+  // burst k of the load sits k places after its first burst in the drain order
+  assign ahead_order = o_ahead_busy ? ahead_order_r : i_ahead_order;
+  assign ahead_beat = o_ahead_busy ? ahead_beat_r : i_ahead_beat0;
+  assign o_ahead_rob_en = ahead_advance && ahead_real;
+  assign o_ahead_rob_sel = ahead_owner_r;
+  assign o_ahead_rob_order = ahead_order;
+  assign o_ahead_rob_beat = ahead_beat;
+
+  always_ff @(posedge i_clk) begin
+    if (ahead_advance) begin
+      ahead_beat_r  <= ahead_beat + 1'b1;
+      ahead_order_r <= ahead_order + LSU_ORDER_W'(ahead_beat == 3'd7);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pos_r <= '0;
+      ahead_pos_r <= '0;
+      ahead_owner_r <= 1'b0;
       a_valid_r <= 1'b0;
     end else begin
       if (dr_killed || o_dr_next) begin
@@ -174,12 +246,21 @@ module scp_lsu_drain
       end else if (dr_advance) begin
         pos_r <= pos_r + 1'b1;
       end
-      a_valid_r <= dr_advance;
+      if (ahead_killed || o_ahead_next) begin
+        ahead_pos_r <= '0;
+      end else if (ahead_advance) begin
+        ahead_pos_r <= ahead_pos_r + 1'b1;
+      end
+      a_valid_r <= dr_advance || ahead_advance;
+      ahead_owner_r <= ahead_owner_r ? ahead_advance && !o_ahead_next : !dr_ready && ahead_ready;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (dr_advance) begin
+    if (dr_advance || ahead_advance) begin
+      a_ahead_r <= ahead_owner_r;
+    end
+    if (!ahead_owner_r && dr_advance) begin
       a_real_r <= dr_real;
       a_emit_r <= dr_emit;
       a_last_r <= pos_r == pos_end;
@@ -196,14 +277,34 @@ module scp_lsu_drain
       a_vl_r <= i_dr_vl;
       a_cut_valid_r <= i_dr_cut_valid;
       a_cut_r <= i_dr_cut;
-      a_old_r <= i_old_data;
-      a_v0_r <= i_dr_vm ? '0 : i_v0_data;
+      a_old_r <= i_dr_bare ? '0 : i_old_data;
+      a_v0_r <= (i_dr_vm || i_dr_bare) ? '0 : i_v0_data;
+    end else if (ahead_owner_r && ahead_advance) begin
+      a_real_r <= ahead_real;
+      a_emit_r <= ahead_emit;
+      a_last_r <= ahead_pos_r == ahead_end;
+      a_eg_r <= ahead_eg[GEG_W-1:0];
+      a_preg_r <= i_ahead_pvd[ahead_eg[GEG_W-1:EG_W]];
+      a_tag_r <= i_ahead_tag;
+      a_idx_r <= i_ahead_idx;
+      a_off_r <= i_ahead_off;
+      a_eew_r <= i_ahead_eew;
+      a_vm_r <= 1'b1;
+      a_vta_r <= i_ahead_vta;
+      a_vma_r <= i_ahead_vma;
+      a_vstart_r <= '0;
+      a_vl_r <= i_ahead_vl;
+      a_cut_valid_r <= 1'b0;
+      a_cut_r <= '0;
+      a_old_r <= '0;
+      a_v0_r <= '0;
     end
   end
 
   // rotate and merge
   eg_data_t beat;
   eg_data_t prev_r;
+  eg_data_t ahead_prev_r;
   eg_data_t rotated;
   eg_data_t take_new;
   eg_data_t take_ones;
@@ -212,11 +313,15 @@ module scp_lsu_drain
   logic eg_active_unused;
 
   assign beat = a_real_r ? i_rob_data : '0;
-  assign rotated = (a_off_r == '0) ? beat : eg_data_t'({beat, prev_r} >> {a_off_r, 3'd0});
+  assign rotated = (a_off_r == '0) ? beat :
+      eg_data_t'({beat, a_ahead_r ? ahead_prev_r : prev_r} >> {a_off_r, 3'd0});
 
   always_ff @(posedge i_clk) begin
-    if (a_valid_r) begin
+    if (a_valid_r && !a_ahead_r) begin
       prev_r <= beat;
+    end
+    if (a_valid_r && a_ahead_r) begin
+      ahead_prev_r <= beat;
     end
   end
 
@@ -316,6 +421,25 @@ module scp_lsu_drain
   drain_eg_in_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dr_advance && dr_emit |-> dr_eg < i_dr_egs);
+
+  ahead_eg_in_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ahead_advance && ahead_emit |-> ahead_eg < i_ahead_egs);
+
+  one_sequencer_per_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(dr_advance && ahead_advance));
+
+  // the two sequencers never hold one load, so no eg is written twice
+  sequencers_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dr_valid && i_ahead_valid && (pos_r != '0 || o_ahead_busy) |-> i_dr_idx != i_ahead_idx);
+
+  ahead_keeps_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ahead_busy && !$past(
+      ahead_killed
+  ) && !i_kill.valid |-> i_ahead_valid && $stable(
+      i_ahead_tag
+  ));
 `endif
 
 endmodule

@@ -7,10 +7,12 @@ package scp_lsu_pkg;
   localparam int unsigned LSU_BYTE_W = VL_W + 2;
   localparam int unsigned LSU_POS_W = GEG_W + 1;
   localparam int unsigned LSU_GRAN_W = AXI_ADDR_W - 5;
+  localparam int unsigned LSU_ORDER_W = $clog2(2 * AXI_MAX_RD);
 
   typedef logic [LSU_IDX_W-1:0] lsu_idx_t;
   typedef logic [LSU_PTR_W-1:0] lsu_ptr_t;
   typedef logic [LSU_POS_W-1:0] lsu_pos_t;
+  typedef logic [LSU_ORDER_W-1:0] lsu_order_t;
   typedef logic [MAX_GRP-1:0][PREG_W-1:0] lsu_group_t;
 
   // one accepted load or store

@@ -1,42 +1,50 @@
 module scp_lsu_rob
   import scp_pkg::*;
+  import scp_lsu_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_ar_valid,
-    input  tag_t                      i_ar_tag,
-    input  logic     [AXI_ADDR_W-6:0] i_ar_first,
-    input  logic     [AXI_ADDR_W-6:0] i_ar_last,
-    output logic                      o_ar_next,
-    output logic                      o_axi_arvalid,
-    input  logic                      i_axi_arready,
-    output logic     [  AXI_ID_W-1:0] o_axi_arid,
-    output logic     [AXI_ADDR_W-1:0] o_axi_araddr,
-    output logic     [           7:0] o_axi_arlen,
-    output logic     [           2:0] o_axi_arsize,
-    output logic     [           1:0] o_axi_arburst,
-    input  logic                      i_axi_rvalid,
-    output logic                      o_axi_rready,
-    input  logic     [  AXI_ID_W-1:0] i_axi_rid,
-    input  logic     [AXI_DATA_W-1:0] i_axi_rdata,
-    input  logic     [           1:0] i_axi_rresp,
-    input  logic                      i_axi_rlast,
-    input  logic                      i_rd_en,
-    input  logic     [           2:0] i_rd_beat,
-    output logic                      o_rd_ready,
-    output eg_data_t                  o_rd_data,
-    input  kill_t                     i_kill,
-    output logic                      o_rerr_valid,
-    output logic     [           1:0] o_rerr_resp,
-    output logic     [AXI_ADDR_W-1:0] o_rerr_addr,
-    output logic                      o_idle
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_ar_valid,
+    input  tag_t                        i_ar_tag,
+    input  logic       [AXI_ADDR_W-6:0] i_ar_first,
+    input  logic       [AXI_ADDR_W-6:0] i_ar_last,
+    output logic                        o_ar_next,
+    output logic                        o_ar_start,
+    output lsu_order_t                  o_ar_order,
+    output logic                        o_axi_arvalid,
+    input  logic                        i_axi_arready,
+    output logic       [  AXI_ID_W-1:0] o_axi_arid,
+    output logic       [AXI_ADDR_W-1:0] o_axi_araddr,
+    output logic       [           7:0] o_axi_arlen,
+    output logic       [           2:0] o_axi_arsize,
+    output logic       [           1:0] o_axi_arburst,
+    input  logic                        i_axi_rvalid,
+    output logic                        o_axi_rready,
+    input  logic       [  AXI_ID_W-1:0] i_axi_rid,
+    input  logic       [AXI_DATA_W-1:0] i_axi_rdata,
+    input  logic       [           1:0] i_axi_rresp,
+    input  logic                        i_axi_rlast,
+    input  logic                        i_rd_en,
+    input  logic       [           2:0] i_rd_beat,
+    output logic                        o_rd_ready,
+    output eg_data_t                    o_rd_data,
+    input  logic                        i_ahead_en,
+    input  logic                        i_ahead_sel,
+    input  lsu_order_t                  i_ahead_order,
+    input  logic       [           2:0] i_ahead_beat,
+    output logic                        o_ahead_ready,
+    input  kill_t                       i_kill,
+    output logic                        o_rerr_valid,
+    output logic       [           1:0] o_rerr_resp,
+    output logic       [AXI_ADDR_W-1:0] o_rerr_addr,
+    output logic                        o_idle
 );
 
   // Slots outnumber read IDs, so a burst that returns late holds only its own slot's rows while
   // every ID keeps cycling through the memory.
   localparam int unsigned NSLOTS = 2 * AXI_MAX_RD;
   localparam int unsigned NIDS = AXI_MAX_RD;
-  localparam int unsigned SLOT_W = $clog2(NSLOTS);
+  localparam int unsigned SLOT_W = LSU_ORDER_W;
   localparam int unsigned ID_W = $clog2(NIDS);
   localparam int unsigned BEAT_W = $clog2(AXI_MAX_BEATS);
   localparam int unsigned ROWS = NSLOTS * AXI_MAX_BEATS;
@@ -54,6 +62,7 @@ module scp_lsu_rob
   logic  [ NSLOTS-1:0] busy_r;
   logic  [ NSLOTS-1:0] orphan_r;
   logic  [ NSLOTS-1:0] complete_r;
+  logic  [ NSLOTS-1:0] drained_r;
   tag_t                slot_tag_r    [NSLOTS];
   beat_t               slot_end_r    [NSLOTS];
   beat_t               slot_next_r   [NSLOTS];
@@ -71,6 +80,8 @@ module scp_lsu_rob
   logic  [  CNT_W-1:0] order_killed;
   logic  [  CNT_W-1:0] order_keep;
   slot_t               head_slot;
+  slot_t               ahead_slot;
+  logic                head_drained;
 
   // burst generator
   logic                started_r;
@@ -125,6 +136,8 @@ module scp_lsu_rob
   assign ar_load = i_ar_valid && !ar_killed && (!arvalid_r || i_axi_arready) && free_found &&
       id_found;
   assign o_ar_next = ar_load && burst_final;
+  assign o_ar_start = ar_load && !started_r;
+  assign o_ar_order = order_head_r + slot_t'(order_keep);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -170,9 +183,15 @@ module scp_lsu_rob
   assign r_done = r_beat && i_axi_rlast;
 
   // drain side
+  // A slot drained ahead of older loads keeps its place in the drain order until it reaches the
+  // head, where it leaves without a read. The in-order drain waits behind it meanwhile.
   assign head_slot = order_r[order_head_r];
-  assign o_rd_ready = order_count_r != '0 && row_valid_r[{head_slot, i_rd_beat}];
-  assign rd_pop = i_rd_en && i_rd_beat == slot_end_r[head_slot];
+  assign ahead_slot = order_r[i_ahead_order];
+  assign head_drained = order_count_r != '0 && drained_r[head_slot] && !slot_killed[head_slot];
+  assign o_rd_ready = order_count_r != '0 && !drained_r[head_slot] &&
+      row_valid_r[{head_slot, i_rd_beat}];
+  assign o_ahead_ready = row_valid_r[{ahead_slot, i_ahead_beat}];
+  assign rd_pop = (i_rd_en && i_rd_beat == slot_end_r[head_slot]) || head_drained;
 
   // kill, which removes the youngest slots of the drain order
   always_comb begin
@@ -193,6 +212,7 @@ module scp_lsu_rob
       busy_r <= '0;
       orphan_r <= '0;
       complete_r <= '0;
+      drained_r <= '0;
       row_valid_r <= '0;
       id_busy_r <= '0;
       order_head_r <= '0;
@@ -208,6 +228,7 @@ module scp_lsu_rob
         busy_r[free_slot] <= 1'b1;
         orphan_r[free_slot] <= 1'b0;
         complete_r[free_slot] <= 1'b0;
+        drained_r[free_slot] <= 1'b0;
         slot_next_r[free_slot] <= burst_first[BEAT_W-1:0];
         order_r[slot_t'(order_head_r+slot_t'(order_keep))] <= free_slot;
         id_busy_r[free_id] <= 1'b1;
@@ -221,6 +242,10 @@ module scp_lsu_rob
           complete_r[r_slot] <= 1'b1;
           id_busy_r[r_id] <= 1'b0;
         end
+      end
+
+      if (i_ahead_en && i_ahead_beat == slot_end_r[ahead_slot]) begin
+        drained_r[ahead_slot] <= 1'b1;
       end
 
       // release
@@ -255,8 +280,8 @@ module scp_lsu_rob
   ) u_ram (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_read_enable (i_rd_en),
-      .i_read_addr   ({head_slot, i_rd_beat}),
+      .i_read_enable (i_rd_en || i_ahead_en),
+      .i_read_addr   (i_ahead_sel ? {ahead_slot, i_ahead_beat} : {head_slot, i_rd_beat}),
       .o_read_data   (o_rd_data),
       .i_write_enable(r_beat),
       .i_write_addr  ({r_slot, slot_next_r[r_slot]}),
@@ -310,6 +335,24 @@ module scp_lsu_rob
   drain_slot_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rd_en |-> o_rd_ready && busy_r[head_slot] && !orphan_r[head_slot]);
+
+  ahead_slot_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ahead_en |-> o_ahead_ready && !i_rd_en && busy_r[ahead_slot] && !orphan_r[ahead_slot] &&
+      !drained_r[ahead_slot]);
+
+  ahead_behind_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ahead_en |-> CNT_W'(slot_t'(i_ahead_order - order_head_r)) < order_count_r);
+
+  ahead_read_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ahead_en |-> i_ahead_sel);
+
+  head_read_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> !i_ahead_sel);
+
+  drained_pop_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_drained |-> !i_rd_en);
 
   order_matches_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) order_count_r == order_live);

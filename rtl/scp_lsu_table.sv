@@ -29,6 +29,8 @@ module scp_lsu_table
     output lsu_view_t                   o_ar_view,
     output logic                        o_ar_take,
     input  logic                        i_ar_next,
+    input  logic                        i_ar_start,
+    input  lsu_order_t                  i_ar_order,
     output lsu_view_t                   o_fe_view,
     output lsu_group_t                  o_fe_pvd_old,
     output logic                        o_fe_take,
@@ -36,7 +38,14 @@ module scp_lsu_table
     output lsu_view_t                   o_dr_view,
     output lsu_group_t                  o_dr_pvd,
     output logic                        o_dr_take,
+    output logic                        o_dr_bare,
     input  logic                        i_dr_next,
+    output lsu_view_t                   o_ahead_view,
+    output lsu_group_t                  o_ahead_pvd,
+    output lsu_order_t                  o_ahead_order,
+    output logic                        o_ahead_take,
+    input  logic                        i_ahead_next,
+    input  logic                        i_ahead_busy,
     input  logic                        i_ld_done_valid,
     input  lsu_idx_t                    i_ld_done_idx,
     output lsu_view_t                   o_st_view,
@@ -86,28 +95,32 @@ module scp_lsu_table
   typedef lsu_regs_t regs_t;
   typedef lsu_view_t view_t;
 
-  entry_t             entry_r      [DEPTH];
-  regs_t              regs_r       [DEPTH];
-  logic   [DEPTH-1:0] checked_r;
-  logic   [DEPTH-1:0] ld_done_r;
-  logic   [DEPTH-1:0] st_done_r;
-  logic   [DEPTH-1:0] b_done_r;
-  logic   [DEPTH-1:0] st_go_r;
-  logic   [DEPTH-1:0] responded_r;
-  logic   [DEPTH-1:0] el_started_r;
+  entry_t                 entry_r      [DEPTH];
+  regs_t                  regs_r       [DEPTH];
+  logic       [DEPTH-1:0] checked_r;
+  logic       [DEPTH-1:0] ld_done_r;
+  logic       [DEPTH-1:0] st_done_r;
+  logic       [DEPTH-1:0] b_done_r;
+  logic       [DEPTH-1:0] st_go_r;
+  logic       [DEPTH-1:0] responded_r;
+  logic       [DEPTH-1:0] el_started_r;
+  logic       [DEPTH-1:0] bare_r;
+  logic       [DEPTH-1:0] ahead_done_r;
+  lsu_order_t             order_r      [DEPTH];
 
-  ptr_t               head_r;
-  ptr_t               tail_r;
-  ptr_t               chk_r;
-  ptr_t               ar_r;
-  ptr_t               fe_r;
-  ptr_t               dr_r;
-  ptr_t               st_r;
-  ptr_t               count;
-  ptr_t               keep;
-  logic   [DEPTH-1:0] entry_live;
-  logic   [DEPTH-1:0] entry_killed;
-  ptr_t               entry_rel    [DEPTH];
+  ptr_t                   head_r;
+  ptr_t                   tail_r;
+  ptr_t                   chk_r;
+  ptr_t                   ar_r;
+  ptr_t                   fe_r;
+  ptr_t                   dr_r;
+  ptr_t                   st_r;
+  ptr_t                   ahead_r;
+  ptr_t                   count;
+  ptr_t                   keep;
+  logic       [DEPTH-1:0] entry_live;
+  logic       [DEPTH-1:0] entry_killed;
+  ptr_t                   entry_rel    [DEPTH];
 
   function automatic view_t view_of(ptr_t ptr, ptr_t tail, entry_t e, logic checked);
     view_t v;
@@ -133,6 +146,7 @@ module scp_lsu_table
   view_t fe_view;
   view_t dr_view;
   view_t st_view;
+  view_t ahead_view;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign chk_view = view_of(chk_r, tail_r, entry_r[idx_t'(chk_r)], checked_r[idx_t'(chk_r)]);
@@ -140,6 +154,9 @@ module scp_lsu_table
   assign fe_view = view_of(fe_r, tail_r, entry_r[idx_t'(fe_r)], checked_r[idx_t'(fe_r)]);
   assign dr_view = view_of(dr_r, tail_r, entry_r[idx_t'(dr_r)], checked_r[idx_t'(dr_r)]);
   assign st_view = view_of(st_r, tail_r, entry_r[idx_t'(st_r)], checked_r[idx_t'(st_r)]);
+  assign ahead_view = view_of(
+      ahead_r, tail_r, entry_r[idx_t'(ahead_r)], checked_r[idx_t'(ahead_r)]
+  );
 
   assign count = tail_r - head_r;
 
@@ -230,8 +247,49 @@ module scp_lsu_table
   // pipeline starts
   assign o_ar_take = ar_view.present && ar_view.checked && !ar_view.e.store && !ar_view.e.empty &&
       !ar_view.e.elem && !ar_blocked;
-  assign o_fe_take = fe_view.present && fe_view.checked && !fe_view.e.store && !fe_view.e.elem;
-  assign o_dr_take = dr_view.present && dr_view.checked && !dr_view.e.store && !dr_view.e.elem;
+  assign o_fe_take = fe_view.present && fe_view.checked && !fe_view.e.store && !fe_view.e.elem &&
+      !bare_r[fe_view.idx];
+  assign o_dr_take = dr_view.present && dr_view.checked && !dr_view.e.store && !dr_view.e.elem &&
+      !ahead_done_r[dr_view.idx] && !(dr_r == ahead_r && i_ahead_busy);
+
+  // out-of-order drain pointer
+  // It stops at the first bare load past the drain pointer whose bursts have all been requested, and
+  // never starts the load at the drain pointer, so no load is drained by both sequencers.
+  logic       ahead_issued;
+  logic       ahead_fits;
+  logic       ahead_move;
+  ptr_t       ahead_nxt;
+  ptr_t       dr_nxt;
+  logic       ahead_copy_valid_r;
+  view_t      ahead_copy_r;
+  lsu_group_t ahead_pvd_r;
+  lsu_order_t ahead_first_r;
+
+  assign ahead_issued = ahead_view.present && ahead_r - head_r < ar_r - head_r;
+  assign ahead_fits = ahead_view.checked && !ahead_view.e.store && !ahead_view.e.elem &&
+      !ahead_view.e.empty && bare_r[ahead_view.idx];
+  assign ahead_move = ahead_view.present && ((ahead_r == dr_r && !i_ahead_busy) ||
+      (ahead_issued && (!ahead_fits || ahead_done_r[ahead_view.idx])));
+
+  // The sequencer works on a copy of its entry taken a cycle ahead, which keeps the table read off
+  // its reorder-buffer lookup. A copy is used only while the pointer stays on its entry.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_copy_valid_r <= 1'b0;
+    end else begin
+      ahead_copy_valid_r <= ahead_issued && ahead_fits && ahead_nxt == ahead_r &&
+          !entry_killed[ahead_view.idx];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ahead_copy_r  <= ahead_view;
+    ahead_pvd_r   <= regs_r[ahead_view.idx].pvd;
+    ahead_first_r <= order_r[ahead_view.idx];
+  end
+
+  assign o_ahead_take = ahead_copy_valid_r && !ahead_done_r[ahead_copy_r.idx] &&
+      (ahead_r != dr_r || i_ahead_busy);
 
   // store start
   logic st_kill_now;
@@ -297,9 +355,11 @@ module scp_lsu_table
       (ar_view.e.store || ld_done_r[ar_view.idx]) :
       (ar_view.e.store || ar_view.e.empty || i_ar_next));
   assign fe_move = fe_view.present && fe_view.checked && (fe_view.e.elem ?
-      (fe_view.e.store || ld_done_r[fe_view.idx]) : (fe_view.e.store || i_fe_next));
+      (fe_view.e.store || ld_done_r[fe_view.idx]) :
+      (fe_view.e.store || bare_r[fe_view.idx] || i_fe_next));
   assign dr_move = dr_view.present && dr_view.checked && (dr_view.e.elem ?
-      (dr_view.e.store || ld_done_r[dr_view.idx]) : (dr_view.e.store || i_dr_next));
+      (dr_view.e.store || ld_done_r[dr_view.idx]) :
+      (dr_view.e.store || ahead_done_r[dr_view.idx] || i_dr_next));
   assign st_move = st_view.present && st_view.checked && (st_view.e.elem ?
       (!st_view.e.store || (st_done_r[st_view.idx] && b_done_r[st_view.idx])) :
       (!st_view.e.store || i_st_next));
@@ -312,6 +372,11 @@ module scp_lsu_table
     end
     return moved;
   endfunction
+
+  always_comb begin
+    dr_nxt = clamp(dr_r, dr_move, head_r, keep, i_kill.valid);
+    ahead_nxt = clamp(ahead_r, ahead_move, head_r, keep, i_kill.valid);
+  end
 
   // dispatch
   entry_t disp_entry;
@@ -390,8 +455,11 @@ module scp_lsu_table
       fe_r <= '0;
       dr_r <= '0;
       st_r <= '0;
+      ahead_r <= '0;
       checked_r <= '0;
       el_started_r <= '0;
+      bare_r <= '0;
+      ahead_done_r <= '0;
       ld_done_r <= '0;
       st_done_r <= '0;
       b_done_r <= '0;
@@ -400,11 +468,12 @@ module scp_lsu_table
     end else begin
       head_r <= head_r + ptr_t'(head_retire);
       tail_r <= head_r + keep + ptr_t'(disp_take);
-      chk_r  <= clamp(chk_r, chk_move, head_r, keep, i_kill.valid);
-      ar_r   <= clamp(ar_r, ar_move, head_r, keep, i_kill.valid);
-      fe_r   <= clamp(fe_r, fe_move, head_r, keep, i_kill.valid);
-      dr_r   <= clamp(dr_r, dr_move, head_r, keep, i_kill.valid);
-      st_r   <= clamp(st_r, st_move, head_r, keep, i_kill.valid);
+      chk_r <= clamp(chk_r, chk_move, head_r, keep, i_kill.valid);
+      ar_r <= clamp(ar_r, ar_move, head_r, keep, i_kill.valid);
+      fe_r <= clamp(fe_r, fe_move, head_r, keep, i_kill.valid);
+      dr_r <= dr_nxt;
+      st_r <= clamp(st_r, st_move, head_r, keep, i_kill.valid);
+      ahead_r <= ahead_nxt;
 
       // responded, sampled while the tag is still live
       for (int j = 0; j < DEPTH; j++) begin
@@ -422,6 +491,12 @@ module scp_lsu_table
       end
       if (i_ld_done_valid) begin
         ld_done_r[i_ld_done_idx] <= 1'b1;
+      end
+      if (i_res_valid) begin
+        bare_r[i_res_idx] <= o_res_early;
+      end
+      if (i_ahead_next) begin
+        ahead_done_r[ahead_copy_r.idx] <= 1'b1;
       end
       if (o_st_take) begin
         st_go_r[st_view.idx] <= 1'b1;
@@ -455,7 +530,15 @@ module scp_lsu_table
         b_done_r[disp_idx] <= 1'b0;
         st_go_r[disp_idx] <= 1'b0;
         responded_r[disp_idx] <= 1'b0;
+        bare_r[disp_idx] <= 1'b0;
+        ahead_done_r[disp_idx] <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_ar_start) begin
+      order_r[ar_view.idx] <= i_ar_order;
     end
   end
 
@@ -511,6 +594,10 @@ module scp_lsu_table
   assign o_fe_pvd_old = regs_r[fe_view.idx].pvd_old;
   assign o_dr_view = dr_view;
   assign o_dr_pvd = regs_r[dr_view.idx].pvd;
+  assign o_dr_bare = bare_r[dr_view.idx];
+  assign o_ahead_view = ahead_copy_r;
+  assign o_ahead_pvd = ahead_pvd_r;
+  assign o_ahead_order = ahead_first_r;
   assign o_st_view = st_view;
   assign o_st_pvd_old = regs_r[st_view.idx].pvd_old;
   assign o_live = entry_live;
@@ -530,7 +617,29 @@ module scp_lsu_table
   pointers_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     chk_r - head_r <= count && ar_r - head_r <= count && fe_r - head_r <= count &&
-      dr_r - head_r <= count && st_r - head_r <= count);
+      dr_r - head_r <= count && st_r - head_r <= count && ahead_r - head_r <= count);
+
+  ahead_not_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dr_r - head_r <= ahead_r - head_r);
+
+  // a load drained out of order is a plain unit-stride load that cannot trap
+  ahead_plain_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ahead_take |-> ahead_copy_r.checked && !ahead_copy_r.e.trap && ahead_copy_r.e.vm &&
+      ahead_copy_r.e.vstart == '0 && ahead_copy_r.e.egs != '0);
+
+  ahead_copy_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ahead_take |-> ahead_copy_r.idx == idx_t'(ahead_r));
+
+  drained_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dr_take |-> !ahead_done_r[dr_view.idx]);
+
+  retire_after_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_retire && !entry_r[idx_t'(head_r)].store && !entry_r[idx_t'(head_r)].elem |->
+      dr_r != head_r || dr_move);
 
   checks_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
