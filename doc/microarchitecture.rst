@@ -812,8 +812,8 @@ Load-store unit
 ---------------
 
 ``scp_lsu`` keeps up to 16 dispatched loads and stores in an instruction table in program order.
-Five pointers walk the table: the address check, the read-address generator, the old-value fetch, the
-load drain and the store path. Each pointer passes over entries of the other kind, so loads and stores
+Six pointers walk the table: the address check, the read-address generator, the old-value fetch, the
+load drain, the out-of-order load drain and the store path. Each pointer passes over entries of the other kind, so loads and stores
 proceed independently of each other except where their byte ranges meet. The table is built from
 flip-flops, because every pointer reads it, and is kept as two arrays (the access fields, 206 bits per
 entry, and the physical register numbers, 144 bits per entry) so that each stays within the
@@ -868,14 +868,39 @@ Reads
   slot, and beat b of the burst is stored in row (slot, address bits [7:5]). R data is always accepted.
   The ID is free again once the last beat has arrived, but the slot is held until the drain has read
   it. A burst that returns late therefore holds only its own slot, while the other IDs keep the memory
-  busy. A queue of slot numbers in program order lets the drain read the rows in order, one beat per
-  cycle, and frees each slot after its last row is read.
+  busy. A queue of slot numbers in program order (the drain order) lets the drain read the rows in
+  order, one beat per cycle, and frees each slot after its last row is read. The table records for
+  each load the drain-order position of its first burst, so burst k of that load sits at that position
+  plus k. A slot drained out of order is marked drained and stays in the queue. When it reaches the
+  head it leaves without a read, one slot per cycle, and the in-order drain waits until the head holds
+  a slot it has not read.
 Drain
   ``scp_lsu_drain`` walks the beat positions of a load and forms each destination EG from two
   consecutive beats rotated by the base address bits [4:0]. It merges the EG with the old destination
   value and v0 through ``scp_mask_elem`` and writes it from a four-entry write buffer. The old value of
   an EG is read only when one of its elements keeps its old value (prestart, masked off under ``mu``,
   tail under ``tu``, or cut by a trap).
+
+  A load that reads no old value and no mask is marked bare at its check. This holds for an unmasked
+  load with vstart 0 that is not cut by a trap and whose tail is agnostic or empty, which is the same
+  rule as for reporting ``rdone`` at the check. A bare load queues nothing for the old-value and mask
+  ports, so it can be drained by either of two sequencers. The in-order sequencer follows the drain
+  pointer over every load. The out-of-order sequencer follows its own pointer, which stops at the
+  first bare load younger than the drain pointer whose bursts have all been requested. It works from a
+  copy of that entry taken one cycle after the pointer arrives, so the table read stays off its
+  reorder-buffer lookup. The two sequencers share the merge stage, the reorder-buffer read port and
+  the write buffer, and each keeps its own beat position and previous beat for the rotation. An owner
+  register gives the stage to one of them per cycle and also selects the reorder-buffer read address.
+  It passes to the out-of-order sequencer after a cycle in which the in-order one could not advance
+  and the other could, for example because the next beat of the older load had not arrived. The
+  out-of-order sequencer keeps the stage until it has written its load or cannot advance, so each
+  switch costs one cycle per load rather than one per late beat, and the older load waits for at most
+  one younger load. Within a load the EGs are still written in increasing order, exactly once each. A load
+  drained out of order is marked in the table, and the drain pointer passes over it. The drain pointer
+  waits at a load that the out-of-order sequencer has started, and the out-of-order sequencer never
+  starts the load at the drain pointer, so only one load at a time is drained ahead. A kill resets
+  either sequencer whose load is younger than the killed tag, and the write buffer drops the killed
+  writes as before.
 Register-file writes
   The writes of the drain and of the element engine pass through ``scp_lsu_wbuf``, an output register
   with a skid entry, so ``wreq`` leaves from a register and the grant reaches only the buffer. The
