@@ -137,7 +137,7 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
    * - Unit-stride load stream against one beat per cycle
      - ``load_stream_rate_target``, ``load_stream_rate`` (LMUL 4 and 8 at 40-cycle latency on a memory
        that reorders bursts across IDs, each with the memory seed of its own name)
-     - ``load_stream_rate_target`` passes, ``load_stream_rate`` fails (known issue)
+     - pass
    * - Permutation instructions
      - ``perm_cover_e8``, ``perm_cover_e16``, ``perm_cover_e32`` (every instruction of ``scp_perm`` at
        every LMUL, masks, vstart where legal, both policies, vl = 0, slide amounts past VLMAX, gather
@@ -361,8 +361,8 @@ The figures below were measured by ``make test`` (the test named in the last col
      - ``rq_accuracy_onnx``
    * - Unit-stride load stream at 40-cycle memory latency
      - 1 beat per cycle
-     - 1.000 beats per cycle at LMUL 4 and at LMUL 8 (``load_stream_rate_target``), 0.800 at LMUL 4
-       and 0.821 at LMUL 8 with another memory seed (``load_stream_rate``)
+     - 1.000 beats per cycle at LMUL 4 and at LMUL 8 with both memory seeds (``load_stream_rate_target``,
+       ``load_stream_rate``)
      - ``load_stream_rate_target``, ``load_stream_rate``
    * - Strided and indexed loads at memory latency 0 (16 reads outstanding)
      - 1 element per cycle
@@ -1300,17 +1300,10 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        pairs. Only the unit's own write request is
        selected in its write cycle, because the grant of another unit's request would put the write
        arbitration back on the path into issue select.
-   * - The unit-stride load stream misses one beat per cycle when the memory holds back a burst of an
-       early load: 0.800 beats per cycle at LMUL 4 and 0.821 at LMUL 8 in ``load_stream_rate`` (expected
-       failure), while ``load_stream_rate_target`` meets it with another memory seed.
-     - The load drain writes the register file in program order, so a burst that the memory holds
-       back keeps every younger load unwritten, and their superseded registers stay out of the pool.
-       The shadow pool then runs empty. In the LMUL 8 gap the next load waits for rename while 6 of the 16
-       table entries and 24 of the 32 reorder slots are in use. In these streams an LMUL 4 load finds
-       free registers only once the load 12 places ahead of it has finished writing (6 places at
-       LMUL 8), so a late burst of that load holds back the loads that would keep the read channel
-       busy. A stream longer than the 32 reorder slots can also stall in the LSU itself,
-       because a burst may be held back for any time.
+   * - A burst that the memory holds back still stops the reads once the 32 reorder slots are in use.
+     - The slots of loads drained ahead of the late burst are freed only when the drain order reaches
+       them, so the late burst holds them as well as its own. Loads that read old destination values or
+       v0 (masked, vstart above 0, cut by a trap, or with a tail under ``tu``) drain only in program order.
    * - The convolution loop misses 85% on a memory that reorders bursts across IDs: 83.3% with the trap
        enables clear (``conv_throughput_reordering``) and 78.4% with them set
        (``conv_throughput_traps_reordering``), both expected failures.

@@ -44,9 +44,6 @@ KNOWN_ISSUES = {
     "conv_throughput_traps_reordering": "MAC use 0.784 against 0.85 with the trap enables set on a memory that reorders "
     "bursts across IDs: late weight bursts as in conv_throughput_reordering, and the scalar core waiting at each pixel "
     "end for the response of scp.vrq, which comes after its last element group",
-    "load_stream_rate": "0.800 beats per cycle at LMUL 4 and 0.821 at LMUL 8 against one: the load drain writes the register file in "
-    "program order, so a burst that the memory holds back keeps every younger load unwritten, their superseded "
-    "registers stay out of the pool and the next load cannot be renamed",
     "lsu_element_rate": "0.960 elements per cycle for strided and 0.955 for indexed loads at latency 0 against one, because "
     "the element engine takes the next access only after the last EG of the one before is written, 16 and 18 idle cycles",
 }
