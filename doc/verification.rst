@@ -683,7 +683,58 @@ registered address. Alone (``make synth UNIT=scp_lsu``, then ``make sta UNIT=scp
 cells and a worst setup slack of 244.8 ps, on the path from the input ``i_cmt_tag`` (750 ps of input
 delay) through the store start to the store pointer ``st_r``. Its worst hold slack at the fast corner is
 1.8 ps, from the R-channel register into the write data of the reorder-buffer macro, so no AXI input
-reaches a macro any more. The whole block has not been synthesized again since.
+reaches a macro any more. With the out-of-order drain of plain loads it has 233,961 cells and
+288.7 ps, on the same path.
+
+The whole block was then synthesized again with ``make synth`` (1,066,730 cells, 120 minutes and 3.9 GB
+on a shared 8-core machine) and timed with ``make sta`` (3.3 minutes, 4.1 GB), on the tree with every
+change above except the ``scp_shadow`` bound flags, the ``scp_seq`` and ``scp_vrf`` splits, the
+valid-qualified bank decode, the shared unit functions and the out-of-order drain. Its worst setup
+slack at the slow corner is -82.0 ps and its worst hold slack at the fast corner 1.7 ps, from the
+bank write-data register of ``scp_vrf`` into its macro. The write-bus path of the earlier runs now
+has 184.4 ps (``scp_mac`` write buffer to the ALU read request).
+
+.. list-table:: Whole block, worst setup path of each start and end unit (``make sta``)
+   :header-rows: 1
+
+   * - From
+     - To
+     - Worst setup slack
+     - Failing endpoints
+   * - ``scp_lsu``
+     - ``scp_alu``
+     - -82.0 ps
+     - 16
+   * - ``scp_issue``
+     - ``scp_issue``
+     - 103.5 ps
+     - 0
+   * - ``scp_mac``
+     - ``scp_alu``
+     - 184.4 ps
+     - 0
+   * - ``scp_lsu``
+     - ``scp_lsu``
+     - 241.8 ps
+     - 0
+   * - ``scp_mac``
+     - ``scp_mac``
+     - 277.7 ps
+     - 0
+   * - ``scp_lsu``
+     - ``scp_perm``
+     - 404.5 ps
+     - 0
+   * - ``scp_alu``
+     - ``scp_alu``
+     - 478.4 ps
+     - 0
+
+The failing path starts at the state register of the ``scp_lsu`` element engine, whose busy flag
+selects between the engine and the other users of the LSU read ports (about 620 ps with the fan-out
+of that select), crosses the read arbitration of ``scp_vrf`` (about 830 ps) into the grant of an ALU
+slot, and ends in the registered read request of ``scp_alu`` through the slot's next-request logic
+(about 1,000 ps). It ends in 16 read-request bits of the ALU.
 
 Gate-level checks
 -----------------
@@ -1462,14 +1513,17 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        that step two cycles after the write instead of in its cycle.
      - The old value carries only tail, prestart, inactive and masked-off elements, and its capture
        path cost about a third of each slot.
-   * - The whole block of this version has not been synthesized. The version before it misses
-       400 MHz by 507.0 ps at the slow corner (``make synth``, then ``make sta``: 1,052,105 cells,
-       0.0 ps hold slack at the fast corner).
-     - In that version the worst paths run from the ``scp_lsu`` element engine state through its write
-       request, the write arbitration and the write bus into the ALU operand capture of a slot, all in
-       one cycle. This version drives the ``scp_lsu`` and ``scp_mac`` write requests from registers and
-       keeps the ALU issue select off the write bus, which closes that path in each unit alone, but the
-       whole block takes over two hours to synthesize and was not run again.
+   * - The whole block misses 400 MHz by 82.0 ps at the slow corner (``make synth``, then
+       ``make sta``: 1,066,730 cells, 1.7 ps hold slack at the fast corner), on the tree before the
+       changes of this version to ``scp_shadow``, ``scp_seq``, ``scp_vrf`` and ``scp_lsu``. The tree of
+       this version has not been synthesized as a whole.
+     - The failing path runs from the ``scp_lsu`` element-engine state through the select of the LSU
+       read ports, the read arbitration of ``scp_vrf`` and an ALU slot grant into the ALU read-request
+       register, in one cycle. Driving the engine's ownership of the read ports from a register set a
+       cycle ahead, and working out the ALU's next read request for both outcomes of the grant so that
+       the grant only selects, would take it off that cycle. Neither is done. The whole block takes two
+       hours to synthesize, and this was the third whole-block run (-716.9 ps, then -507.0 ps, then
+       -82.0 ps).
    * - ``scp_shadow`` alone meets the clock by 141.3 ps (``make synth UNIT=scp_shadow``, then
        ``make sta UNIT=scp_shadow``), less than a tenth of the period.
      - The rename decision reads only the registered bound flags, but the decoded vd drives the

@@ -87,25 +87,28 @@ Strided and indexed loads move 1.0 element per cycle within one access at memory
 (strided) and 0.955 (indexed) over three back-to-back loads; at 40-cycle latency the 16 read IDs limit
 them to 0.338 and 0.336 (`lsu_element_rate`).
 
-The whole block of this version has not been synthesized. The version before it was synthesized with
-`make synth` (1,052,105 cells, each unit mapped on its own, 128 minutes on a shared 8-core machine) and
-timed with `make sta`: worst setup slack -507.0 ps at the slow corner against the 2,500 ps clock, on the
-path from the `scp_lsu` element engine through its write request, the write arbitration and the write
-bus into the ALU operand capture, and 0.0 ps hold slack at the fast corner. This version drives the
-`scp_lsu` and `scp_mac` write requests from registers and keeps the ALU issue select off the write bus.
-Each unit was synthesized alone with `make synth UNIT=scp_<unit>` and timed with
-`make sta UNIT=scp_<unit>`, with 750 ps of external delay on its ports.
+The whole block was last synthesized with `make synth` (1,066,730 cells, each unit mapped on its own,
+120 minutes on a shared 8-core machine) and timed with `make sta` on the tree before this version's
+changes to `scp_shadow`, `scp_seq`, `scp_vrf` and `scp_lsu`. It misses the 2,500 ps clock by 82.0 ps at
+the slow corner, on the path from the `scp_lsu` element-engine state through the LSU read-port select,
+the register-file read arbitration and an ALU slot grant into the ALU read-request register (a known
+issue). Every other path has at least 103.5 ps, and the worst hold slack at the fast corner is 1.7 ps.
+The tree of this version has not been synthesized as a whole. Each unit was synthesized alone with
+`make synth UNIT=scp_<unit>` and timed with `make sta UNIT=scp_<unit>`, with 750 ps of external delay on
+its ports. The figures of `scp_alu`, `scp_mac`, `scp_rq`, `scp_perm` and `scp_mask` were taken before
+those units shared their common functions and `scp_rq` took the permutation write buffer, and were not
+taken again.
 
 | unit | cells | worst setup slack alone |
 |---|---|---|
 | scp_alu | 182,380 | +391.3 ps |
 | scp_mac | 147,808 | +217.3 ps |
 | scp_rq | 129,784 | +234 ps |
-| scp_vrf | 121,862 | +127.7 ps |
+| scp_vrf | 112,943 | +161.6 ps |
 | scp_perm | about 112,900 | +610 ps |
 | scp_seq | 111,914 | +1,015.5 ps |
 | scp_mask | 46,793 | +430.7 ps |
-| scp_lsu | 225,974 | +244.8 ps |
+| scp_lsu | 233,961 | +288.7 ps |
 | scp_shadow | 31,747 | +141.3 ps |
 | scp_issue | 10,419 | +94 ps |
 
