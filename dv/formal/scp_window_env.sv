@@ -12,6 +12,13 @@ module scp_window_env
   // decode sends to these units only, so the others never report
   localparam logic [NUNIT-1:0] ENV_UNITS = NUNIT'(1 << UNIT_ALU) | NUNIT'(1 << UNIT_LSU);
 
+  // a task may cap the group size, which removes the wider groups from the logic altogether
+`ifdef SCP_LMUL_MAX
+  localparam logic [1:0] LMUL_MASK = 2'(`SCP_LMUL_MAX);
+`else
+  localparam logic [1:0] LMUL_MASK = 2'd3;
+`endif
+
   // link between the two units
   uop_t dec_uop;
   logic dec_ready;
@@ -97,7 +104,7 @@ module scp_window_env
   // decoded instruction
   always_comb begin
     logic [3:0] count;
-    count = 4'(1 << i_choice.dec_lmul);
+    count = 4'(1 << (i_choice.dec_lmul & LMUL_MASK));
     dec_uop = '0;
     dec_uop.unit = i_choice.dec_none ? UNIT_NONE : i_choice.dec_lsu ? UNIT_LSU : UNIT_ALU;
     dec_uop.vtype = VTYPE_RESET;

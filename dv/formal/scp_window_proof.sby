@@ -1,23 +1,45 @@
 [tasks]
 order
 owner
+owner_free
+owner_pool
+owner_pick
 cover
+cover_deep
 
 [options]
 order: mode prove
 order: depth 1
 owner: mode bmc
 owner: depth 4
+owner_free: mode prove
+owner_pool: mode prove
+owner_pick: mode prove
+owner_free: depth 1
+owner_pool: depth 1
+owner_pick: depth 1
 cover: mode cover
 cover: depth 10
+cover_deep: mode cover
+cover_deep: depth 11
 
 [engines]
 order: smtbmc bitwuzla
-~order: smtbmc yices
+owner_free: smtbmc bitwuzla
+owner_pool: smtbmc bitwuzla
+owner_pick: smtbmc bitwuzla
+owner: smtbmc yices
+cover: smtbmc yices
+cover_deep: smtbmc yices
 
 [script]
 order: read_slang -DFORMAL -DSCP_ORDER_ONLY --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_window_env.sv scp_window_proof.sv
-~order: read_slang -DFORMAL --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_window_env.sv scp_window_proof.sv
+owner: read_slang -DFORMAL --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_window_env.sv scp_window_proof.sv
+cover: read_slang -DFORMAL --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_window_env.sv scp_window_proof.sv
+owner_free: read_slang -DFORMAL -DSCP_OWNER_STEPS -DSCP_STEP_SELECT=14 -DSCP_STEP_LEVEL=1 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_window_env.sv scp_window_proof.sv
+owner_pool: read_slang -DFORMAL -DSCP_OWNER_STEPS -DSCP_STEP_SELECT=112 -DSCP_STEP_LEVEL=4 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_window_env.sv scp_window_proof.sv
+owner_pick: read_slang -DFORMAL -DSCP_OWNER_STEPS -DSCP_STEP_SELECT=1920 -DSCP_STEP_LEVEL=7 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_window_env.sv scp_window_proof.sv
+cover_deep: read_slang -DFORMAL -DSCP_LMUL_MAX=0 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_window_env.sv scp_window_proof.sv
 prep -flatten -top scp_window_proof
 opt_clean
 

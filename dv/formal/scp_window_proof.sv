@@ -277,7 +277,7 @@ module scp_window_proof
   logic wide_offer;
 
   assign wide_offer = i_choice.dec_valid && i_choice.dec_write && !i_choice.dec_none &&
-      i_choice.dec_lmul == 2'd3;
+      u_env.dec_uop.nreg_vd == 4'd8;
 
   // no group becomes architectural while an older instruction may still trap
   `SCP_IMPLY(commit_known, u_env.cmt_fire, commit_known && u_env.cand_uop.tag == u_env.commit_r)
@@ -285,27 +285,27 @@ module scp_window_proof
   `SCP_ALWAYS(arch_map, u_env.u_shadow.cmt_map_r == u_env.arch_map_r)
   `SCP_IMPLY(response_ready, commit_known, u_env.cmt.valid || u_env.cmt_fire)
 
-  // the ownership properties take a bounded search of their own, which leaves them out of the
-  // induction of the order properties
+  // the ownership properties take tasks of their own, which leaves them out of the induction of the
+  // order properties
 `ifndef SCP_ORDER_ONLY
 
   // one owner per register, freed once, nothing lost or duplicated
-  `SCP_ALWAYS(arch_distinct, arch_distinct)
-  `SCP_ALWAYS(owner_disjoint, overlap == '0)
-  `SCP_ALWAYS(owner_cover, (pool | arch | held | speculative | pending) == '1)
-  `SCP_ALWAYS(speculative_exact, speculative == fresh && groups_apart)
-  `SCP_ALWAYS(group_distinct, group_distinct == '1)
-  `SCP_ALWAYS(maps, maps_match)
-  `SCP_ALWAYS(unfinished_kept, unfinished_kept)
-  `SCP_ALWAYS(release_once, (release_regs & ~(held | commit_old)) == '0)
-  `SCP_ALWAYS(alloc_free, (alloc_regs & ~pool) == '0)
-  `SCP_ALWAYS(pick_free, (u_env.u_shadow.pick_pool_r & ~pool) == '0 && pick_ordered)
-  `SCP_IMPLY(rollback_exact, live_r && kill_r, pool == pool_after_kill_r)
-  `SCP_IMPLY(alloc_leaves_pool, live_r, (alloc_r & pool) == '0)
+  `SCP_CORE(arch_distinct, arch_distinct)
+  `SCP_CORE(owner_disjoint, overlap == '0)
+  `SCP_CORE(owner_cover, (pool | arch | held | speculative | pending) == '1)
+  `SCP_CORE(speculative_exact, speculative == fresh && groups_apart)
+  `SCP_CORE(group_distinct, group_distinct == '1)
+  `SCP_CORE(maps, maps_match)
+  `SCP_CORE(unfinished_kept, unfinished_kept)
+  `SCP_STEP(2, release_once, 1'b1, (release_regs & ~(held | commit_old)) == '0)
+  `SCP_STEP(3, alloc_free, 1'b1, (alloc_regs & ~pool) == '0)
+  `SCP_CORE(pick_free, (u_env.u_shadow.pick_pool_r & ~pool) == '0 && pick_ordered)
+  `SCP_STEP(4, rollback_exact, live_r && kill_r, pool == pool_after_kill_r)
+  `SCP_STEP(5, alloc_leaves_pool, live_r, (alloc_r & pool) == '0)
 
   // no chained consumer reads an EG before it is written
-  `SCP_ALWAYS(scoreboard, u_env.eg_ready == u_env.written_r)
-  `SCP_ALWAYS(read_kept, (kept & (pool | pending)) == '0 && read_written && read_unique)
+  `SCP_STEP(1, scoreboard, 1'b1, u_env.eg_ready == u_env.written_r)
+  `SCP_CORE(read_kept, (kept & (pool | pending)) == '0 && read_written && read_unique)
 
   // a register that is not free is written, or has a writer in the window that has not finished it
   logic writer_known;
@@ -349,33 +349,49 @@ module scp_window_proof
     end
   end
 
-  `SCP_ALWAYS(writer_known, writer_known)
-  `SCP_IMPLY(drain_next, live_r, (drained_r & ~pool) == '0)
-  `SCP_IMPLY(pick_follows_pool, live_r && !rename_r, u_env.u_shadow.pick_pool_r == pool_r)
-  `SCP_IMPLY(pick_complete, live_r && !rename_r && int'(u_env.u_shadow.pick_cnt_r) < MAX_GRP,
-             pick_mask == pool_r)
-  `SCP_IMPLY(wide_renamed, wide_offer && rename_free && int'(u_env.u_shadow.pick_cnt_r) == MAX_GRP,
-             u_env.ren_valid)
-  `SCP_IMPLY(idle_pool, idle, pool == ~arch)
+  `SCP_CORE(writer_known, writer_known)
+  `SCP_STEP(6, drain_next, live_r, (drained_r & ~pool) == '0)
+  `SCP_STEP(7, pick_follows_pool, live_r && !rename_r, u_env.u_shadow.pick_pool_r == pool_r)
+  `SCP_STEP(8, pick_complete, live_r && !rename_r && int'(u_env.u_shadow.pick_cnt_r) < MAX_GRP,
+            pick_mask == pool_r)
+  `SCP_STEP(9, wide_renamed, wide_offer && rename_free && int'(u_env.u_shadow.pick_cnt_r) == MAX_GRP,
+            u_env.ren_valid)
+  `SCP_STEP(10, idle_pool, idle, pool == ~arch)
 `endif
 
   // deep cases the proof claims
   logic [NPHYS-1:0] released_r;
+  logic [NPHYS-1:0] reused_r;
   logic chained_kill;
+  logic reuse_kill;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) released_r <= '0;
-    else released_r <= released_r | release_regs;
+    if (!i_rst_n) begin
+      released_r <= '0;
+      reused_r <= '0;
+    end else begin
+      released_r <= released_r | release_regs;
+      reused_r <= reused_r | (alloc_regs & released_r);
+    end
   end
 
+  // a kill whose dispatched consumer reads a register that was released, given out again to the
+  // trapping instruction and partly written by it
   always_comb begin
     chained_kill = 1'b0;
+    reuse_kill = 1'b0;
     for (int w = 0; w < WIN; w++) begin
-      if (u_env.cmt_kill && u_env.younger[w] && u_env.dispatched_r[w] &&
-          (group_mask(u_env.entry_src_r[w], u_env.entry_count_r[w]) &
-           group_mask(u_env.entry_regs_r[commit_idx], u_env.entry_count_r[commit_idx]) &
-           {NPHYS{u_env.entry_write_r[commit_idx]}}) != '0) begin
+      pmask_t chained;
+      chained = group_mask(u_env.entry_src_r[w], u_env.entry_count_r[w]) &
+          group_mask(u_env.entry_regs_r[commit_idx], u_env.entry_count_r[commit_idx]) &
+          {NPHYS{u_env.entry_write_r[commit_idx]}};
+      if (u_env.cmt_kill && u_env.younger[w] && u_env.dispatched_r[w] && chained != '0) begin
         chained_kill = 1'b1;
+        for (int p = 0; p < NPHYS; p++) begin
+          if (chained[p] && reused_r[p] && u_env.written_r[p*EG_PER_REG+:EG_PER_REG] != '0) begin
+            reuse_kill = 1'b1;
+          end
+        end
       end
     end
   end
@@ -389,8 +405,14 @@ module scp_window_proof
   end
 
   `SCP_COVER(reallocated, (alloc_regs & released_r) != '0)
-  `SCP_COVER(wide_after_full, wide_wait_r && u_env.ren_valid && u_env.ren_uop.u.nreg_vd == 4'd8)
   `SCP_COVER(chained_kill, chained_kill)
+
+  // the longest case is searched only with groups of one register, and the widest case needs more
+`ifdef SCP_LMUL_MAX
+  `SCP_COVER(reuse_kill, reuse_kill)
+`else
+  `SCP_COVER(wide_after_full, wide_wait_r && u_env.ren_valid && u_env.ren_uop.u.nreg_vd == 4'd8)
+`endif
 
   tag_t head;
   tag_t commit;
