@@ -956,17 +956,34 @@ mode, depth 1, the ``smtbmc`` engine with Bitwuzla): the induction step assumes 
 cycle and proves them in the next, so they hold in every state reachable from reset, after any number
 of cycles. The invariants that make them inductive are properties of their own and are listed below.
 
-The ownership properties form the ``owner`` task of the same harness. Their induction did not finish:
-Yices was stopped after 15 minutes and Bitwuzla after 12 minutes in the induction step without a
-result, and a bounded search 8 cycles deep spent more than 4 minutes on its fifth cycle, on a machine
-at a load average of about 30. ``make formal`` therefore runs the ``owner`` task as a bounded search
-from reset only 4 cycles deep, which reaches renames, EG writes, commits and retirements but no
-release, reallocation or kill. These properties are otherwise checked only by the Verilator run below,
-at the full sizes, besides the ownership assertions of the RTL in every test. This is listed under
-Known issues.
+The ownership properties are split into core invariants and steps. The core invariants say who owns
+each register (pool, committed map, superseded registers, speculative set, pending bitmap), how the
+maps follow from the window, and which registers the window may still read or write. The steps say
+how the pool, the preselection and the scoreboard move from one cycle to the next.
+
+The steps are proved by k-induction of length 1 (Bitwuzla) in three tasks, ``owner_free``,
+``owner_pool`` and ``owner_pick``, with the core invariants and the order properties assumed in every
+cycle. The steps are numbered in the order of the table below, and each task proves its own steps
+with the lower-numbered steps assumed in the same cycle and the higher-numbered ones in the cycle
+before. Since every step is proved by one of the tasks, the first step to fail on any run would
+contradict the task that proves it, so the split is sound. One task for all ten steps gave no result
+in 5 minutes. Because the order properties are proved on their own, the result is that the steps
+hold in every cycle of every run from reset on which the core invariants hold. The ``owner`` task is a bounded search from reset, 4 cycles deep, of every
+ownership property, core and step, and the Verilator run below checks them all at the full sizes.
+The core invariants are therefore proved only to 4 cycles. Their induction gave no result in 13
+minutes with Yices for the whole set, nor in 3 to 6 minutes with Bitwuzla for any one of them with
+every other property assumed. A bounded search from reset stalls in its fifth cycle, where the
+first release can occur: with Yices it took about 8 minutes for that cycle alone, even with a
+2-entry window and groups of one register, and ABC's ``bmc3`` was stopped there after a minute. The
+deeper cases (release, reallocation and a kill with a chained consumer) are reached by the covers
+below, not by a bounded proof. This is listed under Known issues.
 
 The ``cover`` task is a bounded search from reset, 10 cycles deep, which shows that each deep case the
-harness claims is reachable in the reduced machine. ``make formal`` fails if a cover is not reached.
+harness claims is reachable in the reduced machine. The ``cover_deep`` task searches the same machine
+11 cycles deep with every group restricted to one register (the harness caps LMUL at 1 when
+``SCP_LMUL_MAX`` is 0), which keeps the search short enough to reach the longest case. Restricting the
+stimulus only removes behaviour, so a case reached there is reachable in the machine of the
+proofs. ``make formal`` fails if a cover is not reached.
 
 Yosys reads only immediate assertions, so every property is written once, in a macro of
 ``dv/formal/scp_formal.svh``, which makes it an immediate assertion for the solver (``f_`` labels) and
@@ -1009,7 +1026,7 @@ Properties
      - The design's window (pointers, the payload fields that the two units use, and report status)
        agrees with the environment's record.
 
-.. list-table:: Properties of the ``owner`` task, bounded at 4 cycles and checked in simulation
+.. list-table:: Core invariants of the ownership properties (``owner`` task, bounded at 4 cycles, and simulation)
    :header-rows: 1
    :widths: 26 74
 
@@ -1023,25 +1040,40 @@ Properties
      - The speculative set is exactly the groups of the uncommitted entries, which are distinct and
        disjoint. The speculative map and the superseded registers of every uncommitted entry follow
        from the committed map and the uncommitted entries in program order.
-   * - ``release_once``, ``alloc_free``, ``alloc_leaves_pool``, ``pick_free``, ``rollback_exact``
-     - A released register is superseded and not yet released, so it is freed once. A renamed group
-       takes distinct registers from the pool, and they leave it. The preselected registers are the
-       lowest of a subset of the pool, in order. A trap returns to the pool exactly the registers of the
-       younger entries and those that drain in the same cycle.
+   * - ``pick_free``
+     - The preselected registers are the lowest of a subset of the pool, in order.
    * - ``unfinished_kept``, ``writer_known``
      - A register whose writer has not written all its EGs is not free and belongs to that writer. A
        register that is not free is written, or its writer is in the window and has not finished it.
-   * - ``scoreboard``, ``read_kept``
-     - No chained consumer is granted a read of an EG before the EG is written. The ready bits are
-       exactly the EGs written since each register was last allocated. A register that an entry may
-       still read (a source, or the superseded register it merges) is neither free nor pending, is not
-       given to a younger entry, and is not superseded by an older entry that has not released it.
-   * - ``drain_next``, ``pick_follows_pool``, ``pick_complete``, ``wide_renamed``, ``idle_pool``
-     - Progress steps. A pending register whose four EGs are written is free in the next cycle. After a
-       cycle without a rename the preselection holds the lowest registers of that cycle's pool, and all
-       of them if there are fewer than 8. An 8-register instruction is renamed when 8 registers are
-       preselected, the window has room and no trap is at the commit point or was in the cycle before.
-       With the window empty and nothing pending, every shadow slot is free.
+   * - ``read_kept``
+     - A register that an entry may still read (a source, or the superseded register it merges) is
+       neither free nor pending, is not given to a younger entry, and is not superseded by an older
+       entry that has not released it, and its ready bits are only EGs written since it was allocated.
+
+.. list-table:: Steps of the ownership properties, proved by induction from the core invariants
+   :header-rows: 1
+   :widths: 12 26 62
+
+   * - Task
+     - Steps, in order
+     - Checked
+   * - ``owner_free``
+     - ``scoreboard``, ``release_once``, ``alloc_free``
+     - No chained consumer is granted a read of an EG before the EG is written, because the ready
+       bits are exactly the EGs written since each register was last allocated. A released register
+       is superseded and not yet released, so it is freed once. A renamed group takes its registers
+       from the pool.
+   * - ``owner_pool``
+     - ``rollback_exact``, ``alloc_leaves_pool``, ``drain_next``
+     - A trap returns to the pool exactly the registers of the younger entries and those that drain
+       in the same cycle. Renamed registers leave the pool. A pending register whose four EGs are
+       written is free in the next cycle.
+   * - ``owner_pick``
+     - ``pick_follows_pool``, ``pick_complete``, ``wide_renamed``, ``idle_pool``
+     - After a cycle without a rename the preselection holds the lowest registers of that cycle's
+       pool, and all of them if there are fewer than 8. An 8-register instruction is renamed when 8
+       registers are preselected, the window has room and no trap is at the commit point or was in
+       the cycle before. With the window empty and nothing pending, every shadow slot is free.
 
 The bounds of progress are composed from these steps and are not proved as one property. With units
 that report status within U cycles of their last EG, the response leaves the window one cycle after
@@ -1050,10 +1082,10 @@ of the specification's 12 cycles to the units and ``scp_issue``. An 8-register i
 every shadow slot held waits for the older entries to commit, for the pointer to pass them at one
 entry per cycle, for their superseded registers to drain and for one preselection cycle. With units
 that finish each entry within U cycles and a window of W entries, this is at most W(U + 1) + 3
-cycles. The pool steps of this sum belong to the ``owner`` task, so they are proved only 4 cycles deep
-and otherwise checked in simulation.
+cycles. The pool steps of this sum are proved by induction, on the condition that the core
+invariants hold.
 
-.. list-table:: Covers (``cover`` task, 10 cycles from reset)
+.. list-table:: Covers (``cover`` task, 10 cycles, and ``cover_deep`` task, 11 cycles from reset)
    :header-rows: 1
    :widths: 26 58 16
 
@@ -1078,6 +1110,10 @@ and otherwise checked in simulation.
    * - ``pointer_back``
      - A kill that moves the reads-done pointer back
      - 7
+   * - ``reuse_kill``
+     - A kill while a dispatched consumer reads a register of the trapping instruction that was
+       released earlier, given out again to it and partly written by it (``cover_deep`` only)
+     - 10
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -1085,8 +1121,9 @@ Planted faults
 Each group of properties was shown to catch a planted fault. The faults are deliberate test bugs, rows
 of ``dv/planted.tsv`` that ``scripts/planted.sh`` applies to a copy of the tree, and are never part of
 the design. A fault of the ``order`` properties was run with
-``scripts/planted.sh ID -- make formal FORMAL_TASKS=order FORMAL_SIM=``, and a fault of the
-``owner`` properties with ``scripts/planted.sh ID -- python3 -m pytest -q dv/formal/sim_harness.py``.
+``scripts/planted.sh ID -- make formal FORMAL_TASKS=order FORMAL_SIM=``, a fault of the ownership
+steps with the task of the step in ``FORMAL_TASKS``, and a fault of the core invariants with
+``scripts/planted.sh ID -- python3 -m pytest -q dv/formal/sim_harness.py``.
 
 .. list-table:: Planted faults against ``make formal``
    :header-rows: 1
@@ -1109,11 +1146,30 @@ the design. A fault of the ``order`` properties was run with
      - In ``rtl/scp_seq.sv`` a renamed register is marked written instead of unwritten
        (``EG_PER_REG] = '0;`` becomes ``EG_PER_REG] = '1;``)
      - The Verilator run of ``make formal`` fails on ``a_scoreboard`` of the harness for every seed,
-       within the first 10 cycles.
+       within the first 10 cycles. ``make formal FORMAL_TASKS=owner_free FORMAL_SIM=`` fails on the
+       copy: its base case passes and the induction finds a counterexample to ``scoreboard`` in about
+       80 s.
    * - ``bitmap_duplicate``
      - The duplicated bitmap bit of Deliberate test bugs
      - The Verilator run fails on ``a_owner_disjoint`` of the harness for every seed, within the first
        152 cycles.
+   * - ``drain_stuck``
+     - In ``rtl/scp_shadow.sv`` a pending register no longer drains into the pool
+       (``(pending_r | release_mask) & i_reg_written;`` becomes ``release_mask & i_reg_written;``)
+     - ``owner_pool`` passes on the copy, because the dropped register breaks ``owner_cover``, a core
+       invariant that the step tasks assume, and so every run that shows the fault is excluded. The
+       4-cycle ``owner`` search reaches no pending register. The Verilator run fails on
+       ``a_drain_next`` for every seed, within the first 1,510 cycles.
+   * - ``release_uncommitted``
+     - In ``rtl/scp_seq.sv`` the pointer releases the superseded registers of an entry that has not
+       committed (``committed_r[rd_idx] &&`` is removed from ``o_release``)
+     - ``owner_free`` passes on the copy, because ``release_at_pointer``, an order property that the
+       step tasks assume, excludes the release. ``make formal FORMAL_TASKS=order FORMAL_SIM=`` fails on
+       the copy: the induction finds a counterexample to ``release_at_pointer`` in 48 s.
+
+A step task therefore catches only a fault that leaves the core invariants and the order properties
+intact, such as ``ready_on_alloc``. A fault that breaks a core invariant is left to the 4-cycle
+``owner`` search and the Verilator run, and one that breaks an order property to the ``order`` task.
 
 Simulation of the properties
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1136,24 +1192,41 @@ kills, retirements, releases and pointer passes over quiet loads ahead of their 
    * - ``order``
      - k-induction, length 1
      - pass
-     - 52 s (103 s wall)
+     - 56 s (82 s wall)
    * - ``owner``
      - bounded search, 4 cycles
      - pass
-     - 74 s (127 s wall)
+     - 74 s (105 s wall)
+   * - ``owner_free``
+     - k-induction, length 1, core invariants assumed
+     - pass
+     - 153 s (209 s wall)
+   * - ``owner_pool``
+     - k-induction, length 1, core invariants assumed
+     - pass
+     - 110 s (135 s wall)
+   * - ``owner_pick``
+     - k-induction, length 1, core invariants assumed
+     - pass
+     - 85 s (131 s wall)
    * - ``cover``
      - bounded search, 10 cycles
      - pass, every cover reached
-     - 90 s (146 s wall)
+     - 94 s (143 s wall)
+   * - ``cover_deep``
+     - bounded search, 11 cycles, groups of one register
+     - pass, every cover reached
+     - 145 s (139 s wall)
    * - ``sim_harness.py``
      - 3 seeds, 40,000 cycles each, full sizes
      - pass, 3 runs
-     - 268 s with the build
+     - 62 s with the build
 
-Times are solver process times with the wall time in brackets, from one run of
-``make formal JOBS=3`` on a shared 8-core machine at a load average of about 12, where the three tasks
-and the Verilator run go in parallel. The whole target took 269 s. A run with ``JOBS=2`` and without
-the ``owner`` task took 197 s at a load average of about 8.
+Times are solver process times with the wall time in brackets, from one run of ``make formal JOBS=2``
+on a shared 8-core machine at a load average of 10 to 16, where two tasks and the Verilator run go in
+parallel. The whole target took 516 s, in which ``cover_deep`` failed at a depth of 10 because sby
+counts the reset cycle in the depth. Its row is from a second run at depth 11
+(``make formal FORMAL_TASKS=cover_deep FORMAL_SIM=``) at a load average of about 5.
 
 Coverage
 --------
@@ -1378,15 +1451,19 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        slot still holds two entries of three 256-bit operands, about 26,000 cells per slot.
        ``scp_mask_elem`` works out classes for 256 elements where ``scp_rq`` needs 32. ``scp_seq`` and
        ``scp_vrf`` have no sub-module to lay out alone and need a split in the RTL.
-   * - The ownership, scoreboard and release properties of ``scp_shadow`` with ``scp_seq`` (the
-       ``owner`` task of ``dv/formal/scp_window_proof.sby``) are proved only 4 cycles deep from reset,
-       which reaches no release, reallocation or kill. The order properties are proved by induction at
-       reduced sizes (8 shadow slots, a window of 4 entries), and the progress bounds are composed from
-       one-cycle steps rather than proved as one property.
-     - The induction of the ``owner`` task gave no result in 15 minutes with Yices or 12 with Bitwuzla,
-       and a bounded search did not get past its fifth cycle in 4 minutes. The
-       properties are checked by the Verilator run of ``make formal`` at full size and by the
-       assertions of the RTL in every test. The full sizes are checked only in simulation.
+   * - The core ownership invariants of ``scp_shadow`` with ``scp_seq`` (exclusive ownership, the maps,
+       the preselection, unfinished and still-read registers) are proved only 4 cycles deep from reset
+       (the ``owner`` task of ``dv/formal/scp_window_proof.sby``), which reaches no release,
+       reallocation or kill. The ownership steps (scoreboard, release once, allocation, rollback and the
+       pool progress steps) are proved by induction only on the condition that the core invariants
+       hold. Every proof runs at reduced sizes (8 shadow slots, a window of 4 entries), and the progress
+       bounds are composed from one-cycle steps rather than proved as one property.
+     - The induction of the core invariants gave no result in 13 minutes with Yices, nor in 3 to 6
+       minutes with Bitwuzla for any one of them, and a bounded search stalls in its fifth cycle (about
+       8 minutes for that cycle with Yices, with a 2-entry window and groups of one register). The core
+       invariants are checked by the Verilator run of ``make formal`` at full size and by the
+       assertions of the RTL in every test, and ``reuse_kill`` shows the deep case reachable at 10
+       cycles.
    * - Without assertions, ``reset_release_pending`` passes with a reset that leaves the reads-done
        pointer set and with a bitmap that drops a waiting register (``reset_pointer`` and
        ``bitmap_drop`` in Deliberate test bugs).
