@@ -967,16 +967,17 @@ cycle. The steps are numbered in the order of the table below, and each task pro
 with the lower-numbered steps assumed in the same cycle and the higher-numbered ones in the cycle
 before. Since every step is proved by one of the tasks, the first step to fail on any run would
 contradict the task that proves it, so the split is sound. One task for all ten steps gave no result
-in 5 minutes. Because the order properties are proved on their own, the result is that the steps
-hold in every cycle of every run from reset on which the core invariants hold. The ``owner`` task is a bounded search from reset, 4 cycles deep, of every
-ownership property, core and step, and the Verilator run below checks them all at the full sizes.
-The core invariants are therefore proved only to 4 cycles. Their induction gave no result in 13
-minutes with Yices for the whole set, nor in 3 to 6 minutes with Bitwuzla for any one of them with
-every other property assumed. A bounded search from reset stalls in its fifth cycle, where the
-first release can occur: with Yices it took about 8 minutes for that cycle alone, even with a
-2-entry window and groups of one register, and ABC's ``bmc3`` was stopped there after a minute. The
-deeper cases (release, reallocation and a kill with a chained consumer) are reached by the covers
-below, not by a bounded proof. This is listed under Known issues.
+in 5 minutes. Because the order properties are proved on their own, the steps hold in every cycle of
+every run from reset on which the core invariants hold.
+
+The ``owner`` task is a bounded search from reset, 4 cycles deep, of every ownership property, core
+and step, and the Verilator run below checks them all at the full sizes. The core invariants are
+therefore proved only to 4 cycles. Their induction gave no result in 13 minutes with Yices for the
+whole set, nor in 2 to 6 minutes with Bitwuzla for any one of them with every other property
+assumed. A bounded search from reset stalls at cycle 5. With Yices that cycle alone took about 8
+minutes, even with a 2-entry window and groups of one register, and ABC's ``bmc3`` was stopped there
+after a minute. The deeper cases (release, reallocation and a kill with a chained consumer) are
+reached by the covers below, not by a bounded proof. This is listed under Known issues.
 
 The ``cover`` task is a bounded search from reset, 10 cycles deep, which shows that each deep case the
 harness claims is reachable in the reduced machine. The ``cover_deep`` task searches the same machine
@@ -1158,8 +1159,8 @@ steps with the task of the step in ``FORMAL_TASKS``, and a fault of the core inv
        (``(pending_r | release_mask) & i_reg_written;`` becomes ``release_mask & i_reg_written;``)
      - ``owner_pool`` passes on the copy, because the dropped register breaks ``owner_cover``, a core
        invariant that the step tasks assume, and so every run that shows the fault is excluded. The
-       4-cycle ``owner`` search reaches no pending register. The Verilator run fails on
-       ``a_drain_next`` for every seed, within the first 1,510 cycles.
+       Verilator run fails on ``a_drain_next`` for every seed, within the first 1,510 cycles. The
+       ``owner`` search was not run on the copy.
    * - ``release_uncommitted``
      - In ``rtl/scp_seq.sv`` the pointer releases the superseded registers of an entry that has not
        committed (``committed_r[rd_idx] &&`` is removed from ``o_release``)
@@ -1458,9 +1459,9 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        pool progress steps) are proved by induction only on the condition that the core invariants
        hold. Every proof runs at reduced sizes (8 shadow slots, a window of 4 entries), and the progress
        bounds are composed from one-cycle steps rather than proved as one property.
-     - The induction of the core invariants gave no result in 13 minutes with Yices, nor in 3 to 6
-       minutes with Bitwuzla for any one of them, and a bounded search stalls in its fifth cycle (about
-       8 minutes for that cycle with Yices, with a 2-entry window and groups of one register). The core
+     - The induction of the core invariants gave no result in 13 minutes with Yices, nor in 2 to 6
+       minutes with Bitwuzla for any one of them, and a bounded search stalls at cycle 5 (about 8
+       minutes for that cycle with Yices, with a 2-entry window and groups of one register). The core
        invariants are checked by the Verilator run of ``make formal`` at full size and by the
        assertions of the RTL in every test, and ``reuse_kill`` shows the deep case reachable at 10
        cycles.
