@@ -353,11 +353,11 @@ The figures below were measured by ``make test`` (the test named in the last col
      - ``rq_chain_timing``
    * - MAC use in the 1x1 convolution loop, 64 channels, LMUL 4, 40-cycle memory
      - 85% of 32 MACs per cycle
-     - In order: 90.0% with both trap enables clear (2,276 cycles) and 85.6% with them set (2,393).
-       Reordering memory: 83.3% with them clear (2,460) and 78.4% with them set (2,613), both missed.
-       Pipelined loop, in order: 94.3% with them clear (2,171) and 94.1% with them set (2,176).
-       Pipelined loop, bounded-wait memory: 92.8% with them clear (2,207) and 92.7% with them set
-       (2,209).
+     - In order: 89.9% with both trap enables clear (2,277 cycles) and 85.6% with them set (2,393).
+       Reordering memory: 82.2% with them clear (2,493) and 77.3% with them set (2,648), both missed.
+       Pipelined loop, in order: 94.0% with them clear (2,178) and 93.8% with them set (2,183).
+       Pipelined loop, bounded-wait memory: 91.1% with them clear (2,247) and 92.5% with them set
+       (2,214).
      - ``conv_throughput``, ``conv_throughput_traps``, ``conv_throughput_reordering``,
        ``conv_throughput_traps_reordering``, ``conv_pipelined``, ``conv_pipelined_traps``,
        ``conv_pipelined_bounded``, ``conv_pipelined_traps_bounded``
@@ -467,10 +467,12 @@ The remaining gaps of the clear in-order case (1-cycle gaps between and inside d
 gap at each pixel start) have not been traced further, since the case is within its target.
 
 The table above was taken before the AXI channels and the load write request of ``scp_lsu`` were
-registered, which adds about two cycles to every memory round trip. On this version the four cases take
-2,276, 2,393, 2,460 and 2,613 cycles (90.0%, 85.6%, 83.3% and 78.4%). Their logs put the MAC idle
-cycles between dot products down to the weights for 15, 14, 122 and 162 cycles, to the scalar core for
-0, 180, 0 and 127, and to other causes for 38, 2, 4 and 54, in the order of the table.
+registered, which adds about two cycles to every memory round trip. After that change the four cases
+took 2,276, 2,393, 2,460 and 2,613 cycles (90.0%, 85.6%, 83.3% and 78.4%), and their logs put the MAC
+idle cycles between dot products down to the weights for 15, 14, 122 and 162 cycles, to the scalar
+core for 0, 180, 0 and 127, and to other causes for 38, 2, 4 and 54, in the order of the table. On this
+version, with the out-of-order drain of plain loads, they take 2,277, 2,393, 2,493 and 2,648 cycles
+(89.9%, 85.6%, 82.2% and 77.3%).
 
 The pipelined loop (``dv/tests/cases/conv_loop_pipelined.S``) has the layer, the data and the weight
 loads of the loop above, and differs only in where the requantize, the store and the scalar
@@ -478,8 +480,7 @@ instructions sit. Even pixels accumulate in v8 and odd pixels in v12. The ``scp.
 in place on its accumulators and is issued with its ``vse8.v`` after the second dot product of pixel
 p + 1, and the pointer increment joins the ``li`` block of quads 8 to 15 of pixel p + 1. The last
 pixel's requantize and store follow the last dot product. Every scalar instruction then sits behind a
-load and at least six dot products after the last ``scp.vrq``. The figures were measured on the RTL in
-which the load drain writes the register file in program order.
+load and at least six dot products after the last ``scp.vrq``.
 
 .. list-table:: Lost cycles of the pipelined loop (``make test``, the log of each case)
    :header-rows: 1
@@ -491,33 +492,33 @@ which the load drain writes the register file in program order.
      - Inside dot products
      - After the last write
    * - ``conv_pipelined`` (clear, in order)
-     - 2,171
+     - 2,178
      - 59
      - 4
-     - 8
+     - 15
      - 52
    * - ``conv_pipelined_traps`` (set, in order)
-     - 2,176
+     - 2,183
      - 59
      - 4
-     - 8
+     - 15
      - 57
    * - ``conv_pipelined_bounded`` (clear, bounded wait)
-     - 2,207
+     - 2,247
      - 59
-     - 4
-     - 44
+     - 9
+     - 79
      - 52
    * - ``conv_pipelined_traps_bounded`` (set, bounded wait)
-     - 2,209
+     - 2,214
      - 59
-     - 13
-     - 32
+     - 5
+     - 45
      - 57
 
 The timeline puts no cycle down to the scalar core in any of the four cases. Each dot product chains
 behind its weight load and writes its last EG four or five cycles after the load's last EG. The R
-channel carries the loop's 2,048 beats in 2,050 cycles on the in-order memory and in 2,086 and 2,080
+channel carries the loop's 2,048 beats in 2,056 cycles on the in-order memory and in 2,123 and 2,085
 on the bounded-wait memory, so the loop runs at the memory's rate of one beat per cycle. The cycles
 before the first write are the round trip of the first weight burst, whose AR leaves at cycle 9 and
 whose first R beat returns at 51. After the last write, the last ``scp.vrq`` writes its last EG 4
@@ -525,11 +526,10 @@ cycles later and the store's B response follows after the memory's 40-cycle writ
 trap enables set the store's AW waits for the response of that ``scp.vrq``, which adds 5 cycles, and
 inside the loop the trap enables change nothing on the in-order memory.
 
-On the in-order memory the gaps between dot products are four single cycles put down to the weights,
-and the 8 cycles inside dot products are 1 or 2 at a time in seven dot products, not traced further.
-On the bounded-wait memory 17 of the cycles inside dot products are in the first one, whose second
-weight burst is held back the full 16 cycles, and the rest come 1 to 6 at a time. The one longer gap
-between dot products, 8 cycles with the trap enables set, is put down to the weights.
+On the in-order memory the gaps between dot products are four single cycles put down to the weights.
+The 15 cycles inside dot products, 1 or 2 at a time, and the longer losses inside dot products on the
+bounded-wait memory, where a weight burst is held back up to 16 cycles, have not been traced further on
+this version.
 
 The control units were synthesized alone (``make synth UNIT=...``) and timed at the slow corner
 (``make sta UNIT=...``) against the 2,500 ps clock. Ports are timed with 750 ps of external delay.
@@ -1536,8 +1536,8 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - The slots of loads drained ahead of the late burst are freed only when the drain order reaches
        them, so the late burst holds them as well as its own. Loads that read old destination values or
        v0 (masked, vstart above 0, cut by a trap, or with a tail under ``tu``) drain only in program order.
-   * - The convolution loop misses 85% on a memory that reorders bursts across IDs: 83.3% with the trap
-       enables clear (``conv_throughput_reordering``) and 78.4% with them set
+   * - The convolution loop misses 85% on a memory that reorders bursts across IDs: 82.2% with the trap
+       enables clear (``conv_throughput_reordering``) and 77.3% with them set
        (``conv_throughput_traps_reordering``), both expected failures.
      - A weight load is renamed only once the dot product two places ahead has read its weights, which
        the 16 shadow slots allow, and its AR leaves about 70 cycles before its data is needed. A burst
@@ -1546,7 +1546,7 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        ``scp.vrq``. Meeting the target would need the weight reads to start ahead of rename, or more
        registers for the weights than the four groups the loop has. See Convolution loop cycles. The
        pixel-end wait comes from the loop's schedule. The pipelined loop, which issues each requantize
-       and store inside the next pixel, reaches 92.7% with the trap enables set where no due burst
+       and store inside the next pixel, reaches 92.5% with the trap enables set where no due burst
        waits more than 16 cycles (``conv_pipelined_traps_bounded``). The suite has no case of the
        pipelined loop on the unbounded reordering memory.
    * - Three back-to-back strided or indexed loads of 256 elements miss one element per cycle at

@@ -37,10 +37,10 @@ KNOWN_ISSUES = {
     "chain_random": "6 to 67 cycles at LMUL 8 with three groups in flight, as in alu_chain_timing_three_groups; 4 or 5 "
     "cycles for load producers (seeds 0xc4a10001 and 0xc4a10003, chain_9 to chain_15), where the ALU selects an EG "
     "captured from another unit's write in the next cycle and the consumer's first write then loses its bank to the load",
-    "conv_throughput_reordering": "MAC use 0.833 against 0.85 with the trap enables clear on a memory that reorders bursts "
+    "conv_throughput_reordering": "MAC use 0.822 against 0.85 with the trap enables clear on a memory that reorders bursts "
     "across IDs: the weight loads are renamed only once the dot product two ahead has read its weights, about 70 cycles "
     "before their data is needed, and a burst that the memory holds back past that stalls the MAC",
-    "conv_throughput_traps_reordering": "MAC use 0.784 against 0.85 with the trap enables set on a memory that reorders "
+    "conv_throughput_traps_reordering": "MAC use 0.773 against 0.85 with the trap enables set on a memory that reorders "
     "bursts across IDs: late weight bursts as in conv_throughput_reordering, and the scalar core waiting at each pixel "
     "end for the response of scp.vrq, which comes after its last element group",
     "lsu_element_rate": "0.960 elements per cycle for strided and 0.955 for indexed loads at latency 0 against one, because "
