@@ -721,14 +721,14 @@ and the kill check need the write-bus and kill probes, which ``tb_netlist.v`` ta
 ``vrf_wr_t`` and ``kill_t`` written out. Both cases pass on the RTL with ``tb_netlist.v`` in Verilator,
 which checks those offsets.
 
-``make netlist-reset`` passes on the whole-block netlist of the version before this one
-(``make synth``, 1,052,105 cells): the build took 152 s and the simulation 109 s, each with a peak of
-10.0 GB. ``make netlist-test`` fails on the same netlist at 280 ns, when the write-bus probe first
-carries X (see the known issues). That is above the aim of 8 GB for one run on a shared machine, so the run needs the machine
-to itself. The netlist of this version has not been synthesized, and neither target has been run on
-it. The Icarus path of ``run_netlist.py`` was also checked on a small stand-in for ``scp_vpu`` whose
-``o_axi_arvalid`` comes from a flop without reset, and ``netlist_reset`` fails on it with that output at
-X from the first cycle after reset.
+Both targets pass on the whole-block netlist of an earlier version (``make synth``, 1,066,730 cells),
+whose register file still decodes the bank of an idle request. Its Icarus build took 221 s with a peak
+of 10.2 GB, above the aim of 8 GB for one run on a shared machine, so the build needs most of the
+machine. The simulation of ``netlist_smoke`` (506 cycles) then took 547 s, and that of
+``netlist_reset`` 158 s in 3.6 GB. The netlist of this version has not been synthesized, and neither
+target has been run on it. The Icarus path of ``run_netlist.py`` was also checked on a small stand-in
+for ``scp_vpu`` whose ``o_axi_arvalid`` comes from a flop without reset, and ``netlist_reset`` fails on
+it with that output at X from the first cycle after reset.
 
 ``dv/gate/tb_vrf_idle_x.v`` checks the netlist of ``scp_vrf`` alone (``make synth UNIT=scp_vrf``).
 In every cycle it offers a random set of read and write requests, with tags less than 16 apart and
@@ -1518,19 +1518,21 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - With stores it has 2.6 million states and runs past the five-minute limit on a loaded machine.
        The store reads it leaves out are covered by ``release_store_backpressure``.
    * - ``make netlist-test`` and ``make netlist-reset`` have not been run on the netlist of this
-       version. On the netlist of the version before it, ``make netlist-reset`` passes and
-       ``make netlist-test`` fails: ``netlist_smoke`` stops at 280 ns because the write-bus probe
-       ``u_vrf.o_wbus`` carries X in its valid bits.
-     - ``scp_vrf`` decoded the bank of every write request from its register number and EG, which no
-       unit resets, and only the winner flag kept an idle request off the bus, so a netlist that
-       restructures that select can pass the X of an idle request to a valid bit. The same held for the
-       macro read enables. ``scp_vrf`` now qualifies the bank decode of every request with its valid
-       before any select. ``dv/gate/tb_vrf_idle_x.v`` finds no X on the grants and bus valid bits of
-       the ``scp_vrf`` netlist alone, either before or after this change, so the failure may instead
-       come from an X on the valid bit or payload of a valid request from another unit, or from a
-       different mapping of ``scp_vrf`` inside the whole block. The whole block
-       has not been synthesized or simulated at gate level since the change. The Icarus build of the
-       whole block needs 10.0 GB, above the aim of 8 GB for one run.
+       version. On the whole-block netlist of an older version (1,052,105 cells) ``netlist_smoke``
+       stopped at 280 ns because the write-bus probe ``u_vrf.o_wbus`` carried X in its valid bits, and
+       the source of that X was never found.
+     - That netlist was not kept and could not be traced. On the netlist of a later version (1,066,730
+       cells), in which ``scp_lsu`` and ``scp_mac`` already drive their write requests from registers
+       but ``scp_vrf`` still decodes the bank of an idle request, both targets pass. A cocotb test kept
+       outside the project ran the program of ``netlist_smoke`` on that netlist and read the requests,
+       kill, grants and write bus of ``scp_vrf`` in each of the 504 cycles after reset. No valid bit of
+       a read request, write request, kill or write-bus slice was ever X, and neither was a grant. The
+       register number, EG and tag of idle write requests were X in every unit (for 31 cycles in
+       ``scp_lsu`` and up to all 504 in ``scp_perm`` and ``scp_mask``), and so were those of idle read
+       requests in four units. That is the case the valid-qualified bank decode of ``scp_vrf`` covers,
+       and no other X source was found. No further RTL change was made. The whole block has not been
+       synthesized again with that decode, and it is not shown that the change would have cured the
+       older netlist.
    * - QEMU stands in for Spike and departs from the specification in four places.
      - Masked instructions that also read v0 as data are legal in RVV 1.0 but rejected by QEMU,
        ``vmv.s.x`` with 0 < vstart < vl writes element 0 in QEMU, ``vmv.s.x`` under ta does not write
