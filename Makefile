@@ -25,6 +25,9 @@ PNR_RUNS ?= scp_issue scp_shadow
 PNR_PENDING ?= scp_mask scp_perm scp_rq scp_mac scp_alu scp_lsu scp_seq scp_vrf
 FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(FLOW_WORK) \
   DESIGN_NAME=$(UNIT) DESIGN_NICKNAME=$(UNIT)
+# a layout run is named by its nickname, and syn/config.mk gives the module and parameters behind it
+PNR_FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(FLOW_WORK) \
+  DESIGN_NICKNAME=$(UNIT)
 
 .PHONY: all lint lint-verilator lint-slang lint-verible lint-format elab test coverage formal model synth sta pnr \
   netlist-test netlist-reset pnr-run mutants clean
@@ -137,7 +140,7 @@ pnr:
 	  exit $$status
 
 pnr-run:
-	$(FLOW)
+	$(PNR_FLOW)
 
 # gate-level cases of dv/tb/top_tests_netlist.py on the netlist that synth leaves, in Icarus with the
 # ASAP7 cell models; both targets share one build

@@ -1,8 +1,17 @@
 SCP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM = asap7
-export DESIGN_NAME = scp_vpu
-export DESIGN_NICKNAME = scp_vpu
+export DESIGN_NICKNAME ?= scp_vpu
+
+# sub-module runs
+# A run is named after the module it lays out, with the parameters of the module's instance in its
+# unit. A module that two units instantiate with different parameters gets a second run name.
+scp_perm_fetch_PARAMS = INFO_W 180 DEPTH 4
+scp_mask_fetch_DESIGN = scp_perm_fetch
+scp_mask_fetch_PARAMS = INFO_W 49 DEPTH 4
+
+export DESIGN_NAME = $(or $($(DESIGN_NICKNAME)_DESIGN),$(DESIGN_NICKNAME))
+export VERILOG_TOP_PARAMS = $($(DESIGN_NICKNAME)_PARAMS)
 
 export VERILOG_FILES = $(addprefix $(SCP_ROOT)/,$(shell cat $(SCP_ROOT)/rtl/scp_vpu.f))
 export SDC_FILE = $(SCP_ROOT)/syn/constraint.sdc
