@@ -34,3 +34,10 @@ foreach corner $::env(CORNERS) {
     report_checks -path_delay $delay -corner $corner -format end -group_path_count 5 >> $report_file
   }
 }
+
+# start and end of the worst path
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    report_checks -path_delay $delay -corner $corner -format short >> $report_file
+  }
+}
