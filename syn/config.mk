@@ -27,21 +27,37 @@ export SYNTH_HIERARCHICAL = 1
 export SYNTH_OPT_HIER = 1
 export ADDER_MAP_FILE =
 
-# corners, with the macro views added to both
-export CORNER = WC
-export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+# unit tops
+# A unit top is laid out with the abstracts of its sub-module runs as macros, which the flow's
+# generate_abstract target writes into each run's results. Synthesis keeps every module that has a
+# Liberty view as a black box.
+scp_rq_MACROS = scp_rq_queue scp_rq_mul scp_rq_sum scp_rq_clip
+scp_perm_MACROS = scp_perm_plan scp_perm_fetch scp_perm_reduce scp_perm_exec scp_perm_wbuf
+scp_mac_MACROS = scp_mac_queue scp_mac_mul scp_mac_sum
+scp_mask_MACROS = scp_mask_fetch
+
+BLOCK_VIEWS = $(foreach run,$($(DESIGN_NICKNAME)_MACROS),\
+  $(WORK_HOME)/results/$(PLATFORM)/$(run)/base/$(or $($(run)_DESIGN),$(run)))
 
 # register-file macros
+RAM_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+           $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
-                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
-                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+                         $(addsuffix .lef,$(BLOCK_VIEWS))
+export ADDITIONAL_LIBS = $(RAM_LIBS) $(addsuffix _WC.lib,$(BLOCK_VIEWS))
+export ADDITIONAL_GDS = $(foreach run,$($(DESIGN_NICKNAME)_MACROS),\
+  $(WORK_HOME)/results/$(PLATFORM)/$(run)/base/6_final.gds)
 export MACRO_PLACE_HALO = 2 2
 
 # the fake macros have no layout
 export GDS_ALLOW_EMPTY = fake.*
+
+# corners, with the macro views added to both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(RAM_LIBS) $(addsuffix _BC.lib,$(BLOCK_VIEWS))
 
 # floorplan
 export CORE_UTILIZATION = 40
