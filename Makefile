@@ -142,7 +142,7 @@ pnr:
 # the abstract (LEF and a timing model per corner) lets a unit top take the run as a macro
 pnr-run:
 	$(PNR_FLOW)
-	$(PNR_FLOW) generate_abstract
+	$(PNR_FLOW) do-generate_abstract
 
 # gate-level cases of dv/tb/top_tests_netlist.py on the netlist that synth leaves, in Icarus with the
 # ASAP7 cell models; both targets share one build

@@ -653,9 +653,35 @@ of routed signal nets to ``6_corners.rpt``. ``scripts/pnr_report.py`` reads that
 floorplan metrics (cells as synthesized, before tap and filler cells) and the router log (violations
 after the last iteration).
 
-Units above 40,000 cells are laid out by sub-module, as the README lists per unit. The sub-module
-runs, the parameters of their instances and the runs of the unit tops with the sub-modules as macros
-are not yet set up in ``syn/config.mk``.
+Units above 40,000 cells are laid out by sub-module, as the README lists per unit. A run is named by
+its nickname (``UNIT`` of ``make pnr-run``), and ``syn/config.mk`` gives the module behind the
+nickname and the parameters of its instance, which the flow passes to synthesis as
+``VERILOG_TOP_PARAMS``. A run takes the name of its module unless two units instantiate the module with
+different parameters. ``scp_perm_fetch`` is laid out with ``INFO_W`` 180 and ``DEPTH`` 4, as in
+``scp_perm``, and ``scp_mask_fetch`` is the same module with ``INFO_W`` 49, as in ``scp_mask``. After
+each run ``make pnr-run`` also makes the flow's ``generate_abstract`` target, which writes the run's LEF
+and a Liberty timing model for each corner into its results.
+
+A sub-module run has ports of its own, and they are constrained like those of the block. A path from an
+input to a flop therefore has 1,750 ps, and so has a path from a flop to an output. Most of the large
+sub-modules (``scp_rq_mul``, ``scp_rq_sum``, ``scp_rq_clip``, ``scp_mac_mul``, ``scp_mac_sum``,
+``scp_perm_plan`` and ``scp_perm_exec``) are combinational. They have no clock port and are timed
+against a virtual clock ``i_clk`` of the same period, so each of their paths runs from port to port
+with 1,500 ps of external delay and leaves 1,000 ps for the logic. In the unit the same logic runs
+between two registers and has the whole period less the setup time of the capturing flop. A negative
+setup slack in such a run means that the logic takes more than 1,000 ps, not that the unit misses the
+clock. The run still fails in ``scripts/pnr_report.py``, because the constraints are not changed for
+it, and the path is timed against the full period only in the run of the unit top.
+
+A unit top is laid out last, with its sub-module runs as macros. ``syn/config.mk`` lists the runs of
+each unit top (``scp_rq_MACROS`` and the like) and adds their LEF, their GDS and their timing models
+(``_WC.lib`` to the slow corner, ``_BC.lib`` to the fast one) to the run of the unit top, so
+``make pnr-run UNIT=scp_rq`` lays out ``scp_rq`` once its four sub-module runs are done. The slang
+front end of the flow keeps every module that has a Liberty view as a black box, as it does for the
+register-file macros. The flow's own hierarchical option (``BLOCKS``) is not used, because it reads a
+configuration of its own for every block and names the block runs after the top. No unit top has been
+laid out or synthesized this way yet, and a black box of a module instantiated with parameters
+(``scp_perm_fetch``) has not been tried.
 
 .. list-table:: Layout runs (``make pnr``)
    :header-rows: 1
@@ -676,13 +702,29 @@ are not yet set up in ``syn/config.mk``.
      - 25.0 ps
      - 890.3 ps
      - 21.7 ps
+   * - ``scp_perm_wbuf``
+     - 2,156
+     - 3,118 of 3,118
+     - 0
+     - 688.2 ps
+     - 6.3 ps
+     - 855.4 ps
+     - 23.5 ps
 
 The worst setup path of ``scp_issue`` runs from the issue-queue head pointer ``iq_head_r`` to the
 region registers of ``scp_issue_csr``, and the worst hold path from ``i_issue_insn`` into the issue
 queue. Its detailed route took 63 minutes and 4.5 GB on a loaded machine. A run of ``scp_shadow``
 (21,961 cells) was stopped in detailed routing with 12,722 violations after the first iteration, so it
 has no layout yet. After global routing its worst setup slack was 117.7 ps and its worst hold slack
-5.2 ps over both corners. No other unit has been laid out.
+5.2 ps over both corners.
+
+The worst setup path of ``scp_perm_wbuf`` ends at the output ``o_done_valid`` and its worst hold path
+at the entry register ``entry_r``. Its layout took 41 minutes with the whole-block synthesis running
+beside it. It ran before the constraints gained the virtual clock of the combinational runs, which
+leaves a module with an ``i_clk`` port constrained exactly as before.
+
+Two sub-modules are themselves above 40,000 cells once synthesized alone: ``scp_rq_queue`` (54,456
+cells) and ``scp_perm_exec`` (41,286 cells). Neither has been laid out.
 
 Lint waivers
 ------------
