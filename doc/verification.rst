@@ -710,6 +710,14 @@ laid out or synthesized this way yet, and a black box of a module instantiated w
      - 6.3 ps
      - 855.4 ps
      - 23.5 ps
+   * - ``scp_rq_clip``
+     - 989
+     - 1,333 of 1,333
+     - 0
+     - 26.6 ps
+     - 94.5 ps
+     - 539.4 ps
+     - 63.1 ps
 
 The worst setup path of ``scp_issue`` runs from the issue-queue head pointer ``iq_head_r`` to the
 region registers of ``scp_issue_csr``, and the worst hold path from ``i_issue_insn`` into the issue

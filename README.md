@@ -126,18 +126,30 @@ the packages, which the flow cannot override. Such a unit is therefore laid out 
 large sub-module is a run of its own with the parameters of its instance, a sub-module instantiated
 several times is laid out once, and the unit's own top is laid out last with those runs as macros.
 
-| unit | cells, synthesized | method | layout (`make pnr`) |
+| unit | cells, synthesized | method | layout |
 |---|---|---|---|
-| scp_issue | 10,375 | whole | passes: 11,534 nets routed, no DRC violation, worst setup slack +87.5 ps (WC), worst hold slack +21.7 ps (BC) |
+| scp_issue | 10,375 | whole | passes |
 | scp_shadow | 31,179 | whole | not yet laid out |
-| scp_mask | 46,793 | `scp_perm_fetch` (23,157 cells) alone, then `scp_mask` (23,636 cells of its own) | not yet laid out |
-| scp_perm | about 112,900 | `scp_perm_plan`, `scp_perm_fetch`, `scp_perm_reduce`, `scp_perm_exec` and `scp_perm_wbuf` alone, then `scp_perm` | not yet laid out |
-| scp_rq | 129,784 | `scp_rq_queue` and one each of the eight `scp_rq_mul`, `scp_rq_sum` and `scp_rq_clip` alone, then `scp_rq` | not yet laid out |
+| scp_mask | 46,793 | `scp_mask_fetch` (`scp_perm_fetch` with `INFO_W` 49) alone, then `scp_mask` | not yet laid out |
+| scp_perm | about 112,900 | `scp_perm_plan`, `scp_perm_fetch`, `scp_perm_reduce`, `scp_perm_exec` and `scp_perm_wbuf` alone, then `scp_perm` | `scp_perm_wbuf` only |
+| scp_rq | 129,784 | `scp_rq_queue` and one each of the eight `scp_rq_mul`, `scp_rq_sum` and `scp_rq_clip` alone, then `scp_rq` | `scp_rq_clip` only |
 | scp_mac | 147,808 | `scp_mac_mul`, `scp_mac_sum` and `scp_mac_queue` alone, then `scp_mac` | not yet laid out |
 | scp_alu | 182,380 | one of the four `scp_alu_slot` (about 26,000 cells each), `scp_alu_exec`, `scp_alu_pipe` and `scp_alu_div` alone, then `scp_alu` | not yet laid out |
 | scp_lsu | 225,974 | `scp_lsu_table`, `scp_lsu_check`, `scp_lsu_rob`, `scp_lsu_drain`, `scp_lsu_st`, `scp_lsu_elem` and one `scp_lsu_fetch` alone, then `scp_lsu` | not yet laid out |
 | scp_seq | 86,091 | none yet: it has neither a sub-module nor a size parameter, so it needs a split in the RTL | not yet laid out |
 | scp_vrf | 121,862 | none yet: its only sub-module is the RAM wrapper, so it needs a split in the RTL | not yet laid out |
+
+The runs that have finished give these figures in `make pnr` (cells as synthesized, slack in ps).
+
+| run | cells | nets routed | DRC | WC setup | WC hold | BC setup | BC hold | result |
+|---|---|---|---|---|---|---|---|---|
+| scp_issue | 10,375 | 11,534 of 11,534 | 0 | 87.5 | 25.0 | 890.3 | 21.7 | pass |
+| scp_perm_wbuf | 2,156 | 3,118 of 3,118 | 0 | 688.2 | 6.3 | 855.4 | 23.5 | pass |
+| scp_rq_clip | 989 | 1,333 of 1,333 | 0 | 26.6 | 94.5 | 539.4 | 63.1 | pass |
+
+A sub-module run is constrained like the block, so a combinational sub-module has 1,000 ps between
+its ports. The unit tops are set up in `syn/config.mk` to take their sub-module runs as macros, but
+none has been laid out.
 
 ## What was run
 
@@ -155,7 +167,7 @@ found 3 equivalent by eqy and kept the 2 waived rows.
 `make formal` proves the commit order and the reads-done pointer of scp_shadow with scp_seq by
 induction at reduced sizes, checks the register-ownership properties by a bounded search of 4 cycles
 only, and runs the same properties at full size in a Verilator simulation. `make model` runs the Murphi
-models outside CI. `make pnr` has laid out `scp_issue` only, so it fails until every unit has a layout.
+models outside CI. `make pnr` has laid out `scp_issue` and some sub-modules, so it fails until every unit has a layout.
 `make netlist-test` and `make netlist-reset` run the top-level cases `netlist_smoke` and
 `netlist_reset` on the synthesized netlist in Icarus. Both cases pass on the RTL in `make test`.
 On the whole-block netlist of the version before this one `make netlist-reset` passes (10.0 GB in
