@@ -718,6 +718,14 @@ laid out or synthesized this way yet, and a black box of a module instantiated w
      - 94.5 ps
      - 539.4 ps
      - 63.1 ps
+   * - ``scp_rq_sum``
+     - 1,095
+     - 1,366 of 1,366
+     - 0
+     - 31.9 ps
+     - 147.4 ps
+     - 553.5 ps
+     - 88.1 ps
 
 The worst setup path of ``scp_issue`` runs from the issue-queue head pointer ``iq_head_r`` to the
 region registers of ``scp_issue_csr``, and the worst hold path from ``i_issue_insn`` into the issue
