@@ -726,6 +726,14 @@ laid out or synthesized this way yet, and a black box of a module instantiated w
      - 147.4 ps
      - 553.5 ps
      - 88.1 ps
+   * - ``scp_perm_plan``
+     - 1,487
+     - 2,036 of 2,036
+     - 0
+     - 274.8 ps
+     - 30.0 ps
+     - 661.3 ps
+     - 30.0 ps
 
 The worst setup path of ``scp_issue`` runs from the issue-queue head pointer ``iq_head_r`` to the
 region registers of ``scp_issue_csr``, and the worst hold path from ``i_issue_insn`` into the issue

@@ -131,7 +131,7 @@ several times is laid out once, and the unit's own top is laid out last with tho
 | scp_issue | 10,375 | whole | passes |
 | scp_shadow | 31,179 | whole | not yet laid out |
 | scp_mask | 46,793 | `scp_mask_fetch` (`scp_perm_fetch` with `INFO_W` 49) alone, then `scp_mask` | not yet laid out |
-| scp_perm | about 112,900 | `scp_perm_plan`, `scp_perm_fetch`, `scp_perm_reduce`, `scp_perm_exec` and `scp_perm_wbuf` alone, then `scp_perm` | `scp_perm_wbuf` only |
+| scp_perm | about 112,900 | `scp_perm_plan`, `scp_perm_fetch`, `scp_perm_reduce`, `scp_perm_exec` and `scp_perm_wbuf` alone, then `scp_perm` | `scp_perm_plan` and `scp_perm_wbuf` |
 | scp_rq | 129,784 | `scp_rq_queue` and one each of the eight `scp_rq_mul`, `scp_rq_sum` and `scp_rq_clip` alone, then `scp_rq` | `scp_rq_clip` and `scp_rq_sum` |
 | scp_mac | 147,808 | `scp_mac_mul`, `scp_mac_sum` and `scp_mac_queue` alone, then `scp_mac` | not yet laid out |
 | scp_alu | 182,380 | one of the four `scp_alu_slot` (about 26,000 cells each), `scp_alu_exec`, `scp_alu_pipe` and `scp_alu_div` alone, then `scp_alu` | not yet laid out |
@@ -147,6 +147,7 @@ The runs that have finished give these figures in `make pnr` (cells as synthesiz
 | scp_perm_wbuf | 2,156 | 3,118 of 3,118 | 0 | 688.2 | 6.3 | 855.4 | 23.5 | pass |
 | scp_rq_clip | 989 | 1,333 of 1,333 | 0 | 26.6 | 94.5 | 539.4 | 63.1 | pass |
 | scp_rq_sum | 1,095 | 1,366 of 1,366 | 0 | 31.9 | 147.4 | 553.5 | 88.1 | pass |
+| scp_perm_plan | 1,487 | 2,036 of 2,036 | 0 | 274.8 | 30.0 | 661.3 | 30.0 | pass |
 
 A sub-module run is constrained like the block, so a combinational sub-module has 1,000 ps between
 its ports. The unit tops are set up in `syn/config.mk` to take their sub-module runs as macros, but
