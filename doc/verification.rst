@@ -747,8 +747,10 @@ at the entry register ``entry_r``. Its layout took 41 minutes with the whole-blo
 beside it. It ran before the constraints gained the virtual clock of the combinational runs, which
 leaves a module with an ``i_clk`` port constrained exactly as before.
 
-Two sub-modules are themselves above 40,000 cells once synthesized alone: ``scp_rq_queue`` (54,456
-cells) and ``scp_perm_exec`` (41,286 cells). Neither has been laid out.
+Three sub-modules are themselves above 40,000 cells when synthesized alone: ``scp_mac_queue`` (66,087
+cells), ``scp_rq_queue`` (54,456) and ``scp_perm_exec`` (41,286). None of them has been laid out,
+because each would route for about two hours and needs more memory than the machine could spare beside
+the whole-block synthesis. By the rule above each of them needs a split of its own.
 
 Lint waivers
 ------------
