@@ -1445,7 +1445,9 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - They must be laid out by sub-module, since no unit has a size parameter at its top. Each ALU
        slot still holds two entries of three 256-bit operands, about 26,000 cells per slot.
        ``scp_mask_elem`` works out classes for 256 elements where ``scp_rq`` needs 32. ``scp_seq`` and
-       ``scp_vrf`` have no sub-module to lay out alone and need a split in the RTL.
+       ``scp_vrf`` have no sub-module to lay out alone and need a split in the RTL. The operand queues
+       ``scp_mac_queue`` and ``scp_rq_queue`` and the crossbar ``scp_perm_exec`` are above 40,000 cells
+       alone and need a split too. No unit top has been laid out with its sub-modules as macros.
    * - The ownership, scoreboard and release properties of ``scp_shadow`` with ``scp_seq`` (the
        ``owner`` task of ``dv/formal/scp_window_proof.sby``) are proved only 4 cycles deep from reset,
        which reaches no release, reallocation or kill. The order properties are proved by induction at
