@@ -734,6 +734,14 @@ laid out or synthesized this way yet, and a black box of a module instantiated w
      - 30.0 ps
      - 661.3 ps
      - 30.0 ps
+   * - ``scp_rq_mul``
+     - 6,263
+     - 8,512 of 8,512
+     - 0
+     - -260.6 ps
+     - 151.4 ps
+     - 412.6 ps
+     - 88.2 ps
 
 The worst setup path of ``scp_issue`` runs from the issue-queue head pointer ``iq_head_r`` to the
 region registers of ``scp_issue_csr``, and the worst hold path from ``i_issue_insn`` into the issue
@@ -746,6 +754,12 @@ The worst setup path of ``scp_perm_wbuf`` ends at the output ``o_done_valid`` an
 at the entry register ``entry_r``. Its layout took 41 minutes with the whole-block synthesis running
 beside it. It ran before the constraints gained the virtual clock of the combinational runs, which
 leaves a module with an ``i_clk`` port constrained exactly as before.
+
+``scp_rq_mul`` misses the 1,000 ps of its own run by 260.6 ps at the slow corner, on the path from
+the input ``i_acc[5]`` to the output ``o_partial[29]``. In ``scp_rq`` this logic is stage A, which
+runs from the head of the operand queue to the stage register ``stage_a_r``, so the path is
+registered at both ends inside the unit and has most of the 2,500 ps period. It is timed against that
+period only in the run of ``scp_rq``, which has not been made.
 
 Three sub-modules are themselves above 40,000 cells when synthesized alone: ``scp_mac_queue`` (66,087
 cells), ``scp_rq_queue`` (54,456) and ``scp_perm_exec`` (41,286). None of them has been laid out,
