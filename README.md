@@ -151,7 +151,8 @@ The runs that have finished give these figures in `make pnr` (cells as synthesiz
 | scp_rq_mul | 6,263 | 8,512 of 8,512 | 0 | -260.6 | 151.4 | 412.6 | 88.2 | fail (WC setup) |
 
 A sub-module run is constrained like the block, so a combinational sub-module has 1,000 ps between
-its ports. `scp_mac_queue`, `scp_rq_queue` and `scp_perm_exec` are above 40,000 cells alone and need a
+its ports. `scp_rq_mul` needs 1,261 ps there, and in `scp_rq` it sits between two registers, where it
+has not yet been timed. `scp_mac_queue`, `scp_rq_queue` and `scp_perm_exec` are above 40,000 cells alone and need a
 split of their own. The unit tops are set up in `syn/config.mk` to take their sub-module runs as
 macros, but none has been laid out.
 
