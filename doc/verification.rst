@@ -659,13 +659,13 @@ nickname and the parameters of its instance, which the flow passes to synthesis 
 ``VERILOG_TOP_PARAMS``. A run takes the name of its module unless two units instantiate the module with
 different parameters. ``scp_perm_fetch`` is laid out with ``INFO_W`` 180 and ``DEPTH`` 4, as in
 ``scp_perm``, and ``scp_mask_fetch`` is the same module with ``INFO_W`` 49, as in ``scp_mask``. After
-each run ``make pnr-run`` also makes the flow's ``generate_abstract`` target, which writes the run's LEF
-and a Liberty timing model for each corner into its results.
+each run ``make pnr-run`` also makes the flow's ``do-generate_abstract`` target, which writes the
+run's LEF and a Liberty timing model for each corner into its results.
 
 A sub-module run has ports of its own, and they are constrained like those of the block. A path from an
-input to a flop therefore has 1,750 ps, and so has a path from a flop to an output. Most of the large
-sub-modules (``scp_rq_mul``, ``scp_rq_sum``, ``scp_rq_clip``, ``scp_mac_mul``, ``scp_mac_sum``,
-``scp_perm_plan`` and ``scp_perm_exec``) are combinational. They have no clock port and are timed
+input to a flop therefore has 1,750 ps, and so has a path from a flop to an output. Several sub-modules
+(``scp_rq_mul``, ``scp_rq_sum``, ``scp_rq_clip``, ``scp_mac_mul``, ``scp_mac_sum``, ``scp_perm_plan``
+and ``scp_perm_exec``) are combinational. They have no clock port and are timed
 against a virtual clock ``i_clk`` of the same period, so each of their paths runs from port to port
 with 1,500 ps of external delay and leaves 1,000 ps for the logic. In the unit the same logic runs
 between two registers and has the whole period less the setup time of the capturing flop. A negative
@@ -753,12 +753,14 @@ has no layout yet. After global routing its worst setup slack was 117.7 ps and i
 The worst setup path of ``scp_perm_wbuf`` ends at the output ``o_done_valid`` and its worst hold path
 at the entry register ``entry_r``. Its layout took 41 minutes with the whole-block synthesis running
 beside it. It ran before the constraints gained the virtual clock of the combinational runs, which
-leaves a module with an ``i_clk`` port constrained exactly as before.
+leaves a module with an ``i_clk`` port constrained exactly as before. Its folder was partly made again
+afterwards, up to placement, so its figures come from the finished run's route log and corner report.
 
 ``scp_rq_mul`` misses the 1,000 ps of its own run by 260.6 ps at the slow corner, on the path from
 the input ``i_acc[5]`` to the output ``o_partial[29]``. In ``scp_rq`` this logic is stage A, which
-runs from the head of the operand queue to the stage register ``stage_a_r``, so the path is
-registered at both ends inside the unit and has most of the 2,500 ps period. It is timed against that
+runs from the head of the operand queue (its data register, or the register-file read data that
+bypasses it) to the stage register ``stage_a_r``. The path is therefore registered at both ends inside
+the unit, where it shares the 2,500 ps period with the queue's head select only. It is timed against that
 period only in the run of ``scp_rq``, which has not been made.
 
 Three sub-modules are themselves above 40,000 cells when synthesized alone: ``scp_mac_queue`` (66,087
