@@ -760,8 +760,7 @@ afterwards, up to placement, so its figures come from the finished run's route l
 the input ``i_acc[5]`` to the output ``o_partial[29]``. In ``scp_rq`` this logic is stage A, which
 runs from the head of the operand queue (its data register, or the register-file read data that
 bypasses it) to the stage register ``stage_a_r``. The path is therefore registered at both ends inside
-the unit, where it shares the 2,500 ps period with the queue's head select only. It is timed against that
-period only in the run of ``scp_rq``, which has not been made.
+the unit. It is timed against the whole period only in the run of ``scp_rq``, which has not been made.
 
 Three sub-modules are themselves above 40,000 cells when synthesized alone: ``scp_mac_queue`` (66,087
 cells), ``scp_rq_queue`` (54,456) and ``scp_perm_exec`` (41,286). None of them has been laid out,
