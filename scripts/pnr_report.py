@@ -53,6 +53,17 @@ def corner_figures(report_path):
     return int(nets.group(1)), int(nets.group(2)), slack
 
 
+def worst_paths(report_path):
+    paths = {}
+    for start, end, delay, corner in re.findall(
+        r"^Startpoint: (\S+).*?\nEndpoint: (\S+).*?\n.*?^Path Type: (max|min)\n^Corner: (\S+)$",
+        read_text(report_path),
+        re.M | re.S,
+    ):
+        paths[corner, "setup" if delay == "max" else "hold"] = (start, end)
+    return paths
+
+
 def run_figures(work, run):
     logs = work / "logs" / PLATFORM / run / VARIANT
     reports = work / "reports" / PLATFORM / run / VARIANT
@@ -61,6 +72,7 @@ def run_figures(work, run):
     macros = read_metric(logs / "2_1_floorplan.json", "floorplan__design__instance__count__macros")
     violations = route_violations(logs / "5_2_route.log")
     nets, routed, slack = corner_figures(reports / "6_corners.rpt")
+    paths = worst_paths(reports / "6_corners.rpt")
     return {
         "cells": int(cells),
         "macros": int(macros),
@@ -68,6 +80,7 @@ def run_figures(work, run):
         "routed": routed,
         "violations": violations,
         "slack": slack,
+        "paths": paths,
     }
 
 
@@ -110,6 +123,12 @@ def main():
               + " ".join(f"{slack[corner, check]:>10.1f}"
                          for corner in CORNERS for check in ("setup", "hold"))
               + ("  pass" if passed else "  FAIL"))
+
+        # older corner reports carry no path ends
+        for (corner, check), value in slack.items():
+            if value < 0.0 and (corner, check) in figures["paths"]:
+                start, end = figures["paths"][corner, check]
+                print(f"{'':<20} {corner} {check} {value:.1f} ps from {start} to {end}")
 
     return 1 if failed else 0
 
