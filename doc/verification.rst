@@ -648,10 +648,11 @@ is 2,500 ps. Every input except ``i_clk`` has an input delay of 750 ps maximum a
 every output an output delay of 750 ps maximum and -20 ps minimum, the hold time of the receiving flop.
 Setup and hold are checked at the slow (WC) and the fast (BC) corner after detailed routing, with
 parasitics from OpenRCX. The flow's own reports take the worst slack over both corners together, so
-``syn/corner_report.tcl`` runs after the final report and writes the slack of each corner and the count
-of routed signal nets to ``6_corners.rpt``. ``scripts/pnr_report.py`` reads that file, the
-floorplan metrics (cells as synthesized, before tap and filler cells) and the router log (violations
-after the last iteration).
+``syn/corner_report.tcl`` runs after the final report and writes the slack of each corner, the start and
+end of its worst paths and the count of routed signal nets to ``6_corners.rpt``.
+``scripts/pnr_report.py`` reads that file, the floorplan metrics (cells as synthesized, before tap and
+filler cells) and the router log (violations after the last iteration), and names the start and end of
+every negative worst slack.
 
 Units above 40,000 cells are laid out by sub-module, as the README lists per unit. A run is named by
 its nickname (``UNIT`` of ``make pnr-run``), and ``syn/config.mk`` gives the module behind the
