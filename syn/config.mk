@@ -4,8 +4,8 @@ export PLATFORM = asap7
 export DESIGN_NICKNAME ?= scp_vpu
 
 # sub-module runs
-# A run is named after the module it lays out, with the parameters of the module's instance in its
-# unit. A module that two units instantiate with different parameters gets a second run name.
+# a run is named after its module and takes the parameters of the module's instance; a module that two
+# units instantiate with different parameters gets a second run name
 scp_perm_fetch_PARAMS = INFO_W 180 DEPTH 4
 scp_mask_fetch_DESIGN = scp_perm_fetch
 scp_mask_fetch_PARAMS = INFO_W 49 DEPTH 4
@@ -28,9 +28,8 @@ export SYNTH_OPT_HIER = 1
 export ADDER_MAP_FILE =
 
 # unit tops
-# A unit top is laid out with the abstracts of its sub-module runs as macros, which the flow's
-# generate_abstract target writes into each run's results. Synthesis keeps every module that has a
-# Liberty view as a black box.
+# a unit top takes the abstracts of its sub-module runs as macros, and synthesis keeps every module
+# with a Liberty view as a black box
 scp_rq_MACROS = scp_rq_queue scp_rq_mul scp_rq_sum scp_rq_clip
 scp_perm_MACROS = scp_perm_plan scp_perm_fetch scp_perm_reduce scp_perm_exec scp_perm_wbuf
 scp_mac_MACROS = scp_mac_queue scp_mac_mul scp_mac_sum
