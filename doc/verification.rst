@@ -763,6 +763,12 @@ runs from the head of the operand queue (its data register, or the register-file
 bypasses it) to the stage register ``stage_a_r``. The path is therefore registered at both ends inside
 the unit. It is timed against the whole period only in the run of ``scp_rq``, which has not been made.
 
+The run of ``scp_mac_sum`` (16,276 cells, combinational) had not finished detailed routing when these
+figures were recorded. In the timing repair after global routing its worst setup slack at the slow
+corner stood at -262.1 ps, at the output ``o_result[236]``, against the same 1,000 ps budget.
+``scp_mask_fetch``, ``scp_perm_reduce``, ``scp_perm_fetch`` and ``scp_mac_mul`` have not been laid
+out.
+
 Three sub-modules are themselves above 40,000 cells when synthesized alone: ``scp_mac_queue`` (66,087
 cells), ``scp_rq_queue`` (54,456) and ``scp_perm_exec`` (41,286). None of them has been laid out,
 because each would route for about two hours and needs more memory than the machine could spare beside
