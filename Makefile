@@ -21,10 +21,14 @@ ELAB_TOP ?= $(TOP)
 ELAB_SOURCES ?= -f $(RTL_LIST) $(addprefix -v ,$(MACRO_MODELS))
 
 FLOW_WORK := $(CURDIR)/$(BUILD)/syn
-PNR_RUNS ?= scp_issue scp_shadow
+PNR_RUNS ?= scp_issue scp_shadow scp_perm_wbuf scp_rq_clip scp_rq_sum scp_perm_plan scp_rq_mul \
+  scp_mac_queue scp_perm_reduce scp_perm_fetch scp_mask_fetch scp_mac_sum scp_mac_mul scp_perm_exec scp_rq_queue
 PNR_PENDING ?= scp_mask scp_perm scp_rq scp_mac scp_alu scp_lsu scp_seq scp_vrf
 FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(FLOW_WORK) \
   DESIGN_NAME=$(UNIT) DESIGN_NICKNAME=$(UNIT)
+# a layout run is named by its nickname, and syn/config.mk gives the module and parameters behind it
+PNR_FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(FLOW_WORK) \
+  DESIGN_NICKNAME=$(UNIT)
 
 .PHONY: all lint lint-verilator lint-slang lint-verible lint-format elab test coverage formal model synth sta pnr \
   netlist-test netlist-reset pnr-run mutants clean
@@ -136,8 +140,10 @@ pnr:
 	  $(if $(PNR_PENDING),echo "error: no layout run yet for $(PNR_PENDING)" >&2; status=1;) \
 	  exit $$status
 
+# the abstract (LEF and a timing model per corner) lets a unit top take the run as a macro
 pnr-run:
-	$(FLOW)
+	$(PNR_FLOW)
+	$(PNR_FLOW) do-generate_abstract
 
 # gate-level cases of dv/tb/top_tests_netlist.py on the netlist that synth leaves, in Icarus with the
 # ASAP7 cell models; both targets share one build
