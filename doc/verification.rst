@@ -1693,9 +1693,12 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - The rename decision reads only the registered bound flags, but the decoded vd drives the
        lookup of the superseded registers as well, and before placement its load is buffered as a
        chain of ten buffers on the way to the ``trappable`` bit of the renamed instruction.
-   * - ``scp_lsu`` (225,974 cells), ``scp_alu`` (182,380), ``scp_mac`` (147,808), ``scp_rq`` (129,784),
+   * - ``scp_lsu`` (233,961 cells), ``scp_alu`` (182,380), ``scp_mac`` (147,808), ``scp_rq`` (129,784),
        ``scp_vrf`` (112,943), ``scp_perm`` (about 112,900), ``scp_seq`` (111,914) and ``scp_mask``
-       (46,793) are each above 40,000 cells and have no layout yet, so ``make pnr`` fails.
+       (46,793) are each above 40,000 cells and have no layout of the whole unit, so ``make pnr`` fails.
+       Of their sub-modules, ``scp_perm_plan``, ``scp_perm_wbuf``, ``scp_rq_sum`` and ``scp_rq_clip``
+       pass layout alone, and ``scp_rq_mul`` misses the 1,000 ps between its ports by 260.6 ps at the
+       slow corner (``make pnr``).
      - They must be laid out by sub-module, since no unit has a size parameter at its top. Each ALU
        slot still holds two entries of three 256-bit operands, about 26,000 cells per slot.
        ``scp_mask_elem`` works out classes for 256 elements where ``scp_rq`` needs 32. ``scp_seq`` and
