@@ -173,10 +173,12 @@ proof, its bounded search and its covers, and `make mutants` killed 25 of the 30
 found 3 equivalent by eqy and kept the 2 waived rows.
 
 `make formal` proves the commit order and the reads-done pointer of scp_shadow with scp_seq by
-induction at reduced sizes, checks the register-ownership properties by a bounded search of 4 cycles
-only, and runs the same properties at full size in a Verilator simulation. `make model` runs the Murphi
-models outside CI. `make pnr` has laid out `scp_issue` and some sub-modules, so it fails until every unit has a layout.
-`make netlist-test` and `make netlist-reset` run the top-level cases `netlist_smoke` and
-`netlist_reset` on the synthesized netlist in Icarus. Both cases pass on the RTL in `make test`.
-On the whole-block netlist of the version before this one `make netlist-reset` passes (10.0 GB in
-Icarus) and `make netlist-test` fails, because the write-bus probe carries X (a known issue). Neither target has been run on the netlist of this version, which has not been synthesized.
+induction at reduced sizes, proves the ownership steps (scoreboard, release once, allocation, rollback
+and the pool steps) by induction on the condition that the core ownership invariants hold, checks those
+core invariants by a bounded search of 4 cycles only, reaches a kill with a reader of a reused register
+in a cover of 11 cycles, and runs every property at full size in a Verilator simulation. `make model`
+runs the Murphi models outside CI. `make pnr` has laid out `scp_issue` and five sub-modules of the large
+units, so it fails until every unit has a layout. `make netlist-test` and `make netlist-reset` run the
+top-level cases `netlist_smoke` and `netlist_reset` on the synthesized netlist in Icarus, and both pass
+on the whole-block netlist of the last synthesis (10.2 GB in Icarus). Neither has been run on a netlist
+of this version, which has not been synthesized as a whole.
