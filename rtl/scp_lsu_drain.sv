@@ -440,6 +440,21 @@ module scp_lsu_drain
   ) && !i_kill.valid |-> i_ahead_valid && $stable(
       i_ahead_tag
   ));
+
+  one_sequencer_per_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dr_valid && i_ahead_valid |-> i_dr_idx != i_ahead_idx);
+
+  // the merge stage keeps the load of the sequencer that advanced, whichever owns the next cycle
+  stage_keeps_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dr_advance || ahead_advance |=> a_valid_r && a_ahead_r == $past(
+      ahead_owner_r
+  ) && a_tag_r == $past(
+      ahead_owner_r ? i_ahead_tag : i_dr_tag
+  ) && a_idx_r == $past(
+      ahead_owner_r ? i_ahead_idx : i_dr_idx
+  ));
 `endif
 
 endmodule

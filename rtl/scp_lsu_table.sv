@@ -671,6 +671,36 @@ module scp_lsu_table
   kill_compares_live_tags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_kill.valid |-> tag_out_of_window == '0);
+
+  // out-of-order copies and marks
+  logic [DEPTH-1:0] ahead_mark_past;
+  logic [DEPTH-1:0] el_mark_past;
+
+  always_comb begin
+    for (int j = 0; j < DEPTH; j++) begin
+      ahead_mark_past[j] = entry_live[j] && entry_rel[j] > ahead_r - head_r && ahead_done_r[j];
+      el_mark_past[j] = entry_live[j] && entry_rel[j] != '0 && el_started_r[j];
+    end
+  end
+
+  ahead_copy_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ahead_copy_valid_r |-> entry_live[ahead_copy_r.idx] &&
+      entry_r[ahead_copy_r.idx].tag == ahead_copy_r.e.tag);
+
+  ahead_unit_stride :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ahead_take |-> !ahead_copy_r.e.elem && !ahead_copy_r.e.store && !ahead_copy_r.e.empty &&
+      bare_r[ahead_copy_r.idx]);
+
+  ahead_mark_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ahead_next |-> entry_live[ahead_copy_r.idx] && !entry_killed[ahead_copy_r.idx] &&
+      !ahead_done_r[ahead_copy_r.idx]);
+
+  marks_clear_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ahead_mark_past == '0 && el_mark_past == '0);
 `endif
 
 endmodule
