@@ -238,6 +238,10 @@ module scp_lsu_report
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     done_pick_valid && !i_store[done_pick] |-> rdone_sent_r[done_pick] ||
       (rdone_pick_valid && rdone_pick == done_pick));
+
+  // one R beat per cycle, so read errors are captured in arrival order
+  read_errors_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rerr_valid && i_el_rerr_valid));
 `endif
 
 endmodule

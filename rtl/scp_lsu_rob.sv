@@ -359,6 +359,20 @@ module scp_lsu_rob
 
   order_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) order_count_r <= CNT_W'(NSLOTS));
+
+  slot_freed_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (slot_free & ~busy_r) == '0 && (!ar_load || !busy_r[free_slot]));
+
+  // a stale drained mark on a reused slot would let it leave the queue unread
+  drained_mark_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (busy_r & drained_r & ~complete_r) == '0);
+
+  burst_load_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) started_r |-> i_ar_valid && $stable(
+      i_ar_tag
+  ));
 `endif
 
 endmodule
