@@ -937,7 +937,15 @@ Reads
   each load the drain-order position of its first burst, so burst k of that load sits at that position
   plus k. A slot drained out of order is marked drained and stays in the queue. When it reaches the
   head it leaves without a read, one slot per cycle, and the in-order drain waits until the head holds
-  a slot it has not read.
+  a slot it has not read. A slot whose load is killed is freed once its last beat has arrived, never
+  from the head, and the drained mark of a slot is cleared when the slot is allocated, so no slot is
+  freed twice or leaves unread.
+
+  An R beat with SLVERR or DECERR is reported as a bus error one cycle after it is written into the
+  reorder buffer, and the element engine reports its R beats the same way. Read errors are therefore
+  captured in arrival order, whichever sequencer drains the beat and even if its load has been killed.
+  A read error is reported ahead of a write error in the same cycle, and the status register keeps the
+  first error until software clears it.
 Drain
   ``scp_lsu_drain`` walks the beat positions of a load and forms each destination EG from two
   consecutive beats rotated by the base address bits [4:0]. It merges the EG with the old destination
@@ -960,11 +968,22 @@ Drain
   out-of-order sequencer keeps the stage until it has written its load or cannot advance, so each
   switch costs one cycle per load rather than one per late beat, and the older load waits for at most
   one younger load. Within a load the EGs are still written in increasing order, exactly once each. A load
-  drained out of order is marked in the table, and the drain pointer passes over it. The drain pointer
-  waits at a load that the out-of-order sequencer has started, and the out-of-order sequencer never
-  starts the load at the drain pointer, so only one load at a time is drained ahead. A kill resets
-  either sequencer whose load is younger than the killed tag, and the write buffer drops the killed
-  writes as before.
+  drained out of order is marked in the table, and the drain pointer passes over it.
+
+  Both start conditions compare the drain pointer of the current cycle with the out-of-order pointer,
+  not with the copy. When the drain pointer reaches the copied load, the in-order sequencer takes it
+  only if the out-of-order one has not started it, and the out-of-order one goes on only if it has, so
+  a load never has two sequencers. A copy is used only if its entry was not killed in the cycle the
+  copy was read and the pointer has stayed on the entry since. A kill stops either sequencer whose
+  load is younger than the killed tag in the kill cycle itself, and the write buffer drops the killed
+  writes. The drained-ahead mark of an entry, like the element engine's started mark, is cleared at
+  dispatch and at reset.
+
+  Each beat in the merge stage carries the sequencer that advanced it, with its tag, table index,
+  destination register and element context, and each sequencer keeps its own previous beat for the
+  rotation. An owner switch therefore changes only the next reorder-buffer read. Element accesses are
+  never marked bare, and neither they nor loads without bursts are taken by the out-of-order
+  sequencer, whose pointer passes over them.
 Register-file writes
   The writes of the drain and of the element engine pass through ``scp_lsu_wbuf``, an output register
   with a skid entry, so ``wreq`` leaves from a register and the grant reaches only the buffer. The
