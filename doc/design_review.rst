@@ -319,6 +319,86 @@ masked or tail-agnostic dot product (its kept elements lie inside the old bound,
 -1), in a chain that reaches bound 30 (the next dot product is trappable again), or in release and
 chaining, which the rule does not touch.
 
+Out-of-order drain of plain loads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The load drain of the architecture writes the reorder slots to the register file in program order. It
+now also lets one plain load (unmasked, vstart 0, not cut, no undisturbed tail) that is younger than the
+in-order drain and has requested all its bursts drain ahead of an older load that waits for a burst.
+The change was reviewed from the requirements, the architecture and the description of the drain
+alone. The review showed no fault, but found six cases that the description left open, four of which
+corrupt data or hang under a literal reading. Each was then checked against the RTL, which handles it,
+and each rule is now stated in the load-store section of the microarchitecture and held by a concurrent
+assertion that runs in every test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 27 16 16
+
+   * - No.
+     - Open case
+     - Severity
+     - Rule
+     - Covered by
+     - Test
+   * - 22
+     - Both sequencers start the same load. The in-order drain reaches load L2 in the cycle the
+       out-of-order sequencer starts L2 from a copy taken a cycle earlier, so L2's EGs are written
+       twice and its slots freed twice.
+     - High
+     - Both start conditions compare the live drain pointer with the live out-of-order pointer, never
+       with the copy, so exactly one sequencer starts a load.
+     - Assertion ``one_sequencer_per_load`` of ``scp_lsu_drain``, which fired on a planted copy that
+       drops the compare.
+     - ``lsu_cover_latency_100``, ``random_stream_memory``
+   * - 23
+     - A kill in the cycle the out-of-order copy of a load is taken. The copy is not yet a sequencer
+       load, and its writes land after the killed load's registers are given out again.
+     - High
+     - The copy is taken only of an entry that is not killed in that cycle, and a loaded copy is
+       checked against the kill with its own tag before it advances.
+     - Assertion ``ahead_copy_live`` of ``scp_lsu_table``. A planted copy without the kill term
+       passed every test run, because none kills in exactly that cycle.
+     - none
+   * - 24
+     - A stale drained-ahead or started mark after a kill, a slot reuse or a reset lets a reused slot
+       leave without a read (a hang), or frees a slot twice.
+     - High
+     - The marks are reset and cleared at dispatch of their entry or allocation of their slot, and a
+       slot is freed through one path only.
+     - Assertions ``ahead_mark_once``, ``marks_clear_ahead``, ``slot_freed_once`` and
+       ``drained_mark_complete``, the last of which fired on a planted copy.
+     - ``random_stream_memory``, ``reset_mid_traffic``
+   * - 25
+     - The drain stage changes owner while a beat is still in the read and merge stages, and the beat
+       takes the new owner's rotation, old value or tail.
+     - Medium
+     - Every beat carries its sequencer, tag and load context through the merge stage. The owner
+       selects only the next reorder-buffer read.
+     - Assertion ``stage_keeps_load`` of ``scp_lsu_drain``.
+     - ``load_stream_rate``
+   * - 26
+     - A strided or indexed load meets the plain-load rule but has no bursts, and the out-of-order
+       sequencer reads unrelated slots for it.
+     - Medium
+     - Only unit-stride loads with bursts can drain ahead, and the out-of-order pointer passes over
+       element accesses.
+     - Assertion ``ahead_unit_stride``.
+     - ``random_stream_memory_forms_full``
+   * - 27
+     - The first bus error depends on whether errors are captured on arrival or at the drain.
+     - Low
+     - An error is captured in the cycle its R beat is taken, whichever sequencer drains the beat later.
+     - Assertion ``read_errors_apart`` of ``scp_lsu_report``.
+     - ``bus_error``, ``bus_error_data``
+
+The review also found that the out-of-order sequencer gives the stage back at each missing beat of
+its own load when R interleaves two IDs, which costs a cycle per switch. That is a performance limit
+only. It found no fault in loads and stores on the same bytes, fault-only-first loads, a load that
+traps after a younger plain load drained ahead, kills outside the copy cycle, the release rule, chaining
+from a drained-ahead load, tag reuse, a full reorder buffer or load table, the 12-cycle response and
+8-cycle handler bounds, or the three invariants.
+
 Model checking
 --------------
 

@@ -1626,6 +1626,14 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - The slots of loads drained ahead of the late burst are freed only when the drain order reaches
        them, so the late burst holds them as well as its own. Loads that read old destination values or
        v0 (masked, vstart above 0, cut by a trap, or with a tail under ``tu``) drain only in program order.
+   * - No test kills a load in the cycle its out-of-order drain copy is taken, so the assertion
+       ``ahead_copy_live`` of ``scp_lsu_table`` has not been shown to fire on a fault.
+     - A planted copy without the kill term of that copy passed every kill, random and cover test
+       that was run. The rule is stated in the microarchitecture and held by the assertion.
+   * - The out-of-order drain gives the drain stage back at each beat of its own load that has not
+       arrived, so on a memory that interleaves the beats of two IDs it loses a cycle per switch.
+     - One sequencer owns the stage in a cycle, and the owner is chosen a cycle ahead to keep the
+       choice off the read path.
    * - The convolution loop misses 85% on a memory that reorders bursts across IDs: 82.2% with the trap
        enables clear (``conv_throughput_reordering``) and 77.3% with them set
        (``conv_throughput_traps_reordering``), both expected failures.
