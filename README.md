@@ -29,7 +29,7 @@ instruction, in program order. Memory is reached through one 256-bit AXI4 master
 | scp_rq | scp.vrq in three stages (four 17x17 partial products, compound rounding add, shift, zero point, saturation and narrowing) with the saturation trap (cause 24) |
 | scp_perm | reductions, slides, vrgather, vrgatherei16, vcompress, vmv.s.x |
 | scp_mask | mask logic, vcpop, vfirst, vmsbf, vmsif, vmsof, viota, vid, and the element policy shared by every unit |
-| scp_lsu | unit-stride, mask, whole-register, fault-only-first, strided, indexed and segment loads and stores, eight region checks with precise faults, 16 read bursts outstanding into a 256-beat reorder buffer, 8 writes outstanding, imprecise bus-error interrupt |
+| scp_lsu | unit-stride, mask, whole-register, fault-only-first, strided, indexed and segment loads and stores, eight region checks with precise faults, 16 read bursts outstanding into a 256-beat reorder buffer, plain loads drained ahead of an older load that waits for a burst, 8 writes outstanding, imprecise bus-error interrupt |
 
 ## Documents
 
