@@ -922,9 +922,11 @@ runs from the head of the operand queue (its data register, or the register-file
 bypasses it) to the stage register ``stage_a_r``. The path is therefore registered at both ends inside
 the unit. It is timed against the whole period only in the run of ``scp_rq``, which has not been made.
 
-The run of ``scp_mac_sum`` (16,276 cells, combinational) had not finished detailed routing when these
-figures were recorded. In the timing repair after global routing its worst setup slack at the slow
-corner stood at -262.1 ps, at the output ``o_result[236]``, against the same 1,000 ps budget.
+The run of ``scp_mac_sum`` (16,276 cells, combinational) was stopped in the timing repair after global
+routing, where its worst setup slack at the slow corner stood at -262.1 ps, at the output
+``o_result[236]``, against the same 1,000 ps budget. A run of ``scp_vrf_bank`` (4,407 cells and its
+eight register-file macros) stopped in global routing with congestion, at the core utilization of 40%
+that every run shares. It has not been run again with a floorplan of its own.
 ``scp_mask_fetch``, ``scp_perm_reduce``, ``scp_perm_fetch`` and ``scp_mac_mul`` have not been laid
 out.
 
@@ -1705,8 +1707,8 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        ``scp_vrf`` (112,943), ``scp_perm`` (about 112,900), ``scp_seq`` (111,914) and ``scp_mask``
        (46,793) are each above 40,000 cells and have no layout of the whole unit, so ``make pnr`` fails.
        Of their sub-modules, ``scp_perm_plan``, ``scp_perm_wbuf``, ``scp_rq_sum`` and ``scp_rq_clip``
-       pass layout alone, and ``scp_rq_mul`` misses the 1,000 ps between its ports by 260.6 ps at the
-       slow corner (``make pnr``).
+       pass layout alone, ``scp_rq_mul`` misses the 1,000 ps between its ports by 260.6 ps at the
+       slow corner (``make pnr``), and ``scp_vrf_bank`` stops in global routing with congestion.
      - They must be laid out by sub-module, since no unit has a size parameter at its top. Each ALU
        slot still holds two entries of three 256-bit operands, about 26,000 cells per slot.
        ``scp_mask_elem`` works out classes for 256 elements where ``scp_rq`` needs 32. ``scp_seq`` and

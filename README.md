@@ -166,11 +166,11 @@ CI (`.ci/run`) runs `make lint`, `make elab` and `make formal` side by side, the
 self-tests against QEMU and NumPy, the unit testbenches of scp_issue decode, scp_shadow, scp_seq, scp_rq,
 the scp_shadow and scp_seq pair and the RAM wrapper, and the top-level tests, with assertions on and
 random initial state. Failing tests stay in the suite as expected failures, each listed in the
-known-issues list. On this version `.ci/run` passed on a clean clone in 27 minutes on 8 cores at a load
-average of about 15: 518 tests passed and 6 failed as expected, 24 of 24 cover points were hit,
-`make coverage` reported 96.2% of lines and 98.8% of branches, `make formal` passed its induction
-proof, its bounded search and its covers, and `make mutants` killed 25 of the 30 deliberate faults,
-found 3 equivalent by eqy and kept the 2 waived rows.
+known-issues list. On the code of this version `.ci/run` passed on a clean clone with an empty HOME in
+29 minutes on 8 cores, beside a layout run: 514 tests passed and 5 failed as expected, 24 of 24 cover
+points were hit, `make coverage` reported 96.9% of lines and 98.9% of branches, `make formal` passed its
+seven tasks and the simulation of its properties, and `make mutants` killed 25 of the 30 deliberate
+faults, found 3 equivalent by eqy and kept the 2 waived rows.
 
 `make formal` proves the commit order and the reads-done pointer of scp_shadow with scp_seq by
 induction at reduced sizes, proves the ownership steps (scoreboard, release once, allocation, rollback
