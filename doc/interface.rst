@@ -313,9 +313,9 @@ implementation.
 Supported standard instructions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-All integer operand forms (``.vv``, ``.vx``, ``.vi``, ``.wv``, ``.wx``, ``.vf2``, ``.vf4``, ``.vvm``,
-``.vxm``, ``.vim``, ``.mm``, ``.m``) listed for these instructions in the vector specification are
-supported. No floating-point instruction is supported.
+All integer operand forms (``.vv``, ``.vx``, ``.vi``, ``.wv``, ``.wx``, ``.wi``, ``.vf2``, ``.vf4``,
+``.vvm``, ``.vxm``, ``.vim``, ``.vs``, ``.vm``, ``.mm``, ``.m``) listed for these instructions in the vector
+specification are supported. No floating-point instruction is supported.
 
 .. list-table::
    :header-rows: 1
@@ -337,7 +337,7 @@ supported. No floating-point instruction is supported.
      - ``vluxei{8,16,32}.v``, ``vloxei{8,16,32}.v``, ``vsuxei{8,16,32}.v``, ``vsoxei{8,16,32}.v``
      - Indexed
    * - 7.7
-     - ``vle8ff.v``, ``vle16ff.v``, ``vle32ff.v``
+     - ``vle8ff.v``, ``vle16ff.v``, ``vle32ff.v`` and the segment forms ``vlseg{2..8}e{8,16,32}ff.v``
      - Fault-only-first
    * - 7.8
      - Unit-stride, strided and indexed segment loads and stores, EEW 8, 16 and 32
@@ -377,10 +377,7 @@ supported. No floating-point instruction is supported.
        ``vcpop.m``, ``vfirst.m``, ``vmsbf.m``, ``vmsif.m``, ``vmsof.m``, ``viota.m``, ``vid.v``
      - Mask
    * - 16.1
-     - ``vmv.x.s``
-     - Scalar move
-   * - 16.1
-     - ``vmv.s.x``
+     - ``vmv.x.s``, ``vmv.s.x``
      - Scalar move
    * - 16.3 to 16.5
      - ``vslideup``, ``vslidedown``, ``vslide1up``, ``vslide1down``, ``vrgather``,
@@ -400,8 +397,8 @@ clears every other vtype bit and vl, when the requested vtype has any of:
 * vsew of 3 or more (SEW 64 and the reserved values),
 * vlmul 100 (reserved) or 101 (LMUL 1/8),
 * vlmul 110 (LMUL 1/4) with SEW 16 or 32, or vlmul 111 (LMUL 1/2) with SEW 32,
-* a reserved bit set (bits 30 to 8 of x[rs2] for ``vsetvl``, zimm bits 10 to 8 for ``vsetvli``, zimm
-  bits 9 and 8 for ``vsetivli``).
+* a reserved bit or the vill bit set (bits 31 to 8 of x[rs2] for ``vsetvl``, zimm bits 10 to 8 for
+  ``vsetvli``, zimm bits 9 and 8 for ``vsetivli``).
 
 Otherwise VLMAX = LMUL x 1024 / SEW and the new vl is:
 
@@ -431,24 +428,25 @@ following holds, checked against the vtype, vl and vstart that are in force for 
 
 1. The word is not a supported instruction. This includes LOAD-FP and STORE-FP with a scalar width or
    EEW 64, mew (bit 28) set, the floating-point forms OPFVV and OPFVF, unassigned funct6 values, the
-   unit-stride lumop or sumop values other than those of 7.4, 7.7 and 7.9, and SYSTEM with funct3 000 or
-   100.
+   unit-stride lumop or sumop values other than those of 7.4, 7.7 and 7.9, ``vsetvl`` (bits 31 and 30
+   equal to 10) with bits 29 to 25 other than 0, and SYSTEM with funct3 000 or 100.
 2. ``vtype.vill`` is set and the instruction depends on vtype. Only ``vset{i}vl{i}``, whole-register
    loads, stores and moves and CSR instructions do not.
 3. An effective element width above 32 is needed (a widening or narrowing instruction at SEW 32, a
    ``.w`` operand at SEW 32), a source EEW below 8 is needed (``vzext.vf4`` and ``vsext.vf4`` at SEW 8
    or 16, any ``.vf8``), or an EMUL lies outside 1/8 to 8 (a widening instruction at LMUL 8, a load or
    store whose EEW/SEW x LMUL is out of range).
-4. A register group number is not a multiple of its EMUL (for EMUL above 1), or a group would run past
-   v31.
+4. A register group number is not a multiple of its EMUL (for EMUL above 1), a group would run past
+   v31, or the fields of a segment access take more than eight registers (nf x EMUL above 8, a
+   fractional EMUL counting as 1).
 5. The operand overlap rules of section 5.2, the masking rule of section 5.3 (a masked instruction whose
    destination is not a mask and overlaps v0), or an overlap rule stated for the instruction itself is
    broken. For a narrowing instruction (``vnsrl``, ``vnsra``, ``vnclipu``, ``vnclip``) vd may overlap
    the vs2 group only when vd equals vs2, at every LMUL, fractional ones included. Any overlap of vd
    with the narrow vs1 group is legal.
 6. A whole-register instruction has a register count other than 1, 2, 4 or 8, has vm clear, or (for
-   ``vs{n}r.v``) a width other than 8 bits. ``vlm.v`` and ``vsm.v`` have vm clear or a width other than
-   8 bits.
+   ``vs{n}r.v``) a width other than 8 bits. ``vlm.v`` and ``vsm.v`` have vm clear, nf other than 0 or a
+   width other than 8 bits.
 7. vstart is not zero for a reduction, ``vcpop.m``, ``vfirst.m``, ``vmsbf.m``, ``vmsif.m``,
    ``vmsof.m``, ``viota.m`` or ``vcompress.vm``.
 8. A custom instruction breaks a rule of `Custom instructions`_.
@@ -1056,9 +1054,11 @@ Scalar instructions in vector loops
 
 The core retires a scalar instruction only after every older vector instruction has received its
 response, and it sends no younger instruction before then. Since responses leave in order, the scalar
-instruction waits for the latest of them. An instruction that cannot trap is answered at decode, and a
-load or store whose range lies inside one permitting region is answered once its address check has
-passed, without waiting for memory. Two instructions are answered only after their last EG is written:
+instruction waits for the latest of them. An instruction that cannot trap and returns no scalar result
+is answered without waiting for its execution, and a load or store whose range lies inside one
+permitting region is answered once its address check has passed, without waiting for memory. Apart
+from the instructions that return a scalar result, two are answered only after their last EG is
+written:
 
 * ``scp.vrq`` with ``scptrap.RQSAT`` set, and
 * ``scp.vqdot*`` with ``scptrap.DOTOVF`` set, unless the unit can show that its accumulator cannot
