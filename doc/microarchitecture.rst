@@ -9,16 +9,27 @@ the window. Responses leave in program order from the window through ``scp_issue
 
 .. code-block:: text
 
-   issue --> scp_issue --> scp_shadow --> scp_seq ---> scp_alu  scp_mac  scp_rq  scp_perm  scp_mask  scp_lsu
-   resp  <--  (queue,       (maps, pool,   (window,        |        read and write requests        |
-              decode,        commit,        scoreboard,    v                                       v
-              CSRs)          rollback)      dispatch)     scp_vrf (4 banks, 2R1W each)       AXI4 master
+   issue --> +-----------+   uop     +-------------+  renamed uop  +-------------+
+   resp  <-- | scp_issue | --------> | scp_shadow  | ------------> |  scp_seq    |
+             | queue,    | <-------- | maps, pool, | <-----------> | window,     |
+             | decode,   |  commit,  | commit,     |  candidate,   | scoreboard, |
+             | CSRs      |  rollback | rollback    |  release      | dispatch    |
+             +-----------+           +-------------+               +-------------+
+                |     ^                                          dispatch, |    ^ reports
+        regions |     | bus errors                               kill      v    |
+                v     |                                                         |
+             +------------------------------------------------------------------+
+   AXI4 <--> |  scp_lsu   scp_alu   scp_mac   scp_rq   scp_perm   scp_mask       |
+             +------------------------------------------------------------------+
+                          read and write requests |  ^ read data, write bus
+                                                  v  |
+                          scp_vrf: 4 banks x (2 read, 1 write) ports
 
 Shared types, opcodes and sizes are in ``rtl/scp_pkg.sv``. Functions that several units use (a scalar
 replicated at SEW, element flags spread over the bytes of their elements, the number of elements per EG
 as a shift, and the rounding increment under vxrm) are in ``rtl/scp_unit_pkg.sv``. The rest of this
 document defines the interfaces between the units. The ports and registers seen by software and by the
-system are specified in ``interface.rst``.
+system are specified in the interface specification.
 
 Tags and age
 ------------
@@ -27,8 +38,9 @@ Every instruction that leaves decode, including CSR accesses, ``vset{i}vl{i}`` a
 instructions, takes the next window tag (``tag_t``, 6 bits). Tags are given in program order, starting at
 0 after reset. After a trap of the instruction tagged T, the next instruction takes tag T + 1. At most 16
 instructions are in the window, so ``tag_older(a, b)`` compares any two live tags by the sign of their
-difference. Every arbiter in the block resolves a conflict in favour of the older tag, and between
-requests of one tag in favour of the lower port index.
+difference. The register-file arbiters resolve a conflict in favour of the older tag, and between
+requests of one tag in favour of the lower port index. Inside the ALU, chained work goes ahead of older
+work (see `Integer ALU`_).
 
 Decode to window
 ----------------
@@ -43,7 +55,7 @@ uop carries everything the units need, already resolved at decode:
   without one.
 * ``vtype``, the architectural ``vl``, the effective element count ``evl`` the unit processes (whole
   register moves and accesses, ``vlm.v`` and ``vsm.v`` differ from ``vl``), ``vstart``, ``vxrm`` and the
-  two trap enables, all as they stood for this instruction in program order.
+  two trap enables, all as they stood for this instruction in program order, and ``vm``.
 * ``scalar`` holds x[rs1], the sign- or zero-extended immediate, or x[rs3] for ``scp.vrq``, when
   ``src1_scalar`` is set. ``opb`` holds x[rs2].
 * Register groups: ``vd``, ``vs1``, ``vs2`` with ``nreg_*`` (registers in the group, 1 to 8, fractional
@@ -51,6 +63,8 @@ uop carries everything the units need, already resolved at decode:
   sources are read, ``rd_vs3`` that the vd group is read as a source (store data, accumulator), and
   ``wr_vd`` that the vd group is written and so renamed. ``rd_vd`` asks for the old destination values
   as well (merges under tu/mu/prestart, accumulators).
+* ``lsu_mode`` (unit-stride, strided, unordered or ordered indexed, mask, whole-register or
+  fault-only-first) and ``nf`` (segment fields less one, or whole registers less one) of a load or store.
 * ``trappable`` (the instruction may still fault, so its response waits for the unit's status),
   ``result`` (its response carries a scalar from the unit), ``hold_vl`` (fault-only-first: decode waits
   for its response before the next instruction).
@@ -258,9 +272,10 @@ itself carries on. ``kill`` comes from a register, so it is valid in the cycle a
        register's ready bits after the last killed write has landed.
      - No killed instruction is left.
 
-The trap response reaches ``o_resp_valid`` from the response queue in K + 1 at the earliest, and issue
-is held from K until the cycle after the response is taken, so the handler bound (first handler
-instruction accepted within 8 cycles of the trap response) is unchanged. Two assertions cover the
+The trap response reaches ``o_resp_valid`` from the response queue in K + 1 at the earliest. Issue is
+held from K + 1 until the cycle after the response is taken, and an instruction accepted in K is
+flushed with the issue queue, so the handler bound (first handler instruction accepted within 8 cycles
+of the trap response) is unchanged. Two assertions cover the
 sequence: no rename in K or K + 1, and every write on the write bus belongs to a window entry that
 holds its register.
 
@@ -361,8 +376,8 @@ elements are written as all ones, which is -1. A dot product keeps every element
 
 A dot product whose superseded registers all have bounds of 29 or less ends within 30 x 2^18 of zero and
 cannot overflow. ``scp_shadow`` renames it with ``trappable`` clear even when ``dotovf_en`` is set. The
-window then commits it in the cycle after its rename, its clear response leaves without waiting for its
-last EG, and ``scp_mac`` runs it without the overflow check. The assertion ``a_bounded_dot`` of
+window can then commit it from the cycle after its rename, its clear response leaves without waiting for
+its last EG, and ``scp_mac`` runs it without the overflow check. The assertion ``a_bounded_dot`` of
 ``scp_mac`` checks in every simulation that such a dot product has no overflowing active element.
 
 Because a bound belongs to a physical register and is written only at allocation, rollback only
@@ -405,6 +420,22 @@ that point is younger than the trap.
 
 A CSR write other than ``vset{i}vl{i}`` waits in decode until ``win_unresp`` is clear and the local queue
 is empty. An access to vxsat or vcsr also waits until ``win_busy`` is clear.
+
+Regions, bus errors and idle
+----------------------------
+
+``scp_issue`` drives the eight regions to ``scp_lsu`` as ``region_t`` {base, limit, r, w} straight from
+its CSR registers, with base and limit counted in 32-byte granules. A region write takes effect at the
+end of its decode cycle. Because it waits for ``win_unresp`` to clear, every older load and store has
+responded by then and was checked against the old value.
+
+``scp_lsu`` reports a bus error as a registered ``buserr_t`` {valid, write, resp, addr}, valid for one
+cycle. When a read error and a write error arrive in one cycle, only the read error is reported.
+``scp_issue`` captures the report into ``scpbuserr`` and ``scpbusaddr`` while ERR is clear and drives
+``o_irq_buserr`` from ERR.
+
+``o_idle`` is high when ``scp_issue`` holds nothing (issue queue, decode register, local queue and
+response queue empty), the window is empty (``win_busy`` clear) and ``scp_lsu`` is idle.
 
 Testbench probes
 ----------------
@@ -789,7 +820,9 @@ has been planned.
    * - ``vrgather.vx``, ``vrgather.vi``
      - One step per destination EG, reading the single source EG that the index selects
    * - ``vrgather.vv``, ``vrgatherei16.vv``
-     - For each destination EG with a body element, one step per source EG, the last of which also writes
+     - For each destination EG with a body element, one step per source EG, the last of which also writes,
+       and one step for every other destination EG. ``vrgatherei16.vv`` at SEW 8 writes in a step of its
+       own after the sweep, because its second index EG takes the old-value port.
    * - ``vcompress.vm``
      - One step per source EG below vl, then one per destination EG not yet written
 
@@ -907,6 +940,10 @@ have been sent.
      - ``rdone``, ``done``, ``st`` and bus-error reports
    * - ``scp_lsu_port``, ``scp_lsu_slice``, ``scp_lsu_wbuf``
      - the AXI channels and the register-file write port, each leaving from a register
+   * - ``scp_lsu_fetch``
+     - a read queue on one register-file port, for old values, masks, indices or store data
+   * - ``scp_lsu_region``
+     - the compare of a granule range with the eight regions, used by the checks and the element engine
 
 Address check
   At dispatch the unit computes the byte range of the body elements (vstart to evl). The checker works
