@@ -10,11 +10,21 @@ dot product accumulating into int32 (`scp.vqdot`, `scp.vqdotus`, `scp.vqdotu`) a
 instruction, in program order. Memory is reached through one 256-bit AXI4 master.
 
 ```
- issue --> scp_issue --> scp_shadow --> scp_seq --+--> scp_alu    scp_mac    scp_rq
- resp  <--  (queue,       (maps, pool,   (window,  +--> scp_perm   scp_mask   scp_lsu <--> AXI4
-             decode,       commit,        scoreboard,        |  read and write requests  |
-             CSRs)         release,       reads-done         v                           v
-                           rollback)      pointer)      scp_vrf: 4 banks x (2 read, 1 write) ports
+ issue --> +-----------+   uop     +-------------+  renamed uop  +-------------+
+ resp  <-- | scp_issue | --------> | scp_shadow  | ------------> |  scp_seq    |
+           | queue,    | <-------- | maps, pool, | <-----------> | window,     |
+           | decode,   |  commit,  | commit,     |  candidate,   | scoreboard, |
+           | CSRs      |  rollback | rollback    |  release      | dispatch    |
+           +-----------+           +-------------+               +-------------+
+              |     ^                                          dispatch, |    ^ reports
+      regions |     | bus errors                               kill      v    |
+              v     |                                                         |
+           +------------------------------------------------------------------+
+ AXI4 <--> |  scp_lsu   scp_alu   scp_mac   scp_rq   scp_perm   scp_mask       |
+           +------------------------------------------------------------------+
+                        read and write requests |  ^ read data, write bus
+                                                v  |
+                        scp_vrf: 4 banks x (2 read, 1 write) ports
 ```
 
 ## Features
