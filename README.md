@@ -31,7 +31,7 @@ instruction, in program order. Memory is reached through one 256-bit AXI4 master
 
 | unit | contents |
 |---|---|
-| scp_issue | four-entry issue queue, decode and legality checks of the whole integer subset and both custom instructions, vset{i}vl{i}, CSRs, in-order responses (vset and CSR accesses answered from decode) |
+| scp_issue | four-entry issue queue, decode and legality checks of the whole integer subset and both custom instructions, vset{i}vl{i}, CSRs, in-order responses (vset{i}vl{i}, CSR accesses and instructions that update no element answered from decode) |
 | scp_shadow, scp_seq | rename into 16 shadow slots, 16-entry window, element-group scoreboard, per-unit dispatch, in-order commit, release of superseded registers at the reads-done pointer through a 48-bit pending bitmap, single-cycle rollback with a registered kill, accumulator bounds that answer a dot product at commit when it cannot overflow |
 | scp_vrf | 48 physical registers in four banks, each two fakeregfile_64x64 macros per 64-bit lane (two read ports, one write port), oldest-first arbitration |
 | scp_alu | every integer ALU instruction at SEW 8, 16 and 32 on one SIMD-split datapath per lane, fixed point with all vxrm modes, four instruction slots with write-bus capture, iterative divider |
