@@ -5,7 +5,8 @@ Scarp-VPU runs on one clock with one synchronous active-low reset. Instructions 
 port, are decoded in order by ``scp_issue``, renamed by ``scp_shadow``, placed in the instruction window
 of ``scp_seq`` and dispatched to a functional unit. Units work by element group (EG, 256 bits, a quarter
 of a register), read and write the register file ``scp_vrf`` through per-unit ports, and report back to
-the window. Responses leave in program order from the window through ``scp_issue``.
+the window. Responses leave in program order through the response queue of ``scp_issue``, which
+takes them from the window or, for instructions finished at decode, from its own local queue.
 
 .. code-block:: text
 
