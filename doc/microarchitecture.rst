@@ -286,9 +286,11 @@ Commit, release and rollback
 The oldest entry that has not responded commits when its response is known: at once for a
 non-trappable instruction without a result (including a dot product made non-trappable by its
 accumulator bound, see `Accumulator bounds`_), at its ``st`` report otherwise. Commit sends a
-``cmt_t`` {valid, trap, cause, data, vl_valid, vl} to the response queue in ``scp_issue`` and moves
-the entry's new registers into the committed map. ``scp_issue`` takes a trimmed vl of a
-fault-only-first load from the same ``cmt_t``. An entry that goes to no unit and cannot trap commits without a ``cmt_t``, since
+``cmt_t`` {valid, trap, cause, data, vl_valid, vl} to the four-entry response queue in ``scp_issue``
+and moves the entry's new registers into the committed map. The commit waits while ``cmt_ready`` is
+low, which it is while the response queue is full or a local response is due first (see `Window status
+towards decode`_). ``scp_issue`` takes a trimmed vl of a fault-only-first load from the same
+``cmt_t``. An entry that goes to no unit and cannot trap commits without a ``cmt_t``, since
 ``scp_issue`` has answered it.
 
 A superseded register returns to the pool when three conditions hold:
