@@ -17,8 +17,8 @@ takes them from the window or, for instructions finished at decode, from its own
              | CSRs      |  rollback | rollback    |  release      | dispatch    |
              +-----------+           +-------------+               +-------------+
                 |     ^                                          dispatch, |    ^ reports
-        regions |     | bus errors                               kill      v    |
-                v     |                                                         |
+        regions |     | bus errors                               kill,     |    |
+                v     |                                          cmt_tag   v    |
              +------------------------------------------------------------------+
    AXI4 <--> |  scp_lsu   scp_alu   scp_mac   scp_rq   scp_perm   scp_mask       |
              +------------------------------------------------------------------+

@@ -17,8 +17,8 @@ instruction, in program order. Memory is reached through one 256-bit AXI4 master
            | CSRs      |  rollback | rollback    |  release      | dispatch    |
            +-----------+           +-------------+               +-------------+
               |     ^                                          dispatch, |    ^ reports
-      regions |     | bus errors                               kill      v    |
-              v     |                                                         |
+      regions |     | bus errors                               kill,     |    |
+              v     |                                          cmt_tag   v    |
            +------------------------------------------------------------------+
  AXI4 <--> |  scp_lsu   scp_alu   scp_mac   scp_rq   scp_perm   scp_mask       |
            +------------------------------------------------------------------+
