@@ -445,8 +445,8 @@ following holds, checked against the vtype, vl and vstart that are in force for 
    the vs2 group only when vd equals vs2, at every LMUL, fractional ones included. Any overlap of vd
    with the narrow vs1 group is legal.
 6. A whole-register instruction has a register count other than 1, 2, 4 or 8, has vm clear, or (for
-   ``vs{n}r.v``) a width other than 8 bits. ``vlm.v`` and ``vsm.v`` have vm clear, nf other than 0 or a
-   width other than 8 bits.
+   ``vs{n}r.v``) a width other than 8 bits. ``vlm.v`` and ``vsm.v`` have vm clear, more than one field or
+   a width other than 8 bits.
 7. vstart is not zero for a reduction, ``vcpop.m``, ``vfirst.m``, ``vmsbf.m``, ``vmsif.m``,
    ``vmsof.m``, ``viota.m`` or ``vcompress.vm``.
 8. A custom instruction breaks a rule of `Custom instructions`_.
