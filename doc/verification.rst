@@ -247,13 +247,15 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        enables clear and set, on a memory that answers in order and on one that picks at random among
        the bursts that are due, each against 85% of 32 MACs per cycle). The loop starts after the
        prologue's loads have completed. ``conv_pipelined``, ``conv_pipelined_traps``,
-       ``conv_pipelined_bounded``, ``conv_pipelined_traps_bounded`` (the same layer and data with the
-       requantize and store of each pixel issued inside the next pixel, with the trap enables clear and
-       set, on the in-order memory and on the bounded-wait memory of the load stream cases). These
-       also compare the outputs with NumPy, exactly, and with onnxruntime's QLinearMatMul, within one
-       LSB, and the accumulators left in the register dump with NumPy.
-     - ``conv_throughput``, ``conv_throughput_traps`` and the four pipelined cases pass, the reordering
-       cases fail (known issue)
+       ``conv_pipelined_bounded``, ``conv_pipelined_traps_bounded``, ``conv_pipelined_reordering``,
+       ``conv_pipelined_traps_reordering`` (the same layer and data with the requantize and store of
+       each pixel issued inside the next pixel, with the trap enables clear and set, on the in-order
+       memory, on the bounded-wait memory of the load stream cases and on the reordering memory).
+       These also compare the outputs with NumPy, exactly, and with onnxruntime's QLinearMatMul, within
+       one LSB, and the accumulators left in the register dump with NumPy.
+     - ``conv_throughput``, ``conv_throughput_traps``, ``conv_pipelined_traps_reordering`` and the
+       four pipelined cases on the other memories pass. ``conv_throughput_reordering``,
+       ``conv_throughput_traps_reordering`` and ``conv_pipelined_reordering`` fail (known issue).
 
 The test plan's cover points are SVA ``cover property`` statements in ``dv/tb/tb_top.sv`` on the
 ports and the two documented probes: a trap response of each cause, a trap while another instruction is
@@ -357,10 +359,12 @@ The figures below were measured by ``make test`` (the test named in the last col
        Reordering memory: 82.2% with them clear (2,493) and 77.3% with them set (2,648), both missed.
        Pipelined loop, in order: 94.0% with them clear (2,178) and 93.8% with them set (2,183).
        Pipelined loop, bounded-wait memory: 91.1% with them clear (2,247) and 92.5% with them set
-       (2,214).
+       (2,214). Pipelined loop, reordering memory: 84.1% with them clear (2,434), missed, and 85.9%
+       with them set (2,385).
      - ``conv_throughput``, ``conv_throughput_traps``, ``conv_throughput_reordering``,
        ``conv_throughput_traps_reordering``, ``conv_pipelined``, ``conv_pipelined_traps``,
-       ``conv_pipelined_bounded``, ``conv_pipelined_traps_bounded``
+       ``conv_pipelined_bounded``, ``conv_pipelined_traps_bounded``, ``conv_pipelined_reordering``,
+       ``conv_pipelined_traps_reordering``
    * - Clear-or-trap response after the last element group (or the previous response)
      - 12 cycles
      - at most 4 cycles in every test
@@ -515,21 +519,41 @@ load and at least six dot products after the last ``scp.vrq``.
      - 5
      - 45
      - 57
+   * - ``conv_pipelined_reordering`` (clear, reordering)
+     - 2,434
+     - 59
+     - 68
+     - 207
+     - 52
+   * - ``conv_pipelined_traps_reordering`` (set, reordering)
+     - 2,385
+     - 59
+     - 93
+     - 128
+     - 57
 
-The timeline puts no cycle down to the scalar core in any of the four cases. Each dot product chains
-behind its weight load and writes its last EG four or five cycles after the load's last EG. The R
-channel carries the loop's 2,048 beats in 2,056 cycles on the in-order memory and in 2,123 and 2,085
-on the bounded-wait memory, so the loop runs at the memory's rate of one beat per cycle. The cycles
-before the first write are the round trip of the first weight burst, whose AR leaves at cycle 9 and
-whose first R beat returns at 51. After the last write, the last ``scp.vrq`` writes its last EG 4
-cycles later and the store's B response follows after the memory's 40-cycle write latency. With the
-trap enables set the store's AW waits for the response of that ``scp.vrq``, which adds 5 cycles, and
-inside the loop the trap enables change nothing on the in-order memory.
+The timeline puts no cycle down to the scalar core in any of the six cases. On the in-order and the
+bounded-wait memory each dot product chains behind its weight load and writes its last EG four or five
+cycles after the load's last EG. The R channel carries the loop's 2,048 beats in 2,056 cycles on the
+in-order memory and in 2,123 and 2,085 on the bounded-wait memory, so the loop runs at the memory's rate
+of one beat per cycle. The cycles before the first write are the round trip of the first weight burst,
+whose AR leaves at cycle 9 and whose first R beat returns at 51. After the last write, the last
+``scp.vrq`` writes its last EG 4 cycles later and the store's B response follows after the memory's
+40-cycle write latency. With the trap enables set the store's AW waits for the response of that
+``scp.vrq``, which adds 5 cycles, and inside the loop the trap enables change nothing on the in-order
+memory.
 
 On the in-order memory the gaps between dot products are four single cycles put down to the weights.
 The 15 cycles inside dot products, 1 or 2 at a time, and the longer losses inside dot products on the
 bounded-wait memory, where a weight burst is held back up to 16 cycles, have not been traced further on
 this version.
+
+On the reordering memory without a bound the pipelined loop reaches 84.1% with the trap enables clear
+and 85.9% with them set. The R channel carries the 2,048 beats in 2,299 and 2,228 cycles. A weight
+burst that the memory holds back stalls the dot product that needs it, mostly from inside, and the
+timeline puts 54 and 89 of the cycles between dot products down to the weights. The case with the trap
+enables set takes 49 fewer cycles. As on the loop above, the figures follow the memory's random picks,
+which move with any change of timing.
 
 The control units were synthesized alone (``make synth UNIT=...``) and timed at the slow corner
 (``make sta UNIT=...``) against the 2,500 ps clock. Ports are timed with 750 ps of external delay.
@@ -1647,8 +1671,14 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        registers for the weights than the four groups the loop has. See Convolution loop cycles. The
        pixel-end wait comes from the loop's schedule. The pipelined loop, which issues each requantize
        and store inside the next pixel, reaches 92.5% with the trap enables set where no due burst
-       waits more than 16 cycles (``conv_pipelined_traps_bounded``). The suite has no case of the
-       pipelined loop on the unbounded reordering memory.
+       waits more than 16 cycles (``conv_pipelined_traps_bounded``). On the unbounded reordering
+       memory it reaches 85.9% with them set (``conv_pipelined_traps_reordering``) and misses with
+       them clear (next issue).
+   * - The pipelined convolution loop misses 85% on a memory that reorders bursts across IDs with the
+       trap enables clear: 84.1% (``conv_pipelined_reordering``, expected failure).
+     - The late weight bursts of the issue above stretch the dot products that wait for them. Of the
+       2,434 cycles, 207 are lost inside dot products and 68 between them, 54 of those put down to the
+       weights and none to the scalar core. See Convolution loop cycles.
    * - Three back-to-back strided or indexed loads of 256 elements miss one element per cycle at
        latency 0 (``lsu_element_rate``: 0.960 strided, 0.955 indexed). Each load moves one element per
        cycle, with 16 (strided) or 18 (indexed) idle cycles between loads.

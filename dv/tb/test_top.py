@@ -43,6 +43,9 @@ KNOWN_ISSUES = {
     "conv_throughput_traps_reordering": "MAC use 0.773 against 0.85 with the trap enables set on a memory that reorders "
     "bursts across IDs: late weight bursts as in conv_throughput_reordering, and the scalar core waiting at each pixel "
     "end for the response of scp.vrq, which comes after its last element group",
+    "conv_pipelined_reordering": "MAC use 0.841 against 0.85 with the trap enables clear on a memory that reorders "
+    "bursts across IDs: late weight bursts as in conv_throughput_reordering stretch the dot products that wait for them, "
+    "207 cycles lost inside dot products and 68 between them",
     "lsu_element_rate": "0.960 elements per cycle for strided and 0.955 for indexed loads at latency 0 against one, because "
     "the element engine takes the next access only after the last EG of the one before is written, 16 and 18 idle cycles",
 }

@@ -592,7 +592,8 @@ async def conv_throughput_traps_reordering(dut):
 
 
 # the loop as firmware schedules it, with each pixel's requantize and store inside the next pixel, on
-# the in-order memory and on one that takes a burst due for 16 cycles ahead of the random pick (bounded40)
+# the in-order memory, on one that takes a burst due for 16 cycles ahead of the random pick (bounded40)
+# and on the reordering memory without that bound (steady40)
 @cocotb.test()
 async def conv_pipelined(dut):
     await conv_throughput_run(dut, "conv_pipelined", traps=False, profile="fixed40", source="conv_loop_pipelined")
@@ -611,3 +612,13 @@ async def conv_pipelined_bounded(dut):
 @cocotb.test()
 async def conv_pipelined_traps_bounded(dut):
     await conv_throughput_run(dut, "conv_pipelined_traps_bounded", traps=True, profile="bounded40", source="conv_loop_pipelined")
+
+
+@cocotb.test()
+async def conv_pipelined_reordering(dut):
+    await conv_throughput_run(dut, "conv_pipelined_reordering", traps=False, profile="steady40", source="conv_loop_pipelined")
+
+
+@cocotb.test()
+async def conv_pipelined_traps_reordering(dut):
+    await conv_throughput_run(dut, "conv_pipelined_traps_reordering", traps=True, profile="steady40", source="conv_loop_pipelined")
