@@ -1,7 +1,7 @@
 import random
 
 from cover_streams import CORNER_REGISTERS, CORNER_FIRST, CORNER_SECOND, LMUL_VALUES, LMULS_FOR_SEW, SCALAR_REGISTERS, AluCover, ChainWriter
-from program import BUILD
+from program import BUILD, CASES
 
 from scpmodel import asm, isa
 
@@ -650,13 +650,29 @@ def requantize_text(rng, lmul):
         return f".word {asm.vrq(vd, vs2, vs1, rng.choice(SCALAR_SOURCES), vm=0 if masked else 1):#010x}"
 
 
-CONV_SEEDS = {"accuracy": 0x0A11_0001, "throughput": 0x7C0F_0001}
 CONV_PIXELS = 8
 CONV_CHANNELS = 64
 CONV_OUTPUTS = 128
-CONV_LEAD = 3
-WEIGHT_POINTERS = ["t0", "t1", "t2", "s0", "s1", "a1", "a2", "a3", "a4", "a5", "a6", "a7", "s2", "s3", "s4", "s5"]
-ACTIVATION_REGISTERS = ["s6", "s9", "s10", "s11", "t3", "t4", "t5", "t6"]
+
+# the pipelined loop alternates two accumulator groups and requantizes each in place
+CONV_ACCUMULATORS = (8, 12)
+
+# seed, signed activations and output headroom of each layer
+CONV_LAYERS = {"accuracy": (0x0A11_0001, True, False), "throughput": (0x7C0F_0001, False, True)}
+
+# layer, dot product and schedule of each loop file
+CONV_PROGRAMS = {
+    "rq_accuracy": ("accuracy", "vqdot", False),
+    "conv_loop": ("throughput", "vqdotus", False),
+    "conv_loop_pipelined": ("throughput", "vqdotus", True),
+}
+
+# The include holds the loop steps and, after them, the data of the layer that both convolution loops
+# run. The steps are written by hand and only the data below the mark is generated.
+CONV_INCLUDE = "conv.h"
+CONV_SHARED_LAYER = "throughput"
+CONV_LAYER_MARK = f"// data of the {CONV_SHARED_LAYER} layer, written by dv/tb/streams.py"
+CONV_FUNCT6 = {"vqdot": "SCP_FUNCT6_VQDOT", "vqdotus": "SCP_FUNCT6_VQDOTUS"}
 
 
 class ConvInputs:
@@ -691,51 +707,45 @@ def quantized_multiplier(scale):
     return multiplier, -exponent
 
 
-def conv_source(seed, dot, signed_activations, headroom, pipelined=False):
-    """The 1x1 convolution loop over CONV_PIXELS pixels, with weight loads CONV_LEAD quads ahead."""
+def conv_source(layer, dot, pipelined):
+    """A 1x1 convolution loop file over CONV_PIXELS pixels, and the inputs of its layer.
+
+    The pipelined loop issues the requantize and store of each pixel inside the next pixel. Its pointer
+    increment goes with the activation block of the next half pixel rather than behind the store,
+    because a scalar instruction waits for the response of every older instruction.
+    """
+    inputs = ConvInputs(*CONV_LAYERS[layer])
+    text = [f"#define CONV_DOT_FUNCT6 {CONV_FUNCT6[dot]}", f'#include "{CONV_INCLUDE}"', ""]
+    text += ["  .text", "  .globl _start", "_start:", f"  conv_setup {inputs.y_zero_point}", "", "loop_start:", "  conv_prefetch"]
+    for pixel in range(CONV_PIXELS):
+        words = [int.from_bytes(inputs.activations[pixel, 4 * quad : 4 * quad + 4].tobytes(), "little") for quad in range(CONV_CHANNELS // 4)]
+        low, high = (", ".join(f"{word:#010x}" for word in half) for half in (words[:8], words[8:]))
+        last = ", last=1" if pixel == CONV_PIXELS - 1 else ""
+        text += ["", f"  // pixel {pixel}"]
+        if not pipelined:
+            text += [f"  conv_low 8, {low}", f"  conv_high 8, {high}{last}", "  conv_requantize 12, 8", f"  addi s7, s7, {CONV_OUTPUTS}"]
+            continue
+        accumulator = CONV_ACCUMULATORS[pixel % 2]
+        if pixel == 0:
+            text += [f"  conv_low {accumulator}, {low}"]
+        else:
+            text += [f"  conv_low {accumulator}, {low}, finished={CONV_ACCUMULATORS[(pixel - 1) % 2]}", f"  addi s7, s7, {CONV_OUTPUTS}"]
+        text.append(f"  conv_high {accumulator}, {high}{last}")
     if pipelined:
-        return conv_pipelined_source(seed, dot, signed_activations, headroom)
-    inputs = ConvInputs(seed, signed_activations, headroom)
-    macro = {"vqdot": "SCP_VQDOT_VX", "vqdotus": "SCP_VQDOTUS_VX"}[dot]
-    quads = CONV_CHANNELS // 4
-    text = conv_prologue(inputs)
-
-    def load(index):
-        return f"  vle32.v v{16 + 4 * (index % 4)}, ({WEIGHT_POINTERS[index % quads]})"
-
-    total = CONV_PIXELS * quads
-    text.append("loop_start:")
-    text += [load(index) for index in range(CONV_LEAD)]
-    for index in range(total):
-        pixel, quad = divmod(index, quads)
-        if quad == 0:
-            text += ["", f"  # pixel {pixel}", "  vmv.v.i v8, 0"]
-        if index + CONV_LEAD < total:
-            text.append(load(index + CONV_LEAD))
-        # A scalar instruction waits for every older response, so the activations are set eight quads
-        # at a time rather than one before each dot product.
-        block = len(ACTIVATION_REGISTERS)
-        if quad % block == 0:
-            for offset in range(block):
-                word = int.from_bytes(inputs.activations[pixel, 4 * (quad + offset) : 4 * (quad + offset) + 4].tobytes(), "little")
-                text.append(f"  li {ACTIVATION_REGISTERS[offset]}, {word:#010x}")
-        text.append(f"  {macro}(8, {16 + 4 * (index % 4)}, {ACTIVATION_REGISTERS[quad % block]}, 1)")
-        if quad == quads - 1:
-            text += ["  SCP_VRQ(12, 8, 0, s8, 1)", "  vse8.v v12, (s7)", f"  addi s7, s7, {CONV_OUTPUTS}"]
+        accumulator = CONV_ACCUMULATORS[(CONV_PIXELS - 1) % 2]
+        text += ["", "  // last pixel", f"  conv_requantize {accumulator}, {accumulator}"]
     text += ["loop_end:", "  csrr a0, vxsat", "  dump_and_exit", ""]
-    return "\n".join(text + conv_data(inputs)), inputs
+    text += [f"  conv_{CONV_SHARED_LAYER}_layer"] if layer == CONV_SHARED_LAYER else conv_data(inputs)
+    text += ["  conv_outputs", "  case_data", ""]
+    return "\n".join(text), inputs
 
 
-def conv_prologue(inputs):
-    text = ['#include "case.h"', "", "  .text", "  .globl _start", "_start:", "  init_vregs"]
-    text += ["#ifdef TRAPS", "  li a0, SCP_SCPTRAP_RQSAT | SCP_SCPTRAP_DOTOVF", "  csrw SCP_CSR_SCPTRAP, a0", "#endif"]
-    text += ["  csrwi vxrm, 0", f"  li a0, {CONV_OUTPUTS}", "  vsetvli x0, a0, e32, m4, ta, ma"]
-    text += ["  la a0, multipliers", "  vle32.v v0, (a0)", "  la a0, shifts", "  vle32.v v4, (a0)"]
-    text += [f"  la {pointer}, weights + {512 * quad}" for quad, pointer in enumerate(WEIGHT_POINTERS)]
-    # the vxsat read completes after every prologue load, and the scalar instructions behind it wait for
-    # its response, so the measured loop does not share the bus with the register initialization
-    text += ["  csrr a0, vxsat", "  la s7, outputs", f"  li s8, {inputs.y_zero_point}", ""]
-    return text
+def conv_include():
+    """The text of the include, with the data of the shared layer after its loop steps."""
+    steps = (CASES / CONV_INCLUDE).read_text().split(CONV_LAYER_MARK)[0]
+    inputs = ConvInputs(*CONV_LAYERS[CONV_SHARED_LAYER])
+    text = [steps + CONV_LAYER_MARK, f".macro conv_{CONV_SHARED_LAYER}_layer"] + conv_data(inputs) + [".endm", "", "#endif", ""]
+    return "\n".join(text)
 
 
 def conv_data(inputs):
@@ -744,72 +754,20 @@ def conv_data(inputs):
     # each weight quad is 4 bytes per output channel, channel-major within the quad
     layout = inputs.weights.reshape(quads, 4, CONV_OUTPUTS).transpose(0, 2, 1).reshape(-1)
     text = ["  .data", "  .balign 64", "weights:"] + byte_lines(layout.tobytes())
-    text += ["multipliers:"] + [f"  .word {value:#010x}" for value in inputs.multipliers]
-    text += ["shifts:"] + [f"  .word {value}" for value in inputs.shifts]
-    text += ["  .bss", "  .balign 64", "outputs:", f"  .space {CONV_PIXELS * CONV_OUTPUTS}", "", "  case_data", ""]
+    text += ["multipliers:"] + word_lines([f"{value:#010x}" for value in inputs.multipliers], 8)
+    text += ["shifts:"] + word_lines([str(value) for value in inputs.shifts], 16)
     return text
-
-
-# the pipelined loop alternates two accumulator groups and requantizes each in place
-CONV_ACCUMULATORS = (8, 12)
-CONV_RQ_QUAD = 1
-
-
-def conv_pipelined_source(seed, dot, signed_activations, headroom):
-    """The convolution loop with the requantize and store of each pixel moved into the next pixel.
-
-    The pointer increment goes with the activation block of the next half pixel rather than behind the
-    store, because a scalar instruction waits for the response of every older instruction.
-    """
-    inputs = ConvInputs(seed, signed_activations, headroom)
-    macro = {"vqdot": "SCP_VQDOT_VX", "vqdotus": "SCP_VQDOTUS_VX"}[dot]
-    quads = CONV_CHANNELS // 4
-    block = len(ACTIVATION_REGISTERS)
-    text = conv_prologue(inputs)
-
-    def load(index):
-        return f"  vle32.v v{16 + 4 * (index % 4)}, ({WEIGHT_POINTERS[index % quads]})"
-
-    def finish(accumulator):
-        return [f"  SCP_VRQ({accumulator}, {accumulator}, 0, s8, 1)", f"  vse8.v v{accumulator}, (s7)"]
-
-    total = CONV_PIXELS * quads
-    text.append("loop_start:")
-    text += [load(index) for index in range(CONV_LEAD)]
-    for index in range(total):
-        pixel, quad = divmod(index, quads)
-        accumulator = CONV_ACCUMULATORS[pixel % 2]
-        if quad == 0:
-            text += ["", f"  # pixel {pixel}", f"  vmv.v.i v{accumulator}, 0"]
-        if index + CONV_LEAD < total:
-            text.append(load(index + CONV_LEAD))
-        if quad % block == 0:
-            if quad == block and pixel > 0:
-                text.append(f"  addi s7, s7, {CONV_OUTPUTS}")
-            for offset in range(block):
-                word = int.from_bytes(inputs.activations[pixel, 4 * (quad + offset) : 4 * (quad + offset) + 4].tobytes(), "little")
-                text.append(f"  li {ACTIVATION_REGISTERS[offset]}, {word:#010x}")
-        text.append(f"  {macro}({accumulator}, {16 + 4 * (index % 4)}, {ACTIVATION_REGISTERS[quad % block]}, 1)")
-        if quad == CONV_RQ_QUAD and pixel > 0:
-            text += finish(CONV_ACCUMULATORS[(pixel - 1) % 2])
-    text += ["", "  # last pixel"] + finish(CONV_ACCUMULATORS[(CONV_PIXELS - 1) % 2])
-    text += ["loop_end:", "  csrr a0, vxsat", "  dump_and_exit", ""]
-    return "\n".join(text + conv_data(inputs)), inputs
 
 
 def byte_lines(data, per_line=16):
     return [f"  .byte {', '.join(f'{b:#04x}' for b in data[i : i + per_line])}" for i in range(0, len(data), per_line)]
 
 
-CONV_PROGRAMS = {
-    "rq_accuracy": (CONV_SEEDS["accuracy"], "vqdot", True, False),
-    "conv_loop": (CONV_SEEDS["throughput"], "vqdotus", False, True),
-    "conv_loop_pipelined": (CONV_SEEDS["throughput"], "vqdotus", False, True, True),
-}
+def word_lines(words, per_line):
+    return [f"  .word {', '.join(words[i : i + per_line])}" for i in range(0, len(words), per_line)]
 
 
 if __name__ == "__main__":
-    from program import CASES
-
+    (CASES / CONV_INCLUDE).write_text(conv_include())
     for name, arguments in CONV_PROGRAMS.items():
         (CASES / f"{name}.S").write_text(conv_source(*arguments)[0])

@@ -337,8 +337,9 @@ async def rq_chain_timing(dut):
 
 def check_generated(name):
     text, inputs = streams.conv_source(*streams.CONV_PROGRAMS[name])
-    if (CASES / f"{name}.S").read_text() != text:
-        raise CheckFailure(f"dv/tests/cases/{name}.S is not what dv/tb/streams.py generates; run python3 dv/tb/streams.py")
+    for file, expected in ((f"{name}.S", text), (streams.CONV_INCLUDE, streams.conv_include())):
+        if (CASES / file).read_text() != expected:
+            raise CheckFailure(f"dv/tests/cases/{file} is not what dv/tb/streams.py generates; run python3 dv/tb/streams.py")
     return inputs
 
 

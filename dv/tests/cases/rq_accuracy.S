@@ -1,472 +1,60 @@
-#include "case.h"
+#define CONV_DOT_FUNCT6 SCP_FUNCT6_VQDOT
+#include "conv.h"
 
   .text
   .globl _start
 _start:
-  init_vregs
-#ifdef TRAPS
-  li a0, SCP_SCPTRAP_RQSAT | SCP_SCPTRAP_DOTOVF
-  csrw SCP_CSR_SCPTRAP, a0
-#endif
-  csrwi vxrm, 0
-  li a0, 128
-  vsetvli x0, a0, e32, m4, ta, ma
-  la a0, multipliers
-  vle32.v v0, (a0)
-  la a0, shifts
-  vle32.v v4, (a0)
-  la t0, weights + 0
-  la t1, weights + 512
-  la t2, weights + 1024
-  la s0, weights + 1536
-  la s1, weights + 2048
-  la a1, weights + 2560
-  la a2, weights + 3072
-  la a3, weights + 3584
-  la a4, weights + 4096
-  la a5, weights + 4608
-  la a6, weights + 5120
-  la a7, weights + 5632
-  la s2, weights + 6144
-  la s3, weights + 6656
-  la s4, weights + 7168
-  la s5, weights + 7680
-  csrr a0, vxsat
-  la s7, outputs
-  li s8, -3
+  conv_setup -3
 
 loop_start:
-  vle32.v v16, (t0)
-  vle32.v v20, (t1)
-  vle32.v v24, (t2)
+  conv_prefetch
 
-  # pixel 0
-  vmv.v.i v8, 0
-  vle32.v v28, (s0)
-  li s6, 0x3fa2ef71
-  li s9, 0xf8e96c71
-  li s10, 0x18ccc2dd
-  li s11, 0xbb74d462
-  li t3, 0x7b90054f
-  li t4, 0x0124371d
-  li t5, 0xda952645
-  li t6, 0x3a4798f5
-  SCP_VQDOT_VX(8, 16, s6, 1)
-  vle32.v v16, (s1)
-  SCP_VQDOT_VX(8, 20, s9, 1)
-  vle32.v v20, (a1)
-  SCP_VQDOT_VX(8, 24, s10, 1)
-  vle32.v v24, (a2)
-  SCP_VQDOT_VX(8, 28, s11, 1)
-  vle32.v v28, (a3)
-  SCP_VQDOT_VX(8, 16, t3, 1)
-  vle32.v v16, (a4)
-  SCP_VQDOT_VX(8, 20, t4, 1)
-  vle32.v v20, (a5)
-  SCP_VQDOT_VX(8, 24, t5, 1)
-  vle32.v v24, (a6)
-  SCP_VQDOT_VX(8, 28, t6, 1)
-  vle32.v v28, (a7)
-  li s6, 0x5966c934
-  li s9, 0xbf46ad60
-  li s10, 0x18b9ad65
-  li s11, 0x5bcda67a
-  li t3, 0x833799b0
-  li t4, 0x0f13a465
-  li t5, 0x73f05f59
-  li t6, 0x7b13a2c7
-  SCP_VQDOT_VX(8, 16, s6, 1)
-  vle32.v v16, (s2)
-  SCP_VQDOT_VX(8, 20, s9, 1)
-  vle32.v v20, (s3)
-  SCP_VQDOT_VX(8, 24, s10, 1)
-  vle32.v v24, (s4)
-  SCP_VQDOT_VX(8, 28, s11, 1)
-  vle32.v v28, (s5)
-  SCP_VQDOT_VX(8, 16, t3, 1)
-  vle32.v v16, (t0)
-  SCP_VQDOT_VX(8, 20, t4, 1)
-  vle32.v v20, (t1)
-  SCP_VQDOT_VX(8, 24, t5, 1)
-  vle32.v v24, (t2)
-  SCP_VQDOT_VX(8, 28, t6, 1)
-  SCP_VRQ(12, 8, 0, s8, 1)
-  vse8.v v12, (s7)
+  // pixel 0
+  conv_low 8, 0x3fa2ef71, 0xf8e96c71, 0x18ccc2dd, 0xbb74d462, 0x7b90054f, 0x0124371d, 0xda952645, 0x3a4798f5
+  conv_high 8, 0x5966c934, 0xbf46ad60, 0x18b9ad65, 0x5bcda67a, 0x833799b0, 0x0f13a465, 0x73f05f59, 0x7b13a2c7
+  conv_requantize 12, 8
   addi s7, s7, 128
 
-  # pixel 1
-  vmv.v.i v8, 0
-  vle32.v v28, (s0)
-  li s6, 0x6ffa13f3
-  li s9, 0xb13fd4de
-  li s10, 0x58998af5
-  li s11, 0x071a6bee
-  li t3, 0xcc1033f4
-  li t4, 0x60c0b590
-  li t5, 0x8874c81e
-  li t6, 0xf2df6083
-  SCP_VQDOT_VX(8, 16, s6, 1)
-  vle32.v v16, (s1)
-  SCP_VQDOT_VX(8, 20, s9, 1)
-  vle32.v v20, (a1)
-  SCP_VQDOT_VX(8, 24, s10, 1)
-  vle32.v v24, (a2)
-  SCP_VQDOT_VX(8, 28, s11, 1)
-  vle32.v v28, (a3)
-  SCP_VQDOT_VX(8, 16, t3, 1)
-  vle32.v v16, (a4)
-  SCP_VQDOT_VX(8, 20, t4, 1)
-  vle32.v v20, (a5)
-  SCP_VQDOT_VX(8, 24, t5, 1)
-  vle32.v v24, (a6)
-  SCP_VQDOT_VX(8, 28, t6, 1)
-  vle32.v v28, (a7)
-  li s6, 0x804b12ec
-  li s9, 0x1d2bc381
-  li s10, 0xe1a90323
-  li s11, 0xd32e80fc
-  li t3, 0xdd3c5d2f
-  li t4, 0x4d53818d
-  li t5, 0x9737542d
-  li t6, 0x95ef378f
-  SCP_VQDOT_VX(8, 16, s6, 1)
-  vle32.v v16, (s2)
-  SCP_VQDOT_VX(8, 20, s9, 1)
-  vle32.v v20, (s3)
-  SCP_VQDOT_VX(8, 24, s10, 1)
-  vle32.v v24, (s4)
-  SCP_VQDOT_VX(8, 28, s11, 1)
-  vle32.v v28, (s5)
-  SCP_VQDOT_VX(8, 16, t3, 1)
-  vle32.v v16, (t0)
-  SCP_VQDOT_VX(8, 20, t4, 1)
-  vle32.v v20, (t1)
-  SCP_VQDOT_VX(8, 24, t5, 1)
-  vle32.v v24, (t2)
-  SCP_VQDOT_VX(8, 28, t6, 1)
-  SCP_VRQ(12, 8, 0, s8, 1)
-  vse8.v v12, (s7)
+  // pixel 1
+  conv_low 8, 0x6ffa13f3, 0xb13fd4de, 0x58998af5, 0x071a6bee, 0xcc1033f4, 0x60c0b590, 0x8874c81e, 0xf2df6083
+  conv_high 8, 0x804b12ec, 0x1d2bc381, 0xe1a90323, 0xd32e80fc, 0xdd3c5d2f, 0x4d53818d, 0x9737542d, 0x95ef378f
+  conv_requantize 12, 8
   addi s7, s7, 128
 
-  # pixel 2
-  vmv.v.i v8, 0
-  vle32.v v28, (s0)
-  li s6, 0xcd68c50b
-  li s9, 0x37bc18bb
-  li s10, 0x2aaa6008
-  li s11, 0x1f0ebd8f
-  li t3, 0x949f450a
-  li t4, 0x5faff6b4
-  li t5, 0x75272a92
-  li t6, 0x5c827a0b
-  SCP_VQDOT_VX(8, 16, s6, 1)
-  vle32.v v16, (s1)
-  SCP_VQDOT_VX(8, 20, s9, 1)
-  vle32.v v20, (a1)
-  SCP_VQDOT_VX(8, 24, s10, 1)
-  vle32.v v24, (a2)
-  SCP_VQDOT_VX(8, 28, s11, 1)
-  vle32.v v28, (a3)
-  SCP_VQDOT_VX(8, 16, t3, 1)
-  vle32.v v16, (a4)
-  SCP_VQDOT_VX(8, 20, t4, 1)
-  vle32.v v20, (a5)
-  SCP_VQDOT_VX(8, 24, t5, 1)
-  vle32.v v24, (a6)
-  SCP_VQDOT_VX(8, 28, t6, 1)
-  vle32.v v28, (a7)
-  li s6, 0x5b671729
-  li s9, 0x07c60326
-  li s10, 0x13684634
-  li s11, 0x6b998aa3
-  li t3, 0x8fc4cb89
-  li t4, 0xd63bbfb6
-  li t5, 0xe2a2a534
-  li t6, 0x2ab60055
-  SCP_VQDOT_VX(8, 16, s6, 1)
-  vle32.v v16, (s2)
-  SCP_VQDOT_VX(8, 20, s9, 1)
-  vle32.v v20, (s3)
-  SCP_VQDOT_VX(8, 24, s10, 1)
-  vle32.v v24, (s4)
-  SCP_VQDOT_VX(8, 28, s11, 1)
-  vle32.v v28, (s5)
-  SCP_VQDOT_VX(8, 16, t3, 1)
-  vle32.v v16, (t0)
-  SCP_VQDOT_VX(8, 20, t4, 1)
-  vle32.v v20, (t1)
-  SCP_VQDOT_VX(8, 24, t5, 1)
-  vle32.v v24, (t2)
-  SCP_VQDOT_VX(8, 28, t6, 1)
-  SCP_VRQ(12, 8, 0, s8, 1)
-  vse8.v v12, (s7)
+  // pixel 2
+  conv_low 8, 0xcd68c50b, 0x37bc18bb, 0x2aaa6008, 0x1f0ebd8f, 0x949f450a, 0x5faff6b4, 0x75272a92, 0x5c827a0b
+  conv_high 8, 0x5b671729, 0x07c60326, 0x13684634, 0x6b998aa3, 0x8fc4cb89, 0xd63bbfb6, 0xe2a2a534, 0x2ab60055
+  conv_requantize 12, 8
   addi s7, s7, 128
 
-  # pixel 3
-  vmv.v.i v8, 0
-  vle32.v v28, (s0)
-  li s6, 0x506e9fc0
-  li s9, 0xe0289f37
-  li s10, 0x04dcb3d1
-  li s11, 0xe34ee21e
-  li t3, 0x002bc68e
-  li t4, 0x8a71831f
-  li t5, 0xa9f2527d
-  li t6, 0xe0565baf
-  SCP_VQDOT_VX(8, 16, s6, 1)
-  vle32.v v16, (s1)
-  SCP_VQDOT_VX(8, 20, s9, 1)
-  vle32.v v20, (a1)
-  SCP_VQDOT_VX(8, 24, s10, 1)
-  vle32.v v24, (a2)
-  SCP_VQDOT_VX(8, 28, s11, 1)
-  vle32.v v28, (a3)
-  SCP_VQDOT_VX(8, 16, t3, 1)
-  vle32.v v16, (a4)
-  SCP_VQDOT_VX(8, 20, t4, 1)
-  vle32.v v20, (a5)
-  SCP_VQDOT_VX(8, 24, t5, 1)
-  vle32.v v24, (a6)
-  SCP_VQDOT_VX(8, 28, t6, 1)
-  vle32.v v28, (a7)
-  li s6, 0xf06780cc
-  li s9, 0x519470fd
-  li s10, 0xb33370cb
-  li s11, 0xd8e2576f
-  li t3, 0xba0141b3
-  li t4, 0x7ff632c5
-  li t5, 0x24167fd8
-  li t6, 0xacb0acce
-  SCP_VQDOT_VX(8, 16, s6, 1)
-  vle32.v v16, (s2)
-  SCP_VQDOT_VX(8, 20, s9, 1)
-  vle32.v v20, (s3)
-  SCP_VQDOT_VX(8, 24, s10, 1)
-  vle32.v v24, (s4)
-  SCP_VQDOT_VX(8, 28, s11, 1)
-  vle32.v v28, (s5)
-  SCP_VQDOT_VX(8, 16, t3, 1)
-  vle32.v v16, (t0)
-  SCP_VQDOT_VX(8, 20, t4, 1)
-  vle32.v v20, (t1)
-  SCP_VQDOT_VX(8, 24, t5, 1)
-  vle32.v v24, (t2)
-  SCP_VQDOT_VX(8, 28, t6, 1)
-  SCP_VRQ(12, 8, 0, s8, 1)
-  vse8.v v12, (s7)
+  // pixel 3
+  conv_low 8, 0x506e9fc0, 0xe0289f37, 0x04dcb3d1, 0xe34ee21e, 0x002bc68e, 0x8a71831f, 0xa9f2527d, 0xe0565baf
+  conv_high 8, 0xf06780cc, 0x519470fd, 0xb33370cb, 0xd8e2576f, 0xba0141b3, 0x7ff632c5, 0x24167fd8, 0xacb0acce
+  conv_requantize 12, 8
   addi s7, s7, 128
 
-  # pixel 4
-  vmv.v.i v8, 0
-  vle32.v v28, (s0)
-  li s6, 0x21336e87
-  li s9, 0x1a673b4f
-  li s10, 0xe3b95b18
-  li s11, 0xdf45a32b
-  li t3, 0xb1ab1c17
-  li t4, 0x195d9869
-  li t5, 0x8b4944d1
-  li t6, 0xc2cf771f
-  SCP_VQDOT_VX(8, 16, s6, 1)
-  vle32.v v16, (s1)
-  SCP_VQDOT_VX(8, 20, s9, 1)
-  vle32.v v20, (a1)
-  SCP_VQDOT_VX(8, 24, s10, 1)
-  vle32.v v24, (a2)
-  SCP_VQDOT_VX(8, 28, s11, 1)
-  vle32.v v28, (a3)
-  SCP_VQDOT_VX(8, 16, t3, 1)
-  vle32.v v16, (a4)
-  SCP_VQDOT_VX(8, 20, t4, 1)
-  vle32.v v20, (a5)
-  SCP_VQDOT_VX(8, 24, t5, 1)
-  vle32.v v24, (a6)
-  SCP_VQDOT_VX(8, 28, t6, 1)
-  vle32.v v28, (a7)
-  li s6, 0xb2021d6e
-  li s9, 0xe277d371
-  li s10, 0xe4081f2f
-  li s11, 0x109a3efd
-  li t3, 0x2c5a3178
-  li t4, 0x959565ad
-  li t5, 0x07872cee
-  li t6, 0x5b9542ec
-  SCP_VQDOT_VX(8, 16, s6, 1)
-  vle32.v v16, (s2)
-  SCP_VQDOT_VX(8, 20, s9, 1)
-  vle32.v v20, (s3)
-  SCP_VQDOT_VX(8, 24, s10, 1)
-  vle32.v v24, (s4)
-  SCP_VQDOT_VX(8, 28, s11, 1)
-  vle32.v v28, (s5)
-  SCP_VQDOT_VX(8, 16, t3, 1)
-  vle32.v v16, (t0)
-  SCP_VQDOT_VX(8, 20, t4, 1)
-  vle32.v v20, (t1)
-  SCP_VQDOT_VX(8, 24, t5, 1)
-  vle32.v v24, (t2)
-  SCP_VQDOT_VX(8, 28, t6, 1)
-  SCP_VRQ(12, 8, 0, s8, 1)
-  vse8.v v12, (s7)
+  // pixel 4
+  conv_low 8, 0x21336e87, 0x1a673b4f, 0xe3b95b18, 0xdf45a32b, 0xb1ab1c17, 0x195d9869, 0x8b4944d1, 0xc2cf771f
+  conv_high 8, 0xb2021d6e, 0xe277d371, 0xe4081f2f, 0x109a3efd, 0x2c5a3178, 0x959565ad, 0x07872cee, 0x5b9542ec
+  conv_requantize 12, 8
   addi s7, s7, 128
 
-  # pixel 5
-  vmv.v.i v8, 0
-  vle32.v v28, (s0)
-  li s6, 0x3de42b95
-  li s9, 0xf0fed9d4
-  li s10, 0x8ef0d57e
-  li s11, 0x3cc92e85
-  li t3, 0xb1e408a6
-  li t4, 0x2dd5d3b2
-  li t5, 0xd971ce7d
-  li t6, 0x7c5d709e
-  SCP_VQDOT_VX(8, 16, s6, 1)
-  vle32.v v16, (s1)
-  SCP_VQDOT_VX(8, 20, s9, 1)
-  vle32.v v20, (a1)
-  SCP_VQDOT_VX(8, 24, s10, 1)
-  vle32.v v24, (a2)
-  SCP_VQDOT_VX(8, 28, s11, 1)
-  vle32.v v28, (a3)
-  SCP_VQDOT_VX(8, 16, t3, 1)
-  vle32.v v16, (a4)
-  SCP_VQDOT_VX(8, 20, t4, 1)
-  vle32.v v20, (a5)
-  SCP_VQDOT_VX(8, 24, t5, 1)
-  vle32.v v24, (a6)
-  SCP_VQDOT_VX(8, 28, t6, 1)
-  vle32.v v28, (a7)
-  li s6, 0x28df7002
-  li s9, 0x323d57a5
-  li s10, 0xc7d0a0a6
-  li s11, 0x19199250
-  li t3, 0xf482e91e
-  li t4, 0x35e38702
-  li t5, 0xf3d998db
-  li t6, 0xe12df310
-  SCP_VQDOT_VX(8, 16, s6, 1)
-  vle32.v v16, (s2)
-  SCP_VQDOT_VX(8, 20, s9, 1)
-  vle32.v v20, (s3)
-  SCP_VQDOT_VX(8, 24, s10, 1)
-  vle32.v v24, (s4)
-  SCP_VQDOT_VX(8, 28, s11, 1)
-  vle32.v v28, (s5)
-  SCP_VQDOT_VX(8, 16, t3, 1)
-  vle32.v v16, (t0)
-  SCP_VQDOT_VX(8, 20, t4, 1)
-  vle32.v v20, (t1)
-  SCP_VQDOT_VX(8, 24, t5, 1)
-  vle32.v v24, (t2)
-  SCP_VQDOT_VX(8, 28, t6, 1)
-  SCP_VRQ(12, 8, 0, s8, 1)
-  vse8.v v12, (s7)
+  // pixel 5
+  conv_low 8, 0x3de42b95, 0xf0fed9d4, 0x8ef0d57e, 0x3cc92e85, 0xb1e408a6, 0x2dd5d3b2, 0xd971ce7d, 0x7c5d709e
+  conv_high 8, 0x28df7002, 0x323d57a5, 0xc7d0a0a6, 0x19199250, 0xf482e91e, 0x35e38702, 0xf3d998db, 0xe12df310
+  conv_requantize 12, 8
   addi s7, s7, 128
 
-  # pixel 6
-  vmv.v.i v8, 0
-  vle32.v v28, (s0)
-  li s6, 0xde9f5804
-  li s9, 0xfce2a856
-  li s10, 0x3ad3399c
-  li s11, 0xaf81dce2
-  li t3, 0x810d4641
-  li t4, 0x9a9b8ed5
-  li t5, 0x82105928
-  li t6, 0x5e6008c8
-  SCP_VQDOT_VX(8, 16, s6, 1)
-  vle32.v v16, (s1)
-  SCP_VQDOT_VX(8, 20, s9, 1)
-  vle32.v v20, (a1)
-  SCP_VQDOT_VX(8, 24, s10, 1)
-  vle32.v v24, (a2)
-  SCP_VQDOT_VX(8, 28, s11, 1)
-  vle32.v v28, (a3)
-  SCP_VQDOT_VX(8, 16, t3, 1)
-  vle32.v v16, (a4)
-  SCP_VQDOT_VX(8, 20, t4, 1)
-  vle32.v v20, (a5)
-  SCP_VQDOT_VX(8, 24, t5, 1)
-  vle32.v v24, (a6)
-  SCP_VQDOT_VX(8, 28, t6, 1)
-  vle32.v v28, (a7)
-  li s6, 0x3d62d0ab
-  li s9, 0xd666fbf2
-  li s10, 0xf6acd391
-  li s11, 0xce3e2f9a
-  li t3, 0x8918274a
-  li t4, 0x635847e0
-  li t5, 0xfb03f2b3
-  li t6, 0xe4b2c122
-  SCP_VQDOT_VX(8, 16, s6, 1)
-  vle32.v v16, (s2)
-  SCP_VQDOT_VX(8, 20, s9, 1)
-  vle32.v v20, (s3)
-  SCP_VQDOT_VX(8, 24, s10, 1)
-  vle32.v v24, (s4)
-  SCP_VQDOT_VX(8, 28, s11, 1)
-  vle32.v v28, (s5)
-  SCP_VQDOT_VX(8, 16, t3, 1)
-  vle32.v v16, (t0)
-  SCP_VQDOT_VX(8, 20, t4, 1)
-  vle32.v v20, (t1)
-  SCP_VQDOT_VX(8, 24, t5, 1)
-  vle32.v v24, (t2)
-  SCP_VQDOT_VX(8, 28, t6, 1)
-  SCP_VRQ(12, 8, 0, s8, 1)
-  vse8.v v12, (s7)
+  // pixel 6
+  conv_low 8, 0xde9f5804, 0xfce2a856, 0x3ad3399c, 0xaf81dce2, 0x810d4641, 0x9a9b8ed5, 0x82105928, 0x5e6008c8
+  conv_high 8, 0x3d62d0ab, 0xd666fbf2, 0xf6acd391, 0xce3e2f9a, 0x8918274a, 0x635847e0, 0xfb03f2b3, 0xe4b2c122
+  conv_requantize 12, 8
   addi s7, s7, 128
 
-  # pixel 7
-  vmv.v.i v8, 0
-  vle32.v v28, (s0)
-  li s6, 0x3a00cef9
-  li s9, 0xb32b0647
-  li s10, 0xe7945fc7
-  li s11, 0x4706999a
-  li t3, 0x74179f04
-  li t4, 0xcd234bec
-  li t5, 0x3bbbdd2c
-  li t6, 0xdfa96951
-  SCP_VQDOT_VX(8, 16, s6, 1)
-  vle32.v v16, (s1)
-  SCP_VQDOT_VX(8, 20, s9, 1)
-  vle32.v v20, (a1)
-  SCP_VQDOT_VX(8, 24, s10, 1)
-  vle32.v v24, (a2)
-  SCP_VQDOT_VX(8, 28, s11, 1)
-  vle32.v v28, (a3)
-  SCP_VQDOT_VX(8, 16, t3, 1)
-  vle32.v v16, (a4)
-  SCP_VQDOT_VX(8, 20, t4, 1)
-  vle32.v v20, (a5)
-  SCP_VQDOT_VX(8, 24, t5, 1)
-  vle32.v v24, (a6)
-  SCP_VQDOT_VX(8, 28, t6, 1)
-  vle32.v v28, (a7)
-  li s6, 0x32bc8592
-  li s9, 0x74a1dd14
-  li s10, 0x00d9daf7
-  li s11, 0x6f3abf04
-  li t3, 0x4adac65a
-  li t4, 0xabb65b5a
-  li t5, 0xcbe14acf
-  li t6, 0x94df09cb
-  SCP_VQDOT_VX(8, 16, s6, 1)
-  vle32.v v16, (s2)
-  SCP_VQDOT_VX(8, 20, s9, 1)
-  vle32.v v20, (s3)
-  SCP_VQDOT_VX(8, 24, s10, 1)
-  vle32.v v24, (s4)
-  SCP_VQDOT_VX(8, 28, s11, 1)
-  vle32.v v28, (s5)
-  SCP_VQDOT_VX(8, 16, t3, 1)
-  SCP_VQDOT_VX(8, 20, t4, 1)
-  SCP_VQDOT_VX(8, 24, t5, 1)
-  SCP_VQDOT_VX(8, 28, t6, 1)
-  SCP_VRQ(12, 8, 0, s8, 1)
-  vse8.v v12, (s7)
+  // pixel 7
+  conv_low 8, 0x3a00cef9, 0xb32b0647, 0xe7945fc7, 0x4706999a, 0x74179f04, 0xcd234bec, 0x3bbbdd2c, 0xdfa96951
+  conv_high 8, 0x32bc8592, 0x74a1dd14, 0x00d9daf7, 0x6f3abf04, 0x4adac65a, 0xabb65b5a, 0xcbe14acf, 0x94df09cb, last=1
+  conv_requantize 12, 8
   addi s7, s7, 128
 loop_end:
   csrr a0, vxsat
@@ -988,266 +576,30 @@ weights:
   .byte 0xc1, 0xb4, 0xb6, 0x38, 0x89, 0xc1, 0x75, 0xd0, 0x8d, 0x57, 0x20, 0xdf, 0xd1, 0xd9, 0xac, 0x55
   .byte 0xff, 0x26, 0x03, 0x19, 0x73, 0xa2, 0x75, 0x0c, 0x65, 0x66, 0x82, 0xc3, 0xb9, 0x95, 0xec, 0x9b
 multipliers:
-  .word 0x53537580
-  .word 0x6006a400
-  .word 0x688a6200
-  .word 0x70b91f00
-  .word 0x5edb6880
-  .word 0x4826e380
-  .word 0x4011a500
-  .word 0x796e0c00
-  .word 0x4c1c6d80
-  .word 0x62f18580
-  .word 0x42539100
-  .word 0x49b91d80
-  .word 0x5aa3cb00
-  .word 0x7e520500
-  .word 0x63dac480
-  .word 0x7d542680
-  .word 0x7d272f00
-  .word 0x47b52800
-  .word 0x7a73f000
-  .word 0x5dc13e00
-  .word 0x54f97b00
-  .word 0x5c7b3000
-  .word 0x4970ce80
-  .word 0x62707f80
-  .word 0x50b5bf00
-  .word 0x6f741e80
-  .word 0x4b9bcc80
-  .word 0x67462600
-  .word 0x77a6f980
-  .word 0x45b1af00
-  .word 0x6e4f3d80
-  .word 0x6cd68600
-  .word 0x6cbbc800
-  .word 0x57fd2080
-  .word 0x598f2580
-  .word 0x56aaf100
-  .word 0x54386780
-  .word 0x4473f780
-  .word 0x5cd08f80
-  .word 0x6ddf0b00
-  .word 0x661f2b00
-  .word 0x55106680
-  .word 0x7458b880
-  .word 0x4e9a5100
-  .word 0x403c5080
-  .word 0x6d23ae80
-  .word 0x5c045680
-  .word 0x7fc2e580
-  .word 0x51918400
-  .word 0x68de7580
-  .word 0x44d1ea00
-  .word 0x4f2b7200
-  .word 0x49a88680
-  .word 0x6c641980
-  .word 0x6effeb80
-  .word 0x796a0380
-  .word 0x5b293d80
-  .word 0x5c836180
-  .word 0x4ec44080
-  .word 0x7e481480
-  .word 0x6fc98280
-  .word 0x7285fa80
-  .word 0x6cd6d980
-  .word 0x5ca80080
-  .word 0x599c0f80
-  .word 0x6edb2c00
-  .word 0x416d1a80
-  .word 0x49d1e300
-  .word 0x7cf74f00
-  .word 0x4c35db00
-  .word 0x4c776a80
-  .word 0x5711d300
-  .word 0x4706b880
-  .word 0x53c13180
-  .word 0x67b5dd80
-  .word 0x772c8d80
-  .word 0x4cc95d00
-  .word 0x7cbd3f00
-  .word 0x5ebbde80
-  .word 0x4b441100
-  .word 0x6f4b6f00
-  .word 0x5804b400
-  .word 0x4ea5e400
-  .word 0x63958680
-  .word 0x6e3d4e80
-  .word 0x6a3dbc80
-  .word 0x716c3b00
-  .word 0x545b4900
-  .word 0x71524480
-  .word 0x66a01700
-  .word 0x5e978e80
-  .word 0x57772e80
-  .word 0x53f04180
-  .word 0x5a33cd00
-  .word 0x66536780
-  .word 0x41c57d80
-  .word 0x586eef00
-  .word 0x63452700
-  .word 0x6994a200
-  .word 0x64c66980
-  .word 0x62572800
-  .word 0x49288500
-  .word 0x4864d200
-  .word 0x6046a380
-  .word 0x62a24100
-  .word 0x47e5fa00
-  .word 0x7b095580
-  .word 0x4d97b380
-  .word 0x5168af80
-  .word 0x73bffc80
-  .word 0x6e82b280
-  .word 0x655d8100
-  .word 0x582be980
-  .word 0x61fef780
-  .word 0x735c0900
-  .word 0x4b0d5e00
-  .word 0x70769180
-  .word 0x6e75ad80
-  .word 0x57fcbf80
-  .word 0x51904600
-  .word 0x67f69300
-  .word 0x492a4980
-  .word 0x5f806180
-  .word 0x53078a00
-  .word 0x56efa580
-  .word 0x6cca8e80
-  .word 0x4ed26500
-  .word 0x6eca3f80
+  .word 0x53537580, 0x6006a400, 0x688a6200, 0x70b91f00, 0x5edb6880, 0x4826e380, 0x4011a500, 0x796e0c00
+  .word 0x4c1c6d80, 0x62f18580, 0x42539100, 0x49b91d80, 0x5aa3cb00, 0x7e520500, 0x63dac480, 0x7d542680
+  .word 0x7d272f00, 0x47b52800, 0x7a73f000, 0x5dc13e00, 0x54f97b00, 0x5c7b3000, 0x4970ce80, 0x62707f80
+  .word 0x50b5bf00, 0x6f741e80, 0x4b9bcc80, 0x67462600, 0x77a6f980, 0x45b1af00, 0x6e4f3d80, 0x6cd68600
+  .word 0x6cbbc800, 0x57fd2080, 0x598f2580, 0x56aaf100, 0x54386780, 0x4473f780, 0x5cd08f80, 0x6ddf0b00
+  .word 0x661f2b00, 0x55106680, 0x7458b880, 0x4e9a5100, 0x403c5080, 0x6d23ae80, 0x5c045680, 0x7fc2e580
+  .word 0x51918400, 0x68de7580, 0x44d1ea00, 0x4f2b7200, 0x49a88680, 0x6c641980, 0x6effeb80, 0x796a0380
+  .word 0x5b293d80, 0x5c836180, 0x4ec44080, 0x7e481480, 0x6fc98280, 0x7285fa80, 0x6cd6d980, 0x5ca80080
+  .word 0x599c0f80, 0x6edb2c00, 0x416d1a80, 0x49d1e300, 0x7cf74f00, 0x4c35db00, 0x4c776a80, 0x5711d300
+  .word 0x4706b880, 0x53c13180, 0x67b5dd80, 0x772c8d80, 0x4cc95d00, 0x7cbd3f00, 0x5ebbde80, 0x4b441100
+  .word 0x6f4b6f00, 0x5804b400, 0x4ea5e400, 0x63958680, 0x6e3d4e80, 0x6a3dbc80, 0x716c3b00, 0x545b4900
+  .word 0x71524480, 0x66a01700, 0x5e978e80, 0x57772e80, 0x53f04180, 0x5a33cd00, 0x66536780, 0x41c57d80
+  .word 0x586eef00, 0x63452700, 0x6994a200, 0x64c66980, 0x62572800, 0x49288500, 0x4864d200, 0x6046a380
+  .word 0x62a24100, 0x47e5fa00, 0x7b095580, 0x4d97b380, 0x5168af80, 0x73bffc80, 0x6e82b280, 0x655d8100
+  .word 0x582be980, 0x61fef780, 0x735c0900, 0x4b0d5e00, 0x70769180, 0x6e75ad80, 0x57fcbf80, 0x51904600
+  .word 0x67f69300, 0x492a4980, 0x5f806180, 0x53078a00, 0x56efa580, 0x6cca8e80, 0x4ed26500, 0x6eca3f80
 shifts:
-  .word 9
-  .word 10
-  .word 10
-  .word 9
-  .word 10
-  .word 9
-  .word 8
-  .word 9
-  .word 9
-  .word 9
-  .word 9
-  .word 9
-  .word 9
-  .word 10
-  .word 10
-  .word 10
-  .word 9
-  .word 9
-  .word 9
-  .word 9
-  .word 9
-  .word 10
-  .word 9
-  .word 10
-  .word 9
-  .word 9
-  .word 9
-  .word 9
-  .word 9
-  .word 10
-  .word 10
-  .word 10
-  .word 9
-  .word 10
-  .word 9
-  .word 10
-  .word 10
-  .word 10
-  .word 9
-  .word 10
-  .word 9
-  .word 9
-  .word 9
-  .word 9
-  .word 9
-  .word 10
-  .word 9
-  .word 9
-  .word 9
-  .word 9
-  .word 10
-  .word 9
-  .word 10
-  .word 10
-  .word 9
-  .word 10
-  .word 9
-  .word 10
-  .word 9
-  .word 9
-  .word 9
-  .word 10
-  .word 9
-  .word 9
-  .word 9
-  .word 10
-  .word 8
-  .word 9
-  .word 10
-  .word 10
-  .word 9
-  .word 10
-  .word 10
-  .word 9
-  .word 9
-  .word 9
-  .word 9
-  .word 10
-  .word 10
-  .word 9
-  .word 9
-  .word 9
-  .word 9
-  .word 9
-  .word 9
-  .word 9
-  .word 9
-  .word 9
-  .word 9
-  .word 9
-  .word 9
-  .word 10
-  .word 9
-  .word 9
-  .word 10
-  .word 10
-  .word 9
-  .word 10
-  .word 9
-  .word 10
-  .word 10
-  .word 10
-  .word 10
-  .word 9
-  .word 9
-  .word 10
-  .word 10
-  .word 9
-  .word 9
-  .word 9
-  .word 10
-  .word 10
-  .word 9
-  .word 9
-  .word 10
-  .word 9
-  .word 9
-  .word 9
-  .word 9
-  .word 9
-  .word 9
-  .word 10
-  .word 10
-  .word 9
-  .word 10
-  .word 9
-  .word 10
-  .word 9
-  .bss
-  .balign 64
-outputs:
-  .space 1024
-
+  .word 9, 10, 10, 9, 10, 9, 8, 9, 9, 9, 9, 9, 9, 10, 10, 10
+  .word 9, 9, 9, 9, 9, 10, 9, 10, 9, 9, 9, 9, 9, 10, 10, 10
+  .word 9, 10, 9, 10, 10, 10, 9, 10, 9, 9, 9, 9, 9, 10, 9, 9
+  .word 9, 9, 10, 9, 10, 10, 9, 10, 9, 10, 9, 9, 9, 10, 9, 9
+  .word 9, 10, 8, 9, 10, 10, 9, 10, 10, 9, 9, 9, 9, 10, 10, 9
+  .word 9, 9, 9, 9, 9, 9, 9, 9, 9, 9, 9, 10, 9, 9, 10, 10
+  .word 9, 10, 9, 10, 10, 10, 10, 9, 9, 10, 10, 9, 9, 9, 10, 10
+  .word 9, 9, 10, 9, 9, 9, 9, 9, 9, 10, 10, 9, 10, 9, 10, 9
+  conv_outputs
   case_data
