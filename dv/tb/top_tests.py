@@ -531,10 +531,15 @@ def expect_words(env, elf, symbol, expected, what):
         raise CheckFailure(f"{what}: read {[hex(w) for w in seen]}, expected {[hex(w) for w in expected]}")
 
 
-async def alu_cover(dut, sew):
-    env = await start(dut, f"alu_cover_e{sew}", resp_ready_pause=0.1)
-    path, _ = cover_streams.alu_cover_stream(sew, ALU_COVER_SEEDS[sew])
+async def cover_run(dut, unit, stream, seeds, sew):
+    """The cover program of one unit at this SEW, against the model and QEMU."""
+    env = await start(dut, f"{unit}_cover_e{sew}", resp_ready_pause=0.1)
+    path, _ = stream(sew, seeds[sew])
     await env.run_program(program.build(str(path)), qemu=True)
+
+
+async def alu_cover(dut, sew):
+    await cover_run(dut, "alu", cover_streams.alu_cover_stream, ALU_COVER_SEEDS, sew)
 
 
 @cocotb.test()

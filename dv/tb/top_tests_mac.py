@@ -9,7 +9,7 @@ import streams
 from axi_memory import PROFILES
 from core import CheckFailure
 from program import CASES, run_qemu
-from top_tests import expect_traps, read_words, start
+from top_tests import cover_run, expect_traps, read_words, start
 from top_tests_release import entry_at, first_write
 
 DUMP_REGISTERS = 32 * 128
@@ -31,9 +31,7 @@ def in_flight(core, entry):
 # standard multiply instructions
 
 async def mac_cover(dut, sew):
-    env = await start(dut, f"mac_cover_e{sew}", resp_ready_pause=0.1)
-    path, _ = streams.mac_cover_stream(sew, streams.MAC_COVER_SEEDS[sew])
-    await env.run_program(program.build(str(path)), qemu=True)
+    await cover_run(dut, "mac", streams.mac_cover_stream, streams.MAC_COVER_SEEDS, sew)
 
 
 @cocotb.test()
