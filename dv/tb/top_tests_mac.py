@@ -9,7 +9,7 @@ import streams
 from axi_memory import PROFILES
 from core import CheckFailure
 from program import CASES, run_qemu
-from top_tests import expect_traps, read_words, start
+from top_tests import cover_run, expect_traps, read_words, start
 from top_tests_release import entry_at, first_write
 
 DUMP_REGISTERS = 32 * 128
@@ -31,9 +31,7 @@ def in_flight(core, entry):
 # standard multiply instructions
 
 async def mac_cover(dut, sew):
-    env = await start(dut, f"mac_cover_e{sew}", resp_ready_pause=0.1)
-    path, _ = streams.mac_cover_stream(sew, streams.MAC_COVER_SEEDS[sew])
-    await env.run_program(program.build(str(path)), qemu=True)
+    await cover_run(dut, "mac", streams.mac_cover_stream, streams.MAC_COVER_SEEDS, sew)
 
 
 @cocotb.test()
@@ -337,8 +335,9 @@ async def rq_chain_timing(dut):
 
 def check_generated(name):
     text, inputs = streams.conv_source(*streams.CONV_PROGRAMS[name])
-    if (CASES / f"{name}.S").read_text() != text:
-        raise CheckFailure(f"dv/tests/cases/{name}.S is not what dv/tb/streams.py generates; run python3 dv/tb/streams.py")
+    for file, expected in ((f"{name}.S", text), (streams.CONV_INCLUDE, streams.conv_include())):
+        if (CASES / file).read_text() != expected:
+            raise CheckFailure(f"dv/tests/cases/{file} is not what dv/tb/streams.py generates; run python3 dv/tb/streams.py")
     return inputs
 
 
@@ -592,7 +591,8 @@ async def conv_throughput_traps_reordering(dut):
 
 
 # the loop as firmware schedules it, with each pixel's requantize and store inside the next pixel, on
-# the in-order memory and on one that takes a burst due for 16 cycles ahead of the random pick (bounded40)
+# the in-order memory, on one that takes a burst due for 16 cycles ahead of the random pick (bounded40)
+# and on the reordering memory without that bound (steady40)
 @cocotb.test()
 async def conv_pipelined(dut):
     await conv_throughput_run(dut, "conv_pipelined", traps=False, profile="fixed40", source="conv_loop_pipelined")
@@ -611,3 +611,13 @@ async def conv_pipelined_bounded(dut):
 @cocotb.test()
 async def conv_pipelined_traps_bounded(dut):
     await conv_throughput_run(dut, "conv_pipelined_traps_bounded", traps=True, profile="bounded40", source="conv_loop_pipelined")
+
+
+@cocotb.test()
+async def conv_pipelined_reordering(dut):
+    await conv_throughput_run(dut, "conv_pipelined_reordering", traps=False, profile="steady40", source="conv_loop_pipelined")
+
+
+@cocotb.test()
+async def conv_pipelined_traps_reordering(dut):
+    await conv_throughput_run(dut, "conv_pipelined_traps_reordering", traps=True, profile="steady40", source="conv_loop_pipelined")
