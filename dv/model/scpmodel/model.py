@@ -496,21 +496,32 @@ class VectorModel:
             self.vxsat = 1
         return self._done()
 
-    def _form_compare(self, f):
+    def _single_width(self, f, mask_dest):
+        """Checks and reads a single-width form with a mask destination or a v0 operand. Returns the
+        destination register count, the element count, the second operand and vs2, or None when no
+        element is updated."""
         self._need_vtype(f)
         sew, lmul8 = self.sew, self.lmul8
-        self._regs(f, f.vs2, lmul8)
-        self._check_overlap(f, f.vd, 1, 8, f.vs2, sew, lmul8)
-        if "vs1" in f.entry.syntax:
-            self._regs(f, f.vs1, lmul8)
-            self._check_overlap(f, f.vd, 1, 8, f.vs1, sew, lmul8)
+        regs = None if mask_dest else self._regs(f, f.vd, lmul8)
+        for source in [f.vs2, f.vs1] if "vs1" in f.entry.syntax else [f.vs2]:
+            self._regs(f, source, lmul8)
+            if mask_dest:
+                self._check_overlap(f, f.vd, 1, 8, source, sew, lmul8)
+        if not mask_dest and f.vd == 0:
+            raise Illegal(f.insn)
         if self._idle():
-            return self._done()
+            return None
 
         span = self._span(sew)
-        operand = self._scalar(f, sew)
         a_values, a_known = self._read(f.vs2, sew, span)
-        context = Context(sew, self.vxrm)
+        return regs, span, self._scalar(f, sew), a_values, a_known
+
+    def _form_compare(self, f):
+        sources = self._single_width(f, mask_dest=True)
+        if sources is None:
+            return self._done()
+        _, _, operand, a_values, a_known = sources
+        context = Context(self.sew, self.vxrm)
         fn = ops.COMPARE[f.entry.op]
 
         def compute(i):
@@ -521,20 +532,10 @@ class VectorModel:
         return self._done()
 
     def _form_carry(self, f):
-        self._need_vtype(f)
-        sew, lmul8 = self.sew, self.lmul8
-        regs = self._regs(f, f.vd, lmul8)
-        self._regs(f, f.vs2, lmul8)
-        if "vs1" in f.entry.syntax:
-            self._regs(f, f.vs1, lmul8)
-        if f.vd == 0:
-            raise Illegal(f.insn)
-        if self._idle():
+        sources = self._single_width(f, mask_dest=False)
+        if sources is None:
             return self._done()
-
-        span = self._span(sew)
-        operand = self._scalar(f, sew)
-        a_values, a_known = self._read(f.vs2, sew, span)
+        regs, _, operand, a_values, a_known = sources
         subtract = f.entry.op == "sbc"
 
         def compute(i):
@@ -543,23 +544,15 @@ class VectorModel:
             value = a_values[i] - b - carry if subtract else a_values[i] + b + carry
             return value, a_known[i] and b_known and carry_known
 
-        self._apply(f.vd, sew, regs, self.vstart, self.vl, self._active_fn(1), compute)
+        self._apply(f.vd, self.sew, regs, self.vstart, self.vl, self._active_fn(1), compute)
         return self._done()
 
     def _form_mcarry(self, f):
-        self._need_vtype(f)
-        sew, lmul8 = self.sew, self.lmul8
-        self._regs(f, f.vs2, lmul8)
-        self._check_overlap(f, f.vd, 1, 8, f.vs2, sew, lmul8)
-        if "vs1" in f.entry.syntax:
-            self._regs(f, f.vs1, lmul8)
-            self._check_overlap(f, f.vd, 1, 8, f.vs1, sew, lmul8)
-        if self._idle():
+        sources = self._single_width(f, mask_dest=True)
+        if sources is None:
             return self._done()
-
-        span = self._span(sew)
-        operand = self._scalar(f, sew)
-        a_values, a_known = self._read(f.vs2, sew, span)
+        _, span, operand, a_values, a_known = sources
+        sew = self.sew
         subtract = f.entry.op == "msbc"
         carries = [self._mask(0, i) if not f.vm else (0, True) for i in range(span)]
 
@@ -576,20 +569,10 @@ class VectorModel:
         return self._done()
 
     def _form_merge(self, f):
-        self._need_vtype(f)
-        sew, lmul8 = self.sew, self.lmul8
-        regs = self._regs(f, f.vd, lmul8)
-        self._regs(f, f.vs2, lmul8)
-        if "vs1" in f.entry.syntax:
-            self._regs(f, f.vs1, lmul8)
-        if f.vd == 0:
-            raise Illegal(f.insn)
-        if self._idle():
+        sources = self._single_width(f, mask_dest=False)
+        if sources is None:
             return self._done()
-
-        span = self._span(sew)
-        operand = self._scalar(f, sew)
-        a_values, a_known = self._read(f.vs2, sew, span)
+        regs, _, operand, a_values, a_known = sources
 
         def compute(i):
             select, select_known = self._mask(0, i)
@@ -598,7 +581,7 @@ class VectorModel:
                 return b, b_known and select_known
             return a_values[i], a_known[i] and select_known
 
-        self._apply(f.vd, sew, regs, self.vstart, self.vl, self._active_fn(1), compute)
+        self._apply(f.vd, self.sew, regs, self.vstart, self.vl, self._active_fn(1), compute)
         return self._done()
 
     def _form_move_whole(self, f):
