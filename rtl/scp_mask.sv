@@ -526,81 +526,36 @@ module scp_mask
     write_data = (result & stage_new_r) | stage_kept_r;
   end
 
-  // write buffer
-  logic wb_done_valid;
-  tag_t wb_done_tag;
-  logic wb_empty;
+  // write buffer and reports
+  logic [XLEN-1:0] scalar_data;
 
-  scp_perm_wbuf u_wbuf (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push      (advance && (stage_step_r.write || stage_step_r.last)),
-      .i_preg      (stage_step_r.preg),
-      .i_eg        (stage_step_r.dest[EG_W-1:0]),
-      .i_tag       (stage_tag_r),
-      .i_data      (write_data),
-      .i_write     (stage_step_r.write),
-      .i_last      (stage_step_r.last),
-      .o_room      (wb_room),
-      .o_empty     (wb_empty),
-      .o_wreq      (o_wreq),
-      .i_wgnt      (i_wgnt),
-      .i_kill      (i_kill),
-      .o_done_valid(wb_done_valid),
-      .o_done_tag  (wb_done_tag)
+  assign scalar_data = stage_step_r.op == MASK_CPOP ? XLEN'(count_nxt) :
+      seen_nxt ? XLEN'(first_index_nxt) : '1;
+
+  scp_perm_report u_report (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_accept     (accept),
+      .i_accept_uop (i_disp_uop),
+      .i_rdone      (pop && head_step.last),
+      .i_rdone_tag  (head_tag),
+      .i_push       (advance && (stage_step_r.write || stage_step_r.last)),
+      .i_preg       (stage_step_r.preg),
+      .i_eg         (stage_step_r.dest[EG_W-1:0]),
+      .i_tag        (stage_tag_r),
+      .i_data       (write_data),
+      .i_write      (stage_step_r.write),
+      .i_last       (stage_step_r.last),
+      .i_scalar     (advance && stage_step_r.last && is_scalar(stage_step_r.op)),
+      .i_scalar_data(scalar_data),
+      .o_room       (wb_room),
+      .o_wreq       (o_wreq),
+      .i_wgnt       (i_wgnt),
+      .i_kill       (i_kill),
+      .o_rpt        (o_rpt)
   );
-
-  // reports
-  unit_rpt_t rpt_nxt;
-  unit_rpt_t rpt_r;
-
-  always_comb begin
-    rpt_nxt = '0;
-    if (pop && head_step.last) begin
-      rpt_nxt.rdone_valid = 1'b1;
-      rpt_nxt.rdone_tag   = head_tag;
-    end
-    if (wb_done_valid) begin
-      rpt_nxt.done_valid = 1'b1;
-      rpt_nxt.done_tag   = wb_done_tag;
-    end
-    if (advance && stage_step_r.last && is_scalar(stage_step_r.op)) begin
-      rpt_nxt.st_valid = 1'b1;
-      rpt_nxt.st_tag   = stage_tag_r;
-      if (stage_step_r.op == MASK_CPOP) begin
-        rpt_nxt.st_data = XLEN'(count_nxt);
-      end else begin
-        rpt_nxt.st_data = seen_nxt ? XLEN'(first_index_nxt) : '1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rpt_r <= '0;
-    end else begin
-      rpt_r <= rpt_nxt;
-    end
-  end
-
-  assign o_rpt = rpt_r;
 
 `ifndef SYNTHESIS
-  scp_unit_check u_check (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_accept      (accept),
-      .i_accept_tag  (i_disp_uop.tag),
-      .i_accept_wr_vd(i_disp_uop.u.wr_vd),
-      .i_accept_nreg (i_disp_uop.u.nreg_vd),
-      .i_accept_pvd  (i_disp_uop.pvd),
-      .i_write       (o_wreq.valid && i_wgnt),
-      .i_write_preg  (o_wreq.preg),
-      .i_write_eg    (o_wreq.eg),
-      .i_done_valid  (rpt_r.done_valid),
-      .i_done_tag    (rpt_r.done_tag)
-  );
-
   a_disp_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |->
       mask_op_e'(i_disp_uop.u.op) inside {[MASK_AND:MASK_ID]});
@@ -613,8 +568,6 @@ module scp_mask
       stage_step_r.write || is_scalar(
       stage_step_r.op
   ));
-  a_wb_drains :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_empty |-> !o_wreq.valid);
 `endif
 
 endmodule

@@ -458,71 +458,30 @@ module scp_perm
     wb_push = b_fire && (wb_write || b_step_r.last);
   end
 
-  logic wb_done_valid;
-  tag_t wb_done_tag;
-  logic wb_empty;
-
-  scp_perm_wbuf u_wbuf (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push      (wb_push),
-      .i_preg      (wb_preg),
-      .i_eg        (wb_eg),
-      .i_tag       (b_tag_r),
-      .i_data      (wb_data),
-      .i_write     (wb_write),
-      .i_last      (b_step_r.last),
-      .o_room      (wb_room),
-      .o_empty     (wb_empty),
-      .o_wreq      (o_wreq),
-      .i_wgnt      (i_wgnt),
-      .i_kill      (i_kill),
-      .o_done_valid(wb_done_valid),
-      .o_done_tag  (wb_done_tag)
+  scp_perm_report u_report (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_accept     (accept),
+      .i_accept_uop (i_disp_uop),
+      .i_rdone      (pop && step.last),
+      .i_rdone_tag  (head_tag),
+      .i_push       (wb_push),
+      .i_preg       (wb_preg),
+      .i_eg         (wb_eg),
+      .i_tag        (b_tag_r),
+      .i_data       (wb_data),
+      .i_write      (wb_write),
+      .i_last       (b_step_r.last),
+      .i_scalar     (1'b0),
+      .i_scalar_data('0),
+      .o_room       (wb_room),
+      .o_wreq       (o_wreq),
+      .i_wgnt       (i_wgnt),
+      .i_kill       (i_kill),
+      .o_rpt        (o_rpt)
   );
-
-  // reports
-  unit_rpt_t rpt_nxt;
-  unit_rpt_t rpt_r;
-
-  always_comb begin
-    rpt_nxt = '0;
-    if (pop && step.last) begin
-      rpt_nxt.rdone_valid = 1'b1;
-      rpt_nxt.rdone_tag   = head_tag;
-    end
-    if (wb_done_valid) begin
-      rpt_nxt.done_valid = 1'b1;
-      rpt_nxt.done_tag   = wb_done_tag;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rpt_r <= '0;
-    end else begin
-      rpt_r <= rpt_nxt;
-    end
-  end
-
-  assign o_rpt = rpt_r;
 
 `ifndef SYNTHESIS
-  scp_unit_check u_check (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_accept      (accept),
-      .i_accept_tag  (i_disp_uop.tag),
-      .i_accept_wr_vd(i_disp_uop.u.wr_vd),
-      .i_accept_nreg (i_disp_uop.u.nreg_vd),
-      .i_accept_pvd  (i_disp_uop.pvd),
-      .i_write       (o_wreq.valid && i_wgnt),
-      .i_write_preg  (o_wreq.preg),
-      .i_write_eg    (o_wreq.eg),
-      .i_done_valid  (rpt_r.done_valid),
-      .i_done_tag    (rpt_r.done_tag)
-  );
-
   a_disp_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |->
       perm_op_e'(i_disp_uop.u.op) inside {[PERM_REDSUM:PERM_MVSX]});
@@ -530,8 +489,6 @@ module scp_perm
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> !killed(head_tag));
   a_idle_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_empty |-> !head_valid);
-  a_wb_drains :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_empty |-> !o_wreq.valid);
   a_active_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop && policy_active |->
       step.write || step.kind inside {KIND_RSRC, KIND_CSRC, KIND_SWEEP});

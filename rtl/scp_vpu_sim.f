@@ -51,6 +51,7 @@ rtl/scp_perm_exec.sv
 rtl/scp_perm_fetch.sv
 rtl/scp_perm_plan.sv
 rtl/scp_perm_reduce.sv
+rtl/scp_perm_report.sv
 rtl/scp_perm_wbuf.sv
 rtl/scp_rq.sv
 rtl/scp_rq_clip.sv
