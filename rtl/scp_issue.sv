@@ -29,14 +29,11 @@ module scp_issue
 );
 
   localparam int unsigned IQ_PTR_W = $clog2(IQ_DEPTH);
-  localparam int unsigned IQ_CNT_W = $clog2(IQ_DEPTH + 1);
   localparam int unsigned RQ_DEPTH = 4;
   localparam int unsigned RQ_PTR_W = $clog2(RQ_DEPTH);
-  localparam int unsigned RQ_CNT_W = $clog2(RQ_DEPTH + 1);
   localparam int unsigned UNRESP_W = TAG_W;
   localparam int unsigned LQ_DEPTH = 4;
   localparam int unsigned LQ_PTR_W = $clog2(LQ_DEPTH);
-  localparam int unsigned LQ_CNT_W = $clog2(LQ_DEPTH + 1);
 
   typedef struct packed {
     logic [XLEN-1:0] insn;
@@ -62,32 +59,35 @@ module scp_issue
 
   // issue queue
   iq_entry_t [IQ_DEPTH-1:0] iq_r;
-  logic [IQ_PTR_W-1:0] iq_head_r;
-  logic [IQ_PTR_W-1:0] iq_tail_r;
-  logic [IQ_CNT_W-1:0] iq_count_r;
+  logic [IQ_PTR_W-1:0] iq_head_ptr;
+  logic [IQ_PTR_W-1:0] iq_tail_ptr;
+  logic iq_empty;
+  logic iq_full;
   logic iq_push;
   logic iq_pop;
   logic block_r;
   logic release_r;
 
-  assign o_issue_ready = i_rst_n && !block_r && (iq_count_r != IQ_CNT_W'(IQ_DEPTH));
+  assign o_issue_ready = i_rst_n && !block_r && !iq_full;
   assign iq_push = i_issue_valid && o_issue_ready;
 
   always_ff @(posedge i_clk) begin
-    if (iq_push) iq_r[iq_tail_r] <= '{insn: i_issue_insn, opa: i_issue_opa, opb: i_issue_opb};
+    if (iq_push) iq_r[iq_tail_ptr] <= '{insn: i_issue_insn, opa: i_issue_opa, opb: i_issue_opb};
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || rollback) begin
-      iq_head_r  <= '0;
-      iq_tail_r  <= '0;
-      iq_count_r <= '0;
-    end else begin
-      if (iq_push) iq_tail_r <= iq_tail_r + 1'b1;
-      if (iq_pop) iq_head_r <= iq_head_r + 1'b1;
-      iq_count_r <= iq_count_r + IQ_CNT_W'(iq_push) - IQ_CNT_W'(iq_pop);
-    end
-  end
+  scp_issue_ptr #(
+      .DEPTH(IQ_DEPTH)
+  ) u_iq_ptr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(rollback),
+      .i_push (iq_push),
+      .i_pop  (iq_pop),
+      .o_head (iq_head_ptr),
+      .o_tail (iq_tail_ptr),
+      .o_empty(iq_empty),
+      .o_full (iq_full)
+  );
 
   // issue is blocked from a rollback until the cycle after its trap response is taken
   logic trap_taken;
@@ -117,8 +117,8 @@ module scp_issue
   iq_entry_t head;
   logic head_valid;
 
-  assign head = iq_r[iq_head_r];
-  assign head_valid = iq_count_r != '0;
+  assign head = iq_r[iq_head_ptr];
+  assign head_valid = !iq_empty;
 
   vxrm_e vxrm;
   logic  rqsat_en;
@@ -303,38 +303,39 @@ module scp_issue
 
   // local responses
   local_resp_t [LQ_DEPTH-1:0] lq_r;
-  logic [LQ_PTR_W-1:0] lq_head_r;
-  logic [LQ_PTR_W-1:0] lq_tail_r;
-  logic [LQ_CNT_W-1:0] lq_count_r;
+  logic [LQ_PTR_W-1:0] lq_head_ptr;
+  logic [LQ_PTR_W-1:0] lq_tail_ptr;
+  logic lq_empty;
   logic lq_push;
   logic lq_pop;
   logic lq_first;
   logic [UNRESP_W-1:0] lq_ahead;
 
-  assign lq_full  = lq_count_r == LQ_CNT_W'(LQ_DEPTH);
-  assign lq_busy  = lq_count_r != '0;
+  assign lq_busy  = !lq_empty;
   assign lq_push  = dec_load && local_resp;
-  assign lq_first = lq_busy && (lq_r[lq_head_r].ahead == '0);
+  assign lq_first = lq_busy && (lq_r[lq_head_ptr].ahead == '0);
   assign lq_ahead = unresp_r + UNRESP_W'(dec_valid_r && !dec_silent) - UNRESP_W'(cmt_take);
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < LQ_DEPTH; i++) begin
       if (cmt_take && lq_r[i].ahead != '0) lq_r[i].ahead <= lq_r[i].ahead - 1'b1;
     end
-    if (lq_push) lq_r[lq_tail_r] <= '{data: uop.ldata, ahead: lq_ahead};
+    if (lq_push) lq_r[lq_tail_ptr] <= '{data: uop.ldata, ahead: lq_ahead};
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || rollback) begin
-      lq_head_r  <= '0;
-      lq_tail_r  <= '0;
-      lq_count_r <= '0;
-    end else begin
-      if (lq_push) lq_tail_r <= lq_tail_r + 1'b1;
-      if (lq_pop) lq_head_r <= lq_head_r + 1'b1;
-      lq_count_r <= lq_count_r + LQ_CNT_W'(lq_push) - LQ_CNT_W'(lq_pop);
-    end
-  end
+  scp_issue_ptr #(
+      .DEPTH(LQ_DEPTH)
+  ) u_lq_ptr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(rollback),
+      .i_push (lq_push),
+      .i_pop  (lq_pop),
+      .o_head (lq_head_ptr),
+      .o_tail (lq_tail_ptr),
+      .o_empty(lq_empty),
+      .o_full (lq_full)
+  );
 
   // vtype, vl and vstart in program order
   logic vset_load;
@@ -372,16 +373,17 @@ module scp_issue
 
   // response queue
   resp_t [RQ_DEPTH-1:0] rq_r;
-  logic [RQ_PTR_W-1:0] rq_head_r;
-  logic [RQ_PTR_W-1:0] rq_tail_r;
-  logic [RQ_CNT_W-1:0] rq_count_r;
+  logic [RQ_PTR_W-1:0] rq_head_ptr;
+  logic [RQ_PTR_W-1:0] rq_tail_ptr;
+  logic rq_empty;
+  logic rq_full;
   logic rq_pop;
 
   logic rq_room;
   logic rq_push;
 
   // a local response whose older instructions have all responded goes ahead of the window
-  assign rq_room = rq_count_r != RQ_CNT_W'(RQ_DEPTH);
+  assign rq_room = !rq_full;
   assign o_cmt_ready = rq_room && !lq_first;
   assign lq_pop = rq_room && lq_first;
   assign rq_push = cmt_take || lq_pop;
@@ -391,31 +393,33 @@ module scp_issue
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) rq_r <= '0;
     else if (cmt_take)
-      rq_r[rq_tail_r] <= '{trap: i_cmt.trap, cause: i_cmt.cause, data: i_cmt.data};
-    else if (lq_pop) rq_r[rq_tail_r] <= '{trap: 1'b0, cause: '0, data: lq_r[lq_head_r].data};
+      rq_r[rq_tail_ptr] <= '{trap: i_cmt.trap, cause: i_cmt.cause, data: i_cmt.data};
+    else if (lq_pop) rq_r[rq_tail_ptr] <= '{trap: 1'b0, cause: '0, data: lq_r[lq_head_ptr].data};
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rq_head_r  <= '0;
-      rq_tail_r  <= '0;
-      rq_count_r <= '0;
-    end else begin
-      if (rq_push) rq_tail_r <= rq_tail_r + 1'b1;
-      if (rq_pop) rq_head_r <= rq_head_r + 1'b1;
-      rq_count_r <= rq_count_r + RQ_CNT_W'(rq_push) - RQ_CNT_W'(rq_pop);
-    end
-  end
+  scp_issue_ptr #(
+      .DEPTH(RQ_DEPTH)
+  ) u_rq_ptr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
+      .i_push (rq_push),
+      .i_pop  (rq_pop),
+      .o_head (rq_head_ptr),
+      .o_tail (rq_tail_ptr),
+      .o_empty(rq_empty),
+      .o_full (rq_full)
+  );
 
   resp_t rq_head;
 
-  assign rq_head = rq_r[rq_head_r];
-  assign o_resp_valid = i_rst_n && (rq_count_r != '0);
+  assign rq_head = rq_r[rq_head_ptr];
+  assign o_resp_valid = i_rst_n && !rq_empty;
   assign o_resp_trap = rq_head.trap;
   assign o_resp_cause = rq_head.cause;
   assign o_resp_data = rq_head.data;
 
-  assign o_busy = head_valid || dec_valid_r || lq_busy || (rq_count_r != '0);
+  assign o_busy = head_valid || dec_valid_r || lq_busy || !rq_empty;
 
 `ifndef SYNTHESIS
   // handshakes
@@ -434,26 +438,11 @@ module scp_issue
       o_resp_valid && !o_resp_trap |-> o_resp_cause == '0);
 
   // queues
-  a_iq_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) iq_count_r <= IQ_CNT_W'(IQ_DEPTH));
-  a_iq_pointers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      iq_tail_r - iq_head_r == iq_count_r[IQ_PTR_W-1:0]);
-  a_rq_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_count_r <= RQ_CNT_W'(RQ_DEPTH));
-  a_lq_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lq_count_r <= LQ_CNT_W'(LQ_DEPTH));
-  a_lq_pointers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      lq_tail_r - lq_head_r == lq_count_r[LQ_PTR_W-1:0]);
   a_lq_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       lq_push |-> lq_ahead <= unresp_r + UNRESP_W'(dec_valid_r));
   a_rq_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cmt_take && lq_pop));
-  a_rq_pointers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rq_tail_r - rq_head_r == rq_count_r[RQ_PTR_W-1:0]);
 
   // commits and rollback
   a_cmt_owned :

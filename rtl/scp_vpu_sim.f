@@ -22,6 +22,7 @@ rtl/scp_issue_csr.sv
 rtl/scp_issue_dec.sv
 rtl/scp_issue_mem.sv
 rtl/scp_issue_opv.sv
+rtl/scp_issue_ptr.sv
 rtl/scp_issue_vset.sv
 rtl/scp_lsu.sv
 rtl/scp_lsu_check.sv
