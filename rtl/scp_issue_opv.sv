@@ -78,33 +78,22 @@ module scp_issue_opv
           cls.valid = !form_vv;
           cls.op = ALU_RSUB;
         end
-        6'b000100: begin
+        6'b000100, 6'b000101, 6'b000110, 6'b000111: begin
           cls.valid = !form_vi;
-          cls.op = ALU_MINU;
+          case (funct6[1:0])
+            2'b00:   cls.op = ALU_MINU;
+            2'b01:   cls.op = ALU_MIN;
+            2'b10:   cls.op = ALU_MAXU;
+            default: cls.op = ALU_MAX;
+          endcase
         end
-        6'b000101: begin
-          cls.valid = !form_vi;
-          cls.op = ALU_MIN;
-        end
-        6'b000110: begin
-          cls.valid = !form_vi;
-          cls.op = ALU_MAXU;
-        end
-        6'b000111: begin
-          cls.valid = !form_vi;
-          cls.op = ALU_MAX;
-        end
-        6'b001001: begin
+        6'b001001, 6'b001010, 6'b001011: begin
           cls.valid = 1'b1;
-          cls.op = ALU_AND;
-        end
-        6'b001010: begin
-          cls.valid = 1'b1;
-          cls.op = ALU_OR;
-        end
-        6'b001011: begin
-          cls.valid = 1'b1;
-          cls.op = ALU_XOR;
+          case (funct6[1:0])
+            2'b01:   cls.op = ALU_AND;
+            2'b10:   cls.op = ALU_OR;
+            default: cls.op = ALU_XOR;
+          endcase
         end
 
         // gathers and slides
@@ -137,28 +126,17 @@ module scp_issue_opv
           if (form_vi) cls.src = SRC_UIMM;
         end
 
-        // carry and merge use v0 as an operand rather than as a mask
-        6'b010000: begin
-          cls.valid = !vm;
-          cls.op = ALU_ADC;
+        // carry and merge use v0 as an operand rather than as a mask, so vadc and vsbc need vm clear
+        6'b010000, 6'b010001, 6'b010010, 6'b010011: begin
+          cls.valid  = (funct6[0] || !vm) && !(funct6[1] && form_vi);
           cls.masked = 1'b0;
-        end
-        6'b010001: begin
-          cls.valid = 1'b1;
-          cls.op = ALU_MADC;
-          cls.vd_kind = OPND_MASK;
-          cls.masked = 1'b0;
-        end
-        6'b010010: begin
-          cls.valid = !vm && !form_vi;
-          cls.op = ALU_SBC;
-          cls.masked = 1'b0;
-        end
-        6'b010011: begin
-          cls.valid = !form_vi;
-          cls.op = ALU_MSBC;
-          cls.vd_kind = OPND_MASK;
-          cls.masked = 1'b0;
+          if (funct6[0]) cls.vd_kind = OPND_MASK;
+          case (funct6[1:0])
+            2'b00:   cls.op = ALU_ADC;
+            2'b01:   cls.op = ALU_MADC;
+            2'b10:   cls.op = ALU_SBC;
+            default: cls.op = ALU_MSBC;
+          endcase
         end
         6'b010111: begin
           cls.op = ALU_MERGE;
@@ -172,63 +150,35 @@ module scp_issue_opv
         end
 
         // compares
-        6'b011000: begin
-          cls.valid = 1'b1;
-          cls.op = ALU_MSEQ;
+        6'b011000, 6'b011001, 6'b011010, 6'b011011, 6'b011100, 6'b011101, 6'b011110, 6'b011111:
+        begin
           cls.vd_kind = OPND_MASK;
-        end
-        6'b011001: begin
-          cls.valid = 1'b1;
-          cls.op = ALU_MSNE;
-          cls.vd_kind = OPND_MASK;
-        end
-        6'b011010: begin
-          cls.valid = !form_vi;
-          cls.op = ALU_MSLTU;
-          cls.vd_kind = OPND_MASK;
-        end
-        6'b011011: begin
-          cls.valid = !form_vi;
-          cls.op = ALU_MSLT;
-          cls.vd_kind = OPND_MASK;
-        end
-        6'b011100: begin
-          cls.valid = 1'b1;
-          cls.op = ALU_MSLEU;
-          cls.vd_kind = OPND_MASK;
-        end
-        6'b011101: begin
-          cls.valid = 1'b1;
-          cls.op = ALU_MSLE;
-          cls.vd_kind = OPND_MASK;
-        end
-        6'b011110: begin
-          cls.valid = !form_vv;
-          cls.op = ALU_MSGTU;
-          cls.vd_kind = OPND_MASK;
-        end
-        6'b011111: begin
-          cls.valid = !form_vv;
-          cls.op = ALU_MSGT;
-          cls.vd_kind = OPND_MASK;
+          case (funct6[2:1])
+            2'b01:   cls.valid = !form_vi;
+            2'b11:   cls.valid = !form_vv;
+            default: cls.valid = 1'b1;
+          endcase
+          case (funct6[2:0])
+            3'd0:    cls.op = ALU_MSEQ;
+            3'd1:    cls.op = ALU_MSNE;
+            3'd2:    cls.op = ALU_MSLTU;
+            3'd3:    cls.op = ALU_MSLT;
+            3'd4:    cls.op = ALU_MSLEU;
+            3'd5:    cls.op = ALU_MSLE;
+            3'd6:    cls.op = ALU_MSGTU;
+            default: cls.op = ALU_MSGT;
+          endcase
         end
 
         // saturating adds and shifts
-        6'b100000: begin
-          cls.valid = 1'b1;
-          cls.op = ALU_SADDU;
-        end
-        6'b100001: begin
-          cls.valid = 1'b1;
-          cls.op = ALU_SADD;
-        end
-        6'b100010: begin
-          cls.valid = !form_vi;
-          cls.op = ALU_SSUBU;
-        end
-        6'b100011: begin
-          cls.valid = !form_vi;
-          cls.op = ALU_SSUB;
+        6'b100000, 6'b100001, 6'b100010, 6'b100011: begin
+          cls.valid = !(funct6[1] && form_vi);
+          case (funct6[1:0])
+            2'b00:   cls.op = ALU_SADDU;
+            2'b01:   cls.op = ALU_SADD;
+            2'b10:   cls.op = ALU_SSUBU;
+            default: cls.op = ALU_SSUB;
+          endcase
         end
         6'b100101: begin
           cls.valid = 1'b1;
@@ -255,25 +205,15 @@ module scp_issue_opv
             cls.op = MAC_SMUL;
           end
         end
-        6'b101000: begin
+        6'b101000, 6'b101001, 6'b101010, 6'b101011: begin
           cls.valid = 1'b1;
-          cls.op = ALU_SRL;
           if (form_vi) cls.src = SRC_UIMM;
-        end
-        6'b101001: begin
-          cls.valid = 1'b1;
-          cls.op = ALU_SRA;
-          if (form_vi) cls.src = SRC_UIMM;
-        end
-        6'b101010: begin
-          cls.valid = 1'b1;
-          cls.op = ALU_SSRL;
-          if (form_vi) cls.src = SRC_UIMM;
-        end
-        6'b101011: begin
-          cls.valid = 1'b1;
-          cls.op = ALU_SSRA;
-          if (form_vi) cls.src = SRC_UIMM;
+          case (funct6[1:0])
+            2'b00:   cls.op = ALU_SRL;
+            2'b01:   cls.op = ALU_SRA;
+            2'b10:   cls.op = ALU_SSRL;
+            default: cls.op = ALU_SSRA;
+          endcase
         end
 
         // narrowing shifts and clips
@@ -331,21 +271,14 @@ module scp_issue_opv
         end
 
         // averaging adds
-        6'b001000: begin
+        6'b001000, 6'b001001, 6'b001010, 6'b001011: begin
           cls.valid = 1'b1;
-          cls.op = ALU_AADDU;
-        end
-        6'b001001: begin
-          cls.valid = 1'b1;
-          cls.op = ALU_AADD;
-        end
-        6'b001010: begin
-          cls.valid = 1'b1;
-          cls.op = ALU_ASUBU;
-        end
-        6'b001011: begin
-          cls.valid = 1'b1;
-          cls.op = ALU_ASUB;
+          case (funct6[1:0])
+            2'b00:   cls.op = ALU_AADDU;
+            2'b01:   cls.op = ALU_AADD;
+            2'b10:   cls.op = ALU_ASUBU;
+            default: cls.op = ALU_ASUB;
+          endcase
         end
 
         6'b001110: begin
@@ -507,24 +440,19 @@ module scp_issue_opv
         end
 
         // widening add and subtract
-        6'b110000, 6'b110001, 6'b110010, 6'b110011: begin
+        6'b110000, 6'b110001, 6'b110010, 6'b110011, 6'b110100, 6'b110101, 6'b110110, 6'b110111:
+        begin
           cls.valid  = 1'b1;
           cls.vd_eew = wide;
-          case (funct6[1:0])
-            2'b00:   cls.op = ALU_WADDU;
-            2'b01:   cls.op = ALU_WADD;
-            2'b10:   cls.op = ALU_WSUBU;
-            default: cls.op = ALU_WSUB;
-          endcase
-        end
-        6'b110100, 6'b110101, 6'b110110, 6'b110111: begin
-          cls.valid   = 1'b1;
-          cls.vd_eew  = wide;
-          cls.vs2_eew = wide;
-          case (funct6[1:0])
-            2'b00:   cls.op = ALU_WADDUW;
-            2'b01:   cls.op = ALU_WADDW;
-            2'b10:   cls.op = ALU_WSUBUW;
+          if (funct6[2]) cls.vs2_eew = wide;
+          case (funct6[2:0])
+            3'd0:    cls.op = ALU_WADDU;
+            3'd1:    cls.op = ALU_WADD;
+            3'd2:    cls.op = ALU_WSUBU;
+            3'd3:    cls.op = ALU_WSUB;
+            3'd4:    cls.op = ALU_WADDUW;
+            3'd5:    cls.op = ALU_WADDW;
+            3'd6:    cls.op = ALU_WSUBUW;
             default: cls.op = ALU_WSUBW;
           endcase
         end
