@@ -19,43 +19,11 @@ module scp_window_env
   localparam logic [1:0] LMUL_MASK = 2'd3;
 `endif
 
-  // link between the two units
-  uop_t dec_uop;
-  logic dec_ready;
-  cmt_t cmt;
-  rollback_t rollback;
-  logic win_unresp;
-  logic win_busy;
-  logic vxsat_set;
-  logic ren_valid;
-  ruop_t ren_uop;
-  logic ren_ready;
-  tag_t ren_tag;
-  logic cand_valid;
-  ruop_t cand_uop;
-  logic cand_st_valid;
-  logic cand_st_trap;
-  logic [CAUSE_W-1:0] cand_st_cause;
-  vlen_t cand_st_elem;
-  logic [XLEN-1:0] cand_st_data;
-  logic cand_st_vl_valid;
-  vlen_t cand_st_vl;
-  logic cmt_fire;
-  logic cmt_kill;
-  logic cand_rdone;
-  pmask_t release_regs;
-  pmask_t reg_written;
-  logic ret_valid;
-  logic ret_vxsat;
-  logic seq_unresp;
-  logic seq_busy;
-  logic [NUNIT-1:0] disp_valid;
-  ruop_t [NUNIT-1:0] disp_uop;
-  unit_rpt_t [NUNIT-1:0] unit_rpt;
-  vrf_wr_t [NBANK-1:0] wbus;
-  logic [NEG-1:0] eg_ready;
-  kill_t seq_kill;
-  tag_t cmt_tag;
+  `include "scp_window_pair.svh"
+
+  assign dec_valid = i_choice.dec_valid;
+  assign cmt_ready = i_choice.cmt_ready;
+  assign disp_ready = i_choice.disp_ready;
 
   // the environment's record of each window entry, written at rename
   tag_t [WIN-1:0] entry_tag_r;
@@ -159,15 +127,15 @@ module scp_window_env
           dispatched_r[st_index] && entry_unit_r[st_index] == unit_e'(u) && !st_r[st_index] &&
           entry_status_r[st_index];
 
-      unit_rpt[u] = '0;
-      unit_rpt[u].rdone_valid = rdone_legal[u];
-      unit_rpt[u].rdone_tag = entry_tag_r[rdone_index];
-      unit_rpt[u].done_valid = done_legal[u];
-      unit_rpt[u].done_tag = entry_tag_r[done_index];
-      unit_rpt[u].st_valid = st_legal[u];
-      unit_rpt[u].st_tag = entry_tag_r[st_index];
-      unit_rpt[u].st_trap = i_choice.st_trap[u];
-      unit_rpt[u].st_cause = i_choice.st_trap[u] ? CAUSE_LD_ACCESS : '0;
+      rpt[u] = '0;
+      rpt[u].rdone_valid = rdone_legal[u];
+      rpt[u].rdone_tag = entry_tag_r[rdone_index];
+      rpt[u].done_valid = done_legal[u];
+      rpt[u].done_tag = entry_tag_r[done_index];
+      rpt[u].st_valid = st_legal[u];
+      rpt[u].st_tag = entry_tag_r[st_index];
+      rpt[u].st_trap = i_choice.st_trap[u];
+      rpt[u].st_cause = i_choice.st_trap[u] ? CAUSE_LD_ACCESS : '0;
     end
   end
 
@@ -250,7 +218,7 @@ module scp_window_env
         write_ok_r <= write_ok_r & ~younger;
         tail_r <= commit_r + 1'b1;
       end
-      if (seq_kill.valid) report_ok_r <= report_ok_r & in_window_r;
+      if (kill.valid) report_ok_r <= report_ok_r & in_window_r;
 
       if (ret_valid) begin
         in_window_r[head_r[IDX_W-1:0]] <= 1'b0;
@@ -291,77 +259,6 @@ module scp_window_env
       entry_src_r[tail_r[IDX_W-1:0]] <= ren_uop.pvs2;
     end
   end
-
-  scp_shadow u_shadow (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_dec_valid       (i_choice.dec_valid),
-      .o_dec_ready       (dec_ready),
-      .i_dec_uop         (dec_uop),
-      .o_cmt             (cmt),
-      .i_cmt_ready       (i_choice.cmt_ready),
-      .o_rollback        (rollback),
-      .o_win_unresp      (win_unresp),
-      .o_win_busy        (win_busy),
-      .o_vxsat_set       (vxsat_set),
-      .o_ren_valid       (ren_valid),
-      .o_ren_uop         (ren_uop),
-      .i_ren_ready       (ren_ready),
-      .i_ren_tag         (ren_tag),
-      .i_cand_valid      (cand_valid),
-      .i_cand_uop        (cand_uop),
-      .i_cand_st_valid   (cand_st_valid),
-      .i_cand_st_trap    (cand_st_trap),
-      .i_cand_st_cause   (cand_st_cause),
-      .i_cand_st_elem    (cand_st_elem),
-      .i_cand_st_data    (cand_st_data),
-      .i_cand_st_vl_valid(cand_st_vl_valid),
-      .i_cand_st_vl      (cand_st_vl),
-      .o_cmt_fire        (cmt_fire),
-      .o_cmt_kill        (cmt_kill),
-      .i_cand_rdone      (cand_rdone),
-      .i_release         (release_regs),
-      .i_reg_written     (reg_written),
-      .i_ret_valid       (ret_valid),
-      .i_ret_vxsat       (ret_vxsat),
-      .i_seq_unresp      (seq_unresp),
-      .i_seq_busy        (seq_busy)
-  );
-
-  scp_seq u_seq (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_ren_valid       (ren_valid),
-      .i_ren_uop         (ren_uop),
-      .o_ren_ready       (ren_ready),
-      .o_ren_tag         (ren_tag),
-      .o_cand_valid      (cand_valid),
-      .o_cand_uop        (cand_uop),
-      .o_cand_st_valid   (cand_st_valid),
-      .o_cand_st_trap    (cand_st_trap),
-      .o_cand_st_cause   (cand_st_cause),
-      .o_cand_st_elem    (cand_st_elem),
-      .o_cand_st_data    (cand_st_data),
-      .o_cand_st_vl_valid(cand_st_vl_valid),
-      .o_cand_st_vl      (cand_st_vl),
-      .i_cmt_fire        (cmt_fire),
-      .i_cmt_kill        (cmt_kill),
-      .o_cand_rdone      (cand_rdone),
-      .o_release         (release_regs),
-      .o_reg_written     (reg_written),
-      .o_ret_valid       (ret_valid),
-      .o_ret_vxsat       (ret_vxsat),
-      .o_seq_unresp      (seq_unresp),
-      .o_seq_busy        (seq_busy),
-      .o_disp_valid      (disp_valid),
-      .i_disp_ready      (i_choice.disp_ready),
-      .o_disp_uop        (disp_uop),
-      .i_rpt             (unit_rpt),
-      .i_wbus            (wbus),
-      .o_eg_ready        (eg_ready),
-      .o_kill            (seq_kill),
-      .o_cmt_tag         (cmt_tag)
-  );
 
   // the design's window agrees with the record
   logic [WIN-1:0] record_match;
@@ -405,7 +302,7 @@ module scp_window_env
           (!in_window_r[w] || entry_tag_r[w] == head_r + tag_t'(offset) &&
            committed_r[w] == tag_older(entry_tag_r[w], commit_r));
       report_stale[w] = report_ok_r[w] && !in_window_r[w] &&
-          !(seq_kill.valid && tag_older(seq_kill.tag, entry_tag_r[w]));
+          !(kill.valid && tag_older(kill.tag, entry_tag_r[w]));
     end
   end
 
@@ -416,8 +313,8 @@ module scp_window_env
   `SCP_ALWAYS(env_records, (in_window_r & ~record_match) == '0)
   `SCP_ALWAYS(env_status, (in_window_r & ~status_match) == '0)
   `SCP_ALWAYS(env_reports, report_stale == '0 && (write_ok_r & ~in_window_r) == '0)
-  `SCP_ALWAYS(env_kill, u_shadow.kill_r == seq_kill.valid &&
-              (!seq_kill.valid || seq_kill.tag == commit_r - 1'b1 && tail_r == commit_r))
+  `SCP_ALWAYS(env_kill, u_shadow.kill_r == kill.valid &&
+              (!kill.valid || kill.tag == commit_r - 1'b1 && tail_r == commit_r))
   `SCP_ALWAYS(env_arch_map, u_shadow.cmt_map_r == arch_map_r)
   `SCP_ALWAYS(env_order, order_match == '1)
 

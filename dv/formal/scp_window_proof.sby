@@ -52,6 +52,10 @@ scp_pkg.sv ../../build/formal/scp_pkg.sv
 ../../rtl/scp_seq_entry.sv
 ../../rtl/scp_seq_window.sv
 scp_formal.svh
+../unit/scp_window_pair.svh
+../unit/scp_window_link.svh
+../unit/scp_shadow_dut.svh
+../unit/scp_seq_dut.svh
 scp_formal_pkg.sv
 scp_window_env.sv
 scp_window_proof.sv

@@ -497,8 +497,8 @@ module scp_window_proof
   `SCP_IMPLY(retire_in_order, u_env.ret_valid, retire_ready)
   `SCP_IMPLY(retire_next, live_r && retire_ready_r, u_env.ret_valid || !retire_ready)
   `SCP_ALWAYS(dispatch_in_order, disp_out_of_order == '0)
-  `SCP_ALWAYS(kill_follows, u_env.seq_kill.valid == (live_r && kill_r))
-  `SCP_IMPLY(kill_tag, u_env.seq_kill.valid, u_env.seq_kill.tag == commit_r)
+  `SCP_ALWAYS(kill_follows, u_env.kill.valid == (live_r && kill_r))
+  `SCP_IMPLY(kill_tag, u_env.kill.valid, u_env.kill.tag == commit_r)
 
   // deep cases the proof claims
   `SCP_COVER(quiet_pass, pointer_ready && !u_env.rdone_r[reads_done_idx])

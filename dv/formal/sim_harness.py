@@ -37,7 +37,7 @@ def harness(request):
     build.mkdir(parents=True)
     result = subprocess.run(
         [tool, "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-j", JOBS, f"-I{HERE}",
-         "--x-initial", "unique", "--x-assign", "unique",
+         f"-I{ROOT / 'dv' / 'unit'}", "--x-initial", "unique", "--x-assign", "unique",
          f"-DHARNESS={name}", "--top-module", "scp_formal_sim", "-Mdir", str(build),
          *map(str, SOURCES), str(HERE / f"{name}.sv"), str(HERE / "scp_formal_sim.sv")],
         capture_output=True, text=True, check=False)

@@ -11,7 +11,7 @@ def build_and_run(top, sources, plusargs, build_flags=()):
     build_dir.mkdir(parents=True, exist_ok=True)
     build = subprocess.run(
         ["verilator", "--binary", "--timing", "--assert", *build_flags, "-j", os.environ.get("SCP_JOBS", "2"),
-         "-Mdir", str(build_dir), "--top-module", top, *sources],
+         "-Mdir", str(build_dir), f"-I{ROOT / 'dv' / 'unit'}", "--top-module", top, *sources],
         cwd=ROOT, capture_output=True, text=True)
     assert build.returncode == 0, build.stderr[-4000:]
 

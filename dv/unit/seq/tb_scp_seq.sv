@@ -4,73 +4,11 @@ module tb_scp_seq;
   localparam int RANDOM_CYCLES = 8000;
   localparam int NEG = NPHYS * EG_PER_REG;
 
-  logic                             clk;
-  logic                             rst_n;
-  logic                             ren_valid;
-  ruop_t                            ren_uop;
-  logic                             ren_ready;
-  tag_t                             ren_tag;
-  logic                             cand_valid;
-  ruop_t                            cand_uop;
-  logic                             cand_st_valid;
-  logic                             cand_st_trap;
-  logic      [         CAUSE_W-1:0] cand_st_cause;
-  vlen_t                            cand_st_elem;
-  logic      [            XLEN-1:0] cand_st_data;
-  logic                             cand_st_vl_valid;
-  vlen_t                            cand_st_vl;
-  logic                             cmt_fire;
-  logic                             cmt_kill;
-  logic                             cand_rdone;
-  logic      [           NPHYS-1:0] release_regs;
-  logic      [           NPHYS-1:0] reg_written;
-  logic                             ret_valid;
-  logic                             ret_vxsat;
-  logic                             seq_unresp;
-  logic                             seq_busy;
-  logic      [           NUNIT-1:0] disp_valid;
-  logic      [           NUNIT-1:0] disp_ready;
-  ruop_t     [           NUNIT-1:0] disp_uop;
-  unit_rpt_t [           NUNIT-1:0] rpt;
-  vrf_wr_t   [           NBANK-1:0] wbus;
-  logic      [NPHYS*EG_PER_REG-1:0] eg_ready;
-  kill_t                            kill;
-  tag_t                             cmt_tag;
+  logic clk;
+  logic rst_n;
 
-  scp_seq u_dut (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_ren_valid       (ren_valid),
-      .i_ren_uop         (ren_uop),
-      .o_ren_ready       (ren_ready),
-      .o_ren_tag         (ren_tag),
-      .o_cand_valid      (cand_valid),
-      .o_cand_uop        (cand_uop),
-      .o_cand_st_valid   (cand_st_valid),
-      .o_cand_st_trap    (cand_st_trap),
-      .o_cand_st_cause   (cand_st_cause),
-      .o_cand_st_elem    (cand_st_elem),
-      .o_cand_st_data    (cand_st_data),
-      .o_cand_st_vl_valid(cand_st_vl_valid),
-      .o_cand_st_vl      (cand_st_vl),
-      .i_cmt_fire        (cmt_fire),
-      .i_cmt_kill        (cmt_kill),
-      .o_cand_rdone      (cand_rdone),
-      .o_release         (release_regs),
-      .o_reg_written     (reg_written),
-      .o_ret_valid       (ret_valid),
-      .o_ret_vxsat       (ret_vxsat),
-      .o_seq_unresp      (seq_unresp),
-      .o_seq_busy        (seq_busy),
-      .o_disp_valid      (disp_valid),
-      .i_disp_ready      (disp_ready),
-      .o_disp_uop        (disp_uop),
-      .i_rpt             (rpt),
-      .i_wbus            (wbus),
-      .o_eg_ready        (eg_ready),
-      .o_kill            (kill),
-      .o_cmt_tag         (cmt_tag)
-  );
+  `include "scp_window_link.svh"
+  `include "scp_seq_dut.svh"
 
   initial begin
     clk = 1'b0;
@@ -135,14 +73,7 @@ module tb_scp_seq;
   int     traps;
   int     retired;
 
-  task automatic fail(input string message);
-    errors++;
-    if (errors <= 20) $display("ERROR at %0t: %s", $time, message);
-  endtask
-
-  function automatic bit chance(input int percent);
-    return $urandom_range(99) < percent;
-  endfunction
+  `include "scp_window_tasks.svh"
 
   // a contiguous, unmasked load from element 0 with an agnostic tail reads nothing once it is clear
   function automatic bit quiet(input uop_t u);
@@ -604,17 +535,6 @@ module tb_scp_seq;
       if (window[index].status_delay > 0) window[index].status_delay--;
       if (window[index].eg_delay > 0) window[index].eg_delay--;
     end
-  endtask
-
-  task automatic cycle();
-    @(negedge clk);
-    drive();
-    #4;
-    sample ();
-  endtask
-
-  task automatic run(input int cycles);
-    repeat (cycles) cycle();
   endtask
 
   task automatic drain();

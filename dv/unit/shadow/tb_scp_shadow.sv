@@ -4,75 +4,11 @@ module tb_scp_shadow;
   localparam int RANDOM_CYCLES = 6000;
   localparam int WAIT_LIMIT = 60;
 
-  logic                    clk;
-  logic                    rst_n;
-  logic                    dec_valid;
-  logic                    dec_ready;
-  uop_t                    dec_uop;
-  cmt_t                    cmt;
-  logic                    cmt_ready;
-  rollback_t               rollback;
-  logic                    win_unresp;
-  logic                    win_busy;
-  logic                    vxsat_set;
-  logic                    ren_valid;
-  ruop_t                   ren_uop;
-  logic                    ren_ready;
-  tag_t                    ren_tag;
-  logic                    cand_valid;
-  ruop_t                   cand_uop;
-  logic                    cand_st_valid;
-  logic                    cand_st_trap;
-  logic      [CAUSE_W-1:0] cand_st_cause;
-  vlen_t                   cand_st_elem;
-  logic      [   XLEN-1:0] cand_st_data;
-  logic                    cand_st_vl_valid;
-  vlen_t                   cand_st_vl;
-  logic                    cmt_fire;
-  logic                    cmt_kill;
-  logic                    cand_rdone;
-  logic      [  NPHYS-1:0] release_regs;
-  logic      [  NPHYS-1:0] reg_written;
-  logic                    ret_valid;
-  logic                    ret_vxsat;
-  logic                    seq_unresp;
-  logic                    seq_busy;
+  logic clk;
+  logic rst_n;
 
-  scp_shadow u_dut (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_dec_valid       (dec_valid),
-      .o_dec_ready       (dec_ready),
-      .i_dec_uop         (dec_uop),
-      .o_cmt             (cmt),
-      .i_cmt_ready       (cmt_ready),
-      .o_rollback        (rollback),
-      .o_win_unresp      (win_unresp),
-      .o_win_busy        (win_busy),
-      .o_vxsat_set       (vxsat_set),
-      .o_ren_valid       (ren_valid),
-      .o_ren_uop         (ren_uop),
-      .i_ren_ready       (ren_ready),
-      .i_ren_tag         (ren_tag),
-      .i_cand_valid      (cand_valid),
-      .i_cand_uop        (cand_uop),
-      .i_cand_st_valid   (cand_st_valid),
-      .i_cand_st_trap    (cand_st_trap),
-      .i_cand_st_cause   (cand_st_cause),
-      .i_cand_st_elem    (cand_st_elem),
-      .i_cand_st_data    (cand_st_data),
-      .i_cand_st_vl_valid(cand_st_vl_valid),
-      .i_cand_st_vl      (cand_st_vl),
-      .o_cmt_fire        (cmt_fire),
-      .o_cmt_kill        (cmt_kill),
-      .i_cand_rdone      (cand_rdone),
-      .i_release         (release_regs),
-      .i_reg_written     (reg_written),
-      .i_ret_valid       (ret_valid),
-      .i_ret_vxsat       (ret_vxsat),
-      .i_seq_unresp      (seq_unresp),
-      .i_seq_busy        (seq_busy)
-  );
+  `include "scp_window_link.svh"
+  `include "scp_shadow_dut.svh"
 
   initial begin
     clk = 1'b0;
@@ -126,14 +62,7 @@ module tb_scp_shadow;
   int     vxsat_expected;
   int     vxsat_seen;
 
-  task automatic fail(input string message);
-    errors++;
-    if (errors <= 20) $display("ERROR at %0t: %s", $time, message);
-  endtask
-
-  function automatic bit chance(input int percent);
-    return $urandom_range(99) < percent;
-  endfunction
+  `include "scp_window_tasks.svh"
 
   function automatic int group_size();
     case ($urandom_range(
@@ -557,17 +486,6 @@ module tb_scp_shadow;
       if (window[index].rdone_delay > 0) window[index].rdone_delay--;
       if (window[index].responded && window[index].retire_delay > 0) window[index].retire_delay--;
     end
-  endtask
-
-  task automatic cycle();
-    @(negedge clk);
-    drive();
-    #4;
-    sample ();
-  endtask
-
-  task automatic run(input int cycles);
-    repeat (cycles) cycle();
   endtask
 
   function automatic bit in_flight();

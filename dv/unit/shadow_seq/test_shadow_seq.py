@@ -18,7 +18,7 @@ def run(toplevel, sources, module, build):
     sys.path.insert(0, str(HERE))
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(JOBS)
     runner = cocotb_tools.runner.get_runner("verilator")
-    runner.build(sources=sources, hdl_toplevel=toplevel, build_dir=build,
+    runner.build(sources=sources, includes=[HERE.parent], hdl_toplevel=toplevel, build_dir=build,
                  build_args=["--assert", "-Wno-fatal", "-j", JOBS, "--x-assign", "unique", "--x-initial", "unique"])
     results = runner.test(test_module=module, hdl_toplevel=toplevel, build_dir=build, test_dir=build,
                           seed=VERILATOR_SEED,

@@ -1,0 +1,23 @@
+  // link between scp_shadow and scp_seq
+  logic                    ren_valid;
+  ruop_t                   ren_uop;
+  logic                    ren_ready;
+  tag_t                    ren_tag;
+  logic                    cand_valid;
+  ruop_t                   cand_uop;
+  logic                    cand_st_valid;
+  logic                    cand_st_trap;
+  logic      [CAUSE_W-1:0] cand_st_cause;
+  vlen_t                   cand_st_elem;
+  logic      [   XLEN-1:0] cand_st_data;
+  logic                    cand_st_vl_valid;
+  vlen_t                   cand_st_vl;
+  logic                    cmt_fire;
+  logic                    cmt_kill;
+  logic                    cand_rdone;
+  logic      [  NPHYS-1:0] release_regs;
+  logic      [  NPHYS-1:0] reg_written;
+  logic                    ret_valid;
+  logic                    ret_vxsat;
+  logic                    seq_unresp;
+  logic                    seq_busy;
