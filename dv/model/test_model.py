@@ -67,6 +67,15 @@ def fresh_model(seed=1):
     return model
 
 
+def loaded_model(registers, vxrm):
+    """Model holding the register file of a QEMU program and its rounding mode."""
+    model = VectorModel()
+    for reg in range(32):
+        model.set_vreg(reg, registers[reg * VLENB : (reg + 1) * VLENB])
+    model.step(asm.csr("csrrwi", 0, isa.CSR_VXRM, vxrm))
+    return model
+
+
 def elements(model, reg, eew, count, signed=False):
     raw = b"".join(model.vreg_bytes(r) for r in range(reg, min(32, reg + 8)))
     dtype = {8: "<i1", 16: "<i2", 32: "<i4"}[eew] if signed else {8: "<u1", 16: "<u2", 32: "<u4"}[eew]
@@ -364,10 +373,7 @@ def test_vrq_matches_unfused_sequence_on_qemu(vxrm, lmul, masked, ta, ma):
         program.add(line)
     outcome = qemu.run(program)
 
-    model = VectorModel()
-    for reg in range(32):
-        model.set_vreg(reg, registers[reg * VLENB : (reg + 1) * VLENB])
-    model.step(asm.csr("csrrwi", 0, isa.CSR_VXRM, vxrm))
+    model = loaded_model(registers, vxrm)
     assert configure(model, 32, wide, vl=vl, ta=ta, ma=ma) == vl
     response = model.step(asm.vrq(vd, vs2, vs1, 13, vm=0 if masked else 1), opa=zero_point)
     assert response == (False, 0, 0, True)
@@ -603,10 +609,7 @@ def test_narrowing_in_place_matches_qemu(sew, lmul):
     program = qemu.Program(registers, bytes(qemu.MEMORY_SIZE), {10: vl, 11: shift}, vxrm=vxrm)
     program.add(f"vsetvli x5, x10, e{sew}, {lmul}, {'ta' if ta else 'tu'}, {'ma' if ma else 'mu'}")
 
-    model = VectorModel()
-    for reg in range(32):
-        model.set_vreg(reg, registers[reg * VLENB : (reg + 1) * VLENB])
-    model.step(asm.csr("csrrwi", 0, isa.CSR_VXRM, vxrm))
+    model = loaded_model(registers, vxrm)
     assert configure(model, sew, lmul, vl=vl, ta=ta, ma=ma) == vl
 
     # the destination is the lowest part of vs2 in every instruction, and vs1 and v0 stay clear of vs2
@@ -694,10 +697,7 @@ def test_vrq_in_place_matches_unfused_sequence_on_qemu(lmul):
         program.add(line)
     outcome = qemu.run(program)
 
-    model = VectorModel()
-    for reg in range(32):
-        model.set_vreg(reg, registers[reg * VLENB : (reg + 1) * VLENB])
-    model.step(asm.csr("csrrwi", 0, isa.CSR_VXRM, vxrm))
+    model = loaded_model(registers, vxrm)
     assert configure(model, 32, wide, vl=vl) == vl
     assert model.step(asm.vrq(8, 8, 16, 13), opa=zero_point) == (False, 0, 0, True)
     for reg in range(8, 8 + max(1, lmul // 4)):
