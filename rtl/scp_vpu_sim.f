@@ -22,6 +22,7 @@ rtl/scp_issue_csr.sv
 rtl/scp_issue_dec.sv
 rtl/scp_issue_mem.sv
 rtl/scp_issue_opv.sv
+rtl/scp_issue_ptr.sv
 rtl/scp_issue_vset.sv
 rtl/scp_lsu.sv
 rtl/scp_lsu_check.sv
@@ -51,6 +52,7 @@ rtl/scp_perm_exec.sv
 rtl/scp_perm_fetch.sv
 rtl/scp_perm_plan.sv
 rtl/scp_perm_reduce.sv
+rtl/scp_perm_report.sv
 rtl/scp_perm_wbuf.sv
 rtl/scp_rq.sv
 rtl/scp_rq_clip.sv
