@@ -23,37 +23,30 @@ module scp_rq_queue
     output eg_data_t  [             NRP-1:0]           o_head_data
 );
 
-  localparam operand_state_e [RQ_QUEUE_DEPTH-1:0][NRP-1:0] ALL_FULL =
-      {(RQ_QUEUE_DEPTH * NRP) {OPERAND_FULL}};
-
   typedef logic [QUEUE_PTR_W-1:0] position_t;
   typedef logic [QUEUE_COUNT_W-1:0] count_t;
 
-  position_t head_r;
-  position_t head_nxt;
-  count_t count_r;
-  count_t count_nxt;
-  count_t count_kept;
-  position_t push_entry;
+  position_t                               head_r;
+  position_t                               head_nxt;
+  count_t                                  count_r;
+  count_t                                  count_nxt;
+  count_t                                  count_kept;
+  position_t                               push_entry;
 
-  rq_step_t [RQ_QUEUE_DEPTH-1:0] step_r;
-  rq_step_t [RQ_QUEUE_DEPTH-1:0] step_nxt;
-  operand_state_e [RQ_QUEUE_DEPTH-1:0][NRP-1:0] state_r;
-  operand_state_e [RQ_QUEUE_DEPTH-1:0][NRP-1:0] state_nxt;
-  preg_t [RQ_QUEUE_DEPTH-1:0][NRP-1:0] preg_r;
-  preg_t [RQ_QUEUE_DEPTH-1:0][NRP-1:0] preg_nxt;
-  logic [RQ_QUEUE_DEPTH-1:0][NRP-1:0][EG_W-1:0] eg_r;
-  logic [RQ_QUEUE_DEPTH-1:0][NRP-1:0][EG_W-1:0] eg_nxt;
-  eg_data_t [RQ_QUEUE_DEPTH-1:0][NRP-1:0] data_r;
-  eg_data_t [RQ_QUEUE_DEPTH-1:0][NRP-1:0] data_nxt;
-  logic [RQ_QUEUE_DEPTH-1:0] entry_valid;
-  logic [RQ_QUEUE_DEPTH-1:0] entry_killed;
-  logic [RQ_QUEUE_DEPTH-1:0] valid_nxt;
-
-  vrf_rreq_t [NRP-1:0] rreq_r;
-  vrf_rreq_t [NRP-1:0] rreq_nxt;
-  position_t [NRP-1:0] rreq_entry_r;
-  position_t [NRP-1:0] rreq_entry_nxt;
+  rq_step_t  [RQ_QUEUE_DEPTH-1:0]          step_r;
+  rq_step_t  [RQ_QUEUE_DEPTH-1:0]          step_nxt;
+  logic      [RQ_QUEUE_DEPTH-1:0]          entry_valid;
+  logic      [RQ_QUEUE_DEPTH-1:0]          entry_killed;
+  position_t [RQ_QUEUE_DEPTH-1:0]          order;
+  tag_t      [RQ_QUEUE_DEPTH-1:0]          entry_tag;
+  logic      [RQ_QUEUE_DEPTH-1:0][NRP-1:0] inflight;
+  // rdone is reported from the popped steps, and a step is taken only once it is held
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [RQ_QUEUE_DEPTH-1:0][NRP-1:0] requesting;
+  logic      [RQ_QUEUE_DEPTH-1:0][NRP-1:0] waiting;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [RQ_QUEUE_DEPTH-1:0][NRP-1:0] full;
+  eg_data_t  [RQ_QUEUE_DEPTH-1:0][NRP-1:0] data;
 
   // position of the entry that is ahead of the head by the given distance
   function automatic position_t ahead(position_t head, count_t distance);
@@ -69,12 +62,6 @@ module scp_rq_queue
     distance = {1'b0, entry} - {1'b0, head};
     if (entry < head) distance = distance + (QUEUE_PTR_W + 1)'(RQ_QUEUE_DEPTH);
     return count_t'(distance);
-  endfunction
-
-  function automatic logic on_bus(preg_t preg, logic [EG_W-1:0] eg);
-    logic [1:0] bank;
-    bank = vrf_bank(preg, eg);
-    return i_wbus[bank].valid && i_wbus[bank].preg == preg && i_wbus[bank].eg == eg;
   endfunction
 
   // entries left after a kill; the entries of a killed slot are always the youngest
@@ -94,133 +81,74 @@ module scp_rq_queue
     count_nxt = count_kept - count_t'(i_pop) + count_t'(i_push);
   end
 
-  // operand states
   always_comb begin
     step_nxt = step_r;
-    state_nxt = state_r;
-    preg_nxt = preg_r;
-    eg_nxt = eg_r;
-    data_nxt = data_r;
-
-    for (int e = 0; e < RQ_QUEUE_DEPTH; e++) begin
-      for (int p = 0; p < NRP; p++) begin
-        case (state_r[e][p])
-          OPERAND_WAIT: begin
-            if (on_bus(preg_r[e][p], eg_r[e][p])) begin
-              state_nxt[e][p] = OPERAND_FULL;
-              data_nxt[e][p]  = i_wbus[vrf_bank(preg_r[e][p], eg_r[e][p])].data;
-            end
-          end
-          OPERAND_REQ: begin
-            if (rreq_r[p].valid && i_rgnt[p] && rreq_entry_r[p] == position_t'(e)) begin
-              state_nxt[e][p] = OPERAND_INFLIGHT;
-            end
-          end
-          OPERAND_INFLIGHT: begin
-            state_nxt[e][p] = OPERAND_FULL;
-            data_nxt[e][p]  = i_rdata[p];
-          end
-          default: state_nxt[e][p] = OPERAND_FULL;
-        endcase
-        if (entry_killed[e] || !entry_valid[e]) state_nxt[e][p] = OPERAND_FULL;
-      end
-    end
-
-    if (i_push) begin
-      step_nxt[push_entry] = i_push_step;
-      for (int p = 0; p < NRP; p++) begin
-        preg_nxt[push_entry][p] = i_push_preg[p];
-        eg_nxt[push_entry][p]   = i_push_eg[p];
-        if (!i_push_need[p]) begin
-          state_nxt[push_entry][p] = OPERAND_FULL;
-        end else if (i_eg_ready[{i_push_preg[p], i_push_eg[p]}]) begin
-          state_nxt[push_entry][p] = OPERAND_REQ;
-        end else if (on_bus(i_push_preg[p], i_push_eg[p])) begin
-          state_nxt[push_entry][p] = OPERAND_FULL;
-          data_nxt[push_entry][p]  = i_wbus[vrf_bank(i_push_preg[p], i_push_eg[p])].data;
-        end else begin
-          state_nxt[push_entry][p] = OPERAND_WAIT;
-        end
-      end
-    end
+    if (i_push) step_nxt[push_entry] = i_push_step;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_r  <= '0;
       count_r <= '0;
-      state_r <= ALL_FULL;
     end else begin
       head_r  <= head_nxt;
       count_r <= count_nxt;
-      state_r <= state_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
     step_r <= step_nxt;
-    preg_r <= preg_nxt;
-    eg_r   <= eg_nxt;
-    data_r <= data_nxt;
   end
+
+  // request age order and tags of the next cycle
+  always_comb begin
+    for (int o = 0; o < RQ_QUEUE_DEPTH; o++) begin
+      order[o] = ahead(head_nxt, count_t'(o));
+      entry_tag[o] = i_slot_tag[step_nxt[o].slot];
+    end
+  end
+
+  scp_unit_operands #(
+      .DEPTH(RQ_QUEUE_DEPTH)
+  ) u_operands (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (i_push),
+      .i_push_entry(push_entry),
+      .i_push_preg (i_push_preg),
+      .i_push_eg   (i_push_eg),
+      .i_push_need (i_push_need),
+      .i_drop      (entry_killed | ~entry_valid),
+      .i_order     (order),
+      .i_tag       (entry_tag),
+      .i_wbus      (i_wbus),
+      .i_eg_ready  (i_eg_ready),
+      .i_rgnt      (i_rgnt),
+      .i_rdata     (i_rdata),
+      .o_rreq      (o_rreq),
+      .o_requesting(requesting),
+      .o_waiting   (waiting),
+      .o_inflight  (inflight),
+      .o_full      (full),
+      .o_data      (data)
+  );
 
   // head towards stage a
   always_comb begin
     o_head_ready = count_r != '0 && !entry_killed[head_r];
     for (int p = 0; p < NRP; p++) begin
-      o_head_ready = o_head_ready &&
-          (state_r[head_r][p] == OPERAND_FULL || state_r[head_r][p] == OPERAND_INFLIGHT);
-      o_head_data[p] = state_r[head_r][p] == OPERAND_INFLIGHT ? i_rdata[p] : data_r[head_r][p];
+      o_head_ready   = o_head_ready && (full[head_r][p] || inflight[head_r][p]);
+      o_head_data[p] = inflight[head_r][p] ? i_rdata[p] : data[head_r][p];
     end
   end
 
   assign o_head_step = step_r[head_r];
   assign o_full = count_r == count_t'(RQ_QUEUE_DEPTH);
 
-  // read requests for the next cycle, older entry first
-  always_comb begin
-    for (int e = 0; e < RQ_QUEUE_DEPTH; e++) begin
-      valid_nxt[e] = behind(head_nxt, position_t'(e)) < count_nxt;
-    end
-    for (int p = 0; p < NRP; p++) begin
-      rreq_nxt[p] = '0;
-      rreq_entry_nxt[p] = head_nxt;
-      for (int o = RQ_QUEUE_DEPTH - 1; o >= 0; o--) begin
-        position_t e;
-        e = ahead(head_nxt, count_t'(o));
-        if (valid_nxt[e] && state_nxt[e][p] == OPERAND_REQ) begin
-          rreq_nxt[p].valid = 1'b1;
-          rreq_entry_nxt[p] = e;
-        end
-      end
-      rreq_nxt[p].preg = preg_nxt[rreq_entry_nxt[p]][p];
-      rreq_nxt[p].eg   = eg_nxt[rreq_entry_nxt[p]][p];
-      rreq_nxt[p].tag  = i_slot_tag[step_nxt[rreq_entry_nxt[p]].slot];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rreq_r <= '0;
-      rreq_entry_r <= '0;
-    end else begin
-      rreq_r <= rreq_nxt;
-      rreq_entry_r <= rreq_entry_nxt;
-    end
-  end
-
-  assign o_rreq = rreq_r;
-
 `ifndef SYNTHESIS
   for (genvar e = 0; e < RQ_QUEUE_DEPTH; e++) begin : g_entry_check
-    for (genvar p = 0; p < NRP; p++) begin : g_operand_check
-      // a waiting operand whose eg became ready has missed its capture and would never fill
-      a_wait_not_ready :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_valid[e] &&
-          state_r[e][p] == OPERAND_WAIT |-> !i_eg_ready[{
-        preg_r[e][p], eg_r[e][p]
-      }]);
-    end
+    a_invalid_full :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !entry_valid[e] |-> &full[e]);
   end
   a_pop_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_head_ready);

@@ -64,6 +64,8 @@ rtl/scp_seq_entry.sv
 rtl/scp_seq_window.sv
 rtl/scp_shadow.sv
 rtl/scp_unit_check.sv
+rtl/scp_unit_operands.sv
+rtl/scp_unit_store.sv
 rtl/scp_vpu.sv
 rtl/scp_vrf.sv
 rtl/scp_vrf_bank.sv

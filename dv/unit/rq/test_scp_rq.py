@@ -12,7 +12,8 @@ from bench import build_and_run  # noqa: E402
 from rq_model import INT32_MAX, INT32_MIN, RDN, RNE, RNU, ROD, run_vrq  # noqa: E402
 
 SOURCES = ["rtl/scp_pkg.sv", "rtl/scp_unit_pkg.sv", "rtl/scp_rq_pkg.sv", "rtl/scp_mask_elem.sv", "rtl/scp_rq_mul.sv",
-           "rtl/scp_rq_sum.sv", "rtl/scp_rq_clip.sv", "rtl/scp_rq_queue.sv", "rtl/scp_perm_wbuf.sv", "rtl/scp_rq.sv",
+           "rtl/scp_rq_sum.sv", "rtl/scp_rq_clip.sv", "rtl/scp_unit_store.sv", "rtl/scp_unit_operands.sv",
+           "rtl/scp_rq_queue.sv", "rtl/scp_perm_wbuf.sv", "rtl/scp_rq.sv",
            "dv/unit/rq/tb_scp_rq.sv"]
 NPHYS = 48
 REG_BYTES = 128
