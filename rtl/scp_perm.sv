@@ -277,18 +277,20 @@ module scp_perm
       .o_result   (red_result)
   );
 
-  // first stage: the step's datapath
-  eg_data_t exec_data;
-  logic [MAX_ELEMS-1:0] exec_match;
-  logic [5:0] exec_count;
+  // first stage: the step's datapath, registered inside the crossbar
+  eg_data_t b_data;
+  logic [MAX_ELEMS-1:0] b_match;
+  logic [5:0] b_count;
 
   scp_perm_exec u_exec (
+      .i_clk    (i_clk),
+      .i_advance(advance),
       .i_step   (step),
       .i_data   (head_data),
       .i_reduced(red_result),
-      .o_data   (exec_data),
-      .o_match  (exec_match),
-      .o_count  (exec_count)
+      .o_data   (b_data),
+      .o_match  (b_match),
+      .o_count  (b_count)
   );
 
   logic wb_room;
@@ -303,12 +305,9 @@ module scp_perm
   /* verilator lint_off UNUSEDSIGNAL */
   perm_step_t b_step_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  eg_data_t b_data_r;
   eg_data_t b_new_r;
   eg_data_t b_ones_r;
   eg_data_t b_old_r;
-  logic [MAX_ELEMS-1:0] b_match_r;
-  logic [5:0] b_count_r;
   logic b_fire;
 
   always_ff @(posedge i_clk) begin
@@ -323,14 +322,11 @@ module scp_perm
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      b_tag_r   <= head_tag;
-      b_step_r  <= step;
-      b_data_r  <= exec_data;
-      b_new_r   <= policy_new;
-      b_ones_r  <= policy_ones;
-      b_old_r   <= head_data[PORT_OLD];
-      b_match_r <= exec_match;
-      b_count_r <= exec_count;
+      b_tag_r  <= head_tag;
+      b_step_r <= step;
+      b_new_r  <= policy_new;
+      b_ones_r <= policy_ones;
+      b_old_r  <= head_data[PORT_OLD];
     end
   end
 
@@ -343,9 +339,9 @@ module scp_perm
   always_comb begin
     eg_data_t taken;
     eg_data_t start;
-    taken = spread_flags(b_match_r, b_step_r.sew);
+    taken = spread_flags(b_match, b_step_r.sew);
     start = b_step_r.sweep_first ? '0 : gather_r;
-    gather_nxt = (start & ~taken) | (b_data_r & taken);
+    gather_nxt = (start & ~taken) | (b_data & taken);
   end
 
   always_ff @(posedge i_clk) begin
@@ -374,8 +370,8 @@ module scp_perm
     emitted = b_step_r.sweep_first ? '0 : emitted_r;
     per_eg = 6'd1 << elems_log2(b_step_r.sew);
     window = {{DLEN{1'b0}}, held} |
-        ({{DLEN{1'b0}}, b_data_r} << {6'({fill, 2'b00} >> (2'd2 - byte_log2(b_step_r.sew))), 3'd0});
-    total = 6'(fill) + b_count_r;
+        ({{DLEN{1'b0}}, b_data} << {6'({fill, 2'b00} >> (2'd2 - byte_log2(b_step_r.sew))), 3'd0});
+    total = 6'(fill) + b_count;
     emit = total >= per_eg;
     emit_index = GEG_W'(emitted);
     emit_data = window[DLEN-1:0];
@@ -421,7 +417,7 @@ module scp_perm
     eg_data_t keep_ones;
     logic [MAX_ELEMS-1:0] filled;
     for (int j = 0; j < MAX_ELEMS; j++) filled[j] = elem_idx_t'(j) < fill_r;
-    fresh = b_data_r;
+    fresh = b_data;
     keep_new = b_new_r;
     keep_ones = b_ones_r;
     wb_write = b_step_r.write;

@@ -47,10 +47,13 @@ rtl/scp_mac_wbuf.sv
 rtl/scp_mask.sv
 rtl/scp_mask_elem.sv
 rtl/scp_perm.sv
+rtl/scp_perm_compress.sv
 rtl/scp_perm_exec.sv
 rtl/scp_perm_fetch.sv
+rtl/scp_perm_gather.sv
 rtl/scp_perm_plan.sv
 rtl/scp_perm_reduce.sv
+rtl/scp_perm_slide.sv
 rtl/scp_perm_wbuf.sv
 rtl/scp_rq.sv
 rtl/scp_rq_clip.sv
