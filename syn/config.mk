@@ -10,6 +10,15 @@ scp_perm_fetch_PARAMS = INFO_W 180 DEPTH 4
 scp_mask_fetch_DESIGN = scp_perm_fetch
 scp_mask_fetch_PARAMS = INFO_W 49 DEPTH 4
 
+# operand stores and the gather, each laid out before the module that holds it
+scp_mac_store_DESIGN = scp_unit_store
+scp_mac_store_PARAMS = DEPTH 4
+scp_rq_store_DESIGN = scp_unit_store
+scp_rq_store_PARAMS = DEPTH 3
+scp_mac_queue_MACROS = scp_mac_store
+scp_rq_queue_MACROS = scp_rq_store
+scp_perm_exec_MACROS = scp_perm_gather
+
 export DESIGN_NAME = $(or $($(DESIGN_NICKNAME)_DESIGN),$(DESIGN_NICKNAME))
 export VERILOG_TOP_PARAMS = $($(DESIGN_NICKNAME)_PARAMS)
 
