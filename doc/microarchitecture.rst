@@ -532,6 +532,49 @@ Each port requests the operand of the oldest queue entry that still needs a read
 EGs that hold a body element, except the old destination value, which is read whenever decode asks for
 it (``rd_vd``) because tail, prestart and inactive elements may keep it.
 
+Operand queues
+~~~~~~~~~~~~~~
+
+The operand queues of ``scp_mac`` and ``scp_rq`` differ only in how their entries are ordered and
+dropped, and the rest is shared in ``scp_unit_operands``. ``scp_mac_queue`` keeps a valid bit per
+entry and a head pointer. ``scp_rq_queue`` keeps a head pointer and a count, since the entries of a
+killed slot are always the youngest. Each queue gives the shared module the entry that a push fills,
+the entries that are dropped in the cycle (popped, killed or empty), the order of its entries from
+the oldest in the next cycle and the tag of each entry. A dropped entry returns its operands to
+``OPERAND_FULL`` unless the push of the same cycle fills it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Module
+     - Instances
+     - Contents
+   * - ``scp_mac_queue``
+     - 1 in ``scp_mac``
+     - Entry fields, valid bits, head pointer and the kill of entries.
+   * - ``scp_rq_queue``
+     - 1 in ``scp_rq``
+     - Steps, head pointer, count, the kill of entries and the head operands towards stage A.
+   * - ``scp_unit_operands``
+     - 1 in each queue
+     - State, physical register and EG of every operand, the capture and push decisions and the
+       registered read requests, oldest entry first on each port.
+   * - ``scp_unit_store``
+     - 4 in each queue
+     - Operand data of one 64-bit lane.
+
+``scp_unit_operands`` turns each decision into a one-hot select per operand among the four bank
+write buses and the port's read data, and every store registers its lane of the selected source.
+A capture thus reaches the data registers through the bus compare and one AND-OR level.
+
+Synthesized alone with the stores in place (``make synth UNIT=scp_mac_queue scp_mac_queue_MACROS=``
+and the same for ``scp_rq_queue``), the MAC queue has 35,922 cells and the RQ queue 32,550. Each MAC
+store has 7,456 cells and each RQ store 5,720, which leaves 6,098 cells in the rest of the MAC queue and
+9,670 in the rest of the RQ queue. The worst setup slack of each queue alone at the slow corner
+(``make sta``) is 465.6 ps for the MAC queue, on the path from ``i_push_eg`` to ``o_reading``, and
+806.8 ps for the RQ queue.
+
 Multiply array
 ~~~~~~~~~~~~~~
 
@@ -762,6 +805,17 @@ the element policy of ``scp_mask_elem``) and a merge stage, and reaches a two-en
 (``scp_perm_wbuf``). The queue, both stages and the write buffer advance together whenever the write
 buffer has room. Dispatch is accepted again in the cycle after the last step of the previous instruction
 has been planned.
+
+``scp_perm_exec`` contains the datapath stage together with the register that ends it. The slide funnel
+(``scp_perm_slide``), the gather sweep (``scp_perm_gather``) and the compress network
+(``scp_perm_compress``) each register their own result. ``scp_perm_exec`` itself registers the step kind
+and the one word that a splat, ``vmv.s.x`` or a reduction head writes to every element, and selects the
+stage result by the registered kind. This select therefore sits at the start of the merge stage, and each
+part of the crossbar ends in a register when it is laid out alone. Synthesized alone with the gather in
+place (``make synth UNIT=scp_perm_exec scp_perm_exec_MACROS=``), the crossbar has 43,434 cells, of which
+27,152 are in the gather, 7,044 in the compress network, 6,718 in the slide funnel and 2,520 in
+``scp_perm_exec`` itself. Its worst setup slack alone at the slow corner (``make sta``) is 357.8 ps, on
+the path from the step input through the compress network.
 
 .. list-table::
    :header-rows: 1
