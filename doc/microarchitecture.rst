@@ -572,7 +572,7 @@ Synthesized alone with the stores in place (``make synth UNIT=scp_mac_queue scp_
 and the same for ``scp_rq_queue``), the MAC queue has 35,922 cells and the RQ queue 32,550. Each MAC
 store has 7,456 cells and each RQ store 5,720, which leaves 6,098 cells in the rest of the MAC queue and
 9,670 in the rest of the RQ queue. The worst setup slack of each queue alone at the slow corner
-(``make sta``) is 465.6 ps for the MAC queue, on the path from ``i_push_eg`` to ``o_reading``, and
+(``make sta`` with the same ``UNIT``) is 465.6 ps for the MAC queue, on the path from ``i_push_eg`` to ``o_reading``, and
 806.8 ps for the RQ queue.
 
 Multiply array
@@ -806,16 +806,21 @@ the element policy of ``scp_mask_elem``) and a merge stage, and reaches a two-en
 buffer has room. Dispatch is accepted again in the cycle after the last step of the previous instruction
 has been planned.
 
-``scp_perm_exec`` contains the datapath stage together with the register that ends it. The slide funnel
-(``scp_perm_slide``), the gather sweep (``scp_perm_gather``) and the compress network
-(``scp_perm_compress``) each register their own result. ``scp_perm_exec`` itself registers the step kind
-and the one word that a splat, ``vmv.s.x`` or a reduction head writes to every element, and selects the
-stage result by the registered kind. This select therefore sits at the start of the merge stage, and each
-part of the crossbar ends in a register when it is laid out alone. Synthesized alone with the gather in
-place (``make synth UNIT=scp_perm_exec scp_perm_exec_MACROS=``), the crossbar has 43,434 cells, of which
-27,152 are in the gather, 7,044 in the compress network, 6,718 in the slide funnel and 2,520 in
-``scp_perm_exec`` itself. Its worst setup slack alone at the slow corner (``make sta``) is 357.8 ps, on
-the path from the step input through the compress network.
+``scp_perm_exec`` contains the datapath stage together with the register that ends it. The slide
+funnel (``scp_perm_slide``), the gather sweep (``scp_perm_gather``) and the compress network
+(``scp_perm_compress``) each register their own result. ``scp_perm_exec`` itself registers the step
+kind and the one word that a splat, ``vmv.s.x`` or a reduction head writes to every element, and
+selects the stage result by the registered kind. This select therefore sits at the start of the merge
+stage, and each part of the crossbar ends in a register when it is laid out alone.
+
+Synthesized alone with the gather in place (``make synth UNIT=scp_perm_exec scp_perm_exec_MACROS=``),
+the crossbar has 43,434 cells, of which 27,152 are in the gather, 7,044 in the compress network, 6,718
+in the slide funnel and 2,520 in ``scp_perm_exec`` itself. Its worst setup slack alone at the slow
+corner (``make sta UNIT=scp_perm_exec``) is 357.8 ps, on the path from the step input through the
+compress network. The whole unit with every part in place
+(``make synth UNIT=scp_perm scp_perm_MACROS= scp_perm_exec_MACROS=``, then ``make sta UNIT=scp_perm``)
+has 113,925 cells and 583.7 ps of worst setup slack, on the path from the head pointer of the fetch
+queue through the compress network.
 
 .. list-table::
    :header-rows: 1
