@@ -748,9 +748,10 @@ c7, and when both writes go to one bank the older producer wins and the output E
 output EG and the write buffer is full. Two LMUL 4 instructions dispatched back to back, 32 input EGs
 in all, finish 38 cycles after the first dispatch (batch ``throughput``).
 
-``make synth UNIT=scp_rq`` followed by ``make sta UNIT=scp_rq`` gives 129,784 cells and a worst setup
-slack of +234 ps at the slow corner, on the path from ``i_kill`` through the operand queue to its
-registered read requests. The operand queue is 33% of the unit's area and the eight multiplier blocks 38%.
+``make synth UNIT=scp_rq scp_rq_MACROS= scp_rq_queue_MACROS=`` followed by ``make sta UNIT=scp_rq``
+gives 114,541 cells and a worst setup slack of +426.1 ps at the slow corner, on the path from the read
+data through the head of the operand queue and stage A into the stage A register. The operand queue is
+28% of the unit's area and the eight multiplier blocks 43%.
 
 .. list-table:: Read ports
    :header-rows: 1
