@@ -676,10 +676,10 @@ operands still waits for a read grant. ``done`` follows the grant of the last EG
 unit drops younger instructions from the table, the queue, the multiply stage and the write buffer, and
 pushes nothing into the queue.
 
-Synthesized alone (``make synth UNIT=scp_mac``, then ``make sta UNIT=scp_mac``), the unit has 147,808
-cells and meets the 2,500 ps clock at the slow corner with 217.3 ps of slack. The worst path runs from
-``i_kill`` through the read-done and retire logic into the report register. The unit has not been laid
-out.
+Synthesized alone (``make synth UNIT=scp_mac scp_mac_MACROS= scp_mac_queue_MACROS=``, then
+``make sta UNIT=scp_mac``), the unit has 117,213 cells and meets the 2,500 ps clock at the slow corner
+with 232.3 ps of slack. The worst path runs from the read data through the head pick and the multiply
+stage into the sum stage register. The unit has not been laid out.
 
 Requantize unit
 ---------------
