@@ -567,6 +567,49 @@ Each port requests the operand of the oldest queue entry that still needs a read
 EGs that hold a body element, except the old destination value, which is read whenever decode asks for
 it (``rd_vd``) because tail, prestart and inactive elements may keep it.
 
+Operand queues
+~~~~~~~~~~~~~~
+
+The operand queues of ``scp_mac`` and ``scp_rq`` differ only in how their entries are ordered and
+dropped, and the rest is shared in ``scp_unit_operands``. ``scp_mac_queue`` keeps a valid bit per
+entry and a head pointer. ``scp_rq_queue`` keeps a head pointer and a count, since the entries of a
+killed slot are always the youngest. Each queue gives the shared module the entry that a push fills,
+the entries that are dropped in the cycle (popped, killed or empty), the order of its entries from
+the oldest in the next cycle and the tag of each entry. A dropped entry returns its operands to
+``OPERAND_FULL`` unless the push of the same cycle fills it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Module
+     - Instances
+     - Contents
+   * - ``scp_mac_queue``
+     - 1 in ``scp_mac``
+     - Entry fields, valid bits, head pointer and the kill of entries.
+   * - ``scp_rq_queue``
+     - 1 in ``scp_rq``
+     - Steps, head pointer, count, the kill of entries and the head operands towards stage A.
+   * - ``scp_unit_operands``
+     - 1 in each queue
+     - State, physical register and EG of every operand, the capture and push decisions and the
+       registered read requests, oldest entry first on each port.
+   * - ``scp_unit_store``
+     - 4 in each queue
+     - Operand data of one 64-bit lane.
+
+``scp_unit_operands`` turns each decision into a one-hot select per operand among the four bank
+write buses and the port's read data, and every store registers its lane of the selected source.
+A capture thus reaches the data registers through the bus compare and one AND-OR level.
+
+Synthesized alone with the stores in place (``make synth UNIT=scp_mac_queue scp_mac_queue_MACROS=``
+and the same for ``scp_rq_queue``), the MAC queue has 35,922 cells and the RQ queue 32,550. Each MAC
+store has 7,456 cells and each RQ store 5,720, which leaves 6,098 cells in the rest of the MAC queue and
+9,670 in the rest of the RQ queue. The worst setup slack of each queue alone at the slow corner
+(``make sta`` with the same ``UNIT``) is 465.6 ps for the MAC queue, on the path from ``i_push_eg`` to ``o_reading``, and
+806.8 ps for the RQ queue.
+
 Multiply array
 ~~~~~~~~~~~~~~
 
@@ -668,10 +711,10 @@ operands still waits for a read grant. ``done`` follows the grant of the last EG
 unit drops younger instructions from the table, the queue, the multiply stage and the write buffer, and
 pushes nothing into the queue.
 
-Synthesized alone (``make synth UNIT=scp_mac``, then ``make sta UNIT=scp_mac``), the unit has 147,808
-cells and meets the 2,500 ps clock at the slow corner with 217.3 ps of slack. The worst path runs from
-``i_kill`` through the read-done and retire logic into the report register. The unit has not been laid
-out.
+Synthesized alone (``make synth UNIT=scp_mac scp_mac_MACROS= scp_mac_queue_MACROS=``, then
+``make sta UNIT=scp_mac``), the unit has 117,213 cells and meets the 2,500 ps clock at the slow corner
+with 232.3 ps of slack. The worst path runs from the read data through the head pick and the multiply
+stage into the sum stage register. The unit has not been laid out.
 
 Requantize unit
 ---------------
@@ -740,9 +783,10 @@ c7, and when both writes go to one bank the older producer wins and the output E
 output EG and the write buffer is full. Two LMUL 4 instructions dispatched back to back, 32 input EGs
 in all, finish 38 cycles after the first dispatch (batch ``throughput``).
 
-``make synth UNIT=scp_rq`` followed by ``make sta UNIT=scp_rq`` gives 129,784 cells and a worst setup
-slack of +234 ps at the slow corner, on the path from ``i_kill`` through the operand queue to its
-registered read requests. The operand queue is 33% of the unit's area and the eight multiplier blocks 38%.
+``make synth UNIT=scp_rq scp_rq_MACROS= scp_rq_queue_MACROS=`` followed by ``make sta UNIT=scp_rq``
+gives 114,541 cells and a worst setup slack of +426.1 ps at the slow corner, on the path from the read
+data through the head of the operand queue and stage A into the stage A register. The operand queue is
+28% of the unit's area and the eight multiplier blocks 43%.
 
 .. list-table:: Read ports
    :header-rows: 1
@@ -797,6 +841,22 @@ the element policy of ``scp_mask_elem``) and a merge stage, and reaches a two-en
 (``scp_perm_wbuf``). The queue, both stages and the write buffer advance together whenever the write
 buffer has room. Dispatch is accepted again in the cycle after the last step of the previous instruction
 has been planned.
+
+``scp_perm_exec`` contains the datapath stage together with the register that ends it. The slide
+funnel (``scp_perm_slide``), the gather sweep (``scp_perm_gather``) and the compress network
+(``scp_perm_compress``) each register their own result. ``scp_perm_exec`` itself registers the step
+kind and the one word that a splat, ``vmv.s.x`` or a reduction head writes to every element, and
+selects the stage result by the registered kind. This select therefore sits at the start of the merge
+stage, and each part of the crossbar ends in a register when it is laid out alone.
+
+Synthesized alone with the gather in place (``make synth UNIT=scp_perm_exec scp_perm_exec_MACROS=``),
+the crossbar has 43,434 cells, of which 27,152 are in the gather, 7,044 in the compress network, 6,718
+in the slide funnel and 2,520 in ``scp_perm_exec`` itself. Its worst setup slack alone at the slow
+corner (``make sta UNIT=scp_perm_exec``) is 357.8 ps, on the path from the step input through the
+compress network. The whole unit with every part in place
+(``make synth UNIT=scp_perm scp_perm_MACROS= scp_perm_exec_MACROS=``, then ``make sta UNIT=scp_perm``)
+has 113,925 cells and 583.7 ps of worst setup slack, on the path from the head pointer of the fetch
+queue through the compress network.
 
 .. list-table::
    :header-rows: 1

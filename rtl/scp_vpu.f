@@ -46,11 +46,14 @@ rtl/scp_mac_wbuf.sv
 rtl/scp_mask.sv
 rtl/scp_mask_elem.sv
 rtl/scp_perm.sv
+rtl/scp_perm_compress.sv
 rtl/scp_perm_exec.sv
 rtl/scp_perm_fetch.sv
+rtl/scp_perm_gather.sv
 rtl/scp_perm_plan.sv
 rtl/scp_perm_reduce.sv
 rtl/scp_perm_report.sv
+rtl/scp_perm_slide.sv
 rtl/scp_perm_wbuf.sv
 rtl/scp_rq.sv
 rtl/scp_rq_clip.sv
@@ -64,6 +67,8 @@ rtl/scp_seq_entry.sv
 rtl/scp_seq_window.sv
 rtl/scp_shadow.sv
 rtl/scp_unit_check.sv
+rtl/scp_unit_operands.sv
+rtl/scp_unit_store.sv
 rtl/scp_vpu.sv
 rtl/scp_vrf.sv
 rtl/scp_vrf_bank.sv
