@@ -164,6 +164,73 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - ``trap_consumer_shadowed`` (a trapping ``scp.vqdot`` whose younger consumer has written shadow
        copies)
      - pass
+   * - Kill of loads drained out of order, from issue to the burst
+     - ``kill_ahead_sweep_issue``: programs of episodes from ``dv/tests/cases/kill_ahead.h``, each
+       between two ``vxsat`` reads that empty the unit. An episode issues a plain ``vle32.v`` whose
+       burst the memory holds back 60 cycles, a ``scp.vqdot.vx`` at LMUL 8 with its trap enabled that
+       overflows in one EG, and three younger plain ``vle8.v`` loads of eight beats into v24, v26 and
+       v28, at 20-cycle latency on a memory that reorders bursts across IDs. The overflowing EG and up
+       to seven ``vsetvl`` instructions after the dot product move the kill one cycle at a time. An
+       episode without a trap runs first, and its younger loads must drain ahead of the late load.
+       Missed offsets are aimed at once more, and the test fails unless the kill has landed on every
+       cycle from the third after the first younger load is accepted to the 15th after its AR. The
+       handler logs cause, tval and vstart, reads v24 to v31 at once into the registers that the killed
+       loads gave back, stores them and resumes the dot product, and every episode then stores all 32
+       registers, vl and vtype, which the model checks as it does the trap log. A response that rises
+       before its own instruction was accepted fails the test, because it belonged to a discarded
+       instruction. The kill reached offsets +2 to +25 from the first younger load's acceptance, 24
+       distinct.
+     - pass
+   * - Kill of loads drained out of order, during the burst
+     - ``kill_ahead_sweep_burst``: as ``kill_ahead_sweep_issue``, from there to the first drain write of
+       the first younger load. The kill reached offsets +22 to +39, 18 distinct, against R beats from
+       +31 to +38 and drain writes from +37 to +44 without a trap.
+     - pass
+   * - Kill of loads drained out of order, during the first drain
+     - ``kill_ahead_sweep_drain``: as ``kill_ahead_sweep_issue`` with a ``vmul.vx`` at e32 m1 ahead of
+       the dot product, which holds the multiplier about 15 cycles and moves the trap later, through the
+       first younger load's drain and 8 cycles after it. The kill reached offsets +34 to +53, 20
+       distinct.
+     - pass
+   * - Kill of loads drained out of order, during the later drains
+     - ``kill_ahead_sweep_drain_late``: as ``kill_ahead_sweep_drain`` with two or three multiplies, from
+       there to 3 cycles after the last drain write of the third younger load. The kill reached offsets
+       +51 to +72, 22 distinct. Over the four sweeps the kill landed on every cycle from +2 to +72 after
+       the first younger load's acceptance, +2 to +70 after the second's and +1 to +68 after the
+       third's, against last drain writes at +44, +53 to +58 and +62 to +67 in the episodes without a
+       trap.
+     - pass
+   * - Kill of loads drained out of order, late burst around the kill
+     - ``kill_ahead_sweep_hold``: the episode of ``kill_ahead_sweep_issue`` that overflows in EG 28, at
+       4-cycle latency on a memory that takes due bursts oldest first, with the late burst held 0 to 35
+       cycles and the late load alternately older and younger than the dot product, so that the kill
+       lands in the younger loads' drains while the late burst ends before, in or after the kill cycle.
+       The younger bursts share the R channel, so not every cycle around the kill can be reached, and
+       the test fails unless the late burst has ended in the kill cycle, 8 or more cycles before it and
+       8 or more after it. It ended on 17 distinct cycles from 22 before the kill to 17 after it.
+     - pass
+   * - Kill of loads drained out of order, random programs
+     - ``kill_ahead_random_a``: six programs of five random episodes, seeds 0x4b1a0001 to 0x4b1a0006,
+       each on a memory with a latency of 0 to 40 cycles that reorders bursts across IDs and holds each
+       other burst back, with a chance of 0, 20 or 40%, for up to 30 or 80 cycles. An episode holds back
+       its late load 0 to 150 cycles and places it before or after a trapping ``scp.vqdot.vx`` (LMUL 1
+       to 8), ``scp.vrq`` (LMUL 1 or 2), unit-stride ``vle32.v`` into the guard page or strided
+       ``vlse32.v``, with random vl, policies, masks, offending element, up to three multiplies ahead
+       and up to eight instructions after it. One to four younger unit-stride loads of every EEW, SEW
+       and LMUL with EMUL up to 2 follow, mostly plain, at random addresses, then at times an ALU
+       instruction or a store that reads one of them. Some dot products overflow again after the resume,
+       at a later element, and trap a second time. The checks are those of ``kill_ahead_sweep_issue``,
+       and the test fails when no younger load is killed after its first drain write.
+     - pass
+   * - Kill of loads drained out of order, random programs
+     - ``kill_ahead_random_b``: as ``kill_ahead_random_a`` on seeds 0x4b1b0001 to 0x4b1b0006.
+     - pass
+   * - Kill of loads drained out of order, random programs
+     - ``kill_ahead_random_c``: as ``kill_ahead_random_a`` on seeds 0x4b1c0001 to 0x4b1c0006.
+     - pass
+   * - Kill of loads drained out of order, random programs
+     - ``kill_ahead_random_d``: as ``kill_ahead_random_a`` on seeds 0x4b1d0001 to 0x4b1d0006.
+     - pass
    * - Shadow slots and release
      - ``slots_full_widening``, ``slots_full_load``, ``release_after_readers``,
        ``release_store_backpressure``, ``release_trap_kills_reader``, ``release_writer_late``, and the
