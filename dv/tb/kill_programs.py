@@ -120,13 +120,13 @@ def episode_text(index, episode):
     return text
 
 
-def program_text(episodes):
+def program_text(episodes, early=False):
     if len(episodes) > EPISODES_MAX:
         raise ValueError(f"{len(episodes)} episodes, the trap log holds {EPISODES_MAX}")
     lines = ['#include "kill_ahead.h"', "", "  .text", "  .globl _start", "_start:", "  kill_prologue", ""]
     for index, episode in enumerate(episodes):
         lines += episode_text(index, episode) + [""]
-    lines += ["  dump_and_exit", "", "  kill_handler", "", f"  kill_data {len(episodes)}"]
+    lines += ["  dump_and_exit", "", f"  kill_handler {int(early)}", "", f"  kill_data {len(episodes)}"]
     for index, episode in enumerate(episodes):
         if episode.kind in ("dot", "rq"):
             second = "" if episode.second is None else f", {episode.second}"
@@ -137,11 +137,11 @@ def program_text(episodes):
     return "\n".join(lines) + "\n"
 
 
-def write_program(name, episodes):
+def write_program(name, episodes, early=False):
     directory = BUILD / "kill"
     directory.mkdir(parents=True, exist_ok=True)
     path = directory / f"{name}.S"
-    path.write_text(program_text(episodes))
+    path.write_text(program_text(episodes, early))
     return path
 
 

@@ -134,11 +134,11 @@ class KillRunner:
         request, ident = requests[0]
         return next((cycle for cycle, rid, last in self.watch.r if rid == ident and cycle > request and last), None)
 
-    async def run(self, name, episodes, latency, expected_traps=None, reorder=True):
+    async def run(self, name, episodes, latency, expected_traps=None, reorder=True, early=False):
         """Run one program of episodes and return an Outcome per episode."""
         env = self.env
         env.axi.apply_profile(MemoryProfile(latency=latency, reorder=reorder))
-        elf = program.build(str(write_program(name, episodes)))
+        elf = program.build(str(write_program(name, episodes, early)))
         symbols = elf.symbols
         late = symbols["late_area"]
         self.reads.rules[:] = [(late + LATE_STRIDE * index, late + LATE_STRIDE * index + 255, episode.hold)
@@ -223,7 +223,7 @@ def sweep_episode(group, fillers=0, delay=0, hold=SWEEP_HOLD, late_after=False):
     )
 
 
-async def kill_sweep(dut, name, points, target, per_program=13):
+async def kill_sweep(dut, name, points, target, early=False, per_program=13):
     """Run the sweep episodes in programs, then aim further episodes at the offsets of the first younger
     load in target(reference lives) that were missed."""
     env = await start(dut, name)
@@ -239,7 +239,8 @@ async def kill_sweep(dut, name, points, target, per_program=13):
     runs = {}
 
     async def run_points(points, part):
-        outcomes = await runner.run(f"{name}_{part}", points, SWEEP_LATENCY, [(index, point.fault) for index, point in enumerate(points)])
+        expected = [(index, point.fault) for index, point in enumerate(points)]
+        outcomes = await runner.run(f"{name}_{part}", points, SWEEP_LATENCY, expected, early=early)
         for point, outcome in zip(points, outcomes):
             env.log.info("%s", describe(point, outcome))
             for number, offset in outcome.offsets.items():
@@ -282,9 +283,10 @@ async def kill_ahead_sweep_issue(dut):
 
 @cocotb.test()
 async def kill_ahead_sweep_burst(dut):
-    # from there to the first drain write of the first younger load
+    # from there to the first drain write of the first younger load, with the handler writing new
+    # registers a few cycles after the kill
     points = [sweep_episode(group) for group in range(14, 32)]
-    await kill_sweep(dut, "kill_ahead_sweep_burst", points, lambda lives: (lives[0].ar + 16, lives[0].first_write))
+    await kill_sweep(dut, "kill_ahead_sweep_burst", points, lambda lives: (lives[0].ar + 16, lives[0].first_write), early=True)
 
 
 @cocotb.test()
@@ -297,10 +299,11 @@ async def kill_ahead_sweep_drain(dut):
 
 @cocotb.test()
 async def kill_ahead_sweep_drain_late(dut):
-    # from there to the last drain write of the third younger load, with two or three multiplies
+    # from there to the last drain write of the third younger load, with two or three multiplies and
+    # the handler writing new registers a few cycles after the kill
     points = [sweep_episode(group, delay=2) for group in range(14, 32)]
     points += [sweep_episode(group, delay=3) for group in range(17, 21)]
-    await kill_sweep(dut, "kill_ahead_sweep_drain_late", points, lambda lives: (lives[0].last_write + 9, lives[2].last_write + 3))
+    await kill_sweep(dut, "kill_ahead_sweep_drain_late", points, lambda lives: (lives[0].last_write + 9, lives[2].last_write + 3), early=True)
 
 # random programs: each seed names one program of RANDOM_EPISODES episodes on its own memory
 RANDOM_SEEDS = {name: [base + number for number in range(6)] for name, base in (
@@ -313,7 +316,7 @@ RANDOM_EPISODES = 5
 RANDOM_LATENCIES = [0, 4, 8, 12, 20, 40]
 
 
-async def kill_random(dut, name):
+async def kill_random(dut, name, early=False):
     env = await start(dut, name)
     runner = KillRunner(env, seed=sum(name.encode()))
     episodes = trapped = drained_killed = 0
@@ -326,7 +329,7 @@ async def kill_random(dut, name):
         runner.reads.chance, runner.reads.spread = rng.choice([(0.0, 0), (0.2, 30), (0.4, 80)])
         env.log.info("program kill_%08x: latency %d, %d%% of other bursts held up to %d cycles", seed, latency,
                      int(100 * runner.reads.chance), runner.reads.spread)
-        outcomes = await runner.run(f"kill_{seed:08x}", points, latency)
+        outcomes = await runner.run(f"kill_{seed:08x}", points, latency, early=early)
         for point, outcome in zip(points, outcomes):
             env.log.info("kill_%08x: %s", seed, describe(point, outcome))
             episodes += 1
@@ -353,12 +356,12 @@ async def kill_ahead_random_b(dut):
 
 @cocotb.test()
 async def kill_ahead_random_c(dut):
-    await kill_random(dut, "kill_ahead_random_c")
+    await kill_random(dut, "kill_ahead_random_c", early=True)
 
 
 @cocotb.test()
 async def kill_ahead_random_d(dut):
-    await kill_random(dut, "kill_ahead_random_d")
+    await kill_random(dut, "kill_ahead_random_d", early=True)
 
 
 @cocotb.test()

@@ -52,14 +52,24 @@
 .endm
 
 // Read the load destinations at once, into registers the killed loads have just given back, then
-// resume the trapping instruction from vstart with its trap disabled and the guard page open.
-.macro kill_handler
+// resume the trapping instruction from vstart with its trap disabled and the guard page open. With
+// early set, the read comes first and vstart is saved ahead of it, so the kill and the new writes
+// are only a few cycles apart.
+.macro kill_handler early=0
 handler:
+  .if \early
+  csrr s4, vstart
+  vsetvli t0, x0, e8, m8, ta, ma
+  vadd.vi v0, v24, 1
+  log_trap
+  sw s4, 16(t2)
+  .else
   log_trap
   csrr s4, vstart
   csrw vstart, x0
   vsetvli t0, x0, e8, m8, ta, ma
   vadd.vi v0, v24, 1
+  .endif
   li t0, 4096
   add t0, t0, s6
   vs8r.v v24, (t0)
