@@ -183,8 +183,10 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - pass
    * - Kill of loads drained out of order, during the burst
      - ``kill_ahead_sweep_burst``: as ``kill_ahead_sweep_issue``, from there to the first drain write of
-       the first younger load. The kill reached offsets +22 to +39, 18 distinct, against R beats from
-       +31 to +38 and drain writes from +37 to +44 without a trap.
+       the first younger load. Its handler saves vstart and reads v24 to v31 into v0 to v7 first, so the
+       new registers are written a few cycles after the kill, and logs the trap after that. The kill
+       reached offsets +22 to +39, 18 distinct, against R beats from +31 to +38 and drain writes from
+       +37 to +44 without a trap.
      - pass
    * - Kill of loads drained out of order, during the first drain
      - ``kill_ahead_sweep_drain``: as ``kill_ahead_sweep_issue`` with a ``vmul.vx`` at e32 m1 ahead of
@@ -193,12 +195,12 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        distinct.
      - pass
    * - Kill of loads drained out of order, during the later drains
-     - ``kill_ahead_sweep_drain_late``: as ``kill_ahead_sweep_drain`` with two or three multiplies, from
-       there to 3 cycles after the last drain write of the third younger load. The kill reached offsets
-       +51 to +72, 22 distinct. Over the four sweeps the kill landed on every cycle from +2 to +72 after
-       the first younger load's acceptance, +2 to +70 after the second's and +1 to +68 after the
-       third's, against last drain writes at +44, +53 to +58 and +62 to +67 in the episodes without a
-       trap.
+     - ``kill_ahead_sweep_drain_late``: as ``kill_ahead_sweep_drain`` with two or three multiplies and
+       the handler of ``kill_ahead_sweep_burst``, from there to 3 cycles after the last drain write of
+       the third younger load. The kill reached offsets +51 to +72, 22 distinct. Over the four sweeps
+       the kill landed on every cycle from +2 to +72 after the first younger load's acceptance, +2 to
+       +70 after the second's and +1 to +68 after the third's, against last drain writes at +44, +53 to
+       +58 and +62 to +67 in the episodes without a trap.
      - pass
    * - Kill of loads drained out of order, late burst around the kill
      - ``kill_ahead_sweep_hold``: the episode of ``kill_ahead_sweep_issue`` that overflows in EG 28, at
@@ -226,10 +228,12 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - ``kill_ahead_random_b``: as ``kill_ahead_random_a`` on seeds 0x4b1b0001 to 0x4b1b0006.
      - pass
    * - Kill of loads drained out of order, random programs
-     - ``kill_ahead_random_c``: as ``kill_ahead_random_a`` on seeds 0x4b1c0001 to 0x4b1c0006.
+     - ``kill_ahead_random_c``: as ``kill_ahead_random_a`` on seeds 0x4b1c0001 to 0x4b1c0006, with the
+       handler of ``kill_ahead_sweep_burst``.
      - pass
    * - Kill of loads drained out of order, random programs
-     - ``kill_ahead_random_d``: as ``kill_ahead_random_a`` on seeds 0x4b1d0001 to 0x4b1d0006.
+     - ``kill_ahead_random_d``: as ``kill_ahead_random_a`` on seeds 0x4b1d0001 to 0x4b1d0006, with the
+       handler of ``kill_ahead_sweep_burst``.
      - pass
    * - Shadow slots and release
      - ``slots_full_widening``, ``slots_full_load``, ``release_after_readers``,
