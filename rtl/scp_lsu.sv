@@ -646,6 +646,9 @@ module scp_lsu
   logic el_busy;
   logic el_own_old;
   logic el_own_st;
+  logic el_port_old;
+  logic el_port_data;
+  logic rd_own_old;
   logic el_chk_valid;
   logic el_chk_ready;
   logic el_chk_fault;
@@ -716,6 +719,8 @@ module scp_lsu
       .i_commit_ok  (!tag_older(i_cmt_tag, el_entry.tag)),
       .i_regions    (i_regions),
       .o_busy       (el_busy),
+      .o_port_old   (el_port_old),
+      .o_port_data  (el_port_data),
       .o_chk_valid  (el_chk_valid),
       .i_chk_ready  (el_chk_ready),
       .o_chk_fault  (el_chk_fault),
@@ -729,16 +734,16 @@ module scp_lsu
       .o_bdone      (el_bdone),
       .o_ld_done    (el_ld_done),
       .o_old_rreq   (el_old_rreq),
-      .i_old_rgnt   (el_own_old && i_rgnt[0]),
-      .i_old_rvalid (el_own_old && i_rvalid[0]),
+      .i_old_rgnt   (rd_own_old && i_rgnt[0]),
+      .i_old_rvalid (rd_own_old && i_rvalid[0]),
       .i_old_rdata  (i_rdata[0]),
       .o_a_rreq     (el_a_rreq),
-      .i_a_rgnt     (el_busy && i_rgnt[2]),
-      .i_a_rvalid   (el_busy && i_rvalid[2]),
+      .i_a_rgnt     (el_port_data && i_rgnt[2]),
+      .i_a_rvalid   (el_port_data && i_rvalid[2]),
       .i_a_rdata    (i_rdata[2]),
       .o_b_rreq     (el_b_rreq),
-      .i_b_rgnt     (el_busy && i_rgnt[3]),
-      .i_b_rvalid   (el_busy && i_rvalid[3]),
+      .i_b_rgnt     (el_port_data && i_rgnt[3]),
+      .i_b_rvalid   (el_port_data && i_rvalid[3]),
       .i_b_rdata    (i_rdata[3]),
       .o_wreq       (el_wreq),
       .i_wgnt       (el_own_old && unit_wgnt),
@@ -774,17 +779,21 @@ module scp_lsu
   assign el_own_old = (el_busy || el_start) && !el_store;
   assign el_own_st  = (el_busy || el_start) && el_store;
 
+  // the read ports are switched by the engine's port flops, set a cycle ahead, and not by its state,
+  // because the select is on the path through register-file arbitration into the other units
+  assign rd_own_old = el_port_old || (el_start && !el_store);
+
   // ports: the engine takes the old-value, data and store mask ports while it runs
   always_comb begin
     o_rreq = unit_rreq;
     unit_rgnt = i_rgnt;
     unit_rvalid = i_rvalid;
-    if (el_own_old) begin
+    if (rd_own_old) begin
       o_rreq[0] = el_old_rreq;
       unit_rgnt[0] = 1'b0;
       unit_rvalid[0] = 1'b0;
     end
-    if (el_busy) begin
+    if (el_port_data) begin
       o_rreq[2] = el_a_rreq;
       o_rreq[3] = el_b_rreq;
       unit_rgnt[3:2] = '0;
@@ -1058,6 +1067,12 @@ module scp_lsu
   logic owners_unused;
   assign owners_unused = old_owner_unused ^ sd_owner_unused ^ sv_owner_unused ^ sd_last_unused ^
       sv_last_unused ^ (|sd_mark_unused) ^ (|sv_mark_unused) ^ (|ld_done_tag) ^ (|sd_done_tag);
+
+  read_owner_old :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_own_old == el_own_old);
+
+  read_owner_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) el_port_data == el_busy);
 
   store_after_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_awvalid |-> !table_empty);

@@ -28,6 +28,8 @@ module scp_lsu_elem
     input  logic                                   i_commit_ok,
     input  region_t   [   NREGION-1:0]             i_regions,
     output logic                                   o_busy,
+    output logic                                   o_port_old,
+    output logic                                   o_port_data,
     output logic                                   o_chk_valid,
     input  logic                                   i_chk_ready,
     output logic                                   o_chk_fault,
@@ -107,6 +109,7 @@ module scp_lsu_elem
   } egq_t;
 
   el_state_e state_r;
+  el_state_e state_nxt;
   tag_t tag_r;
   logic killed;
   logic pass_check;
@@ -523,13 +526,53 @@ module scp_lsu_elem
   logic queues_empty;
   logic walk_finished;
   logic rd_done_sent_r;
+  logic port_old_r;
+  logic port_data_r;
 
   assign queues_empty  = a_empty && b_empty && old_empty;
   assign walk_finished = walk_done && !d_valid;
 
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      EL_IDLE: begin
+        if (i_start && !(i_kill.valid && tag_older(i_kill.tag, i_tag))) state_nxt = EL_MASK;
+      end
+      EL_MASK: begin
+        if (v0_got_r == v0_need) begin
+          if (i_defer) state_nxt = EL_CHECK;
+          else if (i_store) state_nxt = EL_COMMIT;
+          else state_nxt = EL_ACCESS;
+        end
+      end
+      EL_CHECK: begin
+        if ((walk_finished || (flush_r && !d_valid)) && !check_go && !hit) state_nxt = EL_REPORT;
+      end
+      EL_REPORT: begin
+        if (i_chk_ready) state_nxt = i_store ? EL_COMMIT : EL_ACCESS;
+      end
+      EL_COMMIT: begin
+        if (i_commit_ok) state_nxt = EL_ACCESS;
+      end
+      EL_ACCESS: begin
+        if (walk_finished) state_nxt = EL_FINISH;
+      end
+      EL_FINISH: begin
+        if (pass_load && gq_count_r == '0 && !wreq_r.valid && reads_idle) state_nxt = EL_IDLE;
+        if (pass_store && writes_idle) state_nxt = EL_IDLE;
+      end
+      default: begin
+        if (reads_idle && queues_empty && !d_valid && ar_idle) state_nxt = EL_IDLE;
+      end
+    endcase
+    if (killed && state_r != EL_IDLE && state_r != EL_ABORT) state_nxt = EL_ABORT;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= EL_IDLE;
+      port_old_r <= 1'b0;
+      port_data_r <= 1'b0;
       tag_r <= '0;
       pass_check <= 1'b0;
       pass_store <= 1'b0;
@@ -544,10 +587,13 @@ module scp_lsu_elem
       fault_addr_r <= '0;
       rd_done_sent_r <= 1'b0;
     end else begin
+      state_r <= state_nxt;
+      port_old_r <= state_nxt != EL_IDLE && !i_store;
+      port_data_r <= state_nxt != EL_IDLE;
+
       case (state_r)
         EL_IDLE: begin
           if (i_start && !(i_kill.valid && tag_older(i_kill.tag, i_tag))) begin
-            state_r <= EL_MASK;
             tag_r <= i_tag;
             v0_req_r <= '0;
             v0_got_r <= '0;
@@ -566,12 +612,8 @@ module scp_lsu_elem
           end
           if (v0_got_r == v0_need) begin
             if (i_defer) begin
-              state_r <= EL_CHECK;
               pass_check <= 1'b1;
-            end else if (i_store) begin
-              state_r <= EL_COMMIT;
-            end else begin
-              state_r   <= EL_ACCESS;
+            end else if (!i_store) begin
               pass_load <= 1'b1;
             end
           end
@@ -587,26 +629,18 @@ module scp_lsu_elem
             fault_addr_r <= seen_addr;
           end
           if ((walk_finished || (flush_r && !d_valid)) && !check_go && !hit) begin
-            state_r <= EL_REPORT;
             pass_check <= 1'b0;
             flush_r <= 1'b0;
           end
         end
         EL_REPORT: begin
           if (i_chk_ready) begin
-            state_r   <= i_store ? EL_COMMIT : EL_ACCESS;
             pass_load <= !i_store;
           end
         end
         EL_COMMIT: begin
           if (i_commit_ok) begin
-            state_r <= EL_ACCESS;
             pass_store <= 1'b1;
-          end
-        end
-        EL_ACCESS: begin
-          if (walk_finished) begin
-            state_r <= EL_FINISH;
           end
         end
         EL_FINISH: begin
@@ -614,19 +648,13 @@ module scp_lsu_elem
             rd_done_sent_r <= 1'b1;
           end
           if (pass_load && gq_count_r == '0 && !wreq_r.valid && reads_idle) begin
-            state_r   <= EL_IDLE;
             pass_load <= 1'b0;
           end
           if (pass_store && writes_idle) begin
-            state_r <= EL_IDLE;
             pass_store <= 1'b0;
           end
         end
-        default: begin
-          if (reads_idle && queues_empty && !d_valid && ar_idle) begin
-            state_r <= EL_IDLE;
-          end
-        end
+        default: ;
       endcase
 
       // the mask eg counters also run in the cycle the walk starts
@@ -635,9 +663,6 @@ module scp_lsu_elem
         pass_store <= 1'b0;
         pass_load <= 1'b0;
         flush_r <= 1'b0;
-      end
-      if (killed && state_r != EL_IDLE && state_r != EL_ABORT) begin
-        state_r <= EL_ABORT;
       end
     end
   end
@@ -651,6 +676,8 @@ module scp_lsu_elem
 
   // reports
   assign o_busy = state_r != EL_IDLE;
+  assign o_port_old = port_old_r;
+  assign o_port_data = port_data_r;
   assign o_chk_valid = state_r == EL_REPORT;
   assign o_chk_fault = fault_r;
   assign o_chk_trap = trap_r;
@@ -670,6 +697,13 @@ module scp_lsu_elem
 
   gq_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gq_count_r <= (GQ_W + 1)'(GQ_DEPTH));
+
+  port_old_matches_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    port_old_r == (state_r != EL_IDLE && !i_store));
+
+  port_data_matches_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) port_data_r == (state_r != EL_IDLE));
 
   eg_responses_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
