@@ -21,100 +21,106 @@ module scp_alu
 );
 
   // slots
-  logic       [ALU_SLOTS-1:0]                             slot_valid;
-  alu_slot_t  [ALU_SLOTS-1:0]                             slot_info;
-  logic       [ALU_SLOTS-1:0]                             slot_full;
-  logic       [ALU_SLOTS-1:0]                             slot_ready;
-  logic       [ALU_SLOTS-1:0]                             slot_chained;
-  logic       [ALU_SLOTS-1:0]                             slot_own;
-  alu_step_t  [ALU_SLOTS-1:0]                             slot_step;
-  eg_data_t   [ALU_SLOTS-1:0][       NRP-1:0]             slot_data;
-  eg_data_t   [ALU_SLOTS-1:0]                             slot_held_vs1;
-  eg_data_t   [ALU_SLOTS-1:0]                             slot_held_vs2;
-  logic       [ALU_SLOTS-1:0]                             slot_reads_done;
-  logic       [ALU_SLOTS-1:0][           1:0][   NRP-1:0] slot_req_valid;
-  logic       [ALU_SLOTS-1:0][           1:0][   NRP-1:0] slot_req_entry;
-  logic       [ALU_SLOTS-1:0][           1:0][   NRP-1:0] slot_req_chained;
-  vrf_rreq_t  [ALU_SLOTS-1:0][           1:0][   NRP-1:0] slot_req;
-  vrf_rreq_t  [  ALU_SLOTS:0][       NRP-1:0]             scenario_rreq;
-  logic       [  ALU_SLOTS:0][       NRP-1:0][SLOT_W-1:0] scenario_slot;
-  logic       [  ALU_SLOTS:0][       NRP-1:0]             scenario_entry;
-  logic       [ALU_SLOTS-1:0]                             slot_load;
-  logic       [ALU_SLOTS-1:0]                             slot_kill;
-  logic       [ALU_SLOTS-1:0]                             slot_free;
-  logic       [ALU_SLOTS-1:0]                             slot_pop;
-  logic       [ALU_SLOTS-1:0][       NRP-1:0]             slot_grant;
-  logic       [ALU_SLOTS-1:0][ ALU_SLOTS-1:0]             slot_older;
-  logic       [ALU_SLOTS-1:0]                             slot_div_body;
+  logic       [ALU_SLOTS-1:0]                                         slot_valid;
+  alu_slot_t  [ALU_SLOTS-1:0]                                         slot_info;
+  logic       [ALU_SLOTS-1:0]                                         slot_full;
+  logic       [ALU_SLOTS-1:0]                                         slot_ready;
+  logic       [ALU_SLOTS-1:0]                                         slot_chained;
+  logic       [ALU_SLOTS-1:0]                                         slot_own;
+  alu_step_t  [ALU_SLOTS-1:0]                                         slot_step;
+  eg_data_t   [ALU_SLOTS-1:0][       NRP-1:0]                         slot_data;
+  eg_data_t   [ALU_SLOTS-1:0]                                         slot_held_vs1;
+  eg_data_t   [ALU_SLOTS-1:0]                                         slot_held_vs2;
+  logic       [ALU_SLOTS-1:0]                                         slot_reads_done;
+  logic       [ALU_SLOTS-1:0]                                         slot_load;
+  logic       [ALU_SLOTS-1:0]                                         slot_kill;
+  logic       [ALU_SLOTS-1:0]                                         slot_free;
+  logic       [ALU_SLOTS-1:0]                                         slot_pop;
+  logic       [ALU_SLOTS-1:0][       NRP-1:0]                         slot_grant;
+  logic       [ALU_SLOTS-1:0][       NRP-1:0]                         slot_held;
+  logic       [ALU_SLOTS-1:0][ ALU_SLOTS-1:0]                         slot_older;
+  logic       [ALU_SLOTS-1:0]                                         slot_div_body;
 
   // read requests
-  vrf_rreq_t  [      NRP-1:0]                             rreq_r;
-  vrf_rreq_t  [      NRP-1:0]                             rreq_nxt;
-  logic       [      NRP-1:0][    SLOT_W-1:0]             rreq_slot_r;
-  logic       [      NRP-1:0][    SLOT_W-1:0]             rreq_slot_nxt;
-  logic       [      NRP-1:0]                             rreq_entry_r;
-  logic       [      NRP-1:0]                             rreq_entry_nxt;
+  vrf_rreq_t  [      NRP-1:0]                                         rreq_r;
+  vrf_rreq_t  [      NRP-1:0]                                         rreq_nxt;
+  logic       [      NRP-1:0][    SLOT_W-1:0]                         rreq_slot_r;
+  logic       [      NRP-1:0][    SLOT_W-1:0]                         rreq_slot_nxt;
+  logic       [      NRP-1:0]                                         rreq_entry_r;
+  logic       [      NRP-1:0]                                         rreq_entry_nxt;
+
+  // next read requests for each outcome of the grant and the pop
+  logic       [ALU_SLOTS-1:0][           1:0][       1:0][   NRP-1:0] slot_req_valid;
+  logic       [ALU_SLOTS-1:0][           1:0][       1:0][   NRP-1:0] slot_req_entry;
+  logic       [ALU_SLOTS-1:0][           1:0][       1:0][   NRP-1:0] slot_req_chained;
+  vrf_rreq_t  [ALU_SLOTS-1:0][           1:0][       1:0][   NRP-1:0] slot_req;
+  vrf_rreq_t  [          1:0][   ALU_SLOTS:0][   NRP-1:0]             scenario_rreq;
+  logic       [          1:0][   ALU_SLOTS:0][   NRP-1:0][SLOT_W-1:0] scenario_slot;
+  logic       [          1:0][   ALU_SLOTS:0][   NRP-1:0]             scenario_entry;
+  vrf_rreq_t  [          1:0][       NRP-1:0]                         rreq_pick;
+  logic       [          1:0][       NRP-1:0][SLOT_W-1:0]             rreq_slot_pick;
+  logic       [          1:0][       NRP-1:0]                         rreq_entry_pick;
 
   // issue select
-  logic       [ALU_SLOTS-1:0]                             issuable;
-  logic       [ALU_SLOTS-1:0]                             urgent;
-  logic       [ALU_SLOTS-1:0]                             chosen;
-  logic       [ALU_SLOTS-1:0]                             live;
-  logic       [   SLOT_W-1:0]                             issue_slot;
-  logic                                                   slot_issue;
-  logic                                                   exec_free;
+  logic       [ALU_SLOTS-1:0]                                         issuable;
+  logic       [ALU_SLOTS-1:0]                                         urgent;
+  logic       [ALU_SLOTS-1:0]                                         chosen;
+  logic       [ALU_SLOTS-1:0]                                         live;
+  logic       [   SLOT_W-1:0]                                         issue_slot;
+  logic                                                               slot_issue;
+  logic                                                               exec_free;
   // the select stage and the execute register take a few fields of the slot and step, and the
   // v0 operand holds only its mask window
   /* verilator lint_off UNUSEDSIGNAL */
-  alu_slot_t                                              issue_info;
-  alu_step_t                                              issue_step;
-  eg_data_t   [      NRP-1:0]                             issue_data;
+  alu_slot_t                                                          issue_info;
+  alu_step_t                                                          issue_step;
+  eg_data_t   [      NRP-1:0]                                         issue_data;
   /* verilator lint_on UNUSEDSIGNAL */
-  eg_data_t                                               issue_src1;
-  eg_data_t                                               issue_src2;
-  eg_data_t                                               issue_a;
-  eg_data_t                                               issue_b;
-  sew_e                                                   issue_width;
-  logic       [   DLEN_B-1:0]                             issue_v0_bits;
-  logic       [    NLANE-1:0][LANE_ELEMS-1:0]             issue_lane_v0;
+  eg_data_t                                                           issue_src1;
+  eg_data_t                                                           issue_src2;
+  eg_data_t                                                           issue_a;
+  eg_data_t                                                           issue_b;
+  sew_e                                                               issue_width;
+  logic       [   DLEN_B-1:0]                                         issue_v0_bits;
+  logic       [    NLANE-1:0][LANE_ELEMS-1:0]                         issue_lane_v0;
 
   // execute stage
-  logic                                                   exec_valid;
-  alu_write_t                                             exec_write;
-  logic       [ALU_SLOTS-1:0]                             vxsat;
-  logic                                                   scalar_valid;
-  logic       [     XLEN-1:0]                             scalar;
+  logic                                                               exec_valid;
+  alu_write_t                                                         exec_write;
+  logic       [ALU_SLOTS-1:0]                                         vxsat;
+  logic                                                               scalar_valid;
+  logic       [     XLEN-1:0]                                         scalar;
 
   // divider
-  logic       [ALU_SLOTS-1:0]                             div_wanted;
-  logic       [ALU_SLOTS-1:0]                             div_pick;
-  logic       [   SLOT_W-1:0]                             div_pick_slot;
-  logic                                                   div_start;
-  logic                                                   div_take;
-  logic                                                   div_busy;
-  logic                                                   div_done;
-  logic                                                   div_flush;
-  eg_data_t                                               div_divisor;
-  eg_data_t                                               div_result;
-  logic       [   SLOT_W-1:0]                             div_slot_r;
+  logic       [ALU_SLOTS-1:0]                                         div_wanted;
+  logic       [ALU_SLOTS-1:0]                                         div_pick;
+  logic       [   SLOT_W-1:0]                                         div_pick_slot;
+  logic                                                               div_start;
+  logic                                                               div_take;
+  logic                                                               div_busy;
+  logic                                                               div_done;
+  logic                                                               div_flush;
+  eg_data_t                                                           div_divisor;
+  eg_data_t                                                           div_result;
+  logic       [   SLOT_W-1:0]                                         div_slot_r;
 
   // write buffer
-  logic                                                   wb_push;
-  logic                                                   wb_pop;
+  logic                                                               wb_push;
+  logic                                                               wb_pop;
   // reports take the tag, slot and last flag of the head
   /* verilator lint_off UNUSEDSIGNAL */
-  alu_write_t                                             wb_head;
+  alu_write_t                                                         wb_head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                   wb_head_killed;
-  logic                                                   wb_second;
-  logic                                                   wb_full;
+  logic                                                               wb_head_killed;
+  logic                                                               wb_second;
+  logic                                                               wb_full;
 
   // reports
-  logic       [ALU_SLOTS-1:0]                             rdone_sent_r;
-  logic       [ALU_SLOTS-1:0]                             rdone_sent_nxt;
-  logic       [ALU_SLOTS-1:0]                             rdone_pending;
-  unit_rpt_t                                              rpt_nxt;
-  unit_rpt_t                                              rpt_r;
+  logic       [ALU_SLOTS-1:0]                                         rdone_sent_r;
+  logic       [ALU_SLOTS-1:0]                                         rdone_sent_nxt;
+  logic       [ALU_SLOTS-1:0]                                         rdone_pending;
+  unit_rpt_t                                                          rpt_nxt;
+  unit_rpt_t                                                          rpt_r;
 
   function automatic logic killed(tag_t tag);
     return i_kill.valid && tag_older(i_kill.tag, tag);
@@ -161,6 +167,7 @@ module scp_alu
         slot_older[s][t] = tag_older(slot_info[s].tag, slot_info[t].tag);
       end
       for (int p = 0; p < NRP; p++) begin
+        slot_held[s][p]  = rreq_r[p].valid && rreq_slot_r[p] == SLOT_W'(s);
         slot_grant[s][p] = rreq_r[p].valid && i_rgnt[p] && rreq_slot_r[p] == SLOT_W'(s);
       end
     end
@@ -182,6 +189,7 @@ module scp_alu
         .i_own_grant   (i_wgnt),
         .i_eg_ready    (i_eg_ready),
         .i_grant       (slot_grant[s]),
+        .i_held        (slot_held[s]),
         .i_grant_entry (rreq_entry_r),
         .i_rdata       (i_rdata),
         .o_valid       (slot_valid[s]),
@@ -203,31 +211,35 @@ module scp_alu
   end
 
   // read request per port, oldest first, except that a chained entry goes ahead. it must hold its
-  // other operands when the capture comes, or it loses its issue cycle. vmv.x.s goes ahead as well because every younger response waits for its result. the requests
-  // are arbitrated for every slot that may pop its head in this cycle and for none, and issue select
-  // picks one of the outcomes at the end, to keep it off the long path.
-  for (genvar k = 0; k <= ALU_SLOTS; k++) begin : g_request
-    always_comb begin
-      for (int p = 0; p < NRP; p++) begin
-        scenario_rreq[k][p]  = '0;
-        scenario_slot[k][p]  = '0;
-        scenario_entry[k][p] = 1'b0;
-        for (int s = 0; s < ALU_SLOTS; s++) begin
-          logic beaten;
-          beaten = 1'b0;
-          for (int t = 0; t < ALU_SLOTS; t++) begin
-            logic chained_first;
-            logic same_rank;
-            logic ahead;
-            chained_first = slot_req_chained[t][t==k][p] && !slot_req_chained[s][s==k][p];
-            same_rank = slot_req_chained[t][t==k][p] == slot_req_chained[s][s==k][p];
-            ahead = chained_first || same_rank && slot_older[t][s];
-            if (t != s && slot_req_valid[t][t==k][p] && ahead) beaten = 1'b1;
-          end
-          if (slot_req_valid[s][s==k][p] && !beaten) begin
-            scenario_rreq[k][p]  = slot_req[s][s==k][p];
-            scenario_slot[k][p]  = SLOT_W'(s);
-            scenario_entry[k][p] = slot_req_entry[s][s==k][p];
+  // other operands when the capture comes, or it loses its issue cycle. vmv.x.s goes ahead as well
+  // because every younger response waits for its result. the requests are arbitrated for every slot
+  // that may pop its head in this cycle and for none, and for the port's registered request granted
+  // and not, and issue select and then the grant pick one of the outcomes at the end, to keep them
+  // off the long path.
+  for (genvar g = 0; g < 2; g++) begin : g_grant
+    for (genvar k = 0; k <= ALU_SLOTS; k++) begin : g_request
+      always_comb begin
+        for (int p = 0; p < NRP; p++) begin
+          scenario_rreq[g][k][p]  = '0;
+          scenario_slot[g][k][p]  = '0;
+          scenario_entry[g][k][p] = 1'b0;
+          for (int s = 0; s < ALU_SLOTS; s++) begin
+            logic beaten;
+            beaten = 1'b0;
+            for (int t = 0; t < ALU_SLOTS; t++) begin
+              logic chained_first;
+              logic same_rank;
+              logic ahead;
+              chained_first = slot_req_chained[t][g][t==k][p] && !slot_req_chained[s][g][s==k][p];
+              same_rank = slot_req_chained[t][g][t==k][p] == slot_req_chained[s][g][s==k][p];
+              ahead = chained_first || same_rank && slot_older[t][s];
+              if (t != s && slot_req_valid[t][g][t==k][p] && ahead) beaten = 1'b1;
+            end
+            if (slot_req_valid[s][g][s==k][p] && !beaten) begin
+              scenario_rreq[g][k][p]  = slot_req[s][g][s==k][p];
+              scenario_slot[g][k][p]  = SLOT_W'(s);
+              scenario_entry[g][k][p] = slot_req_entry[s][g][s==k][p];
+            end
           end
         end
       end
@@ -235,15 +247,22 @@ module scp_alu
   end
 
   always_comb begin
-    rreq_nxt = scenario_rreq[ALU_SLOTS];
-    rreq_slot_nxt = scenario_slot[ALU_SLOTS];
-    rreq_entry_nxt = scenario_entry[ALU_SLOTS];
-    for (int s = 0; s < ALU_SLOTS; s++) begin
-      if (slot_pop[s]) begin
-        rreq_nxt = scenario_rreq[s];
-        rreq_slot_nxt = scenario_slot[s];
-        rreq_entry_nxt = scenario_entry[s];
+    for (int g = 0; g < 2; g++) begin
+      rreq_pick[g] = scenario_rreq[g][ALU_SLOTS];
+      rreq_slot_pick[g] = scenario_slot[g][ALU_SLOTS];
+      rreq_entry_pick[g] = scenario_entry[g][ALU_SLOTS];
+      for (int s = 0; s < ALU_SLOTS; s++) begin
+        if (slot_pop[s]) begin
+          rreq_pick[g] = scenario_rreq[g][s];
+          rreq_slot_pick[g] = scenario_slot[g][s];
+          rreq_entry_pick[g] = scenario_entry[g][s];
+        end
       end
+    end
+    for (int p = 0; p < NRP; p++) begin
+      rreq_nxt[p] = rreq_pick[i_rgnt[p]][p];
+      rreq_slot_nxt[p] = rreq_slot_pick[i_rgnt[p]][p];
+      rreq_entry_nxt[p] = rreq_entry_pick[i_rgnt[p]][p];
     end
   end
 
@@ -486,6 +505,19 @@ module scp_alu
     a_read_return :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) rreq_r[p].valid && i_rgnt[p] |=>
         i_rvalid[p]);
+  end
+  // only the slot that holds a port's registered request sees that port's grant
+  for (genvar s = 0; s < ALU_SLOTS; s++) begin : g_grant_outcome
+    for (genvar p = 0; p < NRP; p++) begin : g_port
+      a_grant_outcome :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) !slot_held[s][p] |->
+          slot_req[s][0][0][p] == slot_req[s][1][0][p] &&
+          slot_req[s][0][1][p] == slot_req[s][1][1][p] &&
+          slot_req_entry[s][0][0][p] == slot_req_entry[s][1][0][p] &&
+          slot_req_entry[s][0][1][p] == slot_req_entry[s][1][1][p] &&
+          slot_req_chained[s][0][0][p] == slot_req_chained[s][1][0][p] &&
+          slot_req_chained[s][0][1][p] == slot_req_chained[s][1][1][p]);
+    end
   end
   a_one_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(chosen));

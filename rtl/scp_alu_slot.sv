@@ -2,38 +2,39 @@ module scp_alu_slot
   import scp_pkg::*;
   import scp_alu_pkg::*;
 (
-    input  logic                                      i_clk,
-    input  logic                                      i_rst_n,
-    input  logic                                      i_load,
-    input  ruop_t                                     i_uop,
-    input  logic                                      i_kill,
-    input  logic                                      i_free,
-    input  logic                                      i_pop,
-    input  vrf_wr_t   [           NBANK-1:0]          i_wbus,
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  logic                                           i_load,
+    input  ruop_t                                          i_uop,
+    input  logic                                           i_kill,
+    input  logic                                           i_free,
+    input  logic                                           i_pop,
+    input  vrf_wr_t   [           NBANK-1:0]               i_wbus,
     // the own write request needs no tag, since a killed request is never granted
     /* verilator lint_off UNUSEDSIGNAL */
-    input  vrf_wr_t                                   i_own,
+    input  vrf_wr_t                                        i_own,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                      i_own_grant,
-    input  logic      [NPHYS*EG_PER_REG-1:0]          i_eg_ready,
-    input  logic      [             NRP-1:0]          i_grant,
-    input  logic      [             NRP-1:0]          i_grant_entry,
-    input  eg_data_t  [             NRP-1:0]          i_rdata,
-    output logic                                      o_valid,
-    output alu_slot_t                                 o_info,
-    output logic                                      o_head_full,
-    output logic                                      o_head_ready,
-    output logic                                      o_head_chained,
-    output logic                                      o_head_own,
-    output alu_step_t                                 o_head_step,
-    output eg_data_t  [             NRP-1:0]          o_head_data,
-    output eg_data_t                                  o_held_vs1,
-    output eg_data_t                                  o_held_vs2,
-    output logic                                      o_reads_done,
-    output logic      [                 1:0][NRP-1:0] o_req_valid,
-    output logic      [                 1:0][NRP-1:0] o_req_entry,
-    output logic      [                 1:0][NRP-1:0] o_req_chained,
-    output vrf_rreq_t [                 1:0][NRP-1:0] o_req
+    input  logic                                           i_own_grant,
+    input  logic      [NPHYS*EG_PER_REG-1:0]               i_eg_ready,
+    input  logic      [             NRP-1:0]               i_grant,
+    input  logic      [             NRP-1:0]               i_held,
+    input  logic      [             NRP-1:0]               i_grant_entry,
+    input  eg_data_t  [             NRP-1:0]               i_rdata,
+    output logic                                           o_valid,
+    output alu_slot_t                                      o_info,
+    output logic                                           o_head_full,
+    output logic                                           o_head_ready,
+    output logic                                           o_head_chained,
+    output logic                                           o_head_own,
+    output alu_step_t                                      o_head_step,
+    output eg_data_t  [             NRP-1:0]               o_head_data,
+    output eg_data_t                                       o_held_vs1,
+    output eg_data_t                                       o_held_vs2,
+    output logic                                           o_reads_done,
+    output logic      [                 1:0][1:0][NRP-1:0] o_req_valid,
+    output logic      [                 1:0][1:0][NRP-1:0] o_req_entry,
+    output logic      [                 1:0][1:0][NRP-1:0] o_req_chained,
+    output vrf_rreq_t [                 1:0][1:0][NRP-1:0] o_req
 );
 
   localparam operand_state_e [QUEUE_DEPTH-1:0][NRP-1:0] ALL_FULL =
@@ -61,6 +62,7 @@ module scp_alu_slot
   preg_t [NRP-1:0] fetch_preg;
   logic [NRP-1:0][EG_W-1:0] fetch_eg;
   operand_state_e [QUEUE_DEPTH-1:0][NRP-1:0] state_base;
+  operand_state_e [1:0][QUEUE_DEPTH-1:0][NRP-1:0] grant_state;
   operand_state_e [NRP-1:0] push_state;
   logic [QUEUE_DEPTH-1:0][NRP-1:0] hit;
   logic [NRP-1:0] push_hit;
@@ -77,7 +79,7 @@ module scp_alu_slot
   logic [NRP-1:0][2:0] capture_window;
   eg_data_t [NRP-1:0] capture_data;
 
-  operand_state_e [1:0][QUEUE_DEPTH-1:0][NRP-1:0] scenario_state;
+  operand_state_e [1:0][1:0][QUEUE_DEPTH-1:0][NRP-1:0] scenario_state;
   preg_t [1:0][QUEUE_DEPTH-1:0][NRP-1:0] scenario_preg;
   logic [1:0][QUEUE_DEPTH-1:0][NRP-1:0][EG_W-1:0] scenario_eg;
   logic [1:0][QUEUE_DEPTH-1:0] scenario_chained;
@@ -160,20 +162,29 @@ module scp_alu_slot
     end
   end
 
-  // state of each entry at the end of the cycle, before a push
+  // state of each entry at the end of the cycle, before a push, for the port's registered request
+  // not granted and granted. the grant comes late, so the next requests are worked out for both.
   always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        for (int p = 0; p < NRP; p++) begin
+          case (state_r[e][p])
+            OPERAND_WAIT: begin
+              grant_state[g][e][p] = take[e][p] ? OPERAND_FULL :
+                  hit[e][p] ? OPERAND_REQ : OPERAND_WAIT;
+            end
+            OPERAND_REQ: begin
+              grant_state[g][e][p] = g == 1 && i_held[p] && i_grant_entry[p] == 1'(e) ?
+                  OPERAND_INFLIGHT : OPERAND_REQ;
+            end
+            default: grant_state[g][e][p] = OPERAND_FULL;
+          endcase
+        end
+      end
+    end
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       for (int p = 0; p < NRP; p++) begin
-        case (state_r[e][p])
-          OPERAND_WAIT: begin
-            state_base[e][p] = take[e][p] ? OPERAND_FULL : hit[e][p] ? OPERAND_REQ : OPERAND_WAIT;
-          end
-          OPERAND_REQ: begin
-            state_base[e][p] = i_grant[p] && i_grant_entry[p] == 1'(e) ? OPERAND_INFLIGHT :
-                OPERAND_REQ;
-          end
-          default: state_base[e][p] = OPERAND_FULL;
-        endcase
+        state_base[e][p] = grant_state[i_grant[p]][e][p];
       end
     end
 
@@ -324,42 +335,49 @@ module scp_alu_slot
   assign o_info = info_r;
 
   // read requests for the next cycle, older entry first. they are worked out both for a pop of the
-  // head in this cycle and for none, because the pop comes late from issue select.
+  // head in this cycle and for none, because the pop comes late from issue select, and for each
+  // outcome of the grant.
   for (genvar k = 0; k < 2; k++) begin : g_scenario
     always_comb begin
       scenario_push[k] = valid_r && !i_kill && fetch_r != info_r.step_count &&
           (count_r != 2'd2 || k == 1);
       scenario_head[k] = head_r ^ 1'(k);
       scenario_count[k] = count_r + 2'(scenario_push[k]) - 2'(k);
-      scenario_state[k] = state_base;
       scenario_preg[k] = preg_r;
       scenario_eg[k] = eg_r;
       scenario_chained[k] = chained_r;
+      for (int g = 0; g < 2; g++) begin
+        scenario_state[g][k] = grant_state[g];
+        if (scenario_push[k]) scenario_state[g][k][push_entry] = push_state;
+      end
       if (scenario_push[k]) begin
-        scenario_state[k][push_entry] = push_state;
         scenario_preg[k][push_entry] = fetch_preg;
         scenario_eg[k][push_entry] = fetch_eg;
         scenario_chained[k][push_entry] = push_chained;
       end
     end
 
-    always_comb begin
-      for (int p = 0; p < NRP; p++) begin
-        o_req_valid[k][p] = 1'b0;
-        o_req_entry[k][p] = scenario_head[k];
-        if (scenario_state[k][scenario_head[k]][p] == OPERAND_REQ && scenario_count[k] != '0) begin
-          o_req_valid[k][p] = 1'b1;
-        end else if (scenario_state[k][!scenario_head[k]][p] == OPERAND_REQ &&
-                     scenario_count[k] == 2'd2) begin
-          o_req_valid[k][p] = 1'b1;
-          o_req_entry[k][p] = !scenario_head[k];
+    for (genvar g = 0; g < 2; g++) begin : g_grant
+      always_comb begin
+        for (int p = 0; p < NRP; p++) begin
+          o_req_valid[g][k][p] = 1'b0;
+          o_req_entry[g][k][p] = scenario_head[k];
+          if (scenario_state[g][k][scenario_head[k]][p] == OPERAND_REQ &&
+              scenario_count[k] != '0) begin
+            o_req_valid[g][k][p] = 1'b1;
+          end else if (scenario_state[g][k][!scenario_head[k]][p] == OPERAND_REQ &&
+                       scenario_count[k] == 2'd2) begin
+            o_req_valid[g][k][p] = 1'b1;
+            o_req_entry[g][k][p] = !scenario_head[k];
+          end
+          o_req_valid[g][k][p] = o_req_valid[g][k][p] && valid_r && !i_kill && !i_free;
+          o_req_chained[g][k][p] = info_r.kind == KIND_MVXS ||
+              scenario_chained[k][o_req_entry[g][k][p]];
+          o_req[g][k][p].valid = o_req_valid[g][k][p];
+          o_req[g][k][p].preg = scenario_preg[k][o_req_entry[g][k][p]][p];
+          o_req[g][k][p].eg = scenario_eg[k][o_req_entry[g][k][p]][p];
+          o_req[g][k][p].tag = info_r.tag;
         end
-        o_req_valid[k][p] = o_req_valid[k][p] && valid_r && !i_kill && !i_free;
-        o_req_chained[k][p] = info_r.kind == KIND_MVXS || scenario_chained[k][o_req_entry[k][p]];
-        o_req[k][p].valid = o_req_valid[k][p];
-        o_req[k][p].preg = scenario_preg[k][o_req_entry[k][p]][p];
-        o_req[k][p].eg = scenario_eg[k][o_req_entry[k][p]][p];
-        o_req[k][p].tag = info_r.tag;
       end
     end
   end
@@ -393,6 +411,11 @@ module scp_alu_slot
     a_own_taken :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) own_hit[p] && i_own_grant |->
         take[head_r][p]);
+  end
+  // a grant only reaches the slot whose request is registered at the port
+  for (genvar p = 0; p < NRP; p++) begin : g_grant_check
+    a_grant_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant[p] |-> i_held[p]);
   end
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= 2'd2);
