@@ -429,6 +429,11 @@ An entry is chained when it captured or waits for a source or v0 operand, or whe
 vs1 or vs2 group is not yet written. A chained entry gets its reads ahead of older requests, so that it
 is complete when the capture comes.
 
+Each read request leaves from a register. Its next value is arbitrated among the slots once for every
+slot that may pop its head in the cycle and once for none, and each of these once with the port's
+registered request granted and once with it refused. Issue select and then the port's grant pick one of
+the outcomes, so the grant passes through a single multiplexer on its way into the request register.
+
 .. list-table::
    :header-rows: 1
 
@@ -1046,7 +1051,11 @@ there.
 The engine runs an element access only at the head of the table, from a copy of the entry taken one
 cycle before it starts, once the unit-stride paths it shares have drained: the reorder buffer, the drain and the old-value queue for a load, the store path for a
 store. While it runs it owns the AXI read channels and ``rreq[0]`` and the write port (loads), or the
-AXI write channels (stores), and ``rreq[2]`` and ``rreq[3]`` in both cases. The pointers of the load
+AXI write channels (stores), and ``rreq[2]`` and ``rreq[3]`` in both cases. The read ports are switched
+by two registers of the engine, one for ``rreq[0]`` of a load and one for ``rreq[2]`` and ``rreq[3]``,
+which are loaded from the engine's next state. In the cycle the engine starts, ``rreq[0]`` of a load is
+switched by the table's start register instead. The same registers steer the grants and read data
+back, so no port select is decoded from the engine state. The pointers of the load
 pipelines stop at an element load until it has written its last EG, and the store pointer stops at an
 element store until its last B response. For ordering, an element access is treated as covering all
 memory.

@@ -1693,9 +1693,9 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        this version has not been synthesized as a whole.
      - The failing path runs from the ``scp_lsu`` element-engine state through the select of the LSU
        read ports, the read arbitration of ``scp_vrf`` and an ALU slot grant into the ALU read-request
-       register, in one cycle. Driving the engine's ownership of the read ports from a register set a
-       cycle ahead, and working out the ALU's next read request for both outcomes of the grant so that
-       the grant only selects, would take it off that cycle. Neither is done. The whole block takes two
+       register, in one cycle. The engine's ownership of the read ports now comes from registers set a
+       cycle ahead, and the ALU works out its next read request for both outcomes of the grant, so the
+       grant only selects. The whole block has not been synthesized with these changes. It takes two
        hours to synthesize, and this was the third whole-block run (-716.9 ps, then -507.0 ps, then
        -82.0 ps).
    * - ``scp_shadow`` alone meets the clock by 141.3 ps (``make synth UNIT=scp_shadow``, then
