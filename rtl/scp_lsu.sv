@@ -776,8 +776,10 @@ module scp_lsu
       .o_berr_addr  (el_berr_addr)
   );
 
-  assign el_own_old = (el_busy || el_start) && !el_store;
-  assign el_own_st  = (el_busy || el_start) && el_store;
+  // the wide write and AXI selects take the store flag from the entry copy, which holds the same
+  // value, so that the flag of the read-port select drives only a few gates
+  assign el_own_old = (el_busy || el_start) && !el_entry.store;
+  assign el_own_st  = (el_busy || el_start) && el_entry.store;
 
   // the read ports are switched by the engine's port flops, set a cycle ahead, and not by its state,
   // because the select is on the path through register-file arbitration into the other units
