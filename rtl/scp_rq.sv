@@ -71,6 +71,11 @@ module scp_rq
   rq_stage_b_t                                       stage_b_r;
   rq_stage_b_t                                       stage_b_nxt;
 
+  // stage registers inside the multipliers and sums
+  partial_t    [        RQ_ELEMS-1:0][          3:0] stage_a_partial;
+  logic        [        RQ_ELEMS-1:0]                stage_a_both_min;
+  logic        [        RQ_ELEMS-1:0][     XLEN-1:0] stage_b_scaled;
+
   // stage s
   logic                                              stage_s_fire;
   logic        [        OUT_EG_W-1:0]                stage_s_out;
@@ -236,13 +241,16 @@ module scp_rq
   assign pipe_go = !(stage_b_valid_r && stage_b_r.step.writes && !wb_room);
   assign pop = head_ready && (head_step.mask || pipe_go);
 
-  // stage a: partial products
+  // stage a: partial products. their register sits in scp_rq_mul, so that its own layout run
+  // has a registered boundary.
   for (genvar e = 0; e < RQ_ELEMS; e++) begin : g_mul
     scp_rq_mul u_mul (
+        .i_clk     (i_clk),
+        .i_enable  (pipe_go),
         .i_acc     (head_data[SRC_ACC][XLEN*e+:XLEN]),
         .i_mul     (head_data[SRC_MUL][XLEN*e+:XLEN]),
-        .o_partial (stage_a_nxt.partial[e]),
-        .o_both_min(stage_a_nxt.both_min[e])
+        .o_partial (stage_a_partial[e]),
+        .o_both_min(stage_a_both_min[e])
     );
     assign stage_a_nxt.shift[e] = head_data[SRC_SHIFT][XLEN*e+:SHIFT_W];
   end
@@ -250,18 +258,20 @@ module scp_rq
   assign stage_a_nxt.step = head_step;
   assign stage_a_nxt.old  = head_data[SRC_OLD];
 
-  // stage b: rounded q31 product
+  // stage b: rounded q31 product, registered in scp_rq_sum
   for (genvar e = 0; e < RQ_ELEMS; e++) begin : g_sum
     scp_rq_sum u_sum (
-        .i_partial (stage_a_r.partial[e]),
-        .i_both_min(stage_a_r.both_min[e]),
+        .i_clk     (i_clk),
+        .i_enable  (pipe_go),
+        .i_partial (stage_a_partial[e]),
+        .i_both_min(stage_a_both_min[e]),
         .i_vxrm    (slot_r[stage_a_r.step.slot].vxrm),
-        .o_product (stage_b_nxt.scaled[e])
+        .o_product (stage_b_scaled[e])
     );
   end
 
   assign stage_b_nxt.step = stage_a_r.step;
-  assign stage_b_nxt.mul_sat = stage_a_r.both_min;
+  assign stage_b_nxt.mul_sat = stage_a_both_min;
   assign stage_b_nxt.shift = stage_a_r.shift;
   assign stage_b_nxt.old = stage_a_r.old;
 
@@ -293,7 +303,7 @@ module scp_rq
 
   for (genvar e = 0; e < RQ_ELEMS; e++) begin : g_clip
     scp_rq_clip u_clip (
-        .i_product   (stage_b_r.scaled[e]),
+        .i_product   (stage_b_scaled[e]),
         .i_mul_sat   (stage_b_r.mul_sat[e]),
         .i_shift     (stage_b_r.shift[e]),
         .i_zero_point(stage_s_info.zero_point),

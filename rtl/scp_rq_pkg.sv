@@ -64,19 +64,16 @@ package scp_rq_pkg;
 
   typedef logic signed [PARTIAL_W-1:0] partial_t;
 
-  // after the partial products
-  typedef struct packed {
-    rq_step_t                                step;
-    logic [RQ_ELEMS-1:0][3:0][PARTIAL_W-1:0] partial;
-    logic [RQ_ELEMS-1:0]                     both_min;
-    logic [RQ_ELEMS-1:0][SHIFT_W-1:0]        shift;
-    eg_data_t                                old;
-  } rq_stage_a_t;
-
-  // after the rounded q31 product
+  // stage a beside the partial products, which scp_rq_mul holds
   typedef struct packed {
     rq_step_t                         step;
-    logic [RQ_ELEMS-1:0][XLEN-1:0]    scaled;
+    logic [RQ_ELEMS-1:0][SHIFT_W-1:0] shift;
+    eg_data_t                         old;
+  } rq_stage_a_t;
+
+  // stage b beside the rounded q31 product, which scp_rq_sum holds
+  typedef struct packed {
+    rq_step_t                         step;
     logic [RQ_ELEMS-1:0]              mul_sat;
     logic [RQ_ELEMS-1:0][SHIFT_W-1:0] shift;
     eg_data_t                         old;

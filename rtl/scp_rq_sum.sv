@@ -3,6 +3,8 @@ module scp_rq_sum
   import scp_rq_pkg::*;
   import scp_unit_pkg::*;
 (
+    input  logic                            i_clk,
+    input  logic                            i_enable,
     input  logic  [     3:0][PARTIAL_W-1:0] i_partial,
     input  logic                            i_both_min,
     input  vxrm_e                           i_vxrm,
@@ -32,6 +34,8 @@ module scp_rq_sum
   logic [XLEN-1:0] high_one;
   logic [XLEN-1:0] high_two;
   logic [XLEN-1:0] rounded;
+  logic [XLEN-1:0] product_nxt;
+  logic [XLEN-1:0] product_r;
 
   // partial products at their weights
   assign term[0] = WIDTH'($signed(i_partial[0]));
@@ -73,6 +77,13 @@ module scp_rq_sum
     endcase
   end
 
-  assign o_product = i_both_min ? {1'b0, {(XLEN - 1) {1'b1}}} : rounded;
+  assign product_nxt = i_both_min ? {1'b0, {(XLEN - 1) {1'b1}}} : rounded;
+
+  // stage b register of scp_rq
+  always_ff @(posedge i_clk) begin
+    if (i_enable) product_r <= product_nxt;
+  end
+
+  assign o_product = product_r;
 
 endmodule
