@@ -92,16 +92,14 @@ module scp_mac
   logic                                        pop;
   logic           [          WB_W:0]           wb_commitments;
   eg_data_t                                    operand_b;
-  wide_data_t                                  mul_sum;
-  wide_data_t                                  mul_carry;
   eg_data_t                                    policy_new;
   eg_data_t                                    policy_ones;
 
-  // multiply stage register
+  // multiply stage register, beside the products held in scp_mac_mul
   logic                                        stage_valid_r;
   stage_t                                      stage_r;
-  wide_data_t                                  stage_sum_r;
-  wide_data_t                                  stage_carry_r;
+  wide_data_t                                  stage_sum;
+  wide_data_t                                  stage_carry;
   eg_data_t                                    stage_new_r;
   eg_data_t                                    stage_ones_r;
   eg_data_t                                    stage_old_r;
@@ -110,9 +108,6 @@ module scp_mac
   // sum stage
   logic                                        stage_live;
   logic                                        stage_write;
-  wide_data_t                                  partial_r;
-  wide_data_t                                  partial_in;
-  wide_data_t                                  total;
   eg_data_t                                    result;
   logic           [MAX_EG_ELEMS-1:0]           sat;
   logic           [MAX_EG_ELEMS-1:0]           overflow;
@@ -321,7 +316,10 @@ module scp_mac
       head_info.scalar, head_info.sew
   ) : head_data[SRC_B];
 
+  // the multiplier holds its share of the stage register, so that its layout run ends at flops
   scp_mac_mul u_mul (
+      .i_clk     (i_clk),
+      .i_enable  (issue),
       .i_a       (head_data[SRC_A]),
       .i_b       (operand_b),
       .i_sew     (head_info.sew),
@@ -332,8 +330,8 @@ module scp_mac
       .i_a_signed(head_info.a_signed),
       .i_b_signed(head_info.b_signed),
       .i_pass    (pass_r),
-      .o_sum     (mul_sum),
-      .o_carry   (mul_carry)
+      .o_sum     (stage_sum),
+      .o_carry   (stage_carry)
   );
 
   scp_mask_elem u_policy (
@@ -375,8 +373,6 @@ module scp_mac
       stage_r.first <= pass_r == '0;
       stage_r.final_pass <= pass_r == pass_last;
       stage_r.last <= head.last && pass_r == pass_last;
-      stage_sum_r <= mul_sum;
-      stage_carry_r <= mul_carry;
       stage_new_r <= policy_new;
       stage_ones_r <= policy_ones;
       stage_old_r <= head_info.swap ? head_data[SRC_A] : head_data[SRC_C];
@@ -387,27 +383,22 @@ module scp_mac
   // sum stage
   assign stage_live  = stage_valid_r && !killed(stage_r.tag);
   assign stage_write = stage_live && stage_r.final_pass;
-  assign partial_in  = stage_r.first ? '0 : partial_r;
 
   scp_mac_sum u_sum (
-      .i_sum        (stage_sum_r),
-      .i_carry      (stage_carry_r),
-      .i_partial    (partial_in),
+      .i_clk        (i_clk),
+      .i_valid      (stage_valid_r),
+      .i_sum        (stage_sum),
+      .i_carry      (stage_carry),
       .i_addend     (stage_addend_r),
       .i_addend_kind(stage_r.addend),
       .i_first      (stage_r.first),
       .i_eew        (stage_r.eew),
       .i_vxrm       (stage_r.vxrm),
       .i_result_kind(stage_r.result),
-      .o_total      (total),
       .o_result     (result),
       .o_sat        (sat),
       .o_overflow   (overflow)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (stage_valid_r) partial_r <= total;
-  end
 
   // active elements, and the first one to overflow
   always_comb begin

@@ -2,6 +2,8 @@ module scp_mac_mul
   import scp_pkg::*;
   import scp_mac_pkg::*;
 (
+    input  logic             i_clk,
+    input  logic             i_enable,
     input  eg_data_t         i_a,
     input  eg_data_t         i_b,
     input  sew_e             i_sew,
@@ -31,6 +33,10 @@ module scp_mac_mul
   wide_data_t                 start;
   wide_data_t                 first_sum;
   wide_data_t                 first_carry;
+  wide_data_t                 sum_nxt;
+  wide_data_t                 carry_nxt;
+  wide_data_t                 sum_r;
+  wide_data_t                 carry_r;
 
   // narrow elements of one half of the source eg, each placed in the low half of a wide slot
   function automatic eg_data_t spread(eg_data_t data, logic half, sew_e sew);
@@ -156,7 +162,18 @@ module scp_mac_mul
   // 4:2 reduction
   assign first_sum = save_sum(row[0], row[1], row[2]);
   assign first_carry = save_carry(row[0], row[1], row[2], start);
-  assign o_sum = save_sum(first_sum, first_carry, row[3]);
-  assign o_carry = save_carry(first_sum, first_carry, row[3], start);
+  assign sum_nxt = save_sum(first_sum, first_carry, row[3]);
+  assign carry_nxt = save_carry(first_sum, first_carry, row[3], start);
+
+  // multiply stage register of scp_mac
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      sum_r   <= sum_nxt;
+      carry_r <= carry_nxt;
+    end
+  end
+
+  assign o_sum   = sum_r;
+  assign o_carry = carry_r;
 
 endmodule

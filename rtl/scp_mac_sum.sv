@@ -2,16 +2,16 @@ module scp_mac_sum
   import scp_pkg::*;
   import scp_mac_pkg::*;
 (
+    input  logic                          i_clk,
+    input  logic                          i_valid,
     input  wide_data_t                    i_sum,
     input  wide_data_t                    i_carry,
-    input  wide_data_t                    i_partial,
     input  eg_data_t                      i_addend,
     input  addend_e                       i_addend_kind,
     input  logic                          i_first,
     input  sew_e                          i_eew,
     input  vxrm_e                         i_vxrm,
     input  result_e                       i_result_kind,
-    output wide_data_t                    o_total,
     output eg_data_t                      o_result,
     output logic       [MAX_EG_ELEMS-1:0] o_sat,
     output logic       [MAX_EG_ELEMS-1:0] o_overflow
@@ -23,6 +23,9 @@ module scp_mac_sum
   localparam int unsigned NPIECE = CHUNK_W / PIECE_W;
   localparam int unsigned GAP_W = CHUNK_W + NPIECE;
 
+  wide_data_t partial_r;
+  wide_data_t partial;
+  wide_data_t total;
   wide_data_t start;
   wide_data_t addend;
   wide_data_t first_sum;
@@ -90,10 +93,17 @@ module scp_mac_sum
     if (!i_first) addend = '0;
   end
 
+  // running total of the passes, the register after the sum stage of scp_mac
+  always_ff @(posedge i_clk) begin
+    if (i_valid) partial_r <= total;
+  end
+
+  assign partial = i_first ? '0 : partial_r;
+
   // 4:2 reduction
-  assign first_sum   = save_sum(i_sum, i_carry, i_partial);
-  assign first_carry = save_carry(i_sum, i_carry, i_partial, start);
-  assign total_sum   = save_sum(first_sum, first_carry, addend);
+  assign first_sum = save_sum(i_sum, i_carry, partial);
+  assign first_carry = save_carry(i_sum, i_carry, partial, start);
+  assign total_sum = save_sum(first_sum, first_carry, addend);
   assign total_carry = save_carry(first_sum, first_carry, addend, start);
 
   // split carry-propagate add: a gap bit below each 16-bit piece passes the carry or stops it
@@ -115,7 +125,7 @@ module scp_mac_sum
 
     always_comb begin
       for (int p = 0; p < NPIECE; p++) begin
-        o_total[CHUNK_W*c+PIECE_W*p+:PIECE_W] = gap_total[(PIECE_W+1)*p+1+:PIECE_W];
+        total[CHUNK_W*c+PIECE_W*p+:PIECE_W] = gap_total[(PIECE_W+1)*p+1+:PIECE_W];
       end
     end
   end
@@ -136,7 +146,7 @@ module scp_mac_sum
       logic                sticky;
       logic [  ELEM_W-1:0] rounded;
 
-      assign full = o_total[2*ELEM_W*e+:2*ELEM_W];
+      assign full = total[2*ELEM_W*e+:2*ELEM_W];
       assign saturate = full[2*ELEM_W-1] != full[2*ELEM_W-2];
       assign tie = (i_vxrm == VXRM_RNE) && full[ELEM_W-2:0] == '0;
       assign sticky = (i_vxrm == VXRM_ROD) && full[ELEM_W-2:0] != '0;
