@@ -823,15 +823,49 @@ each run ``make pnr-run`` also makes the flow's ``do-generate_abstract`` target,
 run's LEF and a Liberty timing model for each corner into its results.
 
 A sub-module run has ports of its own, and they are constrained like those of the block. A path from an
-input to a flop therefore has 1,750 ps, and so has a path from a flop to an output. Several sub-modules
-(``scp_rq_mul``, ``scp_rq_sum``, ``scp_rq_clip``, ``scp_mac_mul``, ``scp_mac_sum``, ``scp_perm_plan``
-and ``scp_perm_exec``) are combinational. They have no clock port and are timed
-against a virtual clock ``i_clk`` of the same period, so each of their paths runs from port to port
-with 1,500 ps of external delay and leaves 1,000 ps for the logic. In the unit the same logic runs
-between two registers and has the whole period less the setup time of the capturing flop. A negative
-setup slack in such a run means that the logic takes more than 1,000 ps, not that the unit misses the
-clock. The run still fails in ``scripts/pnr_report.py``, because the constraints are not changed for
-it, and the path is timed against the full period only in the run of the unit top.
+input to a flop therefore has 1,750 ps, and so has a path from a flop to an output, while a path from
+an input straight to an output has 1,000 ps. A sub-module without a clock port (``scp_rq_clip``,
+``scp_perm_plan`` and ``scp_perm_exec``) is timed against a virtual clock ``i_clk`` of the same
+period, so every one of its paths has those 1,000 ps. In the unit the same logic runs between two
+registers and has the whole period less the setup time of the capturing flop. A negative setup slack
+on a path from port to port therefore means that the logic takes more than 1,000 ps, not that the
+unit misses the clock. The run still fails in ``scripts/pnr_report.py``, because the constraints are
+not changed for it, and the path is timed against the full period only in the run of the unit top.
+
+The datapath sub-modules of ``scp_rq`` and ``scp_mac`` therefore hold the pipeline register that
+follows them in the unit, with ``i_clk`` and the enable of that register as ports. Each register keeps
+the enable of its pipeline stage and, like the other data registers of the stage, has no reset.
+
+.. list-table:: Stage registers held in datapath sub-modules
+   :header-rows: 1
+
+   * - Module
+     - Register
+     - Enable
+   * - ``scp_rq_mul``
+     - Stage A partial products and the -2^31 x -2^31 flag
+     - ``pipe_go``
+   * - ``scp_rq_sum``
+     - Stage B rounded product
+     - ``pipe_go``
+   * - ``scp_mac_mul``
+     - Sum and carry rows of the multiply stage
+     - ``issue``
+   * - ``scp_mac_sum``
+     - Running total of the passes
+     - ``stage_valid_r``
+
+Every path of the ``scp_rq_mul``, ``scp_rq_sum`` and ``scp_mac_mul`` runs starts or ends at a flop,
+and their outputs are flops. ``scp_rq_clip`` stays combinational, because its result passes
+through the element policy and the merge of stage S before it reaches a register. ``scp_mac_sum``
+still has paths from port to port, from the sum and carry rows through the final add to ``o_result``,
+``o_sat`` and ``o_overflow``. The register in front of it is the multiply-stage register, which can be
+held by only one of the two modules. It is placed in ``scp_mac_mul``, whose logic needs more time
+than that of ``scp_mac_sum``. With the multiply-stage register outside both modules, ``make synth
+UNIT=scp_mac_mul`` and ``make sta UNIT=scp_mac_mul`` gave a worst setup slack of -479.5 ps from port
+to port before placement, so the multiplier needs about 1,480 ps, against about 1,260 ps for the sum
+stage in its stopped layout run. The same steps on the combinational ``scp_rq_mul`` gave -249.6 ps,
+close to the -260.6 ps of its layout, so the estimate before placement is a fair guide here.
 
 A unit top is laid out last, with its sub-module runs as macros. ``syn/config.mk`` lists the runs of
 each unit top (``scp_rq_MACROS`` and the like) and adds their LEF, their GDS and their timing models
@@ -895,13 +929,13 @@ laid out or synthesized this way yet, and a black box of a module instantiated w
      - 661.3 ps
      - 30.0 ps
    * - ``scp_rq_mul``
-     - 6,263
-     - 8,512 of 8,512
+     - 6,840
+     - 6,869 of 6,869
      - 0
-     - -260.6 ps
-     - 151.4 ps
-     - 412.6 ps
-     - 88.2 ps
+     - 411.6 ps
+     - 30.0 ps
+     - 1,145.8 ps
+     - 28.4 ps
 
 The worst setup path of ``scp_issue`` runs from the issue-queue head pointer ``iq_head_r`` to the
 region registers of ``scp_issue_csr``, and the worst hold path from ``i_issue_insn`` into the issue
@@ -916,19 +950,27 @@ beside it. It ran before the constraints gained the virtual clock of the combina
 leaves a module with an ``i_clk`` port constrained exactly as before. Its folder was partly made again
 afterwards, up to placement, so its figures come from the finished run's route log and corner report.
 
-``scp_rq_mul`` misses the 1,000 ps of its own run by 260.6 ps at the slow corner, on the path from
-the input ``i_acc[5]`` to the output ``o_partial[29]``. In ``scp_rq`` this logic is stage A, which
-runs from the head of the operand queue (its data register, or the register-file read data that
-bypasses it) to the stage register ``stage_a_r``. The path is therefore registered at both ends inside
-the unit. It is timed against the whole period only in the run of ``scp_rq``, which has not been made.
+``scp_rq_mul`` holds the stage A register and passes. Its worst setup path runs from the input
+``i_mul[22]`` to the partial-product flops, and its worst hold path from ``i_enable`` to them. The run
+took 65 minutes beside the whole-block synthesis and other layout runs, with a peak of about 3.9 GB in
+detailed routing. As a combinational module it had missed the 1,000 ps between its ports by 260.6 ps
+at the slow corner, on the path from ``i_acc[5]`` to ``o_partial[29]``. The figures of ``scp_rq_sum``
+are those of its combinational version, which had 1,000 ps for the same logic, and the version that
+holds the stage B register has not been laid out.
 
-The run of ``scp_mac_sum`` (16,276 cells, combinational) was stopped in the timing repair after global
-routing, where its worst setup slack at the slow corner stood at -262.1 ps, at the output
-``o_result[236]``, against the same 1,000 ps budget. A run of ``scp_vrf_bank`` (4,407 cells and its
-eight register-file macros) stopped in global routing with congestion, at the core utilization of 40%
-that every run shares. It has not been run again with a floorplan of its own.
-``scp_mask_fetch``, ``scp_perm_reduce``, ``scp_perm_fetch`` and ``scp_mac_mul`` have not been laid
-out.
+The run of the combinational ``scp_mac_sum`` (16,276 cells) was stopped in the timing repair after
+global routing, where its worst setup slack at the slow corner stood at -262.1 ps, at the output
+``o_result[236]``, against the same 1,000 ps budget. The version that holds the running total has
+18,183 cells. Its run was stopped after 61 minutes, in the timing repair after clock-tree synthesis,
+where the worst setup slack at the slow corner stood at -263.2 ps at ``o_result[88]``. After detailed
+placement it had been -293.5 ps, on the path from the input ``i_first`` to the output
+``o_result[184]``. Both paths run from port to port, so this run is not expected to pass while the
+multiply-stage register sits in ``scp_mac_mul``.
+
+A run of ``scp_vrf_bank`` (4,407 cells and its eight register-file macros) stopped in global routing
+with congestion, at the core utilization of 40% that every run shares. It has not been run again
+with a floorplan of its own. ``scp_mask_fetch``, ``scp_perm_reduce``, ``scp_perm_fetch`` and
+``scp_mac_mul`` have not been laid out.
 
 Three sub-modules are themselves above 40,000 cells when synthesized alone: ``scp_mac_queue`` (66,087
 cells), ``scp_rq_queue`` (54,456) and ``scp_perm_exec`` (41,286). None of them has been laid out,
@@ -1706,9 +1748,10 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
    * - ``scp_lsu`` (233,961 cells), ``scp_alu`` (182,380), ``scp_mac`` (147,808), ``scp_rq`` (129,784),
        ``scp_vrf`` (112,943), ``scp_perm`` (about 112,900), ``scp_seq`` (111,914) and ``scp_mask``
        (46,793) are each above 40,000 cells and have no layout of the whole unit, so ``make pnr`` fails.
-       Of their sub-modules, ``scp_perm_plan``, ``scp_perm_wbuf``, ``scp_rq_sum`` and ``scp_rq_clip``
-       pass layout alone, ``scp_rq_mul`` misses the 1,000 ps between its ports by 260.6 ps at the
-       slow corner (``make pnr``), and ``scp_vrf_bank`` stops in global routing with congestion.
+       Of their sub-modules, ``scp_perm_plan``, ``scp_perm_wbuf``, ``scp_rq_mul``, ``scp_rq_sum`` and
+       ``scp_rq_clip`` pass layout alone (``make pnr``), ``scp_mac_sum`` still has paths from port to
+       port that need about 1,260 ps against 1,000 ps, and ``scp_vrf_bank`` stops in global routing
+       with congestion.
      - They must be laid out by sub-module, since no unit has a size parameter at its top. Each ALU
        slot still holds two entries of three 256-bit operands, about 26,000 cells per slot.
        ``scp_mask_elem`` works out classes for 256 elements where ``scp_rq`` needs 32. ``scp_seq`` and

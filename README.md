@@ -135,8 +135,8 @@ several times is laid out once, and the unit's own top is laid out last with tho
 | scp_shadow | 31,747 | whole | not yet laid out |
 | scp_mask | 46,793 | `scp_mask_fetch` (`scp_perm_fetch` with `INFO_W` 49, 23,196 cells) alone, then `scp_mask` (23,636 cells of its own) | not yet laid out |
 | scp_perm | about 112,900 | `scp_perm_plan` (1,487 cells), `scp_perm_fetch` (25,792), `scp_perm_reduce` (25,486), `scp_perm_exec` (41,286) and `scp_perm_wbuf` (2,156) alone, then `scp_perm` | `scp_perm_plan` and `scp_perm_wbuf` pass |
-| scp_rq | 129,784 | `scp_rq_queue` (54,456 cells) and one each of the eight `scp_rq_mul` (6,263), `scp_rq_sum` (1,095) and `scp_rq_clip` (989) alone, then `scp_rq` | `scp_rq_clip` and `scp_rq_sum` pass, `scp_rq_mul` fails setup in its own run |
-| scp_mac | 147,808 | `scp_mac_mul` (33,726 cells), `scp_mac_sum` (16,276) and `scp_mac_queue` (66,087) alone, then `scp_mac` | not yet laid out |
+| scp_rq | 129,784 | `scp_rq_queue` (54,456 cells) and one each of the eight `scp_rq_mul` (6,840), `scp_rq_sum` (1,095) and `scp_rq_clip` (989) alone, then `scp_rq` | `scp_rq_mul`, `scp_rq_clip` and `scp_rq_sum` pass |
+| scp_mac | 147,808 | `scp_mac_mul` (33,726 cells without the multiply-stage rows), `scp_mac_sum` (18,183) and `scp_mac_queue` (66,087) alone, then `scp_mac` | not yet laid out |
 | scp_alu | 182,380 | one of the four `scp_alu_slot` (about 26,000 cells each), `scp_alu_exec`, `scp_alu_pipe` and `scp_alu_div` alone, then `scp_alu` | not yet laid out |
 | scp_lsu | 233,961 | `scp_lsu_table`, `scp_lsu_check`, `scp_lsu_rob`, `scp_lsu_drain`, `scp_lsu_st`, `scp_lsu_elem` and one `scp_lsu_fetch` alone, then `scp_lsu` | not yet laid out |
 | scp_seq | 111,914 | `scp_seq_window` (29,959 cells), `scp_seq_entry` (12,246 cells, two instances), the six `scp_seq_disp` (7,398 to 11,176 cells, one per unit) and `scp_seq_board` alone, then `scp_seq` (2,646 cells of its own) | not yet laid out |
@@ -151,13 +151,17 @@ The runs that have finished give these figures in `make pnr` (cells as synthesiz
 | scp_rq_clip | 989 | 1,333 of 1,333 | 0 | 26.6 | 94.5 | 539.4 | 63.1 | pass |
 | scp_rq_sum | 1,095 | 1,366 of 1,366 | 0 | 31.9 | 147.4 | 553.5 | 88.1 | pass |
 | scp_perm_plan | 1,487 | 2,036 of 2,036 | 0 | 274.8 | 30.0 | 661.3 | 30.0 | pass |
-| scp_rq_mul | 6,263 | 8,512 of 8,512 | 0 | -260.6 | 151.4 | 412.6 | 88.2 | fail (WC setup) |
+| scp_rq_mul | 6,840 | 6,869 of 6,869 | 0 | 411.6 | 30.0 | 1,145.8 | 28.4 | pass |
 
-A sub-module run is constrained like the block, so a combinational sub-module has 1,000 ps between
-its ports. `scp_rq_mul` needs 1,261 ps there, and in `scp_rq` it sits between two registers, where it
-has not yet been timed. `scp_mac_queue`, `scp_rq_queue` and `scp_perm_exec` are above 40,000 cells
-alone and need a split of their own. The unit tops are set up in `syn/config.mk` to take their
-sub-module runs as macros, but none has been laid out.
+A sub-module run is constrained like the block, so a path from port to port has 1,000 ps and a path
+that starts or ends at a flop has 1,750 ps. The datapath sub-modules `scp_rq_mul`, `scp_rq_sum`,
+`scp_mac_mul` and `scp_mac_sum` therefore hold the pipeline register that follows them in their unit.
+`scp_rq_mul` passes with the stage A register inside and missed by 260.6 ps without it. The figures of
+`scp_rq_sum` are of its version without the stage B register. The result paths of `scp_mac_sum` still
+run from the multiply-stage register in `scp_mac_mul` to its outputs within one cycle, and need about
+1,260 ps there. `scp_mac_queue`, `scp_rq_queue` and `scp_perm_exec` are above 40,000 cells alone and
+need a split of their own. The unit tops are set up in `syn/config.mk` to take their sub-module runs
+as macros, but none has been laid out.
 
 ## What was run
 
