@@ -236,6 +236,22 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        instruction is legal, each trapping with cause 2 and its word as tval). At fractional LMUL the
        source is a single register, so no upper part exists.
      - pass
+   * - All units in one stream
+     - ``random_stream_mixed_busy40``, ``random_stream_mixed_steady40``, ``random_stream_mixed_buserr``
+       (random programs that interleave ALU, multiply, dot-product, requantize, permutation and mask
+       instructions with unit-stride, strided, indexed, segment and fault-only-first accesses, ``vsetvli``
+       changes over SEW 8 to 32 and LMUL mf2 to m8 under both policies, ``vxrm`` and trap-enable writes,
+       and accesses that reach a closed guard page. Most instructions read or supersede the groups of the
+       few instructions before them, and masked ones read a ``v0`` rewritten by compares, mask logic and
+       ``vlm.v``. Dot products run on accumulators pushed to the edge of int32, and requantizes on shifts
+       of 20 to 31 with a small zero point, so both enabled traps occur often. The handler opens the
+       page and clears both enables on every other trap, so a resumed dot product or requantize can trap
+       again at vstart. Each test runs two such programs and one of standard instructions only, which
+       QEMU checks as well, with response backpressure, on the reordering memory with random channel
+       pauses (``busy40``), on the reordering memory at a steady 40 cycles (``steady40``), and at 40
+       cycles with SLVERR on reads or DECERR on writes of one 64-byte range of the buffer, whose sticky
+       status is read at the end once the unit is idle)
+     - pass
    * - Gate-level checks
      - ``netlist_smoke`` (a load, ``scp.vqdot.vx``, a trapping ``scp.vrq`` resumed from vstart 45, a
        store and the register dump), ``netlist_reset`` (the control outputs in and after a reset of one
