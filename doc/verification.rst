@@ -1668,6 +1668,12 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - The slots of loads drained ahead of the late burst are freed only when the drain order reaches
        them, so the late burst holds them as well as its own. Loads that read old destination values or
        v0 (masked, vstart above 0, cut by a trap, or with a tail under ``tu``) drain only in program order.
+   * - A read of ``scpbuserr`` or ``scpbusaddr`` while an erroring beat is in flight, or after both an
+       R and a B error, can differ from the model without a fault in the unit.
+     - The memory model tells the reference model of an R error when it queues the beat and of a B
+       error when the last W beat arrives, ahead of the handshakes at which the unit captures them, so
+       a read error can land between the two. The mixed streams therefore give a program errors of one
+       direction only and read the status after a scalar load, which waits for ``o_idle``.
    * - No test kills a load in the cycle its out-of-order drain copy is taken, so the assertion
        ``ahead_copy_live`` of ``scp_lsu_table`` has not been shown to fire on a fault.
      - A planted copy without the kill term of that copy passed every kill, random and cover test
