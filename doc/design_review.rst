@@ -357,9 +357,10 @@ assertion that runs in every test.
      - High
      - The copy is taken only of an entry that is not killed in that cycle, and a loaded copy is
        checked against the kill with its own tag before it advances.
-     - Assertion ``ahead_copy_live`` of ``scp_lsu_table``. A planted copy without the kill term
-       passed every test run, because none kills in exactly that cycle.
-     - none
+     - Assertion ``ahead_copy_live`` of ``scp_lsu_table``, which fires on a planted copy without the
+       kill term.
+     - ``kill_ahead_sweep_issue``, ``kill_ahead_sweep_burst``, ``kill_ahead_sweep_drain``,
+       ``kill_ahead_random_a`` to ``kill_ahead_random_d``
    * - 24
      - A stale drained-ahead or started mark after a kill, a slot reuse or a reset lets a reused slot
        leave without a read (a hang), or frees a slot twice.

@@ -1217,8 +1217,8 @@ against ``custom_legality``, which sends the unassigned custom-2 operand forms.
 Deliberate test bugs
 --------------------
 
-Two rules of register release and one condition of the accumulator bound are each removed by a
-one-line change to check that a test catches the loss. The changes are deliberate test bugs, applied only to a copy of the tree like the mutants, and
+Two rules of register release, one condition of the accumulator bound and the kill term of the
+load-store drain-ahead copy are each removed by a one-line change to check that a test catches the loss. The changes are deliberate test bugs, applied only to a copy of the tree like the mutants, and
 never part of the design. The matching Murphi counterexamples are described in the design review. Each
 test was run with ``python3 -m pytest -q dv/tb/test_top.py -k CASE`` in the copy and passes on the
 unchanged tree.
@@ -1252,6 +1252,14 @@ unchanged tree.
      - ``dot_overflow_trap``
      - Fails. The dot product at ``dot_last``, behind ``vmv.v.i v5, 0`` at vl 31 under tu, answers
        clear at cycle 299 where the model expects cause 25 at element 31.
+   * - Kill term of the copy a load is drained ahead from
+     - ``rtl/scp_lsu_table.sv``: ``!entry_killed[ahead_view.idx];`` becomes ``1'b1;`` (row
+       ``ahead_copy_kill`` of ``dv/planted.tsv``, applied with ``scripts/planted.sh``)
+     - the nine ``kill_ahead_*`` tests
+     - Seven fail on ``ahead_copy_live`` of ``scp_lsu_table`` (``kill_ahead_sweep_drain`` at
+       12,090 ns, ``kill_ahead_sweep_issue`` at 46,230 ns), and ``kill_ahead_sweep_drain_late`` and
+       ``kill_ahead_sweep_hold`` pass. On a copy built with ``--no-assert`` all nine pass, so the
+       stale copy was not seen in any register or memory result.
 
 In ``release_writer_late`` the other 15 shadow slots are held by the destinations of an m8 divide and
 three moves behind it, whose superseded registers stay unreleased while the divide holds the reads-done
@@ -1787,10 +1795,12 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        error when the last W beat arrives, ahead of the handshakes at which the unit captures them, so
        a read error can land between the two. The mixed streams therefore give a program errors of one
        direction only and read the status after a scalar load, which waits for ``o_idle``.
-   * - No test kills a load in the cycle its out-of-order drain copy is taken, so the assertion
-       ``ahead_copy_live`` of ``scp_lsu_table`` has not been shown to fire on a fault.
-     - A planted copy without the kill term of that copy passed every kill, random and cover test
-       that was run. The rule is stated in the microarchitecture and held by the assertion.
+   * - A copy taken for the out-of-order drain of a load killed in that cycle is caught only by the
+       assertion ``ahead_copy_live`` of ``scp_lsu_table``. With the kill term of the copy removed, the
+       ``kill_ahead_*`` sweeps fail on that assertion and pass when built without assertions.
+     - The results of the killed load were not seen in any register or memory compared by the tests,
+       so the effect of a stale copy on architectural state is not shown. The test's own checks
+       therefore give no second line of defence for that rule.
    * - The out-of-order drain gives the drain stage back at each beat of its own load that has not
        arrived, so on a memory that interleaves the beats of two IDs it loses a cycle per switch.
      - One sequencer owns the stage in a cycle, and the owner is chosen a cycle ahead to keep the

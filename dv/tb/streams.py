@@ -379,7 +379,7 @@ class FormsStreamWriter(PermStreamWriter):
             self.emit("li t2, 4096")
             self.emit("add t2, s1, t2")
             self.emit(f"li t4, {stride}")
-            self.emit(f"{'vsseg' if store else 'vlsseg'}{nf}e{sew}.v v{vd}, (t2), t4{suffix}")
+            self.emit(f"{'vssseg' if store else 'vlsseg'}{nf}e{sew}.v v{vd}, (t2), t4{suffix}")
             return
         if kind == "fault_first":
             self.emit(f"li t2, {rng.randrange(0, 2048, size)}")

@@ -138,12 +138,6 @@ class MixedStreamWriter(streams.FormsStreamWriter):
         else:
             self.emit(f"csrwi vxrm, {rng.randrange(4)}")
 
-    def memory_form(self):
-        # the strided segment store of the base writer is spelled vsseg, which the assembler rejects
-        first = len(self.lines)
-        super().memory_form()
-        self.lines[first:] = [re.sub(r"vsseg(\d)(e\d+\.v .*, t4)", r"vssseg\1\2", line) for line in self.lines[first:]]
-
     def guarded_form(self):
         """A strided, indexed, segment or fault-only-first access moved down to reach the guard page."""
         first = len(self.lines)
