@@ -9,6 +9,19 @@ export DESIGN_NICKNAME ?= scp_vpu
 scp_perm_fetch_PARAMS = INFO_W 180 DEPTH 4
 scp_mask_fetch_DESIGN = scp_perm_fetch
 scp_mask_fetch_PARAMS = INFO_W 49 DEPTH 4
+scp_seq_entry_PARAMS = ENTRIES 8
+scp_seq_disp_alu_DESIGN = scp_seq_disp
+scp_seq_disp_alu_PARAMS = UNIT 0
+scp_seq_disp_mac_DESIGN = scp_seq_disp
+scp_seq_disp_mac_PARAMS = UNIT 1
+scp_seq_disp_rq_DESIGN = scp_seq_disp
+scp_seq_disp_rq_PARAMS = UNIT 2
+scp_seq_disp_perm_DESIGN = scp_seq_disp
+scp_seq_disp_perm_PARAMS = UNIT 3
+scp_seq_disp_mask_DESIGN = scp_seq_disp
+scp_seq_disp_mask_PARAMS = UNIT 4
+scp_seq_disp_lsu_DESIGN = scp_seq_disp
+scp_seq_disp_lsu_PARAMS = UNIT 5
 
 export DESIGN_NAME = $(or $($(DESIGN_NICKNAME)_DESIGN),$(DESIGN_NICKNAME))
 export VERILOG_TOP_PARAMS = $($(DESIGN_NICKNAME)_PARAMS)
@@ -33,6 +46,7 @@ scp_rq_MACROS = scp_rq_queue scp_rq_mul scp_rq_sum scp_rq_clip
 scp_perm_MACROS = scp_perm_plan scp_perm_fetch scp_perm_reduce scp_perm_exec scp_perm_wbuf
 scp_mac_MACROS = scp_mac_queue scp_mac_mul scp_mac_sum
 scp_mask_MACROS = scp_mask_fetch
+scp_vrf_MACROS = scp_vrf_bank scp_vrf_return
 
 BLOCK_VIEWS = $(foreach run,$($(DESIGN_NICKNAME)_MACROS),\
   $(WORK_HOME)/results/$(PLATFORM)/$(run)/base/$(or $($(run)_DESIGN),$(run)))
@@ -46,7 +60,7 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
 export ADDITIONAL_LIBS = $(RAM_LIBS) $(addsuffix _WC.lib,$(BLOCK_VIEWS))
 export ADDITIONAL_GDS = $(foreach run,$($(DESIGN_NICKNAME)_MACROS),\
   $(WORK_HOME)/results/$(PLATFORM)/$(run)/base/6_final.gds)
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(or $($(DESIGN_NICKNAME)_HALO),2 2)
 
 # the fake macros have no layout
 export GDS_ALLOW_EMPTY = fake.*
@@ -58,8 +72,23 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(RAM_LIBS) $(addsuffix _BC.lib,$(BLOCK_VIEWS))
 
 # floorplan
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.60
+# a run may set its own utilization, placement density and macro halo
+export CORE_UTILIZATION = $(or $($(DESIGN_NICKNAME)_UTILIZATION),40)
+export PLACE_DENSITY = $(or $($(DESIGN_NICKNAME)_DENSITY),0.60)
+
+# the 208 pins of a register-file macro sit on its left edge at the M4 pitch, and a 2 um halo left
+# global routing congested at the shared utilization, so the bank gets a wide channel on each side
+scp_vrf_bank_UTILIZATION = 20
+scp_vrf_bank_DENSITY = 0.45
+scp_vrf_bank_HALO = 6 4
+
+# 3,100 ports need a longer edge than 40% gives the cells of this mux
+scp_vrf_return_UTILIZATION = 15
+scp_vrf_return_DENSITY = 0.30
+
+# the shared utilization left 12,722 violations after the first detailed-routing iteration
+scp_shadow_UTILIZATION = 25
+scp_shadow_DENSITY = 0.45
 
 # slack per corner and the routed-net count, read by scripts/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(SCP_ROOT)/syn/corner_report.tcl
