@@ -22,7 +22,9 @@ ELAB_SOURCES ?= -f $(RTL_LIST) $(addprefix -v ,$(MACRO_MODELS))
 
 FLOW_WORK := $(CURDIR)/$(BUILD)/syn
 PNR_RUNS ?= scp_issue scp_shadow scp_perm_wbuf scp_rq_clip scp_rq_sum scp_perm_plan scp_rq_mul \
-  scp_mac_queue scp_perm_reduce scp_perm_fetch scp_mask_fetch scp_mac_sum scp_mac_mul scp_perm_exec scp_rq_queue
+  scp_mac_queue scp_perm_reduce scp_perm_fetch scp_mask_fetch scp_mac_sum scp_mac_mul scp_perm_exec scp_rq_queue \
+  scp_vrf_bank scp_vrf_return scp_seq_board scp_seq_entry scp_seq_disp_alu scp_seq_disp_mac scp_seq_disp_rq \
+  scp_seq_disp_perm scp_seq_disp_mask scp_seq_disp_lsu scp_seq_window
 PNR_PENDING ?= scp_mask scp_perm scp_rq scp_mac scp_alu scp_lsu scp_seq scp_vrf
 FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(FLOW_WORK) \
   DESIGN_NAME=$(UNIT) DESIGN_NICKNAME=$(UNIT)
