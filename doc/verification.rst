@@ -822,6 +822,36 @@ different parameters. ``scp_perm_fetch`` is laid out with ``INFO_W`` 180 and ``D
 each run ``make pnr-run`` also makes the flow's ``do-generate_abstract`` target, which writes the
 run's LEF and a Liberty timing model for each corner into its results.
 
+Every run takes a core utilization of 40%, a placement density of 0.60 and a macro halo of 2 um,
+unless ``syn/config.mk`` gives it a floorplan of its own (``<run>_UTILIZATION``, ``<run>_DENSITY`` and
+``<run>_HALO``). Only the floorplan is set per run, never a constraint or a check.
+
+.. list-table:: Floorplans of their own
+   :header-rows: 1
+
+   * - Run
+     - Utilization
+     - Density
+     - Halo
+     - Reason
+   * - ``scp_vrf_bank``
+     - 20%
+     - 0.45
+     - 6 um by 4 um
+     - Global routing congested at 40% with a 2 um halo. The 208 pins of a register-file macro lie
+       on its left edge at the M4 pitch and need a channel to escape.
+   * - ``scp_vrf_return``
+     - 15%
+     - 0.30
+     - none
+     - Its 3,100 ports need about 3,100 pin slots, and the edge that 40% gives its 1,243 um2 of cells
+       has about 2,300. Not yet run.
+   * - ``scp_shadow``
+     - 25%
+     - 0.45
+     - none
+     - At 40% the first detailed-routing iteration left 12,722 violations.
+
 A sub-module run has ports of its own, and they are constrained like those of the block. A path from an
 input to a flop therefore has 1,750 ps, and so has a path from a flop to an output. Several sub-modules
 (``scp_rq_mul``, ``scp_rq_sum``, ``scp_rq_clip``, ``scp_mac_mul``, ``scp_mac_sum``, ``scp_perm_plan``
@@ -842,6 +872,14 @@ register-file macros. The flow's own hierarchical option (``BLOCKS``) is not use
 configuration of its own for every block and names the block runs after the top. No unit top has been
 laid out or synthesized this way yet, and a black box of a module instantiated with parameters
 (``scp_perm_fetch``) has not been tried.
+
+A unit top cannot yet take several runs of one module. ``scp_seq`` instantiates ``scp_seq_disp`` once per
+unit with its own ``UNIT``, and the six instances differ in logic, so each is a run of its own
+(``scp_seq_disp_alu`` to ``scp_seq_disp_lsu``). Their abstracts all carry the name ``scp_seq_disp``, and
+synthesis of the top would black-box all six as one cell. ``scp_seq`` therefore has no top run, and it
+stays in ``PNR_PENDING`` until the six instances can be told apart. The four ``scp_vrf_bank`` and six
+``scp_vrf_return`` instances in ``scp_vrf`` have no parameters, so each module is one run and one macro
+(``scp_vrf_MACROS``).
 
 .. list-table:: Layout runs (``make pnr``)
    :header-rows: 1
@@ -905,10 +943,13 @@ laid out or synthesized this way yet, and a black box of a module instantiated w
 
 The worst setup path of ``scp_issue`` runs from the issue-queue head pointer ``iq_head_r`` to the
 region registers of ``scp_issue_csr``, and the worst hold path from ``i_issue_insn`` into the issue
-queue. Its detailed route took 63 minutes and 4.5 GB on a loaded machine. A run of ``scp_shadow``
-(21,961 cells) was stopped in detailed routing with 12,722 violations after the first iteration, so it
-has no layout yet. After global routing its worst setup slack was 117.7 ps and its worst hold slack
-5.2 ps over both corners.
+queue. Its detailed route took 63 minutes and 4.5 GB on a loaded machine.
+
+``scp_shadow`` has no layout yet. A run at the shared 40% was stopped in detailed routing with 12,722
+violations after the first iteration. A second run (``make pnr-run UNIT=scp_shadow``, 31,747 cells at
+25% and a density of 0.45) passed global routing with a worst setup slack of 100.0 ps and a worst hold
+slack of 29.0 ps over both corners. Its global route took 46 minutes. It was stopped 31 minutes into
+detailed routing, in the first iteration, to free memory for the whole-block synthesis.
 
 The worst setup path of ``scp_perm_wbuf`` ends at the output ``o_done_valid`` and its worst hold path
 at the entry register ``entry_r``. Its layout took 41 minutes with the whole-block synthesis running
@@ -924,9 +965,15 @@ the unit. It is timed against the whole period only in the run of ``scp_rq``, wh
 
 The run of ``scp_mac_sum`` (16,276 cells, combinational) was stopped in the timing repair after global
 routing, where its worst setup slack at the slow corner stood at -262.1 ps, at the output
-``o_result[236]``, against the same 1,000 ps budget. A run of ``scp_vrf_bank`` (4,407 cells and its
-eight register-file macros) stopped in global routing with congestion, at the core utilization of 40%
-that every run shares. It has not been run again with a floorplan of its own.
+``o_result[236]``, against the same 1,000 ps budget.
+
+``scp_vrf_bank`` has no layout yet. A run at the shared 40% and 2 um halo stopped in global routing
+with congestion, and the macro placer found no arrangement with a 10 um halo at 20%. With the floorplan
+in the table above (``make pnr-run UNIT=scp_vrf_bank``, 4,998 cells and eight macros) it passed global
+routing with a worst setup slack of 17.4 ps and a worst hold slack of 1.4 ps over both corners. The
+first detailed-routing iteration took 53 minutes, peaked at 7.6 GB and left 2,659 violations, and the
+second was down to 1,639 at 60%. No figures of a finished route are recorded. ``scp_vrf_return`` and the
+``scp_vrf`` top have not been laid out.
 ``scp_mask_fetch``, ``scp_perm_reduce``, ``scp_perm_fetch`` and ``scp_mac_mul`` have not been laid
 out.
 

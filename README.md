@@ -117,6 +117,8 @@ taken again.
 `make pnr` lays out each run in `PNR_RUNS` with the stock OpenROAD flow for ASAP7 (`FLOW_HOME` must
 point to the flow), one after another and each in its own folder under `build/syn`, then prints every
 run's figures with `scripts/pnr_report.py`. Every run takes `syn/config.mk` and `syn/constraint.sdc`.
+A run may have a floorplan of its own in `syn/config.mk` (utilization, placement density and macro
+halo), but no constraint of its own.
 A run passes when every signal net is routed, the detailed router leaves no DRC violation, and the worst
 setup and hold slack are not negative at the slow (WC) and the fast (BC) corner. The report fails on a
 missing report or section, and `make pnr` fails while a unit has no layout run (`PNR_PENDING`).
@@ -139,7 +141,7 @@ several times is laid out once, and the unit's own top is laid out last with tho
 | scp_mac | 147,808 | `scp_mac_mul` (33,726 cells), `scp_mac_sum` (16,276) and `scp_mac_queue` (66,087) alone, then `scp_mac` | not yet laid out |
 | scp_alu | 182,380 | one of the four `scp_alu_slot` (about 26,000 cells each), `scp_alu_exec`, `scp_alu_pipe` and `scp_alu_div` alone, then `scp_alu` | not yet laid out |
 | scp_lsu | 233,961 | `scp_lsu_table`, `scp_lsu_check`, `scp_lsu_rob`, `scp_lsu_drain`, `scp_lsu_st`, `scp_lsu_elem` and one `scp_lsu_fetch` alone, then `scp_lsu` | not yet laid out |
-| scp_seq | 111,914 | `scp_seq_window` (29,959 cells), `scp_seq_entry` (12,246 cells, two instances), the six `scp_seq_disp` (7,398 to 11,176 cells, one per unit) and `scp_seq_board` alone, then `scp_seq` (2,646 cells of its own) | not yet laid out |
+| scp_seq | 111,914 | `scp_seq_window` (29,959 cells), `scp_seq_entry` (12,246 cells, two instances), the six `scp_seq_disp` (7,398 to 11,176 cells, one run per unit, `scp_seq_disp_alu` to `scp_seq_disp_lsu`) and `scp_seq_board` (1,916) alone, then `scp_seq` (2,646 cells of its own) | not yet laid out, and the top has no run (see doc/verification.rst) |
 | scp_vrf | 112,943 | `scp_vrf_bank` (4,407 cells and 8 macros, four instances) and `scp_vrf_return` (12,644 cells, six instances) alone, then `scp_vrf` (19,411 cells of its own) | not yet laid out |
 
 The runs that have finished give these figures in `make pnr` (cells as synthesized, slack in ps).
