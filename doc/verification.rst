@@ -971,8 +971,8 @@ routing, where its worst setup slack at the slow corner stood at -262.1 ps, at t
 with congestion, and the macro placer found no arrangement with a 10 um halo at 20%. With the floorplan
 in the table above (``make pnr-run UNIT=scp_vrf_bank``, 4,998 cells and eight macros) it passed global
 routing with a worst setup slack of 17.4 ps and a worst hold slack of 1.4 ps over both corners. The
-first detailed-routing iteration took 53 minutes, peaked at 7.6 GB and left 2,659 violations, and the
-second left 498. No figures of a finished route are recorded. ``scp_vrf_return`` and the
+detailed router left 2,659 violations after the first iteration and none after the fourth, in 108
+minutes and 8.6 GB. Its slack after detailed routing is not recorded yet. ``scp_vrf_return`` and the
 ``scp_vrf`` top have not been laid out.
 ``scp_mask_fetch``, ``scp_perm_reduce``, ``scp_perm_fetch`` and ``scp_mac_mul`` have not been laid
 out.
