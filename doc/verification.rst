@@ -967,7 +967,7 @@ The run of ``scp_mac_sum`` (16,276 cells, combinational) was stopped in the timi
 routing, where its worst setup slack at the slow corner stood at -262.1 ps, at the output
 ``o_result[236]``, against the same 1,000 ps budget.
 
-``scp_vrf_bank`` has no layout yet. A run at the shared 40% and 2 um halo stopped in global routing
+``scp_vrf_bank`` has not finished its layout. A run at the shared 40% and 2 um halo stopped in global routing
 with congestion, and the macro placer found no arrangement with a 10 um halo at 20%. With the floorplan
 in the table above (``make pnr-run UNIT=scp_vrf_bank``, 4,998 cells and eight macros) it passed global
 routing with a worst setup slack of 17.4 ps and a worst hold slack of 1.4 ps over both corners. The
