@@ -847,6 +847,49 @@ of that select), crosses the read arbitration of ``scp_vrf`` (about 830 ps) into
 slot, and ends in the registered read request of ``scp_alu`` through the slot's next-request logic
 (about 1,000 ps). It ends in 16 read-request bits of the ALU.
 
+The tree of the previous version, with the ``scp_shadow`` bound flags, the ``scp_seq`` and ``scp_vrf``
+splits, the valid-qualified bank decode, the shared unit functions and the out-of-order drain, was
+then synthesized as a whole (``make synth``, 1,087,484 cells, 156 minutes and 3.9 GB beside the other
+work of the machine) and timed with ``make sta``. Its worst setup slack at the slow corner is -1.6 ps,
+with a total of -10.0 ps over 8 endpoints, and its worst hold slack at the fast corner 1.7 ps, on the
+same bank write-data path as before.
+
+.. list-table:: Whole block of the previous version, worst setup path of each start and end unit (``make sta``)
+   :header-rows: 1
+
+   * - From
+     - To
+     - Worst setup slack
+     - Endpoints among the 2,000 worst
+   * - ``scp_issue``
+     - ``scp_issue``
+     - -1.6 ps
+     - 888
+   * - ``scp_lsu``
+     - ``scp_alu``
+     - 44.4 ps
+     - 72
+   * - ``scp_mac``
+     - ``scp_mac``
+     - 210.1 ps
+     - 896
+   * - ``scp_lsu``
+     - ``scp_lsu``
+     - 245.9 ps
+     - 22
+   * - ``scp_lsu``
+     - ``scp_perm``
+     - 514.7 ps
+     - 14
+
+The failing path runs from the issue-queue head pointer ``iq_head_r`` through the decode of the head
+entry, its legality checks and the CSR write decode of ``scp_issue_csr`` into ``vstart_r``, which is
+cleared by every legal vector instruction and written by a CSR access. It ends in 8 bits of
+``vstart_r``. The LSU to ALU path has the same start and end as the failing path of the run before and
+gained 126.4 ps with the changes of that version, which were not timed one by one. This
+version, with the registered LSU read-port select and the ALU read requests worked out for both grant
+outcomes, has not been synthesized as a whole.
+
 Gate-level checks
 -----------------
 
@@ -1912,17 +1955,16 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        that step two cycles after the write instead of in its cycle.
      - The old value carries only tail, prestart, inactive and masked-off elements, and its capture
        path cost about a third of each slot.
-   * - The whole block misses 400 MHz by 82.0 ps at the slow corner (``make synth``, then
-       ``make sta``: 1,066,730 cells, 1.7 ps hold slack at the fast corner), on the tree before the
-       changes of this version to ``scp_shadow``, ``scp_seq``, ``scp_vrf`` and ``scp_lsu``. The tree of
-       this version has not been synthesized as a whole.
-     - The failing path runs from the ``scp_lsu`` element-engine state through the select of the LSU
-       read ports, the read arbitration of ``scp_vrf`` and an ALU slot grant into the ALU read-request
-       register, in one cycle. The engine's ownership of the read ports now comes from registers set a
-       cycle ahead, and the ALU works out its next read request for both outcomes of the grant, so the
-       grant only selects. The whole block has not been synthesized with these changes. It takes two
-       hours to synthesize, and this was the third whole-block run (-716.9 ps, then -507.0 ps, then
-       -82.0 ps).
+   * - The whole block of the previous version misses 400 MHz by 1.6 ps at the slow corner
+       (``make synth``, then ``make sta``: 1,087,484 cells, 1.7 ps hold slack at the fast corner), on
+       a path inside ``scp_issue`` from the issue-queue head through decode and the legality checks
+       into ``vstart_r``. The tree of this version has not been synthesized as a whole.
+     - The same path had 103.5 ps in the run before, and ``scp_issue`` alone meets the clock by 94 ps,
+       so the miss comes from the mapping of the decode in the whole-block run. The LSU to ALU path
+       that missed by 82.0 ps in the run before has 44.4 ps, and this version takes the LSU read-port
+       select from registers and works out the ALU's next read request for both outcomes of the grant.
+       This was the fourth whole-block run (-716.9 ps, -507.0 ps, -82.0 ps, then -1.6 ps), and each
+       takes two to three hours.
    * - ``scp_shadow`` alone meets the clock by 141.3 ps (``make synth UNIT=scp_shadow``, then
        ``make sta UNIT=scp_shadow``), less than a tenth of the period.
      - The rename decision reads only the registered bound flags, but the decoded vd drives the

@@ -97,28 +97,35 @@ Strided and indexed loads move 1.0 element per cycle within one access at memory
 (strided) and 0.955 (indexed) over three back-to-back loads; at 40-cycle latency the 16 read IDs limit
 them to 0.338 and 0.336 (`lsu_element_rate`).
 
-The whole block was last synthesized with `make synth` (1,066,730 cells, each unit mapped on its own,
-120 minutes on a shared 8-core machine) and timed with `make sta` on the tree before this version's
-changes to `scp_shadow`, `scp_seq`, `scp_vrf` and `scp_lsu`. It misses the 2,500 ps clock by 82.0 ps at
-the slow corner, on the path from the `scp_lsu` element-engine state through the LSU read-port select,
-the register-file read arbitration and an ALU slot grant into the ALU read-request register (a known
-issue). Every other path has at least 103.5 ps, and the worst hold slack at the fast corner is 1.7 ps.
-The tree of this version has not been synthesized as a whole. Each unit was synthesized alone with
-`make synth UNIT=scp_<unit>` and timed with `make sta UNIT=scp_<unit>`, with 750 ps of external delay on
-its ports. The figures of `scp_alu`, `scp_mac`, `scp_rq`, `scp_perm` and `scp_mask` were taken before
-those units shared their common functions and `scp_rq` took the permutation write buffer, and were not
-taken again.
+The whole block was last synthesized with `make synth` on the tree of the previous version (1,087,484
+cells, each unit mapped on its own, 156 minutes on a shared 8-core machine) and timed with `make sta`.
+It misses the 2,500 ps clock by 1.6 ps at the slow corner, on a path inside `scp_issue` from the
+issue-queue head through decode and the legality checks into `vstart_r` (a known issue). The path from
+the `scp_lsu` element-engine state through the register-file read arbitration into the ALU read-request
+register, which missed by 82.0 ps in the synthesis before, has +44.4 ps there. Every other unit pair has
+at least 210.1 ps, and the worst hold slack at the fast corner is 1.7 ps. This version drives the LSU
+read-port select from registers set a cycle ahead and works out the ALU's next read requests for both
+outcomes of the grant, splits the operand queues and the permutation crossbar, and moves the stage
+registers of `scp_rq` and `scp_mac` into their datapath modules. It has not been synthesized as a
+whole.
+
+Each unit was synthesized alone with `make synth UNIT=scp_<unit>` and timed with
+`make sta UNIT=scp_<unit>`, with 750 ps of external delay on its ports. The figures of `scp_mac`,
+`scp_rq` and `scp_perm` were taken after the split of their queues and crossbar but before the stage
+registers moved into the datapath modules and `scp_perm` and `scp_mask` shared their report logic,
+those of `scp_lsu` and `scp_alu` with the new read-port select and read requests, and those of
+`scp_mask`, `scp_vrf`, `scp_seq`, `scp_shadow` and `scp_issue` on earlier trees.
 
 | unit | cells | worst setup slack alone |
 |---|---|---|
-| scp_alu | 182,380 | +391.3 ps |
-| scp_mac | 147,808 | +217.3 ps |
-| scp_rq | 129,784 | +234 ps |
+| scp_alu | 187,211 | +360.4 ps |
+| scp_mac | 117,213 | +232.3 ps |
+| scp_rq | 114,541 | +426.1 ps |
 | scp_vrf | 112,943 | +161.6 ps |
-| scp_perm | about 112,900 | +610 ps |
+| scp_perm | 113,925 | +583.7 ps |
 | scp_seq | 111,914 | +1,015.5 ps |
 | scp_mask | 46,793 | +430.7 ps |
-| scp_lsu | 233,961 | +288.7 ps |
+| scp_lsu | 234,433 | +295.7 ps |
 | scp_shadow | 31,747 | +141.3 ps |
 | scp_issue | 10,419 | +94 ps |
 
