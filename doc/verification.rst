@@ -1128,6 +1128,14 @@ stays in ``PNR_PENDING`` until the six instances can be told apart. The four ``s
      - 30.0 ps
      - 1,145.8 ps
      - 28.4 ps
+   * - ``scp_vrf_bank``
+     - 4,998 and 8 macros
+     - 11,904 of 11,904
+     - 0
+     - 70.7 ps
+     - 55.9 ps
+     - 570.7 ps
+     - -0.3 ps
 
 The worst setup path of ``scp_issue`` runs from the issue-queue head pointer ``iq_head_r`` to the
 region registers of ``scp_issue_csr``, and the worst hold path from ``i_issue_insn`` into the issue
@@ -1163,13 +1171,15 @@ placement it had been -293.5 ps, on the path from the input ``i_first`` to the o
 multiply-stage register sits in ``scp_mac_mul``.
 
 
-``scp_vrf_bank`` has not finished its layout. A run at the shared 40% and 2 um halo stopped in global routing
-with congestion, and the macro placer found no arrangement with a 10 um halo at 20%. With the floorplan
-in the table above (``make pnr-run UNIT=scp_vrf_bank``, 4,998 cells and eight macros) it passed global
-routing with a worst setup slack of 17.4 ps and a worst hold slack of 1.4 ps over both corners. The
-detailed router left 2,659 violations after the first iteration and none after the fourth, in 108
-minutes and 8.6 GB. Its slack after detailed routing is not recorded yet. ``scp_vrf_return`` and the
-``scp_vrf`` top have not been laid out.
+``scp_vrf_bank`` is routed but fails hold at the fast corner by 0.3 ps. A run at the shared 40% and
+2 um halo stopped in global routing with congestion, and the macro placer found no arrangement with a
+10 um halo at 20%. With the floorplan in the table above (``make pnr-run UNIT=scp_vrf_bank``, 4,998
+cells and eight macros) the detailed router left 2,659 violations after the first iteration and none
+after the fourth, in 108 minutes and 8.6 GB. The failing hold path runs from the bank write-data
+register ``write_data_r[0]`` straight into the write data of a register-file macro, whose hold time is
+50 ps, the same path that has the worst hold slack of the whole-block synthesis. The hold repair of
+the flow left it unfixed at the fast corner. ``scp_vrf_return`` and the ``scp_vrf`` top have not been
+laid out.
 ``scp_mask_fetch``, ``scp_perm_reduce``, ``scp_perm_fetch`` and ``scp_mac_mul`` have not been laid
 out.
 
@@ -1970,20 +1980,21 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - The rename decision reads only the registered bound flags, but the decoded vd drives the
        lookup of the superseded registers as well, and before placement its load is buffered as a
        chain of ten buffers on the way to the ``trappable`` bit of the renamed instruction.
-   * - ``scp_lsu`` (233,961 cells), ``scp_alu`` (182,380), ``scp_mac`` (147,808), ``scp_rq`` (129,784),
-       ``scp_vrf`` (112,943), ``scp_perm`` (about 112,900), ``scp_seq`` (111,914) and ``scp_mask``
-       (46,793) are each above 40,000 cells and have no layout of the whole unit, so ``make pnr`` fails.
-       Of their sub-modules, ``scp_perm_plan``, ``scp_perm_wbuf``, ``scp_rq_mul``, ``scp_rq_sum`` and
-       ``scp_rq_clip`` pass layout alone (``make pnr``), ``scp_mac_sum`` still has paths from port to
-       port that need about 1,260 ps against 1,000 ps, and ``scp_vrf_bank`` stops in global routing
-       with congestion.
+   * - ``scp_lsu`` (234,433 cells), ``scp_alu`` (187,211), ``scp_mac`` (117,213), ``scp_rq``
+       (114,541), ``scp_perm`` (113,925), ``scp_vrf`` (112,943), ``scp_seq`` (111,914) and ``scp_mask``
+       (46,793) are each above 40,000 cells and have no layout of the whole unit, and ``scp_shadow``
+       (31,747) has none either, so ``make pnr`` fails. Of their sub-modules, ``scp_perm_plan``,
+       ``scp_perm_wbuf``, ``scp_rq_mul``, ``scp_rq_sum`` and ``scp_rq_clip`` pass layout alone
+       (``make pnr``), ``scp_mac_sum`` still has paths from port to port that need about 1,260 ps
+       against 1,000 ps, and ``scp_vrf_bank`` is routed but fails hold at the fast corner by 0.3 ps.
      - They must be laid out by sub-module, since no unit has a size parameter at its top. Each ALU
        slot still holds two entries of three 256-bit operands, about 26,000 cells per slot.
-       ``scp_mask_elem`` works out classes for 256 elements where ``scp_rq`` needs 32. ``scp_seq`` and
-       ``scp_vrf`` are split into pieces of at most 29,959 and 19,411 cells, whose runs are not yet
-       set up. The operand queues ``scp_mac_queue`` and ``scp_rq_queue`` and the crossbar
-       ``scp_perm_exec`` are above 40,000 cells alone and need a split too. No unit top has been laid
-       out with its sub-modules as macros.
+       ``scp_mask_elem`` works out classes for 256 elements where ``scp_rq`` needs 32. Every piece of
+       ``scp_seq``, ``scp_vrf``, the split operand queues and the split crossbar is under 30,000 cells,
+       but most have not been laid out. The six ``scp_seq_disp`` instances differ in their parameters
+       and share one module name, so their abstracts cannot yet be told apart in the ``scp_seq`` top.
+       A layout of about 5,000 cells with macros took over two hours on this machine beside the other
+       work, and no unit top has been laid out with its sub-modules as macros.
    * - The core ownership invariants of ``scp_shadow`` with ``scp_seq`` (exclusive ownership, the maps,
        the preselection, unfinished and still-read registers) are proved only 4 cycles deep from reset
        (the ``owner`` task of ``dv/formal/scp_window_proof.sby``), which reaches no release,

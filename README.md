@@ -159,7 +159,7 @@ several times is laid out once, and the unit's own top is laid out last with tho
 | scp_alu | 182,380 | one of the four `scp_alu_slot` (about 26,000 cells each), `scp_alu_exec`, `scp_alu_pipe` and `scp_alu_div` alone, then `scp_alu` | not yet laid out |
 | scp_lsu | 233,961 | `scp_lsu_table`, `scp_lsu_check`, `scp_lsu_rob`, `scp_lsu_drain`, `scp_lsu_st`, `scp_lsu_elem` and one `scp_lsu_fetch` alone, then `scp_lsu` | not yet laid out |
 | scp_seq | 111,914 | `scp_seq_window` (29,959 cells), `scp_seq_entry` (12,246 cells, two instances), the six `scp_seq_disp` (7,398 to 11,176 cells, one run per unit, `scp_seq_disp_alu` to `scp_seq_disp_lsu`) and `scp_seq_board` (1,916) alone, then `scp_seq` (2,646 cells of its own) | not yet laid out, and the top has no run (see doc/verification.rst) |
-| scp_vrf | 112,943 | `scp_vrf_bank` (4,407 cells and 8 macros, four instances) and `scp_vrf_return` (12,644 cells, six instances) alone, then `scp_vrf` (19,411 cells of its own) | not yet laid out |
+| scp_vrf | 112,943 | `scp_vrf_bank` (4,998 cells and 8 macros in its layout run, four instances) and `scp_vrf_return` (12,644 cells, six instances) alone, then `scp_vrf` (19,411 cells of its own) | `scp_vrf_bank` routed, fails hold at the fast corner by 0.3 ps |
 
 The runs that have finished give these figures in `make pnr` (cells as synthesized, slack in ps).
 
@@ -171,6 +171,7 @@ The runs that have finished give these figures in `make pnr` (cells as synthesiz
 | scp_rq_sum | 1,095 | 1,366 of 1,366 | 0 | 31.9 | 147.4 | 553.5 | 88.1 | pass |
 | scp_perm_plan | 1,487 | 2,036 of 2,036 | 0 | 274.8 | 30.0 | 661.3 | 30.0 | pass |
 | scp_rq_mul | 6,840 | 6,869 of 6,869 | 0 | 411.6 | 30.0 | 1,145.8 | 28.4 | pass |
+| scp_vrf_bank | 4,998 and 8 macros | 11,904 of 11,904 | 0 | 70.7 | 55.9 | 570.7 | -0.3 | fail (BC hold) |
 
 A sub-module run is constrained like the block, so a path from port to port has 1,000 ps and a path
 that starts or ends at a flop has 1,750 ps. The datapath sub-modules `scp_rq_mul`, `scp_rq_sum`,
