@@ -1788,67 +1788,72 @@ in its results file).
      - Branch points hit
      - Branches
    * - ``scp_alu``
-     - 355 of 367
-     - 96.7%
-     - 211 of 212
+     - 343 of 352
+     - 97.4%
+     - 213 of 214
      - 99.5%
    * - ``scp_issue``
-     - 259 of 270
-     - 95.9%
-     - 145 of 148
-     - 98.0%
+     - 266 of 277
+     - 96.0%
+     - 131 of 134
+     - 97.8%
    * - ``scp_lsu``
-     - 210 of 211
-     - 99.5%
-     - 486 of 494
-     - 98.4%
-   * - ``scp_mac``
-     - 162 of 166
-     - 97.6%
-     - 119 of 120
-     - 99.2%
-   * - ``scp_mask``
-     - 93 of 93
+     - 227 of 227
      - 100.0%
-     - 58 of 58
+     - 532 of 538
+     - 98.9%
+   * - ``scp_mac``
+     - 142 of 142
+     - 100.0%
+     - 108 of 108
+     - 100.0%
+   * - ``scp_mask``
+     - 87 of 87
+     - 100.0%
+     - 50 of 50
      - 100.0%
    * - ``scp_perm``
-     - 168 of 192
-     - 87.5%
-     - 142 of 144
-     - 98.6%
+     - 166 of 184
+     - 90.2%
+     - 152 of 154
+     - 98.7%
    * - ``scp_pkg`` functions
      - 3 of 7
      - 42.9%
-     - none
-     - 
+     - 0 of 0
+     - 100.0%
    * - ``scp_rq``
-     - 78 of 78
+     - 48 of 48
      - 100.0%
-     - 88 of 90
-     - 97.8%
+     - 75 of 76
+     - 98.7%
    * - ``scp_seq``
-     - 26 of 26
+     - 28 of 28
      - 100.0%
-     - 46 of 46
+     - 52 of 52
      - 100.0%
    * - ``scp_shadow``
-     - 27 of 27
+     - 32 of 32
      - 100.0%
-     - 54 of 54
+     - 60 of 60
+     - 100.0%
+   * - ``scp_unit_*`` shared modules
+     - 35 of 35
+     - 100.0%
+     - 16 of 16
      - 100.0%
    * - ``scp_vrf``
-     - 27 of 27
+     - 34 of 34
      - 100.0%
-     - 24 of 24
+     - 18 of 18
      - 100.0%
    * - Whole design
-     - 1,409 of 1,465
-     - 96.2%
-     - 1,375 of 1,392
-     - 98.8%
+     - 1,412 of 1,454
+     - 97.1%
+     - 1,409 of 1,422
+     - 99.1%
 
-The exclusions remove 48 line and 60 branch points. All 24 cover points are hit in the 126 top-level
+The exclusions remove 51 line and 62 branch points. All 24 cover points are hit in the 146 top-level
 cases, so ``make coverage`` passes. The whole-design rows include the RAM wrapper (1 line point and 2
 branch points), which has no row of its own. ``dv/coverage_known`` lists misses accepted as known issues, each
 with its reason; it is empty, and a listed miss that is met again fails the report.
