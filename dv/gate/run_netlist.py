@@ -55,12 +55,18 @@ def main():
     sim = get_runner("icarus")
 
     started = time.monotonic()
-    sim.build(
-        sources=[ROOT / "dv" / "gate" / "tb_netlist.v", *design],
-        hdl_toplevel="tb_netlist",
-        build_dir=build / "sim",
-        timescale=("1ns", "1ps"),
-    )
+    try:
+        sim.build(
+            sources=[ROOT / "dv" / "gate" / "tb_netlist.v", *design],
+            hdl_toplevel="tb_netlist",
+            build_dir=build / "sim",
+            timescale=("1ns", "1ps"),
+        )
+    except BaseException:
+        # a compile that was stopped leaves a partial sim.vvp, which the runner would later take as
+        # up to date
+        (build / "sim" / "sim.vvp").unlink(missing_ok=True)
+        raise
     print(f"netlist build: {time.monotonic() - started:.0f} s, peak memory {peak_memory():.1f} GB")
 
     started = time.monotonic()
