@@ -924,12 +924,13 @@ and the kill check need the write-bus and kill probes, which ``tb_netlist.v`` ta
 ``vrf_wr_t`` and ``kill_t`` written out. Both cases pass on the RTL with ``tb_netlist.v`` in Verilator,
 which checks those offsets.
 
-Both targets pass on the whole-block netlist of an earlier version (``make synth``, 1,066,730 cells),
-whose register file still decodes the bank of an idle request. Its Icarus build took 221 s with a peak
-of 10.2 GB, above the aim of 8 GB for one run on a shared machine, so the build needs most of the
-machine. The simulation of ``netlist_smoke`` (506 cycles) then took 547 s, and that of
-``netlist_reset`` 158 s in 3.6 GB. The netlist of this version has not been synthesized, and neither
-target has been run on it. The Icarus path of ``run_netlist.py`` was also checked on a small stand-in
+Both targets pass on the whole-block netlist of the previous version (``make synth``, 1,087,484
+cells), whose register file decodes the bank of a request only when it is valid. Its Icarus build took
+180 s with a peak of 10.5 GB, above the aim of 8 GB for one run on a shared machine, so the build needs
+most of the machine, and a first build beside ``.ci/run`` was stopped by the kernel for lack of memory.
+The simulation of ``netlist_smoke`` then took 480 s, and that of ``netlist_reset`` 138 s in 3.7 GB.
+Both targets also passed on the netlist of the version before (1,066,730 cells). The netlist of this
+version has not been synthesized, and neither target has been run on it. The Icarus path of ``run_netlist.py`` was also checked on a small stand-in
 for ``scp_vpu`` whose ``o_axi_arvalid`` comes from a flop without reset, and ``netlist_reset`` fails on
 it with that output at X from the first cycle after reset.
 
@@ -2028,21 +2029,14 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - With stores it has 2.6 million states and runs past the five-minute limit on a loaded machine.
        The store reads it leaves out are covered by ``release_store_backpressure``.
    * - ``make netlist-test`` and ``make netlist-reset`` have not been run on the netlist of this
-       version. On the whole-block netlist of an older version (1,052,105 cells) ``netlist_smoke``
-       stopped at 280 ns because the write-bus probe ``u_vrf.o_wbus`` carried X in its valid bits, and
-       the source of that X was never found.
-     - That netlist was not kept and could not be traced. On the netlist of a later version (1,066,730
-       cells), in which ``scp_lsu`` and ``scp_mac`` already drive their write requests from registers
-       but ``scp_vrf`` still decodes the bank of an idle request, both targets pass. A cocotb test kept
-       outside the project ran the program of ``netlist_smoke`` on that netlist and read the requests,
-       kill, grants and write bus of ``scp_vrf`` in each of the 504 cycles after reset. No valid bit of
-       a read request, write request, kill or write-bus slice was ever X, and neither was a grant. The
-       register number, EG and tag of idle write requests were X in every unit (for 31 cycles in
-       ``scp_lsu`` and up to all 504 in ``scp_perm`` and ``scp_mask``), and so were those of idle read
-       requests in four units. That is the case the valid-qualified bank decode of ``scp_vrf`` covers,
-       and no other X source was found. No further RTL change was made. The whole block has not been
-       synthesized again with that decode, and it is not shown that the change would have cured the
-       older netlist.
+       version, which has not been synthesized as a whole. On the whole-block netlist of an older
+       version (1,052,105 cells) ``netlist_smoke`` stopped at 280 ns because the write-bus probe
+       ``u_vrf.o_wbus`` carried X in its valid bits, and the source of that X was never found.
+     - That netlist was not kept and could not be traced. Idle write and read requests carry X in their
+       register number, EG and tag in several units, which the valid-qualified bank decode of
+       ``scp_vrf`` covers. Both targets pass on the netlists of the two versions since, the second of
+       them with that decode, so no X reaches the checked outputs there. It is not shown that the
+       decode would have cured the older netlist.
    * - QEMU stands in for Spike and departs from the specification in four places.
      - Masked instructions that also read v0 as data are legal in RVV 1.0 but rejected by QEMU,
        ``vmv.s.x`` with 0 < vstart < vl writes element 0 in QEMU, ``vmv.s.x`` under ta does not write

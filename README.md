@@ -210,6 +210,6 @@ in a cover of 11 cycles, and runs every property at full size in a Verilator sim
 runs the Murphi models outside CI. `make pnr` has laid out `scp_issue` and six sub-modules of the large
 units, of which `scp_vrf_bank` fails hold by 0.3 ps, so it fails until every unit has a layout.
 `make netlist-test` and `make netlist-reset` run the top-level cases `netlist_smoke` and
-`netlist_reset` on the synthesized netlist in Icarus. Both passed on the whole-block netlist of the
-version before the previous one (10.2 GB in Icarus), and neither has been run on a netlist of this
-version, which has not been synthesized as a whole.
+`netlist_reset` on the synthesized netlist in Icarus. Both pass on the whole-block netlist of the
+previous version (10.5 GB in Icarus), and neither has been run on a netlist of this version, which has
+not been synthesized as a whole.
