@@ -80,6 +80,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(RAM_LIBS) $(addsuffix _BC.lib,$(BLOCK_VIEWS))
 
+# hold repair
+# the flow repairs hold to this margin before routing; detailed routing moves a few paths by a few ps
+export HOLD_SLACK_MARGIN = $(or $($(DESIGN_NICKNAME)_HOLD_MARGIN),0)
+
 # floorplan
 # a run may set its own utilization, placement density and macro halo
 export CORE_UTILIZATION = $(or $($(DESIGN_NICKNAME)_UTILIZATION),40)
@@ -90,6 +94,9 @@ export PLACE_DENSITY = $(or $($(DESIGN_NICKNAME)_DENSITY),0.60)
 scp_vrf_bank_UTILIZATION = 20
 scp_vrf_bank_DENSITY = 0.45
 scp_vrf_bank_HALO = 6 4
+# the write data flops feed the macros' data pins, which need 50 ps of hold; the routed bank missed
+# hold at the fast corner by 0.3 ps with no margin
+scp_vrf_bank_HOLD_MARGIN = 20
 
 # 3,100 ports need a longer edge than 40% gives the cells of this mux
 scp_vrf_return_UTILIZATION = 15
