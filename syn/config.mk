@@ -94,9 +94,9 @@ export PLACE_DENSITY = $(or $($(DESIGN_NICKNAME)_DENSITY),0.60)
 scp_vrf_bank_UTILIZATION = 20
 scp_vrf_bank_DENSITY = 0.45
 scp_vrf_bank_HALO = 6 4
-# the write data flops feed the macros' data pins, which need 50 ps of hold; the routed bank missed
-# hold at the fast corner by 0.3 ps with no margin
-scp_vrf_bank_HOLD_MARGIN = 20
+# the write data flops feed the macros' data pins, which need 50 ps of hold. The routed bank missed
+# hold at the fast corner by 0.3 ps with no margin, and a 20 ps margin ran into the repair's buffer limit
+scp_vrf_bank_HOLD_MARGIN = 5
 
 # 3,100 ports need a longer edge than 40% gives the cells of this mux
 scp_vrf_return_UTILIZATION = 15
