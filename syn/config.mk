@@ -81,8 +81,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(RAM_LIBS) $(addsuffix _BC.lib,$(BLOCK_VIEWS))
 
 # hold repair
-# the flow repairs hold to this margin before routing; detailed routing moves a few paths by a few ps
-export HOLD_SLACK_MARGIN = $(or $($(DESIGN_NICKNAME)_HOLD_MARGIN),0)
+# the repair after global routing aims at a run's own margin, because detailed routing moves a few
+# paths by a few ps. The repair after clock-tree synthesis keeps none, since a margin there adds a
+# buffer to nearly every macro data pin and runs into the repair's buffer limit.
+export HOLD_SLACK_MARGIN = $(if $(filter do-5_1_grt,$(MAKECMDGOALS)),$(or $($(DESIGN_NICKNAME)_ROUTE_HOLD_MARGIN),0),0)
 
 # floorplan
 # a run may set its own utilization, placement density and macro halo
@@ -94,9 +96,9 @@ export PLACE_DENSITY = $(or $($(DESIGN_NICKNAME)_DENSITY),0.60)
 scp_vrf_bank_UTILIZATION = 20
 scp_vrf_bank_DENSITY = 0.45
 scp_vrf_bank_HALO = 6 4
-# the write data flops feed the macros' data pins, which need 50 ps of hold. The routed bank missed
-# hold at the fast corner by 0.3 ps with no margin, and a 20 ps margin ran into the repair's buffer limit
-scp_vrf_bank_HOLD_MARGIN = 5
+# the routed bank missed hold at the fast corner by 0.3 ps with no margin, on a path from the write
+# data flops to a macro data pin, which needs 50 ps of hold
+scp_vrf_bank_ROUTE_HOLD_MARGIN = 5
 
 # 3,100 ports need a longer edge than 40% gives the cells of this mux
 scp_vrf_return_UTILIZATION = 15
