@@ -1,5 +1,6 @@
 module scp_issue
   import scp_pkg::*;
+  import scp_issue_pkg::*;
 (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
@@ -114,11 +115,41 @@ module scp_issue
   vlen_t vl_r;
   vlen_t vstart_r;
 
-  iq_entry_t head;
+  // the head entry and its encoding class are loaded as the entry becomes the head, so decode starts
+  // from flops rather than from the queue read and the class decode
+  iq_entry_t head_r;
+  insn_class_t head_class_r;
   logic head_valid;
+  logic head_load;
+  logic iq_single;
+  logic [IQ_PTR_W-1:0] iq_second_ptr;
+  iq_entry_t head_nxt;
+  eew_log2_t head_sew;
+  insn_class_t head_class_nxt;
 
-  assign head = iq_r[iq_head_ptr];
   assign head_valid = !iq_empty;
+  assign iq_second_ptr = iq_head_ptr + 1'b1;
+  assign iq_single = head_valid && (iq_tail_ptr == iq_second_ptr);
+  assign head_load = iq_pop || (iq_empty && iq_push);
+
+  always_comb begin
+    if (iq_empty || iq_single)
+      head_nxt = '{insn: i_issue_insn, opa: i_issue_opa, opb: i_issue_opb};
+    else head_nxt = iq_r[iq_second_ptr];
+  end
+
+  scp_issue_cls u_head_cls (
+      .i_insn (head_nxt.insn),
+      .i_sew  (head_sew),
+      .o_class(head_class_nxt)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (head_load) begin
+      head_r <= head_nxt;
+      head_class_r <= head_class_nxt;
+    end
+  end
 
   vxrm_e vxrm;
   logic  rqsat_en;
@@ -127,9 +158,10 @@ module scp_issue
   logic  vec_legal;
 
   scp_issue_dec u_dec (
-      .i_insn     (head.insn),
-      .i_opa      (head.opa),
-      .i_opb      (head.opb),
+      .i_insn     (head_r.insn),
+      .i_opa      (head_r.opa),
+      .i_opb      (head_r.opb),
+      .i_class    (head_class_r),
       .i_vtype    (vtype_r),
       .i_vl       (vl_r),
       .i_vstart   (vstart_r),
@@ -145,9 +177,9 @@ module scp_issue
   vlen_t  vset_vl;
 
   scp_issue_vset u_vset (
-      .i_insn (head.insn),
-      .i_opa  (head.opa),
-      .i_opb  (head.opb),
+      .i_insn (head_r.insn),
+      .i_opa  (head_r.opa),
+      .i_opb  (head_r.opb),
       .i_vl   (vl_r),
       .o_legal(vset_legal),
       .o_vtype(vset_vtype),
@@ -165,8 +197,8 @@ module scp_issue
   scp_issue_csr u_csr (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_insn      (head.insn),
-      .i_opa       (head.opa),
+      .i_insn      (head_r.insn),
+      .i_opa       (head_r.opa),
       .i_exec      (csr_exec),
       .i_vtype     (vtype_r),
       .i_vl        (vl_r),
@@ -193,12 +225,18 @@ module scp_issue
   logic is_vector;
   logic is_csr;
 
-  assign opcode = head.insn[6:0];
-  assign funct3 = head.insn[14:12];
+  assign opcode = head_r.insn[6:0];
+  assign funct3 = head_r.insn[14:12];
   assign is_vset = (opcode == OPC_OP_V) && (funct3 == F3_OPCFG);
   assign is_vector = ((opcode == OPC_OP_V) && !is_vset) || (opcode == OPC_CUSTOM2) ||
       (opcode == OPC_LOAD_FP) || (opcode == OPC_STORE_FP);
   assign is_csr = (opcode == OPC_SYSTEM) && (funct3[1:0] != 2'b00);
+
+  // the entry behind a vset{i}vl{i} is classed under the vtype that it sets
+  always_comb begin
+    if (head_valid && is_vset && vset_legal) head_sew = EEW8 + vset_vtype.vsew;
+    else head_sew = EEW8 + vtype_r.vsew;
+  end
 
   logic legal;
 
@@ -218,6 +256,7 @@ module scp_issue
   logic older_busy;
   logic csr_stall;
   logic hold_stall;
+  logic dec_free;
   logic dec_load;
   logic dec_take;
   logic dec_silent;
@@ -232,10 +271,14 @@ module scp_issue
   assign hold_stall = hold_r && older_unresp;
 
   assign dec_take = dec_valid_r && i_dec_ready && !rollback;
-  assign dec_load = head_valid && (!dec_valid_r || i_dec_ready) && !csr_stall && !hold_stall &&
-      !(local_resp && lq_full) && !rollback;
+  assign dec_free = head_valid && (!dec_valid_r || i_dec_ready) && !csr_stall && !hold_stall &&
+      !rollback;
+  assign dec_load = dec_free && !(local_resp && lq_full);
   assign iq_pop = dec_load;
-  assign csr_exec = dec_load && is_csr;
+
+  // a legal CSR access always answers locally, so its write is gated here by the local-queue stall
+  // without waiting for the vector legality checks behind local_resp
+  assign csr_exec = dec_free && is_csr && !(csr_legal && lq_full);
 
   // decoded uop
   uop_t uop;
@@ -254,7 +297,7 @@ module scp_issue
       uop.hold_vl = 1'b0;
       uop.ltrap = !legal;
       uop.lcause = legal ? '0 : CAUSE_ILLEGAL;
-      if (!legal) uop.ldata = head.insn;
+      if (!legal) uop.ldata = head_r.insn;
       else if (is_vset) uop.ldata = XLEN'(vset_vl);
       else uop.ldata = csr_rdata;
     end
@@ -338,11 +381,14 @@ module scp_issue
   );
 
   // vtype, vl and vstart in program order
-  logic vset_load;
-  logic vector_load;
+  logic  vset_load;
+  logic  vector_load;
+  vlen_t vstart_nxt;
 
-  assign vset_load   = dec_load && is_vset && vset_legal;
-  assign vector_load = dec_load && is_vector && vec_legal;
+  // dec_load taken apart by class, so that only vector_load waits for the legality checks
+  assign vset_load = dec_free && is_vset && vset_legal && !lq_full;
+  assign vector_load = dec_free && is_vector && vec_legal &&
+      !(lq_full && (vec_uop.unit == UNIT_NONE));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -359,16 +405,18 @@ module scp_issue
     end
   end
 
+  // the clear by a vector instruction is applied last, since it waits for the legality checks
+  always_comb begin
+    if (rollback) vstart_nxt = i_rollback.vstart;
+    else if (vset_load) vstart_nxt = '0;
+    else if (csr_vstart_we) vstart_nxt = csr_vstart;
+    else vstart_nxt = vstart_r;
+  end
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      vstart_r <= '0;
-    end else if (rollback) begin
-      vstart_r <= i_rollback.vstart;
-    end else if (vset_load || vector_load) begin
-      vstart_r <= '0;
-    end else if (csr_vstart_we) begin
-      vstart_r <= csr_vstart;
-    end
+    if (!i_rst_n) vstart_r <= '0;
+    else if (vector_load) vstart_r <= '0;
+    else vstart_r <= vstart_nxt;
   end
 
   // response queue
@@ -422,6 +470,25 @@ module scp_issue
   assign o_busy = head_valid || dec_valid_r || lq_busy || !rq_empty;
 
 `ifndef SYNTHESIS
+  eew_log2_t   check_sew;
+  insn_class_t check_class;
+
+  assign check_sew = EEW8 + vtype_r.vsew;
+
+  scp_issue_cls u_check_cls (
+      .i_insn (head_r.insn),
+      .i_sew  (check_sew),
+      .o_class(check_class)
+  );
+
+  // head register
+  a_head_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid |-> head_r == iq_r[iq_head_ptr]);
+  a_head_class :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid |-> head_class_r == check_class);
+
   // handshakes
   a_dec_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -488,7 +555,7 @@ module scp_issue
       ({1'b0, uop.vd} + {2'b00, uop.nreg_vd} <= 6'(NARCH)));
   a_trap_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      dec_load && uop.ltrap |-> uop.lcause == CAUSE_ILLEGAL && uop.ldata == head.insn);
+      dec_load && uop.ltrap |-> uop.lcause == CAUSE_ILLEGAL && uop.ldata == head_r.insn);
   a_unresp_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) unresp_r <= UNRESP_W'(WIN + 2));
 `endif

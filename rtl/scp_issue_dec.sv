@@ -2,17 +2,18 @@ module scp_issue_dec
   import scp_pkg::*;
   import scp_issue_pkg::*;
 (
-    input  logic   [XLEN-1:0] i_insn,
-    input  logic   [XLEN-1:0] i_opa,
-    input  logic   [XLEN-1:0] i_opb,
-    input  vtype_t            i_vtype,
-    input  vlen_t             i_vl,
-    input  vlen_t             i_vstart,
-    input  vxrm_e             i_vxrm,
-    input  logic              i_rqsat_en,
-    input  logic              i_dotovf_en,
-    output uop_t              o_uop,
-    output logic              o_legal
+    input  logic        [XLEN-1:0] i_insn,
+    input  logic        [XLEN-1:0] i_opa,
+    input  logic        [XLEN-1:0] i_opb,
+    input  insn_class_t            i_class,
+    input  vtype_t                 i_vtype,
+    input  vlen_t                  i_vl,
+    input  vlen_t                  i_vstart,
+    input  vxrm_e                  i_vxrm,
+    input  logic                   i_rqsat_en,
+    input  logic                   i_dotovf_en,
+    output uop_t                   o_uop,
+    output logic                   o_legal
 );
 
   typedef logic signed [4:0] log2_t;
@@ -113,13 +114,11 @@ module scp_issue_dec
   logic [4:0] vs1;
   logic [4:0] vs2;
   logic       vm;
-  logic [6:0] opcode;
 
-  assign vd = i_insn[11:7];
+  assign vd  = i_insn[11:7];
   assign vs1 = i_insn[19:15];
   assign vs2 = i_insn[24:20];
-  assign vm = i_insn[25];
-  assign opcode = i_insn[6:0];
+  assign vm  = i_insn[25];
 
   // vtype in log2 form
   eew_log2_t sew;
@@ -139,24 +138,9 @@ module scp_issue_dec
     endcase
   end
 
-  // encoding class
-  insn_class_t opv_class;
-  insn_class_t mem_class;
   insn_class_t cls;
 
-  scp_issue_opv u_opv (
-      .i_insn (i_insn),
-      .i_sew  (sew),
-      .o_class(opv_class)
-  );
-
-  scp_issue_mem u_mem (
-      .i_insn (i_insn),
-      .i_sew  (sew),
-      .o_class(mem_class)
-  );
-
-  assign cls = ((opcode == OPC_LOAD_FP) || (opcode == OPC_STORE_FP)) ? mem_class : opv_class;
+  assign cls = i_class;
 
   // operands
   opnd_t dest;

@@ -16,6 +16,7 @@ rtl/scp_alu_pipe.sv
 rtl/scp_alu_slot.sv
 rtl/scp_alu_wbuf.sv
 rtl/scp_issue.sv
+rtl/scp_issue_cls.sv
 rtl/scp_issue_csr.sv
 rtl/scp_issue_dec.sv
 rtl/scp_issue_mem.sv

@@ -1,5 +1,6 @@
 module tb_scp_issue_dec;
   import scp_pkg::*;
+  import scp_issue_pkg::*;
 
   localparam int MAX_CASES = 65536;
   localparam int MAX_REPORTS = 20;
@@ -13,19 +14,27 @@ module tb_scp_issue_dec;
     logic        legal;
   } case_t;
 
-  case_t         cases      [MAX_CASES];
-  int            case_count;
-  string         case_file;
+  case_t              cases      [MAX_CASES];
+  int                 case_count;
+  string              case_file;
 
-  logic   [31:0] insn;
-  vtype_t        vtype;
-  uop_t          uop;
-  logic          legal;
+  logic        [31:0] insn;
+  vtype_t             vtype;
+  uop_t               uop;
+  logic               legal;
+  insn_class_t        insn_class;
+
+  scp_issue_cls u_cls (
+      .i_insn (insn),
+      .i_sew  (3'd3 + vtype.vsew),
+      .o_class(insn_class)
+  );
 
   scp_issue_dec u_dut (
       .i_insn     (insn),
       .i_opa      (32'h0000_1000),
       .i_opb      (32'd0),
+      .i_class    (insn_class),
       .i_vtype    (vtype),
       .i_vl       (vlen_t'(1)),
       .i_vstart   ('0),

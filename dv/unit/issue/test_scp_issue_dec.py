@@ -10,7 +10,7 @@ from bench import build_and_run  # noqa: E402
 from scpmodel import VLENB, VectorModel, asm, isa  # noqa: E402
 
 SOURCES = ["rtl/scp_pkg.sv", "rtl/scp_issue_pkg.sv", "rtl/scp_issue_opv.sv", "rtl/scp_issue_mem.sv",
-           "rtl/scp_issue_dec.sv", "dv/unit/issue/tb_scp_issue_dec.sv"]
+           "rtl/scp_issue_cls.sv", "rtl/scp_issue_dec.sv", "dv/unit/issue/tb_scp_issue_dec.sv"]
 BUILD = ROOT / "build" / "unit" / "issue_dec"
 
 NARROWING = [f"{op}.{form}" for op in ("vnsrl", "vnsra", "vnclipu", "vnclip") for form in ("wv", "wx", "wi")]
