@@ -70,6 +70,15 @@ uop carries everything the units need, already resolved at decode:
   ``result`` (its response carries a scalar from the unit), ``hold_vl`` (fault-only-first: decode waits
   for its response before the next instruction).
 
+Decode reads a copy of the issue-queue head kept in a register beside the queue, together with the
+encoding class of the head instruction (``insn_class_t`` from ``scp_issue_cls``). Both are loaded when
+an entry becomes the head, from the next entry or straight from the issue port, and the class is taken
+under the SEW that will be in force at decode, which is the one set by a ``vset{i}vl{i}`` leaving decode
+in that cycle. The legality checks therefore start from flops. A CSR write, the vtype and vl of a
+``vset{i}vl{i}`` and every vstart update except the clear by a vector instruction are decided without
+the vector legality checks, whose verdict is applied last. The copy adds no stage, so an instruction
+accepted into an empty queue is decoded in the next cycle.
+
 ``scp_shadow`` renames the uop into ``ruop_t``: ``pvd`` are fresh physical registers for the written
 group, ``pvd_old`` the current mapping of the vd group (the superseded registers of a writer, the data
 of a store, the accumulator of a multiply-add), ``pvs1`` and ``pvs2`` the source groups, ``pvs3`` the
