@@ -1,4 +1,5 @@
 import random
+from collections import deque
 from dataclasses import dataclass
 
 import cocotb
@@ -78,6 +79,14 @@ class GatedAwSink(AxiAWSink):
 
 
 @dataclass
+class BusError:
+    cycle: int
+    write: bool
+    resp: int
+    address: int
+
+
+@dataclass
 class Burst:
     ident: int
     address: int
@@ -100,6 +109,10 @@ class AxiMemory:
         self.write_beats = 0
         self.error_responses = []
         self.error_hook = None
+        self.irq_changes = []
+        self.read_bursts = {}
+        self.write_addresses = deque()
+        self.pairing = None
         clock, reset = dut.clk, dut.rst_n
         self.ar = AxiARSink(AxiARBus.from_prefix(dut, "axi"), clock, reset, reset_active_level=False)
         self.r = AxiRSource(AxiRBus.from_prefix(dut, "axi"), clock, reset, reset_active_level=False)
@@ -128,6 +141,7 @@ class AxiMemory:
             cocotb.start_soon(self._writes()),
             cocotb.start_soon(self._write_responses()),
             cocotb.start_soon(self._watch_w()),
+            cocotb.start_soon(self._watch_responses()),
         ]
 
     def apply_profile(self, profile):
@@ -149,6 +163,28 @@ class AxiMemory:
     def inject_error(self, first, last, resp=RESP_SLVERR, on_read=True, on_write=True):
         self.errors.append((first, last, resp, on_read, on_write))
 
+    def pair_errors(self, offset):
+        """Hold the first erroring R beat and the first erroring B response until both are due, then
+        send the B response offset cycles after the R beat (before it when offset is negative)."""
+        self.pairing = {"offset": offset, "waiting": set(), "release": None, "done": set()}
+
+    def _pair_ready(self, direction):
+        """True once the paired error of this direction may go. The read side sets the release at a
+        point where it can pick the burst at once, and other reads go on while the B response is not
+        yet due, because a store's data can wait for them."""
+        pairing = self.pairing
+        if pairing is None or direction in pairing["done"]:
+            return True
+        pairing["waiting"].add(direction)
+        if pairing["release"] is None and direction == "R" and "B" in pairing["waiting"]:
+            offset = pairing["offset"]
+            base = self.cycle() + 1
+            pairing["release"] = {"R": base + max(0, -offset), "B": base + max(0, offset)}
+        if pairing["release"] is None or self.cycle() < pairing["release"][direction]:
+            return False
+        pairing["done"].add(direction)
+        return True
+
     def hold_b(self, first, last, cycles):
         """Hold the B response of every write burst whose AWADDR lies in [first, last] for extra cycles."""
         self.b_holds.append((first, last, cycles))
@@ -163,6 +199,55 @@ class AxiMemory:
         if burst not in self.aw_waits:
             self.aw_waits[burst] = self.gate_random.random() < self.profile.aw_waits_w
         return self.aw_waits[burst] and self.w_seen <= burst
+
+    async def _watch_responses(self):
+        """Tell the hook of each error response at its handshake, R before B in one cycle, and log
+        the levels of o_irq_buserr."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            cycle = self.cycle()
+            irq = dut.irq_buserr.value
+            if irq.is_resolvable and (not self.irq_changes or self.irq_changes[-1][1] != int(irq)):
+                self.irq_changes.append((cycle, int(irq)))
+            if not int(dut.rst_n.value):
+                self.read_bursts.clear()
+                self.write_addresses.clear()
+                continue
+            errors = []
+
+            # read beats
+            if int(dut.axi_rvalid.value) and int(dut.axi_rready.value):
+                ident = int(dut.axi_rid.value)
+                bursts = self.read_bursts.get(ident)
+                if not bursts:
+                    raise AssertionError(f"cycle {cycle}: R beat with RID {ident} and no read burst outstanding")
+                burst = bursts[0]
+                resp = int(dut.axi_rresp.value)
+                if resp >= RESP_SLVERR:
+                    errors.append(BusError(cycle, False, resp, (burst[0] + BEAT_BYTES * burst[1]) & 0xFFFFFFFF))
+                burst[1] += 1
+                if int(dut.axi_rlast.value):
+                    bursts.popleft()
+
+            # write responses, in AW order
+            if int(dut.axi_bvalid.value) and int(dut.axi_bready.value):
+                if not self.write_addresses:
+                    raise AssertionError(f"cycle {cycle}: B response with no write burst outstanding")
+                address = self.write_addresses.popleft()
+                resp = int(dut.axi_bresp.value)
+                if resp >= RESP_SLVERR:
+                    errors.append(BusError(cycle, True, resp, address))
+
+            if int(dut.axi_arvalid.value) and int(dut.axi_arready.value):
+                self.read_bursts.setdefault(int(dut.axi_arid.value), deque()).append([int(dut.axi_araddr.value), 0])
+            if int(dut.axi_awvalid.value) and int(dut.axi_awready.value):
+                self.write_addresses.append(int(dut.axi_awaddr.value))
+
+            for error in errors:
+                self.error_responses.append(error)
+                if self.error_hook is not None:
+                    self.error_hook(error.write, error.resp, error.address)
 
     async def _watch_w(self):
         """Count the write bursts whose WVALID has been seen, accepted or not."""
@@ -188,6 +273,11 @@ class AxiMemory:
                 return resp
         return RESP_OKAY
 
+    def _read_error(self, burst):
+        step = 1 << burst.size
+        last = (burst.address & ~(step - 1)) + (burst.length + 1) * step - 1
+        return self._error_for(burst.address, last, is_write=False)
+
     def reset(self):
         """Abandon every transaction, as the interconnect does when reset with the unit."""
         for task in self.tasks:
@@ -196,6 +286,9 @@ class AxiMemory:
             channel.clear()
         self.reads.clear()
         self.pending_b.clear()
+        self.read_bursts.clear()
+        self.write_addresses.clear()
+        self.pairing = None
         self.aw_accepted = 0
         self.w_seen = 0
         self.aw_waits.clear()
@@ -222,6 +315,15 @@ class AxiMemory:
         for burst in self.reads:
             heads.setdefault(burst.ident, burst)
         candidates = [burst for burst in ready if heads[burst.ident] is burst]
+        if self.pairing is not None and "R" not in self.pairing["done"]:
+            held = [burst for burst in candidates if self._read_error(burst)]
+            if held:
+                if self._pair_ready("R"):
+                    self.reads.remove(held[0])
+                    return held[0]
+                if self.pairing["release"] is not None:
+                    return None
+                candidates = [burst for burst in candidates if burst not in held]
         if not candidates:
             return None
         overdue = [burst for burst in candidates if self.profile.max_wait and now - burst.due >= self.profile.max_wait]
@@ -245,11 +347,6 @@ class AxiMemory:
                 address = burst.address if beat == 0 else (burst.address & ~(step - 1)) + beat * step
                 aligned = address & ~(BEAT_BYTES - 1)
                 resp = self._error_for(address, address + step - 1, is_write=False)
-                if resp:
-                    beat_address = (burst.address + 32 * beat) & 0xFFFFFFFF
-                    self.error_responses.append(("R", beat_address, resp))
-                    if self.error_hook is not None:
-                        self.error_hook(False, resp, beat_address)
                 data = int.from_bytes(self.memory.read(aligned, BEAT_BYTES), "little")
                 self.read_beats += 1
                 await self.r.send(
@@ -275,10 +372,6 @@ class AxiMemory:
                 self.write_beats += 1
                 if int(data.wlast) != int(beat == length):
                     raise AssertionError(f"W beat {beat} of burst at {address:#x} len {length}: wlast {int(data.wlast)}")
-            if resp:
-                self.error_responses.append(("B", address, resp))
-                if self.error_hook is not None:
-                    self.error_hook(True, resp, address)
             due = self._due()
             hold = sum(cycles for low, high, cycles in self.b_holds if low <= address <= high)
             if hold:
@@ -291,5 +384,7 @@ class AxiMemory:
         while True:
             await RisingEdge(self.dut.clk)
             if self.pending_b and self.pending_b[0][0] <= self.cycle():
+                if self.pending_b[0][2] and not self._pair_ready("B"):
+                    continue
                 _, ident, resp = self.pending_b.pop(0)
                 await self.b.send(AxiBTransaction(bid=ident, bresp=resp))
