@@ -1,3 +1,4 @@
+import os
 import re
 from collections import Counter
 
@@ -6,6 +7,8 @@ import cocotb
 import program
 import streams
 from axi_memory import RESP_DECERR, RESP_SLVERR
+from bus_status import use_status_model
+from core import CheckFailure
 from env import WHOLE_MEMORY
 from top_tests import guarded, start
 
@@ -19,6 +22,12 @@ MULTIPLY = [entry for entry in isa.ENTRIES if entry.group == isa.GROUP_MAC and e
 DOTS = [entry for entry in isa.ENTRIES if entry.form == "qdot"]
 
 
+# 64-byte ranges of the buffer that answer reads, writes or both with an error
+READ_ERRORS = (512, 575)
+WRITE_ERRORS = (1536, 1599)
+ERROR_RANGE = (1024, 1087)
+
+
 class MixedStreamWriter(streams.FormsStreamWriter):
     """Every unit in one stream, over a small working set of registers so that most instructions
     read or supersede the groups of the few before them.
@@ -29,10 +38,11 @@ class MixedStreamWriter(streams.FormsStreamWriter):
     enables. The stream closes the page and sets the enables again later.
     """
 
-    def __init__(self, seed, name, custom=True, traps=True):
+    def __init__(self, seed, name, custom=True, traps=True, status=False):
         super().__init__(seed, name)
         self.custom = custom
         self.traps = traps
+        self.status = status
         self.recent = []
 
     def vsetvli(self, lmuls=tuple(MIXED_LMULS), sew=None):
@@ -138,6 +148,19 @@ class MixedStreamWriter(streams.FormsStreamWriter):
         else:
             self.emit(f"csrwi vxrm, {rng.randrange(4)}")
 
+    def bus_status(self):
+        """A read or clear of the bus-error status, often right behind an access to an erroring range."""
+        rng = self.random
+        if rng.random() < 0.6:
+            first, last = rng.choice([READ_ERRORS, WRITE_ERRORS, ERROR_RANGE])
+            size = self.sew // 8
+            register = self.register(max(1, self.lmul))
+            self.emit(f"li t2, {rng.randrange(first - 64, last, size)}")
+            self.emit("add t2, s1, t2")
+            self.emit(f"{rng.choice(['vle', 'vse'])}{self.sew}.v v{register}, (t2)")
+        access = rng.choice(["csrr t5, SCP_CSR_SCPBUSERR", "csrr t5, SCP_CSR_SCPBUSADDR", "csrrwi t5, SCP_CSR_SCPBUSERR, 1"])
+        self.emit(access)
+
     def guarded_form(self):
         """A strided, indexed, segment or fault-only-first access moved down to reach the guard page."""
         first = len(self.lines)
@@ -170,6 +193,8 @@ class MixedStreamWriter(streams.FormsStreamWriter):
             steps += [(0.10, self.dot), (0.07, self.requantize), (0.06, self.control)]
         if self.traps and guarded:
             steps += [(0.08, self.guarded)]
+        if self.status:
+            steps += [(0.15, self.bus_status)]
         total = sum(weight for weight, _ in steps)
         roll = rng.random() * total
         for weight, action in steps:
@@ -203,8 +228,8 @@ class MixedStreamWriter(streams.FormsStreamWriter):
         return text
 
 
-def mixed_stream(seed, length=40, custom=True, traps=True):
-    writer = MixedStreamWriter(seed, f"mixed_{seed:08x}", custom, traps)
+def mixed_stream(seed, length=40, custom=True, traps=True, status=False):
+    writer = MixedStreamWriter(seed, f"mixed_{seed:08x}", custom, traps, status)
     writer.scalars()
     writer.vsetvli()
     for _ in range(length):
@@ -252,28 +277,27 @@ ERROR_RANGE = (1024, 1087)
 
 
 def prepare_profile(env, elf, variant, seed):
-    """Set up the memory of a variant of the profiles.
-
-    A program gets read errors or write errors but never both, because the memory model reports a
-    B error to the model when the last W beat arrives, ahead of the B handshake at which the unit
-    captures it, and a read error can fall in between.
-    """
+    """Set up the memory of a variant of the profiles."""
     buffer = elf.symbols["buffer"]
     if variant == "holds":
         env.axi.hold_b(buffer, buffer + 8191, 24)
     elif variant == "buserr":
-        reads = seed % 2 == 1
-        resp = RESP_SLVERR if reads else RESP_DECERR
-        env.axi.inject_error(buffer + ERROR_RANGE[0], buffer + ERROR_RANGE[1], resp, on_read=reads, on_write=not reads)
+        both = RESP_SLVERR if seed % 2 else RESP_DECERR
+        env.axi.inject_error(buffer + READ_ERRORS[0], buffer + READ_ERRORS[1], RESP_SLVERR, on_write=False)
+        env.axi.inject_error(buffer + WRITE_ERRORS[0], buffer + WRITE_ERRORS[1], RESP_DECERR, on_read=False)
+        env.axi.inject_error(buffer + ERROR_RANGE[0], buffer + ERROR_RANGE[1], both)
 
 
 async def run_mixed(env, seed, variant=None, custom=True, traps=True, length=40):
     """One mixed program against the model, with QEMU as well when it holds standard instructions only."""
-    path, lines = mixed_stream(seed, length, custom=custom, traps=traps)
+    status = variant == "buserr"
+    path, lines = mixed_stream(seed, length, custom=custom, traps=traps, status=status and custom)
     elf = program.build(str(path))
     prepare_profile(env, elf, variant, seed)
     env.log.info("stream mixed seed %#x mix %s", seed, dict(sorted(stream_mix(lines).items())))
     core = await env.run_program(elf, regions=guarded(elf) if traps else WHOLE_MEMORY, qemu=not custom and not traps)
+    if status:
+        env.model.check_irq()
     causes = Counter(entry.seen.cause for entry in core.history if entry.seen is not None and entry.seen.trap)
     env.log.info("stream mixed seed %#x traps %s", seed, dict(sorted(causes.items())))
     env.axi.errors.clear()
@@ -290,12 +314,28 @@ MIXED_STREAM_SEEDS = {
 }
 
 
+def stream_seeds(key):
+    """The fixed seeds of a test, or seeds drawn from SCP_SEED when it is set."""
+    seeds = MIXED_STREAM_SEEDS[key]
+    if "SCP_SEED" not in os.environ:
+        return seeds
+    base = int(os.environ["SCP_SEED"], 0)
+    return [(base * len(seeds) + index) & 0xFFFFFFFF for index in range(len(seeds))]
+
+
 async def mixed_streams(dut, name, profile, variant=None):
     env = await start(dut, name, profile=profile, resp_ready_pause=0.3)
-    seeds = MIXED_STREAM_SEEDS[variant or profile]
+    if variant == "buserr":
+        use_status_model(env)
+    seeds = stream_seeds(variant or profile)
     for seed in seeds[:-1]:
         await run_mixed(env, seed, variant)
     await run_mixed(env, seeds[-1], variant, custom=False, traps=False)
+    if variant == "buserr":
+        kinds = Counter("B" if error.write else "R" for error in env.axi.error_responses)
+        env.log.info("bus errors over the test: %s", dict(sorted(kinds.items())))
+        if not kinds["R"] or not kinds["B"]:
+            raise CheckFailure(f"the streams met errors {dict(kinds)}, expected both R and B errors")
 
 
 @cocotb.test()
