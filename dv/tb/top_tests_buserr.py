@@ -23,6 +23,7 @@ async def bus_error_read_write_close(dut):
     elf = program.build("bus_error_close")
     buffer = elf.symbols["buffer"]
     seen_offsets = set()
+    undecided = 0
     for offset in PAIR_OFFSETS:
         env.axi.errors.clear()
         env.axi.inject_error(buffer + 1024, buffer + 1055, RESP_SLVERR, on_write=False)
@@ -32,6 +33,7 @@ async def bus_error_read_write_close(dut):
         start_cycle = env.cycle
         await env.run_program(elf)
         env.model.check_irq()
+        undecided += env.model.picked + env.model.narrowed
 
         errors = env.axi.error_responses[first_error:]
         kinds = sorted("B" if error.write else "R" for error in errors)
@@ -51,6 +53,8 @@ async def bus_error_read_write_close(dut):
             raise CheckFailure(f"offset {offset}: o_irq_buserr rose at cycle {rise}, errors at {read.cycle} and {write.cycle}")
         await env.reset()
 
+    if not undecided:
+        raise CheckFailure("no status read met an error in flight")
     signs = {(delta > 0) - (delta < 0) for delta in seen_offsets}
     if signs != {-1, 0, 1}:
         raise CheckFailure(f"B minus R handshake cycles {sorted(seen_offsets)} do not cover both orders and one cycle")

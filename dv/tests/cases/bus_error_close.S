@@ -16,8 +16,14 @@ _start:
   add a2, s1, t0
   vse32.v v4, (a1)
   vle32.v v8, (a2)
-  csrr t5, SCP_CSR_SCPBUSERR
   csrr t5, SCP_CSR_SCPBUSADDR
+
+  # reads spread over the cycles in which both errors arrive
+  li t6, 32
+1:
+  csrr t5, SCP_CSR_SCPBUSERR
+  addi t6, t6, -1
+  bnez t6, 1b
 
   lw t0, 0(s1)
   csrr a3, SCP_CSR_SCPBUSERR
