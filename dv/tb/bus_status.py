@@ -149,7 +149,7 @@ class BusStatusModel:
         only while a write of scpbuserr is between its acceptance and its response."""
         end = self.env.cycle
         changes = [(cycle, level) for cycle, level in self.env.axi.irq_changes[1:] if self.start < cycle <= end]
-        for error in self.events:
+        for position, error in enumerate(self.events):
             if self.irq_level(error.cycle):
                 continue
             rises = [cycle for cycle, level in changes if level and error.cycle < cycle]
@@ -159,7 +159,10 @@ class BusStatusModel:
                     f"{kind} error at {error.address:#x} handshaken at cycle {error.cycle} with o_irq_buserr low: "
                     f"no rise within {SETTLE} cycles"
                 )
-            self.env.measure("bus_error_irq_rise", rises[0] - error.cycle)
+            # the rise is timed from the first error since o_irq_buserr last changed
+            settled = max([cycle for cycle, _ in changes if cycle <= error.cycle], default=self.start)
+            if not any(settled <= other.cycle for other in self.events[:position]):
+                self.env.measure("bus_error_irq_rise", rises[0] - error.cycle)
         for cycle, level in changes:
             if not level and not any(accepted <= cycle <= rose + 2 for accepted, rose in self.clears):
                 raise CheckFailure(f"o_irq_buserr fell at cycle {cycle} with no write of scpbuserr in flight")
