@@ -108,8 +108,12 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        ``lsu_cover_latency_0``, ``lsu_cover_latency_40``, ``lsu_cover_latency_100`` (every access
        form at each EEW, unaligned bases, bursts across 4 KB, reordered responses), ``memory_same_bytes``,
        ``memory_order_scalar``, ``lsu_fault_only_first``, ``bus_error``, ``bus_error_data``,
-       ``random_stream_memory``, ``lsu_reads_outstanding_split`` (16 reads
-       outstanding from single-register loads that cross 4 KB, two bursts each)
+       ``bus_error_read_write_close`` (a store whose B response and a load whose R beat carry an error,
+       which the memory hands over with the B handshake 3, 2 and 1 cycles before the R handshake, in
+       the same cycle and 1, 2 and 3 cycles after it. The status is read 32 times while both errors
+       arrive, once more with the unit idle, and then cleared), ``random_stream_memory``,
+       ``lsu_reads_outstanding_split`` (16 reads outstanding from single-register loads that cross
+       4 KB, two bursts each)
      - pass
    * - Strided, indexed and segment accesses
      - ``lsu_strided``, ``lsu_indexed``, ``lsu_segment`` (every EEW and index EEW against every SEW,
@@ -320,8 +324,11 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        again at vstart. Each test runs two such programs and one of standard instructions only, which
        QEMU checks as well, with response backpressure, on the reordering memory with random channel
        pauses (``busy40``), on the reordering memory at a steady 40 cycles (``steady40``), and at 40
-       cycles with SLVERR on reads or DECERR on writes of one 64-byte range of the buffer, whose sticky
-       status is read at the end once the unit is idle)
+       cycles (``buserr``) with SLVERR on reads of one 64-byte range of the buffer, DECERR on writes of
+       a second and errors in both directions on a third. The ``buserr`` programs also read and clear
+       the bus-error status at random points, most of them right behind an access that reaches one of
+       the ranges, and read it once more at the end with the unit idle. The test fails unless its
+       programs meet both R and B errors. ``SCP_SEED`` replaces the fixed seeds of these tests)
      - pass
    * - Gate-level checks
      - ``netlist_smoke`` (a load, ``scp.vqdot.vx``, a trapping ``scp.vrq`` resumed from vstart 45, a
@@ -343,6 +350,21 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - ``conv_throughput``, ``conv_throughput_traps``, ``conv_pipelined_traps_reordering`` and the
        four pipelined cases on the other memories pass. ``conv_throughput_reordering``,
        ``conv_throughput_traps_reordering`` and ``conv_pipelined_reordering`` fail (known issue).
+
+The memory reports each SLVERR or DECERR response to the reference model at its handshake on R or
+B, in handshake order with R ahead of B in one cycle, together with the address that the unit must
+capture (ARADDR + 32 x beat number, or AWADDR). The interface specification gives neither the cycle in
+which a CSR access reads ``scpbuserr`` and ``scpbusaddr`` nor the delay from a handshake to the capture.
+Where the status is read while errors arrive (``random_stream_mixed_buserr``,
+``bus_error_read_write_close``), an error handshaken 8 or more cycles before a status access is
+accepted therefore counts as captured before the access, and one handshaken after its response rose as
+captured after it. An error in between may fall on either side, in handshake order. When
+``o_irq_buserr`` holds one level from two cycles before the acceptance to one cycle after the response
+rose, that level decides ERR among the allowed values. Otherwise the access must return one of them,
+and the value it returns narrows the status that the model carries on. These tests also check that
+``o_irq_buserr`` rises within 8 cycles of an error handshaken while it is low and falls only while a
+write of ``scpbuserr`` is between its acceptance and its response. In ``bus_error_read_write_close`` the
+rise came 3 cycles after the handshake of the first error, R or B (``bus_error_irq_rise`` in its log).
 
 The test plan's cover points are SVA ``cover property`` statements in ``dv/tb/tb_top.sv`` on the
 ports and the two documented probes: a trap response of each cause, a trap while another instruction is
@@ -1898,12 +1920,13 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - The slots of loads drained ahead of the late burst are freed only when the drain order reaches
        them, so the late burst holds them as well as its own. Loads that read old destination values or
        v0 (masked, vstart above 0, cut by a trap, or with a tail under ``tu``) drain only in program order.
-   * - A read of ``scpbuserr`` or ``scpbusaddr`` while an erroring beat is in flight, or after both an
-       R and a B error, can differ from the model without a fault in the unit.
-     - The memory model tells the reference model of an R error when it queues the beat and of a B
-       error when the last W beat arrives, ahead of the handshakes at which the unit captures them, so
-       a read error can land between the two. The mixed streams therefore give a program errors of one
-       direction only and read the status after a scalar load, which waits for ``o_idle``.
+   * - The value of a ``scpbuserr`` or ``scpbusaddr`` access that meets an erroring beat in flight is
+       not defined by the interface specification, so the tests accept either order for it.
+     - The specification names neither the cycle between acceptance and response in which a CSR access
+       reads the status nor the delay from an error's handshake to its capture. An error handshaken
+       from 8 cycles before a status access is accepted until its response rose is therefore allowed
+       on either side of the access, as described under Test plan, and a unit that captured it on the
+       wrong side within that window would pass.
    * - A copy taken for the out-of-order drain of a load killed in that cycle is caught only by the
        assertion ``ahead_copy_live`` of ``scp_lsu_table``. With the kill term of the copy removed, the
        ``kill_ahead_*`` sweeps fail on that assertion and pass when built without assertions.
