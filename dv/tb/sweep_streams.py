@@ -1,0 +1,297 @@
+import random
+
+from cover_streams import data_lines
+from program import BUILD
+
+from scpmodel import asm
+
+ARENA_BYTES = 16384
+GRANULES = ARENA_BYTES // 32
+REGION_COUNT = 8
+PERM_R = 1
+PERM_W = 2
+
+# v0 holds the mask, v24 to v27 the indices, and loads and stores use v1 to v23
+DATA_REGISTERS = range(1, 24)
+INDEX_REGISTER = 24
+INDEX_TABLE_BYTES = 512
+FAULT_LOG_ENTRIES = 128
+
+LMUL_OF = {0.25: "mf4", 0.5: "mf2", 1: "m1", 2: "m2", 4: "m4", 8: "m8"}
+
+
+class SweepWriter:
+    def __init__(self, seed, name):
+        self.random = random.Random(seed)
+        self.name = name
+        self.lines = []
+        self.data = []
+
+    def emit(self, *lines):
+        self.lines.extend(f"  {line}" for line in lines)
+
+    def label(self, name):
+        self.lines.append(f"{name}:")
+
+    def handler(self):
+        """Log cause, tval, vstart and the offset of the trapping instruction, then skip it."""
+        return [
+            "handler:",
+            "  csrr t6, vstart",
+            "  csrr t3, mcause",
+            "  csrr t4, mtval",
+            "  csrr t5, mepc",
+            "  la t2, faults",
+            "  lw t1, 0(t2)",
+            "  addi t0, t1, 1",
+            "  sw t0, 0(t2)",
+            "  slli t1, t1, 4",
+            "  add t2, t2, t1",
+            "  sw t3, 4(t2)",
+            "  sw t4, 8(t2)",
+            "  la t0, _start",
+            "  sub t5, t5, t0",
+            "  sw t5, 12(t2)",
+            "  sw t6, 16(t2)",
+            "  skip_trapped",
+            "  mret",
+        ]
+
+    def source(self, prologue=()):
+        text = ['#include "case.h"', "", "  .text", "  .globl _start", "_start:", "  install_handler", "  init_vregs"]
+        text += [f"  {line}" for line in prologue]
+        text += self.lines
+        text += ["", "  dump_and_exit", ""]
+        text += self.handler()
+        text += ["", "  .data"]
+        for label, data in self.data:
+            text += data_lines(label, data)
+        text += ["  .balign 64", "faults:", f"  .space {4 + 16 * FAULT_LOG_ENTRIES}", "", "  case_data", ""]
+        return "\n".join(text)
+
+    def write(self, prologue=()):
+        directory = BUILD / "streams"
+        directory.mkdir(parents=True, exist_ok=True)
+        path = directory / f"{self.name}.S"
+        path.write_text(self.source(prologue))
+        return path
+
+
+# region checks
+
+REGION_SWEEP_SEEDS = {"region_sweep_fast": [0x2E61_0001, 0x2E61_0002], "region_sweep_lat40": [0x2E61_0003, 0x2E61_0004]}
+
+
+class RegionSweep(SweepWriter):
+    """Episodes of eight random regions over an arena, each followed by random loads and stores at its edges."""
+
+    def __init__(self, seed):
+        super().__init__(seed, f"region_sweep_{seed:08x}")
+        self.episodes = []
+        self.data.append(("arena_pad", bytes(4096 - 64)))
+        self.data.append(("arena", bytes(self.random.getrandbits(8) for _ in range(ARENA_BYTES))))
+        self.loaded = []
+        self.saved = 0
+
+    def region_set(self):
+        """Eight (first granule, last granule, perm) triples: a partition of spans, overlaps and empty regions."""
+        rng = self.random
+        cuts = sorted(rng.sample(range(1, GRANULES), rng.randint(2, 5)))
+        spans = list(zip([0] + cuts, [c - 1 for c in cuts] + [GRANULES - 1]))
+        regions = []
+        for first, last in spans:
+            if rng.random() < 0.2:
+                continue
+            regions.append((first, last, rng.choice([PERM_R, PERM_W, PERM_R | PERM_W, PERM_R | PERM_W])))
+        while len(regions) < REGION_COUNT:
+            roll = rng.random()
+            first = rng.randrange(GRANULES)
+            last = min(GRANULES - 1, first + rng.randint(0, 40))
+            if roll < 0.35:
+                regions.append((first, last, rng.choice([PERM_R, PERM_W])))
+            elif roll < 0.55:
+                # base above limit permits nothing
+                regions.append((last + rng.randint(1, 8), first, PERM_R | PERM_W))
+            elif roll < 0.75:
+                regions.append((first, last, 0))
+            else:
+                regions.append((0, -1, 0))
+        regions = regions[:REGION_COUNT]
+        rng.shuffle(regions)
+        return regions
+
+    def configure(self, regions):
+        rng = self.random
+        for index, (first, last, perm) in enumerate(regions):
+            # the low bits of base and limit and the upper bits of perm read 0
+            self.emit(f"li t0, {first * 32 + rng.randrange(32)}", "add t0, s1, t0", f"csrw SCP_CSR_SCPRBASE({index}), t0")
+            self.emit(f"li t0, {last * 32 + rng.randrange(32)}", "add t0, s1, t0", f"csrw SCP_CSR_SCPRLIMIT({index}), t0")
+            self.emit(f"li t0, {perm | rng.getrandbits(8) << 2}", f"csrw SCP_CSR_SCPRPERM({index}), t0")
+
+    def open_memory(self):
+        self.emit("csrw SCP_CSR_SCPRBASE(0), x0", "li t0, -32", "csrw SCP_CSR_SCPRLIMIT(0), t0", "li t0, 3", "csrw SCP_CSR_SCPRPERM(0), t0")
+
+    def save_loaded(self):
+        """Store every register the last episode loaded, so that no load result is lost to a later one."""
+        for register in sorted(set(self.loaded)):
+            self.emit(f"vs1r.v v{register}, (s2)", "addi s2, s2, 128")
+            self.saved += 1
+        self.loaded = []
+
+    def tables(self, episode):
+        """The index EEW of the episode, its index table and a mask, loaded by whole-register loads that ignore vtype."""
+        rng = self.random
+        eew = self.index_eew = rng.choice([8, 16, 32])
+        values = []
+        for _ in range(INDEX_TABLE_BYTES * 8 // eew):
+            roll = rng.random()
+            if eew == 8:
+                value = rng.randrange(0, 256, 4)
+            elif roll < 0.75:
+                value = rng.randrange(0, min(1 << eew, ARENA_BYTES), 4)
+            elif roll < 0.9:
+                value = rng.randrange(0, 1 << eew)
+            else:
+                value = (1 << eew) - rng.randrange(1, 256) if eew == 32 else rng.randrange(0, 1 << eew, 2)
+            if rng.random() < 0.03:
+                value ^= 1
+            values.append(value & ((1 << eew) - 1))
+        self.data.append((f"index_{episode}", b"".join(v.to_bytes(eew // 8, "little") for v in values)))
+        density = rng.choice([0.3, 0.7, 0.9])
+        mask = bytes(sum(1 << bit for bit in range(8) if rng.random() < density) for _ in range(128))
+        self.data.append((f"mask_{episode}", mask))
+        self.emit(f"la t0, index_{episode}", f"vl4re{eew}.v v{INDEX_REGISTER}, (t0)")
+        self.emit(f"la t0, mask_{episode}", "vl1re8.v v0, (t0)")
+
+    def vtype(self, emul_limit=8, data_eew=None):
+        """A vsetvli for a random SEW and LMUL, keeping the EMUL of data_eew inside 1/8 to emul_limit."""
+        rng = self.random
+        while True:
+            sew = rng.choice([8, 16, 32])
+            lmul = rng.choice([0.25, 0.5, 1, 1, 2, 4, 8])
+            if lmul * 32 < sew:
+                continue
+            if data_eew is not None and not 0.125 <= data_eew / sew * lmul <= emul_limit:
+                continue
+            break
+        vlmax = int(1024 * lmul) // sew
+        roll = rng.random()
+        avl = vlmax if roll < 0.4 else rng.randint(1, vlmax) if roll < 0.95 else 0
+        policy = f"{rng.choice(['ta', 'tu'])}, {rng.choice(['ma', 'mu'])}"
+        self.emit(f"li t1, {avl}", f"vsetvli t0, t1, e{sew}, {LMUL_OF[lmul]}, {policy}")
+        return sew, lmul
+
+    def group(self, registers):
+        """A group of registers aligned to its size inside v1 to v23."""
+        step = max(1, registers)
+        choices = [r for r in DATA_REGISTERS if r % step == 0 and r + registers - 1 <= 23]
+        return self.random.choice(choices)
+
+    def base(self, regions, span, store):
+        """An address inside a region that permits the access, near the edge of a region, or near the ends of the arena."""
+        rng = self.random
+        wanted = PERM_W if store else PERM_R
+        inside = [(first, last) for first, last, perm in regions if perm & wanted and 0 <= first <= last < GRANULES]
+        if inside and rng.random() < 0.4:
+            first, last = rng.choice(inside)
+            return first * 32 + rng.randrange(0, max(1, (last - first + 1) * 32 - min(span, 256)))
+        edges = [0, GRANULES]
+        for first, last, _ in regions:
+            if 0 <= first < GRANULES:
+                edges.append(first)
+            if 0 <= last < GRANULES:
+                edges.append(last + 1)
+        edge = rng.choice(edges) * 32
+        offset = edge - rng.randint(0, max(32, span))
+        return max(-512, min(ARENA_BYTES + 256, offset))
+
+    def access(self, regions, episode):
+        rng = self.random
+        kind = rng.choice(["unit", "unit", "strided", "indexed", "segment", "fault_first", "whole", "mask"])
+        store = rng.random() < 0.45 and kind != "fault_first"
+        masked = rng.random() < 0.3 and kind not in ("whole", "mask")
+        eew = rng.choice([8, 16, 32])
+        vm = 0 if masked else 1
+        second = None
+        if kind == "whole":
+            count = rng.choice([1, 2, 4, 8])
+            register = self.group(count)
+            mnemonic = f"vs{count}r.v" if store else f"vl{count}re{eew}.v"
+            span = count * 128
+            registers = count
+        else:
+            if kind == "indexed":
+                index_eew = self.index_eew
+                sew, lmul = self.vtype(emul_limit=4, data_eew=index_eew)
+                nf = rng.choice([1, 1, 2]) if lmul <= 4 else 1
+                segment = f"seg{nf}" if nf > 1 else ""
+                letter = rng.choice(["u", "o"])
+                mnemonic = f"v{'s' if store else 'l'}{letter}x{segment}ei{index_eew}.v"
+                second = INDEX_REGISTER
+                registers = nf * max(1, int(lmul))
+                span = 4096
+            elif kind == "mask":
+                sew, lmul = self.vtype()
+                mnemonic = "vsm.v" if store else "vlm.v"
+                registers = 1
+                span = 128
+            else:
+                sew, lmul = self.vtype(data_eew=eew)
+                emul = max(1, int(eew / sew * lmul))
+                vlmax = int(1024 * lmul) // sew
+                nf = 1
+                if (kind == "segment" or kind == "strided" and rng.random() < 0.3) and emul <= 4:
+                    nf = rng.randint(2, 8 // emul)
+                segment = f"seg{nf}" if nf > 1 else ""
+                registers = nf * emul
+                span = vlmax * nf * eew // 8
+                if kind == "strided":
+                    size = eew // 8
+                    stride = rng.choice([size, 2 * size, -size, 0, 3 * size, 96, -32, 4 * size * nf, size + 1])
+                    self.emit(f"li s4, {stride}")
+                    mnemonic = f"v{'s' if store else 'l'}s{segment}e{eew}.v"
+                    second = 20
+                    span = abs(stride) * vlmax + nf * size
+                elif kind == "fault_first":
+                    mnemonic = f"vl{segment}e{eew}ff.v"
+                elif kind == "segment":
+                    mnemonic = f"v{'s' if store else 'l'}{segment}e{eew}.v"
+                else:
+                    mnemonic = f"v{'s' if store else 'l'}e{eew}.v"
+            register = self.group(registers)
+        offset = self.base(regions, span, store)
+        if rng.random() < 0.9 and kind not in ("mask",):
+            offset -= offset % (eew // 8)
+        self.emit(f"li a1, {offset}", "add a1, s1, a1")
+        if rng.random() < 0.12:
+            self.emit(f"li t0, {rng.randint(1, 40)}", "csrw vstart, t0")
+        self.emit(asm.mem_text(mnemonic, register, 11, second, vm=vm))
+        if not store:
+            self.loaded.extend(range(register, register + registers))
+
+    def episode(self, index, accesses):
+        self.emit("", f"# episode {index}")
+        self.open_memory()
+        self.save_loaded()
+        self.tables(index)
+        self.emit("csrr s9, vxsat")
+        regions = self.region_set()
+        self.episodes.append(regions)
+        self.configure(regions)
+        for _ in range(accesses):
+            self.access(regions, index)
+        self.emit("csrr s9, vxsat")
+
+    def build(self, episodes=6, accesses=9):
+        for index in range(episodes):
+            self.episode(index, accesses)
+        self.emit("", "# registers of the last episode, then the whole memory for the dump")
+        self.open_memory()
+        self.save_loaded()
+        self.data.append(("saved", bytes(128 * (self.saved + 1))))
+        path = self.write(prologue=["la s1, arena", "la s2, saved"])
+        return path, self.episodes
+
+
+def region_sweep(seed):
+    return RegionSweep(seed).build()
