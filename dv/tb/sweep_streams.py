@@ -295,3 +295,120 @@ class RegionSweep(SweepWriter):
 
 def region_sweep(seed):
     return RegionSweep(seed).build()
+
+
+# vtype, vl and the CSRs
+
+CONFIG_SWEEP_SEEDS = [0xC5F6_0001, 0xC5F6_0002, 0xC5F6_0003]
+
+CSR_FORMS = ("csrrw", "csrrs", "csrrc", "csrrwi", "csrrsi", "csrrci")
+CSRS = [0x008, 0x009, 0x00A, 0x00F, 0xC20, 0xC21, 0xC22, 0x800, 0x801, 0x802] + list(range(0x810, 0x828))
+READ_ONLY = (0xC20, 0xC21, 0xC22, 0x802)
+
+# a5 takes results, a6 carries AVL and CSR sources, a7 the vtype of vsetvl
+RESULT, SOURCE, VTYPE = 15, 16, 17
+
+# instructions that depend on vtype, and whole-register moves, which do not
+VTYPE_USERS = [
+    "vadd.vv v1, v2, v3",
+    "vid.v v4",
+    "vmv.x.s a5, v5",
+    "vsll.vi v6, v7, 3",
+    "vredsum.vs v8, v9, v10",
+    "vcpop.m a5, v11",
+    "vmv1r.v v12, v13",
+    "vmv2r.v v14, v16",
+]
+
+
+class ConfigSweep(SweepWriter):
+    """Random vset{i}vl{i} over the whole vtype field, CSR accesses of every form, and the reads that show their effect."""
+
+    def __init__(self, seed):
+        super().__init__(seed, f"config_sweep_{seed:08x}")
+
+    def vtype_value(self, bits):
+        rng = self.random
+        roll = rng.random()
+        sew = rng.choice([0, 1, 2]) if roll < 0.75 else rng.randrange(8)
+        lmul = rng.choice([0, 1, 2, 3, 6, 7]) if rng.random() < 0.8 else rng.randrange(8)
+        value = lmul | sew << 3 | rng.getrandbits(2) << 6
+        if rng.random() < 0.1:
+            value |= 1 << rng.randrange(8, bits)
+        return value
+
+    def avl(self):
+        rng = self.random
+        return rng.choice([0, 1, rng.randint(2, 300), 32, 64, 128, 256, 512, 1024, 1025, 0x7FFFFFFF, 0x80000000, 0xFFFFFFFF])
+
+    def vset(self):
+        rng = self.random
+        rd = rng.choice([0, RESULT, RESULT])
+        roll = rng.random()
+        if roll < 0.45:
+            rs1 = rng.choice([0, SOURCE, SOURCE])
+            self.emit(f"li x{SOURCE}, {self.avl()}")
+            word = asm.vsetvli(rd, rs1, self.vtype_value(11))
+        elif roll < 0.7:
+            word = asm.vsetivli(rd, rng.randrange(32), self.vtype_value(10))
+        elif roll < 0.92:
+            rs1 = rng.choice([0, SOURCE, SOURCE])
+            value = self.vtype_value(31)
+            if rng.random() < 0.1:
+                value |= 1 << 31
+            self.emit(f"li x{SOURCE}, {self.avl()}", f"li x{VTYPE}, {value}")
+            word = asm.vsetvl(rd, rs1, VTYPE)
+        else:
+            # vsetvl with bits 29 to 25 set is illegal
+            word = asm.vsetvl(rd, SOURCE, VTYPE) | rng.randrange(1, 32) << 25
+        self.emit(f".word {word:#010x}")
+
+    def csr(self):
+        rng = self.random
+        number = rng.choice(CSRS + [0x008, 0x00A, 0x00F, 0x800, 0xC20, 0xC21] * 2)
+        form = rng.choice(CSR_FORMS)
+        rd = rng.choice([0, RESULT])
+        if form.endswith("i"):
+            source = rng.choice([0, rng.randrange(32)])
+        else:
+            source = rng.choice([0, SOURCE, SOURCE])
+            if source:
+                value = rng.getrandbits(32) if rng.random() < 0.5 else rng.getrandbits(rng.randint(1, 11))
+                self.emit(f"li x{SOURCE}, {value}")
+        # region 0 keeps the memory open for the register dump
+        if 0x810 <= number < 0x828 and number & 7 == 0 and (source or form == "csrrw"):
+            number += rng.randint(1, 7)
+        self.emit(f".word {asm.csr(form, rd, number, source):#010x}")
+
+    def step(self):
+        rng = self.random
+        roll = rng.random()
+        if roll < 0.3:
+            self.vset()
+            self.emit("csrr a5, vl", "csrr a5, vtype")
+        elif roll < 0.6:
+            self.csr()
+        elif roll < 0.9:
+            self.emit(rng.choice(VTYPE_USERS))
+        else:
+            self.emit(f"li a5, {rng.randrange(1, 1100)}", "csrw vstart, a5")
+        if rng.random() < 0.25:
+            self.emit("csrr a5, vstart")
+
+    def build(self, steps=220):
+        # reset values of every CSR, then the memory opened for the case macros
+        for number in CSRS:
+            self.emit(f"csrr a5, {number:#x}")
+        self.emit("csrw SCP_CSR_SCPRBASE(0), x0", "li t0, -32", "csrw SCP_CSR_SCPRLIMIT(0), t0", "li t0, 3", "csrw SCP_CSR_SCPRPERM(0), t0")
+        self.emit("init_vregs", "csrwi vstart, 0")
+        for _ in range(steps):
+            self.step()
+        return self.write()
+
+    def source(self, prologue=()):
+        text = super().source(prologue)
+        return text.replace("  install_handler\n  init_vregs\n", "  install_handler\n", 1)
+
+
+def config_sweep(seed):
+    return ConfigSweep(seed).build()

@@ -179,3 +179,13 @@ async def region_sweep_fast(dut):
 @cocotb.test()
 async def region_sweep_lat40(dut):
     await region_sweep(dut, "region_sweep_lat40", "busy40")
+
+
+@cocotb.test()
+async def config_sweep(dut):
+    # no region preamble, so that the program reads every CSR at its reset value
+    env = await start(dut, "config_sweep", resp_ready_pause=0.3)
+    for seed in sweep_streams.CONFIG_SWEEP_SEEDS:
+        env.log.info("config sweep seed %#x", seed)
+        await env.run_program(program.build(str(sweep_streams.config_sweep(seed))), regions=[])
+        await env.reset()
