@@ -412,3 +412,144 @@ class ConfigSweep(SweepWriter):
 
 def config_sweep(seed):
     return ConfigSweep(seed).build()
+
+
+# custom instructions under every policy
+
+CUSTOM_SWEEP_SEEDS = [0xD07C_0001, 0xD07C_0002]
+TABLE_WORDS = 2048
+DOT_FORMS = ["scp.vqdot.vv", "scp.vqdot.vx", "scp.vqdotus.vv", "scp.vqdotus.vx", "scp.vqdotu.vv", "scp.vqdotu.vx"]
+
+
+class CustomSweep(SweepWriter):
+    """scp.vqdot* and scp.vrq at every LMUL with random vl, vstart, mask, policies, vxrm and trap enables.
+
+    Accumulators sit near the ends of int32 and shifts are small, so overflows and saturations fall in
+    the body, the prestart, the tail and on inactive elements. The handler clears both trap enables and
+    resumes from vstart.
+    """
+
+    def __init__(self, seed):
+        super().__init__(seed, f"custom_sweep_{seed:08x}")
+        rng = self.random
+        accumulators = []
+        for _ in range(TABLE_WORDS):
+            roll = rng.random()
+            if roll < 0.04:
+                value = (1 << 31) - rng.randint(1, 60000)
+            elif roll < 0.08:
+                value = -(1 << 31) + rng.randint(0, 60000)
+            elif roll < 0.5:
+                value = rng.randint(-(1 << 20), 1 << 20)
+            else:
+                value = rng.randint(-(1 << 31), (1 << 31) - 1)
+            accumulators.append(value)
+        multipliers = [rng.choice([-(1 << 31), (1 << 31) - 1, rng.randint(-(1 << 31), (1 << 31) - 1)]) if rng.random() < 0.1
+                       else rng.randint(1 << 28, 1 << 30) for _ in range(TABLE_WORDS)]
+        shifts = [rng.choice([0, 1, 2, 5, 8, 12, 16, 20, 24, 31]) | rng.getrandbits(27) << 5 * (rng.random() < 0.2)
+                  for _ in range(TABLE_WORDS)]
+        self.data.append(("accumulators", words(accumulators)))
+        self.data.append(("multipliers", words(multipliers)))
+        self.data.append(("shifts", words(shifts)))
+        self.data.append(("operands", bytes(rng.getrandbits(8) for _ in range(4 * TABLE_WORDS))))
+        self.data.append(("masks", bytes(rng.getrandbits(8) & rng.getrandbits(8) | rng.getrandbits(8) for _ in range(1024))))
+        self.results = 0
+
+    def reload(self, register, count, table):
+        offset = self.random.randrange(0, TABLE_WORDS - 32 * count + 1) * 4
+        self.emit(f"la t0, {table}", f"li t1, {offset}", "add t0, t0, t1", f"vl{count}re32.v v{register}, (t0)")
+
+    def save(self, register, count):
+        self.emit(f"vs{count}r.v v{register}, (s2)", f"addi s2, s2, {128 * count}")
+        self.results += count
+
+    def configure(self, lmul):
+        rng = self.random
+        vlmax = 32 * lmul
+        roll = rng.random()
+        avl = vlmax if roll < 0.45 else rng.randint(1, vlmax) if roll < 0.93 else 0
+        self.emit(f"li t1, {avl}", f"vsetvli t0, t1, e32, m{lmul}, {rng.choice(['ta', 'tu'])}, {rng.choice(['ma', 'mu'])}")
+        self.emit(f"csrwi vxrm, {rng.randrange(4)}", f"csrwi SCP_CSR_SCPTRAP, {rng.choice([0, 1, 2, 3, 3])}")
+        if rng.random() < 0.3:
+            self.emit(f"la t0, masks", f"li t1, {rng.randrange(0, 1024 - 128, 32)}", "add t0, t0, t1", "vl1re8.v v0, (t0)")
+        return avl
+
+    def vstart(self, avl):
+        if self.random.random() < 0.3:
+            self.emit(f"li t0, {self.random.randint(1, max(1, avl + 2))}", "csrw vstart, t0")
+
+    def groups(self, lmul, count):
+        """count distinct groups of lmul registers, none of them holding v0."""
+        return self.random.sample([r for r in range(lmul, 32, lmul) if r + lmul <= 32], count)
+
+    def dot(self, lmul):
+        rng = self.random
+        avl = self.configure(lmul)
+        mnemonic = rng.choice(DOT_FORMS)
+        vd, vs2, vs1 = self.groups(lmul, 3)
+        # the sources may overlap the accumulators and each other
+        if rng.random() < 0.15:
+            vs2 = vd
+        if rng.random() < 0.15:
+            vs1 = vs2
+        self.reload(vs2, lmul, "operands")
+        if vs1 != vs2:
+            self.reload(vs1, lmul, "operands")
+        if vd not in (vs1, vs2):
+            self.reload(vd, lmul, "accumulators")
+        self.emit(f"li s4, {rng.getrandbits(32)}")
+        masked = rng.random() < 0.35
+        operands = {"vd": vd, "vs2": vs2, "vs1": vs1, "rs1": 20}
+        self.vstart(avl)
+        entry_syntax = ("vd", "vs2", "vs1") if mnemonic.endswith(".vv") else ("vd", "vs2", "rs1")
+        self.emit(asm.text(mnemonic, *[operands[name] for name in entry_syntax], vm=0 if masked else 1))
+        self.save(vd, lmul)
+
+    def requantize(self, lmul):
+        rng = self.random
+        avl = self.configure(lmul)
+        outputs = max(1, lmul // 4)
+        while True:
+            vs2, vs1 = self.groups(lmul, 2)
+            if vs1 + 2 * lmul > 32 or vs2 in range(vs1 + lmul, vs1 + 2 * lmul):
+                continue
+            candidates = [r for r in range(outputs, 32, outputs)
+                          if not set(range(r, r + outputs)) & set(range(vs1, vs1 + 2 * lmul))
+                          and (r == vs2 or not set(range(r, r + outputs)) & set(range(vs2, vs2 + lmul)))]
+            if candidates:
+                break
+        vd = vs2 if rng.random() < 0.3 else rng.choice(candidates)
+        self.reload(vs1, lmul, "multipliers")
+        self.reload(vs1 + lmul, lmul, "shifts")
+        self.reload(vs2, lmul, "accumulators")
+        self.emit(f"li s4, {rng.choice([0, 3, -7, 100, -128, 127, 1 << 20, -(1 << 31), (1 << 31) - 1])}")
+        masked = rng.random() < 0.35
+        self.vstart(avl)
+        self.emit(f".word {asm.vrq(vd, vs2, vs1, 20, vm=0 if masked else 1):#010x}")
+        self.save(vd, outputs)
+
+    def build(self, count=40):
+        rng = self.random
+        for index in range(count):
+            lmul = rng.choice([1, 2, 4, 8])
+            self.emit("", f"# step {index}")
+            if rng.random() < 0.55:
+                self.dot(lmul)
+            else:
+                self.requantize(lmul)
+            if rng.random() < 0.3:
+                self.emit("csrr a5, vxsat")
+        self.data.append(("saved", bytes(128 * (self.results + 1))))
+        return self.write(prologue=["la s2, saved"])
+
+    def handler(self):
+        lines = super().handler()
+        return lines[:-2] + ["  csrw SCP_CSR_SCPTRAP, x0", "  mret"]
+
+
+def words(values):
+    return b"".join((value & 0xFFFFFFFF).to_bytes(4, "little") for value in values)
+
+
+def custom_sweep(seed):
+    return CustomSweep(seed).build()

@@ -189,3 +189,12 @@ async def config_sweep(dut):
         env.log.info("config sweep seed %#x", seed)
         await env.run_program(program.build(str(sweep_streams.config_sweep(seed))), regions=[])
         await env.reset()
+
+
+@cocotb.test()
+async def custom_sweep(dut):
+    env = await start(dut, "custom_sweep", profile="lat40", resp_ready_pause=0.1)
+    for seed in sweep_streams.CUSTOM_SWEEP_SEEDS:
+        env.log.info("custom sweep seed %#x", seed)
+        await env.run_program(program.build(str(sweep_streams.custom_sweep(seed))))
+        await env.reset()
