@@ -553,3 +553,38 @@ def words(values):
 
 def custom_sweep(seed):
     return CustomSweep(seed).build()
+
+
+# multiply rates
+
+# form, SEW of the sources, LMUL, whether the destination is twice as wide
+MAC_RATE_FORMS = [
+    (form, sew, lmul, False)
+    for form in ("vmul.vv", "vmulh.vx", "vmulhsu.vv", "vmacc.vv", "vnmsub.vx", "vsmul.vv")
+    for sew in (8, 16, 32)
+    for lmul in (2, 8)
+] + [
+    (form, sew, lmul, True)
+    for form in ("vwmul.vv", "vwmulsu.vx", "vwmaccu.vv", "vwmacc.vx", "vwmaccsu.vv", "vwmaccus.vx")
+    for sew in (8, 16)
+    for lmul in (1, 4)
+] + [("scp.vqdot.vv", 32, lmul, False) for lmul in (1, 8)] + [("scp.vqdotus.vx", 32, 4, False)]
+
+
+def mac_rate_program():
+    """Each form twice in a row on separate registers at vl = VLMAX, behind a vxsat read that empties the unit."""
+    writer = SweepWriter(0, "mac_rate")
+    for number, (form, sew, lmul, wide) in enumerate(MAC_RATE_FORMS):
+        destination = 2 * lmul if wide else lmul
+        first, second = (8, 0) if destination == 8 else (8, 8 + destination) if destination < 8 else (0, 8)
+        writer.emit("", "csrr a5, vxsat", f"vsetvli t0, x0, e{sew}, m{lmul}, ta, ma", "li s4, 0x5a3c9617")
+        for suffix, vd in (("a", first), ("b", second)):
+            writer.label(f"rate_{number}_{suffix}")
+            second_source = 20 if form.endswith(".vx") else 24
+            if form.startswith("scp."):
+                writer.emit(asm.text(form, vd, 16, second_source))
+            elif form.startswith(("vmacc", "vnmsub", "vwmacc")):
+                writer.emit(f"{form} v{vd}, {'x' if second_source == 20 else 'v'}{second_source}, v16")
+            else:
+                writer.emit(f"{form} v{vd}, v16, {'x' if second_source == 20 else 'v'}{second_source}")
+    return writer.write()

@@ -198,3 +198,41 @@ async def custom_sweep(dut):
         env.log.info("custom sweep seed %#x", seed)
         await env.run_program(program.build(str(sweep_streams.custom_sweep(seed))))
         await env.reset()
+
+
+def mac_cycles_per_group(form, sew):
+    """Cycles per destination EG that the interface promises for the multiply unit."""
+    if form.startswith("scp.") or sew == 8:
+        return 1
+    return 2 if sew == 16 else 4
+
+
+@cocotb.test()
+async def mac_rate(dut):
+    env = await start(dut, "mac_rate")
+    elf = program.build(str(sweep_streams.mac_rate_program()))
+    # QEMU has no custom instructions, so the model alone checks the results
+    core = await env.run_program(elf)
+    by_pc = {entry.pc: entry for entry in core.history}
+    failures = []
+    for number, (form, sew, lmul, wide) in enumerate(sweep_streams.MAC_RATE_FORMS):
+        first, second = (by_pc[elf.symbols[f"rate_{number}_{suffix}"]] for suffix in "ab")
+        rate = mac_cycles_per_group(form, sew)
+        groups = 4 * lmul * (2 if wide else 1)
+        cycles = sorted(write[0] for write in first.writes)
+        following = min(write[0] for write in second.writes)
+        if len(cycles) != groups:
+            failures.append(f"{form} e{sew} m{lmul} wrote {len(cycles)} EGs, expected {groups}")
+            continue
+        span, bound = cycles[-1] - cycles[0] + 1, (groups - 1) * rate + 1
+        gap = following - cycles[-1]
+        env.log.info("measure mac rate %s e%d m%d: %d EGs in %d cycles (bound %d), next write %d cycles later (bound %d), "
+                     "accepted at %+d and %+d from the first write, writes %s",
+                     form, sew, lmul, groups, span, bound, gap, rate, first.accepted - cycles[0], second.accepted - cycles[0],
+                     [cycle - cycles[0] for cycle in cycles] + [following - cycles[0]])
+        if span > bound:
+            failures.append(f"{form} e{sew} m{lmul}: {groups} EGs in {span} cycles, bound {bound}")
+        if gap > rate:
+            failures.append(f"{form} e{sew} m{lmul}: the next multiply wrote {gap} cycles after the last EG, bound {rate}")
+    if failures:
+        raise CheckFailure("multiply rates: " + "; ".join(failures))
