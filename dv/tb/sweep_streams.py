@@ -3,7 +3,7 @@ import random
 from cover_streams import data_lines
 from program import BUILD
 
-from scpmodel import asm
+from scpmodel import asm, isa
 
 ARENA_BYTES = 16384
 GRANULES = ARENA_BYTES // 32
@@ -26,6 +26,7 @@ class SweepWriter:
         self.name = name
         self.lines = []
         self.data = []
+        self.log_entries = FAULT_LOG_ENTRIES
 
     def emit(self, *lines):
         self.lines.extend(f"  {line}" for line in lines)
@@ -66,7 +67,7 @@ class SweepWriter:
         text += ["", "  .data"]
         for label, data in self.data:
             text += data_lines(label, data)
-        text += ["  .balign 64", "faults:", f"  .space {4 + 16 * FAULT_LOG_ENTRIES}", "", "  case_data", ""]
+        text += ["  .balign 64", "faults:", f"  .space {4 + 16 * self.log_entries}", "", "  case_data", ""]
         return "\n".join(text)
 
     def write(self, prologue=()):
@@ -588,3 +589,124 @@ def mac_rate_program():
             else:
                 writer.emit(f"{form} v{vd}, v16, {'x' if second_source == 20 else 'v'}{second_source}")
     return writer.write()
+
+
+# decode of random words
+
+DECODE_SWEEP_SEEDS = [0xDEC0_0001, 0xDEC0_0002]
+
+# divides and full gathers take hundreds of cycles at a large LMUL, and other tests cover them
+SLOW_WORDS = {(isa.OPMVV, f) for f in range(0b100000, 0b100100)} | {(isa.OPMVX, f) for f in range(0b100000, 0b100100)}
+SLOW_WORDS |= {(isa.OPIVV, 0b001100), (isa.OPIVV, 0b001110)}
+DECODE_ARENA = 4096
+
+
+class DecodeSweep(SweepWriter):
+    """Random words in the vector opcodes, half of them built from the instruction table with random
+    registers and half with random fields, under random vtype, vl and vstart."""
+
+    def __init__(self, seed):
+        super().__init__(seed, f"decode_sweep_{seed:08x}")
+        self.log_entries = 400
+        self.data.append(("arena", bytes(self.random.getrandbits(8) for _ in range(DECODE_ARENA))))
+
+    def register(self):
+        rng = self.random
+        return rng.choice([0, 8, 16, 24, 4, 12, 2, 6]) if rng.random() < 0.6 else rng.randrange(32)
+
+    def slow(self, word):
+        opcode, funct3, funct6 = word & 0x7F, word >> 12 & 7, word >> 26
+        return opcode == isa.OPCODE_OPV and (funct3, funct6) in SLOW_WORDS
+
+    def table_word(self):
+        rng = self.random
+        entry = rng.choice([e for e in isa.ENTRIES if e.opcode == isa.OPCODE_OPV])
+        operands = []
+        for name in entry.syntax:
+            if name in ("rs1", "rd"):
+                operands.append(rng.randrange(8, 28))
+            elif name == "imm":
+                operands.append(rng.randrange(32))
+            else:
+                operands.append(self.register())
+        return asm.encode(entry.mnemonic, *operands, vm=rng.getrandbits(1))
+
+    def memory_word(self):
+        rng = self.random
+        store = rng.random() < 0.4
+        word = isa.OPCODE_STORE if store else isa.OPCODE_LOAD
+        word |= self.register() << 7
+        word |= rng.choice([0, 5, 6, 0, 5, 6, 7, 1, 2, 3, 4]) << 12
+        word |= rng.randrange(8, 28) << 15
+        mop = rng.randrange(4)
+        field2 = rng.choice([0, 0, 8, 11, 16, rng.randrange(32)]) if mop == 0 else self.register() if mop & 1 else rng.randrange(8, 28)
+        word |= field2 << 20
+        word |= rng.getrandbits(1) << 25 | mop << 26
+        word |= (rng.random() < 0.08) << 28
+        word |= rng.choice([0, 0, 0, 1, 2, 3, 7, rng.randrange(8)]) << 29
+        return word
+
+    def custom_word(self):
+        rng = self.random
+        if rng.random() < 0.5:
+            return asm.vrq(self.register(), self.register(), self.register(), rng.randrange(8, 28), rng.getrandbits(1)) | (
+                (rng.random() < 0.1) << 26)
+        funct3 = rng.choice([0, 4, 0, 4, rng.randrange(8)])
+        funct6 = rng.choice([0, 1, 2, 0, 1, 2, rng.randrange(64)])
+        return (isa.OPCODE_CUSTOM2 | self.register() << 7 | funct3 << 12 | self.register() << 15 | self.register() << 20
+                | rng.getrandbits(1) << 25 | funct6 << 26)
+
+    def random_word(self):
+        rng = self.random
+        word = isa.OPCODE_OPV | rng.getrandbits(25) << 7
+        if word >> 12 & 7 == 7 and rng.random() < 0.7:
+            word &= ~(7 << 12)
+        return word
+
+    def word(self):
+        rng = self.random
+        while True:
+            roll = rng.random()
+            if roll < 0.45:
+                word = self.table_word()
+            elif roll < 0.65:
+                word = self.memory_word()
+            elif roll < 0.8:
+                word = self.custom_word()
+            else:
+                word = self.random_word()
+            if not self.slow(word):
+                return word
+
+    def scalars(self):
+        rng = self.random
+        # s1 (x9) keeps the arena address, which a word may have overwritten
+        self.emit("la s1, arena")
+        for register in [r for r in range(8, 28) if r != 9]:
+            offset = rng.randrange(0, DECODE_ARENA, 4) if rng.random() < 0.8 else rng.randrange(0, DECODE_ARENA)
+            self.emit(f"li x{register}, {offset}", f"add x{register}, x{register}, s1")
+
+    def build(self, count=260):
+        rng = self.random
+        # region 0 covers only the arena while the words run
+        self.emit("la t0, arena", "csrw SCP_CSR_SCPRBASE(0), t0", f"li t1, {DECODE_ARENA - 32}",
+                  "add t0, t0, t1", "csrw SCP_CSR_SCPRLIMIT(0), t0")
+        self.scalars()
+        for index in range(count):
+            if index % 20 == 0:
+                sew = rng.choice([8, 16, 32])
+                lmul = rng.choice([l for l in ("mf4", "mf2", "m1", "m2", "m4", "m8") if {"mf4": 0.25, "mf2": 0.5}.get(l, 1) * 32 >= sew])
+                self.emit(f"li t1, {rng.choice([0, 1, 17, 64, 1024])}",
+                          f"vsetvli t0, t1, e{sew}, {lmul}, {rng.choice(['ta', 'tu'])}, {rng.choice(['ma', 'mu'])}")
+                self.emit(f"csrwi vxrm, {rng.randrange(4)}", f"csrwi SCP_CSR_SCPTRAP, {rng.randrange(4)}")
+            if rng.random() < 0.08:
+                self.emit(f"li t0, {rng.randrange(1, 80)}", "csrw vstart, t0")
+            self.emit(f".word {self.word():#010x}")
+            if index % 40 == 39:
+                self.scalars()
+        self.emit("csrw SCP_CSR_SCPRBASE(0), x0", "li t0, -32", "csrw SCP_CSR_SCPRLIMIT(0), t0")
+        return self.write()
+
+
+def decode_sweep(seed):
+    return DecodeSweep(seed).build()

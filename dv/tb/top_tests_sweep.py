@@ -236,3 +236,12 @@ async def mac_rate(dut):
             failures.append(f"{form} e{sew} m{lmul}: the next multiply wrote {gap} cycles after the last EG, bound {rate}")
     if failures:
         raise CheckFailure("multiply rates: " + "; ".join(failures))
+
+
+@cocotb.test()
+async def decode_sweep(dut):
+    env = await start(dut, "decode_sweep", profile="lat40", resp_ready_pause=0.2)
+    for seed in sweep_streams.DECODE_SWEEP_SEEDS:
+        env.log.info("decode sweep seed %#x", seed)
+        await env.run_program(program.build(str(sweep_streams.decode_sweep(seed))))
+        await env.reset()
