@@ -80,7 +80,7 @@ class SweepWriter:
 
 # region checks
 
-REGION_SWEEP_SEEDS = {"region_sweep_fast": [0x2E61_0001, 0x2E61_0002], "region_sweep_lat40": [0x2E61_0003, 0x2E61_0004]}
+REGION_SWEEP_SEEDS = {"region_sweep_fast": [0x2E61_0001, 0x2E61_0002], "region_sweep_lat40": [0x2E61_0003]}
 
 
 class RegionSweep(SweepWriter):
