@@ -111,6 +111,22 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        ``random_stream_memory``, ``lsu_reads_outstanding_split`` (16 reads
        outstanding from single-register loads that cross 4 KB, two bursts each)
      - pass
+   * - Regions and AXI access rules
+     - ``region_sweep_fast`` (seeds 0x2e610001 and 0x2e610002, memory at latency 0),
+       ``region_sweep_lat40`` (seed 0x2e610003, memory at 40 cycles with reordering and channel
+       pauses): six episodes each, in which all eight regions are set over a 16 KB arena as adjacent
+       and overlapping spans with read, write, both or no permission, regions whose base lies above
+       their limit, and random low bits in base and limit and upper bits in the permission. Nine
+       random accesses follow each set, unit-stride, strided (with segments), indexed (ordered and
+       unordered, with segments), unit-stride segment, fault-only-first, whole-register and mask loads
+       and stores at every EEW, placed inside a permitting region or across a region edge, masked or
+       not, some from a vstart above zero. The handler logs the trap and skips the instruction. Every
+       loaded register is stored after its episode. Besides the model's checks, a monitor requires every
+       full-beat burst to be aligned to 32 bytes, every narrow transfer to be a single beat aligned to
+       its size inside a region of the episode that permits the read, no strobe outside a narrow
+       transfer's lanes, and the strobed bytes of the whole program to be exactly the bytes that the
+       model stores, each as often as the model stores it.
+     - pass
    * - Strided, indexed and segment accesses
      - ``lsu_strided``, ``lsu_indexed``, ``lsu_segment`` (every EEW and index EEW against every SEW,
        strides of 0, negative and not a multiple of the element size, indices made by an ALU instruction
@@ -254,6 +270,25 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
    * - CSR ordering and responses
      - ``csr_order``, ``vxsat_order``, ``reduction_and_vl_zero``
      - pass
+   * - Configuration and CSR access
+     - ``config_sweep``: three programs, seeds 0xc5f60001 to 0xc5f60003, that first read every CSR at
+       its reset value and then mix random ``vsetvli``, ``vsetivli`` and ``vsetvl`` over the whole
+       vtype field (reserved SEW and LMUL codes, fractional LMUL too small for SEW, reserved bits, the
+       vill bit of ``vsetvl``, ``vsetvl`` with bits 29 to 25 set, rs1 and rd of x0, AVLs from 0 to
+       2^32 - 1) with reads of vl, vtype and vstart, instructions that depend on vtype and
+       whole-register moves, which do not, vstart writes, and every CSR in all six access forms with
+       random values, rs1 of x0 and zero immediates, writes of read-only CSRs included. Response
+       backpressure of 30%.
+     - pass
+   * - Random words in the vector opcodes
+     - ``decode_sweep``: two programs, seeds 0xdec00001 and 0xdec00002, of 260 words each, built from the
+       instruction table with random registers and vm, as loads and stores with random width, mop,
+       lumop, nf and mew, as custom-2 words with random funct3, funct6 and bit 26, or with random fields
+       in OP-V, under a vtype, vxrm and trap enables changed every 20 words and occasional vstart
+       writes. Region 0 covers a 4 KB arena, which the scalar registers point into. About 60% of the
+       words are illegal. Divides and ``vrgather.vv`` and ``vrgatherei16.vv`` are left out for their run
+       time. Memory at 40 cycles with response backpressure.
+     - pass
    * - Response bound behind a full window
      - ``response_bound_window_full``
      - pass
@@ -268,12 +303,30 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - ``custom_legality`` (including unassigned custom-2 operand forms), ``dot_overflow_trap``,
        ``requantize_saturation_trap``
      - pass
+   * - Custom instructions under every policy
+     - ``custom_sweep``: two programs, seeds 0xd07c0001 and 0xd07c0002, of 40 random ``scp.vqdot*`` (all
+       six forms) and ``scp.vrq`` at LMUL 1 to 8, with random vl (0 included), ta or tu, ma or mu, vxrm,
+       trap enables, masks, vstart up to two past vl, and sources overlapping the accumulators. The
+       accumulators are reloaded from a table in which 8% lie within 60,000 of either end of int32, so
+       overflows and saturations fall on body, prestart, tail and inactive elements. The handler clears
+       both trap enables and resumes from vstart, and every destination group is stored after its
+       instruction. Memory at 40 cycles.
+     - pass
    * - Integer multiply
      - ``mac_cover_e8``, ``mac_cover_e16``, ``mac_cover_e32`` (every standard multiply instruction, .vv
        and .vx, LMUL 1 to 8, masked and unmasked, all policies and vxrm modes, vstart inside a group,
        against the model and QEMU), ``mac_vsmul_most_negative`` (at every SEW, masked and unmasked),
        ``random_stream_mac``
      - pass
+   * - Multiply rate
+     - ``mac_rate``: each of ``vmul.vv``, ``vmulh.vx``, ``vmulhsu.vv``, ``vmacc.vv``, ``vnmsub.vx`` and
+       ``vsmul.vv`` at SEW 8, 16 and 32 and LMUL 2 and 8, the six widening multiplies and multiply-adds
+       at SEW 8 and 16 and LMUL 1 and 4, and ``scp.vqdot.vv`` and ``scp.vqdotus.vx``, twice in a row on
+       separate registers at vl = VLMAX behind a ``vxsat`` read. The first must write its G destination
+       EGs within (G - 1) x R + 1 cycles, R being 1 at SEW 8 and for the dot products, 2 at SEW 16 and 4
+       at SEW 32 (the source SEW for the widening forms), and the second must write its first EG no more
+       than R cycles after the first's last.
+     - fail, known issue
    * - Dot product
      - ``dot_numpy`` (every form against NumPy, the most negative byte by itself in every form),
        ``random_stream_dot``, ``dot_trap_first_element``, ``dot_trap_last_element`` (LMUL 8),
@@ -1938,6 +1991,15 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        cycle, with 16 (strided) or 18 (indexed) idle cycles between loads.
      - The element engine runs one access at a time. The next one starts from the table head after
        the last EG of the one before is written and that entry has retired.
+   * - The multiply unit misses its stated rate in two cases (``mac_rate``, expected failure).
+       ``vwmaccu.vv`` and ``vwmaccsu.vv`` at SEW 8 write 8 EGs in 9 cycles at LMUL 1 and 32 EGs in 42
+       cycles at LMUL 4, against one EG per cycle, with single-cycle gaps spread over the group. The
+       ``.vx`` forms, ``vwmacc.vx``, ``vwmaccus.vx`` and every form at SEW 16 meet the rate. A
+       ``scp.vqdot.vv`` at LMUL 1 issued right behind another writes its first EG 2 cycles after the
+       other's last EG instead of 1. The same pair at LMUL 8 and ``scp.vqdotus.vx`` at LMUL 4 follow
+       without a gap.
+     - The cause has not been traced in the RTL. The slow forms are the widening multiply-adds that
+       read three register groups (vs2, vs1 and the wide accumulator), while the ``.vx`` forms read two.
    * - Strided and indexed loads reach 0.338 and 0.336 elements per cycle at 40-cycle latency
        (``lsu_element_rate``).
      - Each element is a single narrow transfer with its own read ID, and 16 IDs cover about 45 cycles
