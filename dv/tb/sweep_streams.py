@@ -206,7 +206,7 @@ class RegionSweep(SweepWriter):
         offset = edge - rng.randint(0, max(32, span))
         return max(-512, min(ARENA_BYTES + 256, offset))
 
-    def access(self, regions, episode):
+    def access(self, regions):
         rng = self.random
         kind = rng.choice(["unit", "unit", "strided", "indexed", "segment", "fault_first", "whole", "mask"])
         store = rng.random() < 0.45 and kind != "fault_first"
@@ -280,7 +280,7 @@ class RegionSweep(SweepWriter):
         self.episodes.append(regions)
         self.configure(regions)
         for _ in range(accesses):
-            self.access(regions, index)
+            self.access(regions)
         self.emit("csrr s9, vxsat")
 
     def build(self, episodes=6, accesses=9):
@@ -472,7 +472,7 @@ class CustomSweep(SweepWriter):
         self.emit(f"li t1, {avl}", f"vsetvli t0, t1, e32, m{lmul}, {rng.choice(['ta', 'tu'])}, {rng.choice(['ma', 'mu'])}")
         self.emit(f"csrwi vxrm, {rng.randrange(4)}", f"csrwi SCP_CSR_SCPTRAP, {rng.choice([0, 1, 2, 3, 3])}")
         if rng.random() < 0.3:
-            self.emit(f"la t0, masks", f"li t1, {rng.randrange(0, 1024 - 128, 32)}", "add t0, t0, t1", "vl1re8.v v0, (t0)")
+            self.emit("la t0, masks", f"li t1, {rng.randrange(0, 1024 - 128, 32)}", "add t0, t0, t1", "vl1re8.v v0, (t0)")
         return avl
 
     def vstart(self, avl):
@@ -502,8 +502,8 @@ class CustomSweep(SweepWriter):
         masked = rng.random() < 0.35
         operands = {"vd": vd, "vs2": vs2, "vs1": vs1, "rs1": 20}
         self.vstart(avl)
-        entry_syntax = ("vd", "vs2", "vs1") if mnemonic.endswith(".vv") else ("vd", "vs2", "rs1")
-        self.emit(asm.text(mnemonic, *[operands[name] for name in entry_syntax], vm=0 if masked else 1))
+        syntax = ("vd", "vs2", "vs1") if mnemonic.endswith(".vv") else ("vd", "vs2", "rs1")
+        self.emit(asm.text(mnemonic, *[operands[name] for name in syntax], vm=0 if masked else 1))
         self.save(vd, lmul)
 
     def requantize(self, lmul):
