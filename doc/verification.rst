@@ -277,8 +277,8 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        vill bit of ``vsetvl``, ``vsetvl`` with bits 29 to 25 set, rs1 and rd of x0, AVLs from 0 to
        2^32 - 1) with reads of vl, vtype and vstart, instructions that depend on vtype and
        whole-register moves, which do not, vstart writes, and every CSR in all six access forms with
-       random values, rs1 of x0 and zero immediates, writes of read-only CSRs included. Response
-       backpressure of 30%.
+       random values, rs1 of x0 and zero immediates, writes of read-only CSRs included. The core holds
+       back 30% of the responses.
      - pass
    * - Random words in the vector opcodes
      - ``decode_sweep``: two programs, seeds 0xdec00001 and 0xdec00002, of 260 words each, built from the
@@ -287,7 +287,7 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        in OP-V, under a vtype, vxrm and trap enables changed every 20 words and occasional vstart
        writes. Region 0 covers a 4 KB arena, which the scalar registers point into. About 60% of the
        words are illegal. Divides and ``vrgather.vv`` and ``vrgatherei16.vv`` are left out for their run
-       time. Memory at 40 cycles with response backpressure.
+       time. The memory answers at 40 cycles, and the core holds back 20% of the responses.
      - pass
    * - Response bound behind a full window
      - ``response_bound_window_full``
@@ -310,7 +310,7 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        accumulators are reloaded from a table in which 8% lie within 60,000 of either end of int32, so
        overflows and saturations fall on body, prestart, tail and inactive elements. The handler clears
        both trap enables and resumes from vstart, and every destination group is stored after its
-       instruction. Memory at 40 cycles.
+       instruction. The memory answers at 40 cycles.
      - pass
    * - Integer multiply
      - ``mac_cover_e8``, ``mac_cover_e16``, ``mac_cover_e32`` (every standard multiply instruction, .vv
