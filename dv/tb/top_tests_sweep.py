@@ -69,6 +69,8 @@ class AccessRules:
         self.env.response_hooks.remove(self.on_response)
         self.env.new_model = self.original_model
 
+    # the episode count follows the responses the core takes, so the sweeps that use it run without
+    # response backpressure, which could hold a marker back behind the reads of the next episode
     def on_response(self, cycle, entry, seen):
         decoded = entry.decoded
         if decoded.is_csr and decoded.insn >> 20 == CSR_VXSAT and not seen.trap:
