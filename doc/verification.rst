@@ -112,9 +112,8 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        outstanding from single-register loads that cross 4 KB, two bursts each)
      - pass
    * - Regions and AXI access rules
-     - ``region_sweep_fast`` (seeds 0x2e610001 and 0x2e610002, memory at latency 0),
-       ``region_sweep_lat40`` (seed 0x2e610003, memory at 40 cycles with reordering and channel
-       pauses): six episodes each, in which all eight regions are set over a 16 KB arena as adjacent
+     - ``region_sweep_fast`` (seed 0x2e610001, memory at latency 0), ``region_sweep_lat40`` (seed
+       0x2e610003, memory at 40 cycles with reordering and channel pauses): six episodes each, in which all eight regions are set over a 16 KB arena as adjacent
        and overlapping spans with read, write, both or no permission, regions whose base lies above
        their limit, and random low bits in base and limit and upper bits in the permission. Nine
        random accesses follow each set, unit-stride, strided (with segments), indexed (ordered and
@@ -125,7 +124,10 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        full-beat burst to be aligned to 32 bytes, every narrow transfer to be a single beat aligned to
        its size inside a region of the episode that permits the read, no strobe outside a narrow
        transfer's lanes, and the strobed bytes of the whole program to be exactly the bytes that the
-       model stores, each as often as the model stores it.
+       model stores, each as often as the model stores it. ``region_race_lat40`` (seed 0x2e610005)
+       adds, after 40% of the accesses, a write of a random permission or limit to one region, which
+       the accesses still in flight must not see and the younger ones must. It holds back 20% of the
+       responses and checks the strobes but not the regions of the narrow reads.
      - pass
    * - Strided, indexed and segment accesses
      - ``lsu_strided``, ``lsu_indexed``, ``lsu_segment`` (every EEW and index EEW against every SEW,

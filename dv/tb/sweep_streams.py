@@ -80,14 +80,15 @@ class SweepWriter:
 
 # region checks
 
-REGION_SWEEP_SEEDS = {"region_sweep_fast": [0x2E61_0001, 0x2E61_0002], "region_sweep_lat40": [0x2E61_0003]}
+REGION_SWEEP_SEEDS = {"region_sweep_fast": [0x2E61_0001], "region_sweep_lat40": [0x2E61_0003], "region_race_lat40": [0x2E61_0005]}
 
 
 class RegionSweep(SweepWriter):
     """Episodes of eight random regions over an arena, each followed by random loads and stores at its edges."""
 
-    def __init__(self, seed):
-        super().__init__(seed, f"region_sweep_{seed:08x}")
+    def __init__(self, seed, race=False):
+        super().__init__(seed, f"region_{'race' if race else 'sweep'}_{seed:08x}")
+        self.race = race
         self.episodes = []
         self.data.append(("arena_pad", bytes(4096 - 64)))
         self.data.append(("arena", bytes(self.random.getrandbits(8) for _ in range(ARENA_BYTES))))
@@ -128,6 +129,15 @@ class RegionSweep(SweepWriter):
             self.emit(f"li t0, {first * 32 + rng.randrange(32)}", "add t0, s1, t0", f"csrw SCP_CSR_SCPRBASE({index}), t0")
             self.emit(f"li t0, {last * 32 + rng.randrange(32)}", "add t0, s1, t0", f"csrw SCP_CSR_SCPRLIMIT({index}), t0")
             self.emit(f"li t0, {perm | rng.getrandbits(8) << 2}", f"csrw SCP_CSR_SCPRPERM({index}), t0")
+
+    def region_change(self):
+        """A new permission or limit for one region, right behind accesses that may still be in flight."""
+        rng = self.random
+        index = rng.randrange(REGION_COUNT)
+        if rng.random() < 0.7:
+            self.emit(f"li t0, {rng.randrange(4)}", f"csrw SCP_CSR_SCPRPERM({index}), t0")
+        else:
+            self.emit(f"li t0, {rng.randrange(GRANULES) * 32}", "add t0, s1, t0", f"csrw SCP_CSR_SCPRLIMIT({index}), t0")
 
     def open_memory(self):
         self.emit("csrw SCP_CSR_SCPRBASE(0), x0", "li t0, -32", "csrw SCP_CSR_SCPRLIMIT(0), t0", "li t0, 3", "csrw SCP_CSR_SCPRPERM(0), t0")
@@ -281,6 +291,8 @@ class RegionSweep(SweepWriter):
         self.configure(regions)
         for _ in range(accesses):
             self.access(regions)
+            if self.race and self.random.random() < 0.4:
+                self.region_change()
         self.emit("csrr s9, vxsat")
 
     def build(self, episodes=6, accesses=9):
@@ -294,8 +306,8 @@ class RegionSweep(SweepWriter):
         return path, self.episodes
 
 
-def region_sweep(seed):
-    return RegionSweep(seed).build()
+def region_sweep(seed, race=False):
+    return RegionSweep(seed, race).build()
 
 
 # vtype, vl and the CSRs

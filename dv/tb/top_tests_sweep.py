@@ -160,13 +160,14 @@ class AccessRules:
         )
 
 
-async def region_sweep(dut, name, profile):
-    env = await start(dut, name, profile=profile)
+async def region_sweep(dut, name, profile, race=False):
+    env = await start(dut, name, profile=profile, resp_ready_pause=0.2 if race else 0.0)
     for seed in sweep_streams.REGION_SWEEP_SEEDS[name]:
-        path, episodes = sweep_streams.region_sweep(seed)
+        path, episodes = sweep_streams.region_sweep(seed, race)
         elf = program.build(str(path))
         env.log.info("region sweep seed %#x", seed)
-        rules = AccessRules(env, elf.symbols["arena"], episodes)
+        # regions change under accesses in flight, so only the strobes are checked beside the model
+        rules = AccessRules(env) if race else AccessRules(env, elf.symbols["arena"], episodes)
         await env.run_program(elf)
         rules.check_strobes()
         rules.stop()
@@ -181,6 +182,11 @@ async def region_sweep_fast(dut):
 @cocotb.test()
 async def region_sweep_lat40(dut):
     await region_sweep(dut, "region_sweep_lat40", "busy40")
+
+
+@cocotb.test()
+async def region_race_lat40(dut):
+    await region_sweep(dut, "region_race_lat40", "busy40", race=True)
 
 
 @cocotb.test()
