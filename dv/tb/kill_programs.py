@@ -9,6 +9,8 @@ LATE_STRIDE = 256
 LMUL_NAMES = {0.25: "mf4", 0.5: "mf2", 1: "m1", 2: "m2", 4: "m4", 8: "m8"}
 # base registers of the younger loads, which the handler leaves alone
 YOUNG_BASES = ["a2", "a3", "a4", "a5", "s0", "s1"]
+# base registers of the loads between the late load and the trap, only used before it
+MIDDLE_BASES = ["t4", "t5", "t6"]
 TRAP_ENABLE = {"dot": "SCP_SCPTRAP_DOTOVF", "rq": "SCP_SCPTRAP_RQSAT"}
 
 
@@ -58,6 +60,7 @@ class Episode:
     delay: int = 0
     fillers: list = field(default_factory=list)
     young: list = field(default_factory=list)
+    middle: list = field(default_factory=list)
     followers: list = field(default_factory=list)
     short_avl: int = 17
     second: int = None
@@ -99,6 +102,7 @@ def episode_text(index, episode):
     emit(f"li s9, {1 if episode.second is None else 2}")
     emit(f"la s6, snapshot_{index}", f"li a7, {episode.short_avl}", f"la a1, late_area + {LATE_STRIDE * index}", "la s10, store_area")
     emit(*(f"la {YOUNG_BASES[number]}, young_area + {load.offset}" for number, load in enumerate(episode.young)))
+    emit(*(f"la {MIDDLE_BASES[number]}, young_area + {load.offset}" for number, load in enumerate(episode.middle)))
 
     # The vxsat read waits for every older instruction, so each episode starts from an empty unit.
     emit("kill_barrier")
@@ -106,6 +110,8 @@ def episode_text(index, episode):
     late = episode.late.lines("a1", f"late_{index}")
     if not episode.late_after:
         emit(*late)
+    for number, load in enumerate(episode.middle):
+        emit(*load.lines(MIDDLE_BASES[number], f"middle_{index}_{number}"))
     if episode.delay:
         emit("vsetvli x0, s11, e32, m1, ta, ma", *["vmul.vx v1, v16, s2"] * episode.delay)
     emit("vsetvl x0, s7, s8", f"trap_{index}:", trap_line(episode))
@@ -120,13 +126,14 @@ def episode_text(index, episode):
     return text
 
 
-def program_text(episodes, early=False):
+def program_text(episodes, handler="late"):
     if len(episodes) > EPISODES_MAX:
         raise ValueError(f"{len(episodes)} episodes, the trap log holds {EPISODES_MAX}")
     lines = ['#include "kill_ahead.h"', "", "  .text", "  .globl _start", "_start:", "  kill_prologue", ""]
     for index, episode in enumerate(episodes):
         lines += episode_text(index, episode) + [""]
-    lines += ["  dump_and_exit", "", f"  kill_handler {int(early)}", "", f"  kill_data {len(episodes)}"]
+    handler_line = "  kill_handler_reuse" if handler == "reuse" else f"  kill_handler {int(handler == 'early')}"
+    lines += ["  dump_and_exit", "", handler_line, "", f"  kill_data {len(episodes)}, {int(handler == 'reuse')}"]
     for index, episode in enumerate(episodes):
         if episode.kind in ("dot", "rq"):
             second = "" if episode.second is None else f", {episode.second}"
@@ -137,11 +144,11 @@ def program_text(episodes, early=False):
     return "\n".join(lines) + "\n"
 
 
-def write_program(name, episodes, early=False):
+def write_program(name, episodes, handler="late"):
     directory = BUILD / "kill"
     directory.mkdir(parents=True, exist_ok=True)
     path = directory / f"{name}.S"
-    path.write_text(program_text(episodes, early))
+    path.write_text(program_text(episodes, handler))
     return path
 
 
@@ -170,7 +177,16 @@ def random_load(rng, offset_limit, late=False):
     return Load(eew, sew, lmul, vd, offset, policy, avl, masked)
 
 
-def random_episode(rng):
+def random_middle(rng, number):
+    """A load between the late load and the trap, into v2 to v7 and mostly one that can drain out of order."""
+    load = random_load(rng, 4096)
+    registers = max(1, int(load.lmul * load.eew / load.sew))
+    load.vd = 2 + 2 * number if registers > 1 else rng.randint(2 + 2 * number, 3 + 2 * number)
+    load.masked = False
+    return load
+
+
+def random_episode(rng, middle=False):
     kind = rng.choices(["dot", "rq", "load", "strided"], weights=[6, 2, 1, 1])[0]
     lmul = rng.choice({"dot": [1, 2, 4, 8], "rq": [1, 2], "load": [1, 2, 4, 8], "strided": [1, 2]}[kind])
     vlmax = 32 * lmul
@@ -199,4 +215,6 @@ def random_episode(rng):
             episode.followers += ["vsetvli x0, s11, e8, m1, ta, ma", f"vadd.vv v{rng.randint(2, 7)}, v{source}, v{source}"]
         else:
             episode.followers += ["vsetvli x0, s11, e32, m1, ta, ma", f"vse32.v v{source}, (s10)"]
+    if middle:
+        episode.middle = [random_middle(rng, number) for number in range(rng.choice([0, 1, 1, 2, 3]))]
     return episode

@@ -117,6 +117,8 @@ class Outcome:
     late_first_write: int = None
     late_last_beat: int = None
     accepted: dict = field(default_factory=dict)
+    reuse_ahead: bool = False
+    reused: set = field(default_factory=set)
 
 
 class KillRunner:
@@ -134,11 +136,11 @@ class KillRunner:
         request, ident = requests[0]
         return next((cycle for cycle, rid, last in self.watch.r if rid == ident and cycle > request and last), None)
 
-    async def run(self, name, episodes, latency, expected_traps=None, reorder=True, early=False):
+    async def run(self, name, episodes, latency, expected_traps=None, reorder=True, handler="late"):
         """Run one program of episodes and return an Outcome per episode."""
         env = self.env
         env.axi.apply_profile(MemoryProfile(latency=latency, reorder=reorder))
-        elf = program.build(str(write_program(name, episodes, early)))
+        elf = program.build(str(write_program(name, episodes, handler)))
         symbols = elf.symbols
         late = symbols["late_area"]
         self.reads.rules[:] = [(late + LATE_STRIDE * index, late + LATE_STRIDE * index + 255, episode.hold)
@@ -173,6 +175,8 @@ class KillRunner:
                     entry = [entry for entry in core.history if entry.pc == symbols[label]][0]
                     until = env.cycle
                 outcome.lives[number] = load_life(self.watch, entry, address, until)
+            if outcome.trapped and handler == "reuse":
+                reuse_outcome(core, symbols, index, trap, kill, outcome)
             if not outcome.trapped:
                 late_load = [entry for entry in core.history if entry.pc == symbols[f"late_{index}"]][0]
                 first = [entry for entry in core.history if entry.pc == symbols[f"young_{index}_0"]][0]
@@ -186,6 +190,27 @@ class KillRunner:
         return outcomes
 
 
+REUSE_LABELS = ["reuse_load_0", "reuse_load_1", "reuse_load_2", "reuse_add"]
+
+
+def reuse_outcome(core, symbols, index, trap, kill, outcome):
+    """Whether a load of the handler after this trap was written before the late load, and which registers
+    that the killed instructions had written before the kill the handler wrote again."""
+    handler = {}
+    for label in REUSE_LABELS:
+        later = [entry for entry in core.history if entry.pc == symbols[label] and entry.accepted > trap.responded]
+        if later:
+            handler[label] = later[0]
+    late = [entry for entry in core.history if entry.pc == symbols[f"late_{index}"] and entry.accepted < trap.accepted]
+    late_first = min((write[0] for write in late[0].writes), default=None) if late else None
+    for label in REUSE_LABELS[:3]:
+        entry = handler.get(label)
+        if entry is not None and entry.writes and late_first is not None and min(write[0] for write in entry.writes) < late_first:
+            outcome.reuse_ahead = True
+    killed = {write[2] for entry in core.discarded if entry.notes["killed_by"] is trap for write in entry.writes if write[0] < kill}
+    outcome.reused = killed & {write[2] for entry in handler.values() for write in entry.writes}
+
+
 def describe(episode, outcome):
     where = "after" if episode.late_after else "before"
     head = f"{episode.kind} fault {episode.fault}, {len(episode.fillers)} fillers, {episode.delay} multiplies, hold {episode.hold}, late load {where} the trap"
@@ -195,6 +220,10 @@ def describe(episode, outcome):
     parts = [f"young {n} kill {offset:+d} after {outcome.lives[n].text()}" for n, offset in outcome.offsets.items()]
     if outcome.late_last_beat is not None:
         parts.append(f"late burst ends {outcome.late_last_beat:+d} from the kill")
+    if outcome.reuse_ahead:
+        parts.append("handler load written ahead of the late load")
+    if outcome.reused:
+        parts.append(f"handler wrote killed registers {sorted(outcome.reused)}")
     return f"{head}: " + ("; ".join(parts) or "kill before any younger load was accepted")
 
 
@@ -223,12 +252,12 @@ def sweep_episode(group, fillers=0, delay=0, hold=SWEEP_HOLD, late_after=False):
     )
 
 
-async def kill_sweep(dut, name, points, target, early=False, per_program=13):
+async def kill_sweep(dut, name, points, target, handler="late", per_program=13, hold=SWEEP_HOLD):
     """Run the sweep episodes in programs, then aim further episodes at the offsets of the first younger
-    load in target(reference lives) that were missed."""
+    load in target(reference lives) that were missed. Returns the outcomes of the episodes that trapped."""
     env = await start(dut, name)
     runner = KillRunner(env, seed=sum(name.encode()))
-    reference_episode = sweep_episode(None)
+    reference_episode = sweep_episode(None, hold=hold)
     reference = (await runner.run(f"{name}_reference", [reference_episode], SWEEP_LATENCY, []))[0]
     env.log.info("reference: %s", describe(reference_episode, reference))
     lives = reference.lives
@@ -237,10 +266,12 @@ async def kill_sweep(dut, name, points, target, early=False, per_program=13):
 
     reached = {number: set() for number in range(3)}
     runs = {}
+    trapped = []
 
     async def run_points(points, part):
         expected = [(index, point.fault) for index, point in enumerate(points)]
-        outcomes = await runner.run(f"{name}_{part}", points, SWEEP_LATENCY, expected, early=early)
+        outcomes = await runner.run(f"{name}_{part}", points, SWEEP_LATENCY, expected, handler=handler)
+        trapped.extend(outcomes)
         for point, outcome in zip(points, outcomes):
             env.log.info("%s", describe(point, outcome))
             for number, offset in outcome.offsets.items():
@@ -259,7 +290,7 @@ async def kill_sweep(dut, name, points, target, early=False, per_program=13):
         aims = [(group, fillers, delay) for _, group, fillers, delay in aims if 0 <= group < 32 and (group, fillers, delay) not in runs]
         if aims:
             group, fillers, delay = aims[0]
-            aimed.append(sweep_episode(group, fillers, delay))
+            aimed.append(sweep_episode(group, fillers, delay, hold))
     if aimed:
         await run_points(aimed[:per_program], "aimed")
 
@@ -271,6 +302,7 @@ async def kill_sweep(dut, name, points, target, early=False, per_program=13):
     if missing:
         raise CheckFailure(f"no kill landed {missing} cycles after the first younger load was accepted, so part of its life was not reached")
     env.measure(f"{name} episodes", len(runs))
+    return env, trapped
 
 
 @cocotb.test()
@@ -286,7 +318,7 @@ async def kill_ahead_sweep_burst(dut):
     # from there to the first drain write of the first younger load, with the handler writing new
     # registers a few cycles after the kill
     points = [sweep_episode(group) for group in range(14, 32)]
-    await kill_sweep(dut, "kill_ahead_sweep_burst", points, lambda lives: (lives[0].ar + 16, lives[0].first_write), early=True)
+    await kill_sweep(dut, "kill_ahead_sweep_burst", points, lambda lives: (lives[0].ar + 16, lives[0].first_write), handler="early")
 
 
 @cocotb.test()
@@ -303,7 +335,46 @@ async def kill_ahead_sweep_drain_late(dut):
     # the handler writing new registers a few cycles after the kill
     points = [sweep_episode(group, delay=2) for group in range(14, 32)]
     points += [sweep_episode(group, delay=3) for group in range(17, 21)]
-    await kill_sweep(dut, "kill_ahead_sweep_drain_late", points, lambda lives: (lives[0].last_write + 9, lives[2].last_write + 3), early=True)
+    await kill_sweep(dut, "kill_ahead_sweep_drain_late", points, lambda lives: (lives[0].last_write + 9, lives[2].last_write + 3), handler="early")
+
+
+# The reuse handler loads new data at once in the shape of the killed loads, so that the table entries,
+# reorder slots and registers they gave back are taken again while the late load, held longer here,
+# still waits.
+REUSE_HOLD = 120
+
+
+def check_reuse(env, name, outcomes, registers):
+    ahead = sum(outcome.reuse_ahead for outcome in outcomes)
+    reused = sum(bool(outcome.reused) for outcome in outcomes)
+    env.log.info("%s: %d of %d kills with a handler load written ahead of the late load, %d with registers of the killed loads written again",
+                 name, ahead, len(outcomes), reused)
+    if not ahead:
+        raise CheckFailure("no handler load was written ahead of the late load, so the freed entries were not drained out of order")
+    if registers and not reused:
+        raise CheckFailure("the handler wrote no register that a killed load had written, so the freed registers were not reused")
+
+
+@cocotb.test()
+async def kill_ahead_reuse_issue(dut):
+    # from the third cycle after the first younger load is accepted to its first drain write
+    points = [sweep_episode(0, fillers, hold=REUSE_HOLD) for fillers in range(7, 0, -1)]
+    points += [sweep_episode(group, hold=REUSE_HOLD) for group in range(32)]
+    env, outcomes = await kill_sweep(dut, "kill_ahead_reuse_issue", points, lambda lives: (3, lives[0].first_write), handler="reuse",
+                                     hold=REUSE_HOLD)
+    check_reuse(env, "kill_ahead_reuse_issue", outcomes, registers=False)
+
+
+@cocotb.test()
+async def kill_ahead_reuse_drain(dut):
+    # from there to 3 cycles after the last drain write of the third younger load
+    points = [sweep_episode(group, delay=1, hold=REUSE_HOLD) for group in range(12, 32)]
+    points += [sweep_episode(group, delay=2, hold=REUSE_HOLD) for group in range(14, 32)]
+    points += [sweep_episode(group, delay=3, hold=REUSE_HOLD) for group in range(17, 21)]
+    env, outcomes = await kill_sweep(dut, "kill_ahead_reuse_drain", points, lambda lives: (lives[0].first_write - 1, lives[2].last_write + 3),
+                                     handler="reuse", hold=REUSE_HOLD)
+    check_reuse(env, "kill_ahead_reuse_drain", outcomes, registers=True)
+
 
 # random programs: each seed names one program of RANDOM_EPISODES episodes on its own memory
 RANDOM_SEEDS = {name: [base + number for number in range(6)] for name, base in (
@@ -311,29 +382,33 @@ RANDOM_SEEDS = {name: [base + number for number in range(6)] for name, base in (
     ("kill_ahead_random_b", 0x4B1B_0001),
     ("kill_ahead_random_c", 0x4B1C_0001),
     ("kill_ahead_random_d", 0x4B1D_0001),
+    ("kill_ahead_reuse_random", 0x4B1E_0001),
 )}
 RANDOM_EPISODES = 5
 RANDOM_LATENCIES = [0, 4, 8, 12, 20, 40]
 
 
-async def kill_random(dut, name, early=False):
+async def kill_random(dut, name, handler="late", middle=False):
     env = await start(dut, name)
     runner = KillRunner(env, seed=sum(name.encode()))
     episodes = trapped = drained_killed = 0
     reached = set()
+    outcomes_trapped = []
     for seed in RANDOM_SEEDS[name]:
         rng = random.Random(seed)
-        points = [kill_programs.random_episode(rng) for _ in range(RANDOM_EPISODES)]
+        points = [kill_programs.random_episode(rng, middle) for _ in range(RANDOM_EPISODES)]
         latency = rng.choice(RANDOM_LATENCIES)
         runner.reads.random.seed(seed)
         runner.reads.chance, runner.reads.spread = rng.choice([(0.0, 0), (0.2, 30), (0.4, 80)])
         env.log.info("program kill_%08x: latency %d, %d%% of other bursts held up to %d cycles", seed, latency,
                      int(100 * runner.reads.chance), runner.reads.spread)
-        outcomes = await runner.run(f"kill_{seed:08x}", points, latency, early=early)
+        outcomes = await runner.run(f"kill_{seed:08x}", points, latency, handler=handler)
         for point, outcome in zip(points, outcomes):
             env.log.info("kill_%08x: %s", seed, describe(point, outcome))
             episodes += 1
             trapped += outcome.trapped
+            if outcome.trapped:
+                outcomes_trapped.append(outcome)
             for number, offset in outcome.offsets.items():
                 reached.add(offset)
                 if outcome.lives[number].first_write is not None:
@@ -342,6 +417,8 @@ async def kill_random(dut, name, early=False):
                  episodes, trapped, drained_killed, min(reached), max(reached), len(reached))
     if not drained_killed:
         raise CheckFailure("no younger load was killed after it had started to write, so the case was not reached")
+    if handler == "reuse":
+        check_reuse(env, name, outcomes_trapped, registers=True)
 
 
 @cocotb.test()
@@ -356,12 +433,18 @@ async def kill_ahead_random_b(dut):
 
 @cocotb.test()
 async def kill_ahead_random_c(dut):
-    await kill_random(dut, "kill_ahead_random_c", early=True)
+    await kill_random(dut, "kill_ahead_random_c", handler="early")
 
 
 @cocotb.test()
 async def kill_ahead_random_d(dut):
-    await kill_random(dut, "kill_ahead_random_d", early=True)
+    await kill_random(dut, "kill_ahead_random_d", handler="early")
+
+
+@cocotb.test()
+async def kill_ahead_reuse_random(dut):
+    # random episodes with loads between the late load and the trap, and the reuse handler
+    await kill_random(dut, "kill_ahead_reuse_random", handler="reuse", middle=True)
 
 
 @cocotb.test()

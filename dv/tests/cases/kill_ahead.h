@@ -8,6 +8,7 @@
 
 #define KILL_LATE_STRIDE 256
 #define KILL_YOUNG_BYTES 4096
+#define KILL_REUSE_BYTES 768
 #define KILL_SNAPSHOT_BYTES (32 * 128 + 8 * 128 + 16)
 
 // Dot-product bytes of 1 in v16 to v19, multipliers of 0.5 in v20 and v21, and shifts in v22 and v23
@@ -83,6 +84,41 @@ handler:
   mret
 .endm
 
+// Clear vstart and load new data at once in the shape of the killed loads, so that they take the
+// table entries, reorder slots and registers the killed loads gave back and can drain ahead of the
+// late load. A chained add reads two of them before the trap is logged.
+.macro kill_handler_reuse
+handler:
+  csrr s4, vstart
+  csrw vstart, x0
+  la t0, reuse_area
+  vsetvli x0, a6, e32, m8, ta, ma
+reuse_load_0:
+  vle8.v v24, (t0)
+  addi t1, t0, 256
+reuse_load_1:
+  vle8.v v26, (t1)
+  addi t1, t0, 512
+reuse_load_2:
+  vle8.v v28, (t1)
+  vsetvli x0, a6, e8, m2, ta, ma
+reuse_add:
+  vadd.vv v4, v24, v28
+  log_trap
+  sw s4, 16(t2)
+  li t0, 4096
+  add t0, t0, s6
+  vs8r.v v24, (t0)
+  addi s9, s9, -1
+  bnez s9, 1f
+  csrw SCP_CSR_SCPTRAP, x0
+1:
+  open_guard
+  vsetvl x0, s7, s8
+  csrw vstart, s4
+  mret
+.endm
+
 // dot-product accumulators, each gaining a few, at the top of int32 at elements fault and second
 .macro dot_accumulators label, fault, second=-1
 \label:
@@ -111,9 +147,17 @@ handler:
   .endr
 .endm
 
-.macro kill_data episodes
+.macro kill_data episodes, reuse=0
   .data
   .balign 256
+  .if \reuse
+reuse_area:
+  .set lfsr, 0x6A5B4C3D
+  .rept KILL_REUSE_BYTES / 4
+  .set lfsr, (lfsr * 1103515245 + 12345) & 0x7fffffff
+  .word lfsr ^ 0x5c000000
+  .endr
+  .endif
 late_area:
   .set lfsr, 0x1F2E3D4C
   .rept KILL_LATE_STRIDE / 4 * \episodes
