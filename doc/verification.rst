@@ -235,6 +235,32 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - ``kill_ahead_random_d``: as ``kill_ahead_random_a`` on seeds 0x4b1d0001 to 0x4b1d0006, with the
        handler of ``kill_ahead_sweep_burst``.
      - pass
+   * - Kill of loads drained out of order, freed entries and registers taken at once
+     - ``kill_ahead_reuse_issue``, ``kill_ahead_reuse_drain``: the sweep episodes over the kill range of
+       ``kill_ahead_sweep_issue`` and ``kill_ahead_sweep_burst`` together, and of
+       ``kill_ahead_sweep_drain`` and ``kill_ahead_sweep_drain_late`` together, with the late burst held
+       120 cycles and the handler ``kill_handler_reuse`` of ``dv/tests/cases/kill_ahead.h``. It saves and
+       clears vstart and at once sends three plain ``vle8.v`` loads of the killed loads' shape (e32 m8,
+       256 bytes) from an area of its own into v24, v26 and v28, then ``vadd.vv v4, v24, v28``, and only
+       then logs the trap. The new loads take the table entries, reorder slots and registers that the
+       killed loads gave back while the late load still waits, and drain ahead of it. Their data, the sum
+       and the later episodes are compared with the model as in ``kill_ahead_sweep_issue``. Each test
+       fails unless the kill has landed on every cycle of its range and a handler load was written ahead
+       of the late load, and ``kill_ahead_reuse_drain`` also unless the handler wrote a register that a
+       killed load had written before the kill. The kill reached offsets +2 to +39 (38 distinct) and +34
+       to +72 (39 distinct) from the first younger load's acceptance. A handler load was written ahead of
+       the late load after all 39 and all 42 kills, and after 13 of the 42 the handler wrote a register
+       of a killed load.
+     - pass
+   * - Kill of loads drained out of order, freed entries taken at once, random programs
+     - ``kill_ahead_reuse_random``: as ``kill_ahead_random_a`` on seeds 0x4b1e0001 to 0x4b1e0006 with the
+       handler of ``kill_ahead_reuse_issue``, and with up to three loads (EMUL up to 2, mostly plain)
+       into v2 to v7 between the late load and the trap, which drain out of order across the kill. It
+       also fails unless a handler load was written ahead of the late load and the handler wrote a
+       register of a killed load. Of 30 episodes 24 trapped, with kill offsets +1 to +82 (40 distinct)
+       and 5 younger loads killed after their first write. A handler load was written ahead of the late
+       load after 14 kills, and the handler wrote a register of a killed load after 4.
+     - pass
    * - Shadow slots and release
      - ``slots_full_widening``, ``slots_full_load``, ``release_after_readers``,
        ``release_store_backpressure``, ``release_trap_kills_reader``, ``release_writer_late``, and the
@@ -1359,11 +1385,24 @@ unchanged tree.
    * - Kill term of the copy a load is drained ahead from
      - ``rtl/scp_lsu_table.sv``: ``!entry_killed[ahead_view.idx];`` becomes ``1'b1;`` (row
        ``ahead_copy_kill`` of ``dv/planted.tsv``, applied with ``scripts/planted.sh``)
-     - the nine ``kill_ahead_*`` tests
-     - Seven fail on ``ahead_copy_live`` of ``scp_lsu_table`` (``kill_ahead_sweep_drain`` at
-       12,090 ns, ``kill_ahead_sweep_issue`` at 46,230 ns), and ``kill_ahead_sweep_drain_late`` and
-       ``kill_ahead_sweep_hold`` pass. On a copy built with ``--no-assert`` all nine pass, so the
-       stale copy was not seen in any register or memory result.
+     - the nine ``kill_ahead_sweep_*`` and ``kill_ahead_random_*`` tests, ``kill_ahead_reuse_issue``,
+       ``kill_ahead_reuse_drain`` and ``kill_ahead_reuse_random``
+     - Of the first nine, seven fail on ``ahead_copy_live`` of ``scp_lsu_table``
+       (``kill_ahead_sweep_drain`` at 12,090 ns, ``kill_ahead_sweep_issue`` at 46,230 ns), and
+       ``kill_ahead_sweep_drain_late`` and ``kill_ahead_sweep_hold`` pass. The three reuse tests fail on
+       the same assertion (``kill_ahead_reuse_drain`` at 12,690 ns, ``kill_ahead_reuse_issue`` at
+       50,970 ns, ``kill_ahead_reuse_random`` at 70,260 ns). On a copy built with ``--no-assert`` all
+       twelve pass, so the stale copy was not seen in any register or memory result.
+
+The stale copy of ``ahead_copy_kill`` was also looked for outside the suite. On the copy with
+assertions, the simulator was told to go on after a failed assertion (``+verilator+error+limit``), and
+programs of reuse episodes, of random episodes and of sweep episodes with a plain load between the late
+load and the trap were run. ``ahead_copy_live`` failed 35 times, each time in the cycle after the cycle in
+which ``seq_kill`` was valid, and never in two cycles in a row. Five of these programs, with three of the
+failures, were run on the copy built with ``--no-assert`` and on the unchanged tree while every port and
+the whole ``vrf_wbus``, data included, were recorded in every cycle. The two records were the same in
+every cycle, and every program matched the model on both. In one of the three failures the load between
+the late load and the trap had been written out of order until the cycle before the kill cycle.
 
 In ``release_writer_late`` the other 15 shadow slots are held by the destinations of an m8 divide and
 three moves behind it, whose superseded registers stay unreleased while the divide holds the reads-done
@@ -1905,11 +1944,18 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        a read error can land between the two. The mixed streams therefore give a program errors of one
        direction only and read the status after a scalar load, which waits for ``o_idle``.
    * - A copy taken for the out-of-order drain of a load killed in that cycle is caught only by the
-       assertion ``ahead_copy_live`` of ``scp_lsu_table``. With the kill term of the copy removed, the
-       ``kill_ahead_*`` sweeps fail on that assertion and pass when built without assertions.
-     - The results of the killed load were not seen in any register or memory compared by the tests,
-       so the effect of a stale copy on architectural state is not shown. The test's own checks
-       therefore give no second line of defence for that rule.
+       assertion ``ahead_copy_live`` of ``scp_lsu_table``. With the kill term of the copy removed
+       (``ahead_copy_kill`` in Deliberate test bugs), the ``kill_ahead_*`` tests other than
+       ``kill_ahead_sweep_drain_late`` and ``kill_ahead_sweep_hold`` fail on that assertion, and all
+       twelve pass when built without assertions.
+     - The stale copy is used in one cycle only, the cycle after the kill cycle. The out-of-order
+       sequencer does not start a drain from it in that cycle, which agrees with the drain rules of
+       *Scarp-VPU microarchitecture*, section Load-store unit: the owner register gives that sequencer
+       the drain stage only after a cycle in which it could advance, and in the kill cycle its copy was
+       still being read. In the five programs recorded the fault changed no port and no register-file
+       write, data included, and in every other run no result differed from the model (Deliberate test
+       bugs), so no program result shows it. The tests' own checks give no second line of defence for
+       the kill term, and the rule rests on the assertion.
    * - The out-of-order drain gives the drain stage back at each beat of its own load that has not
        arrived, so on a memory that interleaves the beats of two IDs it loses a cycle per switch.
      - One sequencer owns the stage in a cycle, and the owner is chosen a cycle ahead to keep the
