@@ -49,6 +49,9 @@ KNOWN_ISSUES = {
     "mac_rate": "vwmaccu.vv and vwmaccsu.vv at SEW 8 write 8 EGs in 9 cycles at LMUL 1 and 32 in 42 at LMUL 4 against "
     "one EG per cycle, and a scp.vqdot.vv at LMUL 1 right behind another writes its first EG 2 cycles after the other's "
     "last, against no gap",
+    "response_bound_indexed_store_idle": "undecided: an indexed store in an idle unit answers 20 cycles after acceptance "
+    "(32 with 16 index EGs), and the bound counts from its last source read, which no probe shows and which may come as "
+    "late as its last W beat",
     "lsu_element_rate": "0.960 elements per cycle for strided and 0.955 for indexed loads at latency 0 against one, because "
     "the element engine takes the next access only after the last EG of the one before is written, 16 and 18 idle cycles",
 }
