@@ -74,6 +74,8 @@ SCALAR_READERS = [
     ("late_region_write", None, None),
 ]
 
+VXSAT_READERS = [("busy_vxsat_read", None, None), ("busy_vcsr_write", None, None)]
+
 INDEXED_READERS = [(label, None, None) for label in ("idle_unordered", "idle_ordered", "idle_segment", "idle_group")]
 
 
@@ -107,6 +109,9 @@ def scalar_response_bound(env, core, elf, readers, write_cycles, late_sources=Tr
             label, entry.accepted, source, previous.responded, entry.rose, delta,
         )
         if delta <= RESPONSE_BOUND:
+            continue
+        if entry.decoded.is_csr:
+            failures.append(f"{label} rose {delta} cycles after cycle {start}")
             continue
 
         latest = None
@@ -149,6 +154,15 @@ async def response_bound_indexed_store_idle(dut):
     elf = program.build("response_indexed")
     core = await env.run_program(elf)
     scalar_response_bound(env, core, elf, INDEXED_READERS, write_cycles)
+
+
+@cocotb.test()
+async def response_bound_vxsat_busy(dut):
+    env = await start(dut, "response_bound_vxsat_busy")
+    write_cycles = watch_writes(env)
+    elf = program.build("response_vxsat")
+    core = await env.run_program(elf, qemu=True)
+    scalar_response_bound(env, core, elf, VXSAT_READERS, write_cycles)
 
 
 def watch_reads(env):
