@@ -133,6 +133,33 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        the accesses still in flight must not see and the younger ones must. It holds back 20% of the
        responses and checks the strobes but not the regions of the narrow reads.
      - pass
+   * - Reads of a unit-stride load that faults part way
+     - ``load_fault_reads_lat0``, ``load_fault_reads_lat40`` (seed 0xfa170001, memory at latency 0 and
+       40): 53 loads, each between two scalar loads that wait for ``o_idle``, so every AR burst between
+       its acceptance and the next load's acceptance is its own. Regions 2 to 7 divide a 4 KB arena
+       into readable spans with a gap of one granule, two adjacent readable regions, a write-only
+       region and a region whose base lies above its limit. The loads cross each of these edges at EEW
+       8, 16 and 32 under SEW and LMUL from mf4 to m8, plain, masked, from a vstart below the fault,
+       from a vstart at or past it and as fault-only-first loads. Three whole-register and two mask
+       loads are added. Every beat of every burst must hold a byte of a body element and lie below the
+       beat of the first faulting element. The test works that element out from the region rule and
+       fails if the model's trap, tval, vstart or trimmed vl disagree with it. Of the 53 loads, 32
+       fault past their vstart, 10 at it and 11 not at all.
+     - pass
+   * - Stores behind older instructions that may trap
+     - ``store_waits_for_older`` (memory at latency 40): episodes between idle points, each ending in a
+       store. In eight of them an older instruction traps, and the store must be accepted, discarded
+       and never raise AWVALID or WVALID. The older instructions are a masked load whose fault depends
+       on a ``v0`` still being loaded, an indexed load whose fault depends on indices still being
+       loaded, a ``scp.vqdot.vx`` with its trap enabled that overflows on accumulators still being
+       loaded, an illegal word whose response waits behind such a dot product that does not overflow,
+       an illegal word alone, a store that faults at element 16 (whose own bursts below the fault are
+       the only ones allowed), a plain load into the guard page and a strided load that fails its
+       range check behind a load at the head of the table. In three more the older load or dot product
+       does not trap, and the store must raise neither AWVALID nor WVALID in or before the cycle in
+       which the source that decides the older instruction (``v0``, the indices or the accumulators)
+       is written.
+     - pass
    * - Strided, indexed and segment accesses
      - ``lsu_strided``, ``lsu_indexed``, ``lsu_segment`` (every EEW and index EEW against every SEW,
        strides of 0, negative and not a multiple of the element size, indices made by an ALU instruction
@@ -323,6 +350,35 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - pass
    * - Response bound behind a full window
      - ``response_bound_window_full``
+     - pass
+   * - Response bound without a vector destination
+     - ``response_bound_scalar_results``: unit-stride, strided, indexed and segment stores,
+       ``vmv.x.s``, ``vcpop.m``, ``vfirst.m`` and CSR accesses (a ``vl`` read, ``vxrm``, ``vcsr`` and
+       region writes, a ``vxsat`` read), first each but the indexed store alone in an idle unit, then
+       each store and scalar result right behind the load that writes its source, and then all in a
+       row behind a ``scp.vqdot.vx`` at LMUL 8 with its trap enabled, which answers after its last EG.
+       The program runs at memory latency 40 and again at latency 0 with 30% of the responses held
+       back. No probe shows the read of the last source EG, so the bound is counted from the latest of
+       the acceptance, the write of each source EG that must be read and the taking of the previous
+       response, none of which can come after that read. A response more than 12 cycles after that
+       fails the test, as a miss if it also comes more than 12 cycles after the last AW or W beat of a
+       store alone on the bus, and as undecided otherwise. The worst response came
+       12 cycles after the last index EG of a busy indexed store was written
+       (``response_without_destination`` in the log). ``response_bound_indexed_store_idle`` (unordered,
+       ordered and segment indexed stores at LMUL 1 and an unordered one at LMUL 4, each alone in an
+       idle unit) and ``response_bound_vxsat_busy`` (a ``vxsat`` read and a ``vcsr`` write, each right
+       behind an add of 32 EGs) are counted in the same way.
+     - ``response_bound_scalar_results`` passes, the other two fail (known issues)
+   * - Bus error and a clear of the status in one cycle
+     - ``bus_error_clear_read``, ``bus_error_clear_write``: an SLVERR read beat or a DECERR write
+       response, and a ``csrrw`` that clears ``scpbuserr`` behind a ``scp.vqdot.vx`` at LMUL 8 with its
+       trap enabled. The memory latency steps by one cycle over eight runs, so the handshake moves one
+       cycle at a time from 34 to 41 cycles after the clear is accepted. The error must appear in
+       exactly one of the value that the clear returns and the status read at the end with the unit
+       idle. Each test fails unless both outcomes occur on consecutive cycles, so with a fixed delay
+       from handshake to capture one run captures the error in the cycle of the clear. The outcome
+       changed between 37 and 38 cycles in both tests. R and B errors in one cycle are the run of
+       ``bus_error_read_write_close`` with both handshakes in one cycle.
      - pass
    * - Reset
      - ``reset_mid_traffic``, ``reset_then_load`` (a load in the first cycle after reset),
@@ -2010,6 +2066,21 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        pairs. Only the unit's own write request is
        selected in its write cycle, because the grant of another unit's request would put the write
        arbitration back on the path into issue select.
+   * - An indexed store in an idle unit answers 20 cycles after acceptance with 4 index EGs and 32
+       with 16, so ``response_bound_indexed_store_idle`` cannot show the response bound met (expected
+       failure).
+     - The bound counts from the store's last source read, which no probe shows and which may come as
+       late as its last W beat, well after the response. Only the acceptance is known to come before
+       that read, and the response is more than 12 cycles after it. A unit-stride store answers 8
+       cycles after acceptance and a strided one 11, and an indexed store right behind the load of its
+       indices answers 12 cycles after the last index EG is written.
+   * - A ``vxsat`` read and a ``vcsr`` write miss the response bound behind an instruction that is still
+       running (``response_bound_vxsat_busy``: 40 cycles behind an add of 32 EGs, expected failure).
+     - The interface specification makes these accesses wait for every older instruction to complete,
+       and it also counts their bound from acceptance or from the previous response, which an
+       instruction that answers at decode gives at once. The two rules cannot both hold behind an
+       instruction that runs for more than about 12 cycles. The other tests leave these accesses out
+       of the bound (``reference_event`` in ``dv/tb/env.py``).
    * - A burst that the memory holds back still stops the reads once the 32 reorder slots are in use.
      - The slots of loads drained ahead of the late burst are freed only when the drain order reaches
        them, so the late burst holds them as well as its own. Loads that read old destination values or
