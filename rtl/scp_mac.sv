@@ -27,11 +27,9 @@ module scp_mac
     tag_t             tag;
     preg_t            preg;
     logic [GEG_W-1:0] dest;
-    logic             first;
     logic             final_pass;
     logic             last;
     sew_e             eew;
-    addend_e          addend;
     result_e          result;
     vxrm_e            vxrm;
     logic             trap_en;
@@ -95,15 +93,13 @@ module scp_mac
   eg_data_t                                    policy_new;
   eg_data_t                                    policy_ones;
 
-  // multiply stage register, beside the products held in scp_mac_mul
+  // multiply stage register, beside the rows held in scp_mac_mul
   logic                                        stage_valid_r;
   stage_t                                      stage_r;
-  wide_data_t                                  stage_sum;
-  wide_data_t                                  stage_carry;
+  wide_data_t                                  stage_total;
   eg_data_t                                    stage_new_r;
   eg_data_t                                    stage_ones_r;
   eg_data_t                                    stage_old_r;
-  eg_data_t                                    stage_addend_r;
 
   // sum stage
   logic                                        stage_live;
@@ -316,22 +312,25 @@ module scp_mac
       head_info.scalar, head_info.sew
   ) : head_data[SRC_B];
 
-  // the multiplier holds its share of the stage register, so that its layout run ends at flops
+  // the multiplier holds the stage register and the final add, so that only the short result pick
+  // of scp_mac_sum runs from port to port in a layout run
   scp_mac_mul u_mul (
-      .i_clk     (i_clk),
-      .i_enable  (issue),
-      .i_a       (head_data[SRC_A]),
-      .i_b       (operand_b),
-      .i_sew     (head_info.sew),
-      .i_eew     (head_info.eew_vd),
-      .i_wide    (head_info.wide),
-      .i_half    (head.dest[0]),
-      .i_dot     (head_info.dot),
-      .i_a_signed(head_info.a_signed),
-      .i_b_signed(head_info.b_signed),
-      .i_pass    (pass_r),
-      .o_sum     (stage_sum),
-      .o_carry   (stage_carry)
+      .i_clk        (i_clk),
+      .i_enable     (issue),
+      .i_a          (head_data[SRC_A]),
+      .i_b          (operand_b),
+      .i_addend     (head_data[SRC_C]),
+      .i_addend_kind(head_info.addend),
+      .i_sew        (head_info.sew),
+      .i_eew        (head_info.eew_vd),
+      .i_vxrm       (head_info.vxrm),
+      .i_wide       (head_info.wide),
+      .i_half       (head.dest[0]),
+      .i_dot        (head_info.dot),
+      .i_a_signed   (head_info.a_signed),
+      .i_b_signed   (head_info.b_signed),
+      .i_pass       (pass_r),
+      .o_total      (stage_total)
   );
 
   scp_mask_elem u_policy (
@@ -365,18 +364,15 @@ module scp_mac
       stage_r.tag <= head_info.tag;
       stage_r.preg <= head_info.pvd[head.dest[GEG_W-1:EG_W]];
       stage_r.eew <= head_info.eew_vd;
-      stage_r.addend <= head_info.addend;
       stage_r.result <= head_info.result;
       stage_r.vxrm <= head_info.vxrm;
       stage_r.trap_en <= head_info.trap_en;
       stage_r.dest <= head.dest;
-      stage_r.first <= pass_r == '0;
       stage_r.final_pass <= pass_r == pass_last;
       stage_r.last <= head.last && pass_r == pass_last;
       stage_new_r <= policy_new;
       stage_ones_r <= policy_ones;
       stage_old_r <= head_info.swap ? head_data[SRC_A] : head_data[SRC_C];
-      stage_addend_r <= head_data[SRC_C];
     end
   end
 
@@ -385,13 +381,7 @@ module scp_mac
   assign stage_write = stage_live && stage_r.final_pass;
 
   scp_mac_sum u_sum (
-      .i_clk        (i_clk),
-      .i_valid      (stage_valid_r),
-      .i_sum        (stage_sum),
-      .i_carry      (stage_carry),
-      .i_addend     (stage_addend_r),
-      .i_addend_kind(stage_r.addend),
-      .i_first      (stage_r.first),
+      .i_total      (stage_total),
       .i_eew        (stage_r.eew),
       .i_vxrm       (stage_r.vxrm),
       .i_result_kind(stage_r.result),

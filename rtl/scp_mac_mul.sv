@@ -6,19 +6,26 @@ module scp_mac_mul
     input  logic             i_enable,
     input  eg_data_t         i_a,
     input  eg_data_t         i_b,
+    input  eg_data_t         i_addend,
+    input  addend_e          i_addend_kind,
     input  sew_e             i_sew,
     input  sew_e             i_eew,
+    input  vxrm_e            i_vxrm,
     input  logic             i_wide,
     input  logic             i_half,
     input  logic             i_dot,
     input  logic             i_a_signed,
     input  logic             i_b_signed,
     input  logic       [1:0] i_pass,
-    output wide_data_t       o_sum,
-    output wide_data_t       o_carry
+    output wide_data_t       o_total
 );
 
   localparam int unsigned NROW = 4;
+  localparam int unsigned CHUNK_W = 64;
+  localparam int unsigned NCHUNK = WIDE_W / CHUNK_W;
+  localparam int unsigned PIECE_W = 16;
+  localparam int unsigned NPIECE = CHUNK_W / PIECE_W;
+  localparam int unsigned GAP_W = CHUNK_W + NPIECE;
 
   eg_data_t                   a_op;
   eg_data_t                   b_op;
@@ -31,12 +38,24 @@ module scp_mac_mul
   wide_data_t [NROW-1:0]      row_half;
   wide_data_t [NROW-1:0]      row_word;
   wide_data_t                 start;
-  wide_data_t                 first_sum;
-  wide_data_t                 first_carry;
+  logic                       first;
+  logic                       round_up;
+  wide_data_t                 addend;
+  wide_data_t                 extra_sum;
+  wide_data_t                 extra_carry;
+  wide_data_t                 upper_sum;
+  wide_data_t                 upper_carry;
+  wide_data_t                 lower_sum;
+  wide_data_t                 lower_carry;
+  wide_data_t                 merged_sum;
+  wide_data_t                 merged_carry;
   wide_data_t                 sum_nxt;
   wide_data_t                 carry_nxt;
   wide_data_t                 sum_r;
   wide_data_t                 carry_r;
+  sew_e                       eew_r;
+  wide_data_t                 start_r;
+  wide_data_t                 total;
 
   // narrow elements of one half of the source eg, each placed in the low half of a wide slot
   function automatic eg_data_t spread(eg_data_t data, logic half, sew_e sew);
@@ -159,21 +178,103 @@ module scp_mac_mul
     end
   end
 
-  // 4:2 reduction
-  assign first_sum = save_sum(row[0], row[1], row[2]);
-  assign first_carry = save_carry(row[0], row[1], row[2], start);
-  assign sum_nxt = save_sum(first_sum, first_carry, row[3]);
-  assign carry_nxt = save_carry(first_sum, first_carry, row[3], start);
+  // accumulator, its complement or the rounding increment, entered with the first pass only
+  assign first = i_pass == '0;
+  assign round_up = (i_vxrm == VXRM_RNU) || (i_vxrm == VXRM_RNE);
+
+  always_comb begin
+    addend = '0;
+    case (i_eew)
+      SEW8: begin
+        for (int e = 0; e < DLEN / 8; e++) begin
+          case (i_addend_kind)
+            ADDEND_PLUS: addend[16*e+:16] = 16'($signed(i_addend[8*e+:8]));
+            ADDEND_MINUS: addend[16*e+:16] = ~16'($signed(i_addend[8*e+:8]));
+            ADDEND_ROUND: addend[16*e+:16] = round_up ? 16'h0040 : 16'h0000;
+            default: ;
+          endcase
+        end
+      end
+      SEW16: begin
+        for (int e = 0; e < DLEN / 16; e++) begin
+          case (i_addend_kind)
+            ADDEND_PLUS: addend[32*e+:32] = 32'($signed(i_addend[16*e+:16]));
+            ADDEND_MINUS: addend[32*e+:32] = ~32'($signed(i_addend[16*e+:16]));
+            ADDEND_ROUND: addend[32*e+:32] = round_up ? 32'h0000_4000 : 32'h0000_0000;
+            default: ;
+          endcase
+        end
+      end
+      default: begin
+        for (int e = 0; e < DLEN / 32; e++) begin
+          case (i_addend_kind)
+            ADDEND_PLUS: addend[64*e+:64] = 64'($signed(i_addend[32*e+:32]));
+            ADDEND_MINUS: addend[64*e+:64] = ~64'($signed(i_addend[32*e+:32]));
+            ADDEND_ROUND: addend[64*e+:64] = round_up ? 64'h4000_0000 : 64'h0;
+            default: ;
+          endcase
+        end
+      end
+    endcase
+  end
+
+  // a later pass adds the registered rows of the passes before it in place of the addend
+  assign extra_sum = first ? addend : sum_r;
+  assign extra_carry = first ? '0 : carry_r;
+
+  // 6:2 reduction, with the early extra rows entering at the first level
+  assign upper_sum = save_sum(row[0], row[1], row[2]);
+  assign upper_carry = save_carry(row[0], row[1], row[2], start);
+  assign lower_sum = save_sum(row[3], extra_sum, extra_carry);
+  assign lower_carry = save_carry(row[3], extra_sum, extra_carry, start);
+  assign merged_sum = save_sum(upper_sum, upper_carry, lower_sum);
+  assign merged_carry = save_carry(upper_sum, upper_carry, lower_sum, start);
+  assign sum_nxt = save_sum(merged_sum, merged_carry, lower_carry);
+  assign carry_nxt = save_carry(merged_sum, merged_carry, lower_carry, start);
 
   // multiply stage register of scp_mac
   always_ff @(posedge i_clk) begin
     if (i_enable) begin
       sum_r   <= sum_nxt;
       carry_r <= carry_nxt;
+      eew_r   <= i_eew;
     end
   end
 
-  assign o_sum   = sum_r;
-  assign o_carry = carry_r;
+  always_comb begin
+    for (int i = 0; i < WIDE_W; i++) begin
+      case (eew_r)
+        SEW8: start_r[i] = (i % 16) == 0;
+        SEW16: start_r[i] = (i % 32) == 0;
+        default: start_r[i] = (i % 64) == 0;
+      endcase
+    end
+  end
+
+  // split carry-propagate add: a gap bit below each 16-bit piece passes the carry or stops it
+  for (genvar c = 0; c < NCHUNK; c++) begin : g_chunk
+    logic [GAP_W-1:0] gap_a;
+    logic [GAP_W-1:0] gap_b;
+    logic [GAP_W-1:0] gap_total;
+
+    always_comb begin
+      for (int p = 0; p < NPIECE; p++) begin
+        gap_a[(PIECE_W+1)*p] = !start_r[CHUNK_W*c+PIECE_W*p];
+        gap_b[(PIECE_W+1)*p] = 1'b0;
+        gap_a[(PIECE_W+1)*p+1+:PIECE_W] = sum_r[CHUNK_W*c+PIECE_W*p+:PIECE_W];
+        gap_b[(PIECE_W+1)*p+1+:PIECE_W] = carry_r[CHUNK_W*c+PIECE_W*p+:PIECE_W];
+      end
+    end
+
+    assign gap_total = gap_a + gap_b;
+
+    always_comb begin
+      for (int p = 0; p < NPIECE; p++) begin
+        total[CHUNK_W*c+PIECE_W*p+:PIECE_W] = gap_total[(PIECE_W+1)*p+1+:PIECE_W];
+      end
+    end
+  end
+
+  assign o_total = total;
 
 endmodule
