@@ -655,10 +655,13 @@ a gap, so the unit writes one EG per cycle at SEW 8 and for the dot products, on
 
 Between the multipliers and the final add every element is held at twice its destination width, which
 covers the full product of ``vmulh``. The multiply stage places the 32 products in four rows of this
-layout and reduces them with two carry-save levels to a sum and a carry row. The sum stage adds these two
-rows, the running sum of the earlier passes and one addend in a second pair of carry-save levels, then
-in one split carry-propagate adder per 64 bits with a gap bit below every 16 bits. Carries into the
-lowest bit of an element are dropped at every level, so the elements never disturb each other.
+layout and adds two more rows. In the first pass of an EG these are the addend and zero, and in every
+later pass they are the sum and carry rows that the pass before left in the stage register, so the
+running sum of the passes is kept in carry-save form. The extra rows come from registers and operand
+selects and enter at the first of three carry-save levels, which reduce the six rows to the sum and
+carry rows of the stage register. The sum stage adds these two rows in one split carry-propagate adder
+per 64 bits with a gap bit below every 16 bits and picks the result bits. Carries into the lowest bit of
+an element are dropped at every level, so the elements never disturb each other.
 
 .. list-table::
    :header-rows: 1
@@ -686,6 +689,33 @@ The subtracting forms use c - x = ~(~c + x), so no carry-in is needed. ``vsmul``
 lowest bit under rne when the discarded bits of the sum are all zero (a tie), and sets it under rod when
 they are not. The two top bits of the sum differ only for the most negative value squared, which
 saturates to the largest positive value and sets vxsat if the element is active.
+
+``scp_mac_mul`` holds the multipliers, the carry-save levels, the stage register and the
+carry-propagate adder, and ``scp_mac_sum`` holds only the pick of the result bits, the saturation and
+the overflow flags. Both are laid out alone against the port delays of the block, so the stage register
+and the adder behind it sit in one module, and the only path from port to port is the result pick in
+``scp_mac_sum``.
+
+.. list-table:: Sub-modules synthesized alone (``make synth`` and ``make sta`` with ``UNIT`` set)
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Worst setup slack
+     - Worst path
+   * - ``scp_mac_mul``
+     - 43,695
+     - 94.5 ps
+     - ``i_sew`` through the multipliers and the carry-save levels into the stage register
+   * - ``scp_mac_sum``
+     - 3,573
+     - 635.8 ps
+     - ``i_total`` to ``o_result``, 364.2 ps from port to port
+
+In ``scp_mac_mul`` the worst path from the stage register through the adder to ``o_total`` has
+135.7 ps of slack. The synthesis maps that adder for area, because its delay target is the clock
+period and it does not see the delays on the ports, so the path takes 1,614 ps. The result pick and the
+merge follow it in the same cycle, so this path is checked in the timing of the whole unit below.
 
 Dot-product overflow
 ~~~~~~~~~~~~~~~~~~~~
@@ -717,9 +747,11 @@ unit drops younger instructions from the table, the queue, the multiply stage an
 pushes nothing into the queue.
 
 Synthesized alone (``make synth UNIT=scp_mac scp_mac_MACROS= scp_mac_queue_MACROS=``, then
-``make sta UNIT=scp_mac``), the unit has 117,213 cells and meets the 2,500 ps clock at the slow corner
-with 232.3 ps of slack. The worst path runs from the read data through the head pick and the multiply
-stage into the sum stage register. The unit has not been laid out.
+``make sta UNIT=scp_mac``), the unit has 107,085 cells and meets the 2,500 ps clock at the slow corner
+with 89.5 ps of slack. The worst path runs from the read data through the head pick, the multipliers
+and the three carry-save levels into the stage register. The paths from the stage register through the
+adder and the result pick have 352.7 ps of slack into the vxsat flags of the instruction table and
+421.1 ps through the merge into the write buffer. The unit has not been laid out.
 
 Requantize unit
 ---------------
