@@ -344,9 +344,7 @@ module scp_lsu
   logic sv_last_unused;
   lsu_idx_t sv_mark_unused;
 
-  scp_lsu_fetch #(
-      .MARK_W(LSU_IDX_W)
-  ) u_fetch_old (
+  scp_lsu_fetch_entry u_fetch_old (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push      (old_push),
@@ -378,9 +376,7 @@ module scp_lsu
   assign chk_push_go = chk_push && chk_push_ready;
   assign ld_v0_ready = v0_ready && !chk_push_go;
 
-  scp_lsu_fetch #(
-      .MARK_W(LSU_IDX_W)
-  ) u_fetch_v0 (
+  scp_lsu_fetch_entry u_fetch_v0 (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push      (chk_push_go || ld_v0_push),
@@ -407,9 +403,7 @@ module scp_lsu
   );
 
   // stores enter these queues only after they have responded, so no kill applies
-  scp_lsu_fetch #(
-      .MARK_W(LSU_IDX_W)
-  ) u_fetch_data (
+  scp_lsu_fetch_entry u_fetch_data (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push      (sd_push),
@@ -435,9 +429,7 @@ module scp_lsu
       .o_last_mark (sd_mark_unused)
   );
 
-  scp_lsu_fetch #(
-      .MARK_W(LSU_IDX_W)
-  ) u_fetch_mask (
+  scp_lsu_fetch_entry u_fetch_mask (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push      (sv_push),

@@ -177,9 +177,7 @@ module scp_lsu_elem
   logic [2:0] last_unused;
   logic [2:0] mark_unused;
 
-  scp_lsu_fetch #(
-      .MARK_W(1)
-  ) u_fetch_a (
+  scp_lsu_fetch_elem u_fetch_a (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push      (a_push),
@@ -205,9 +203,7 @@ module scp_lsu_elem
       .o_last_mark (mark_unused[0])
   );
 
-  scp_lsu_fetch #(
-      .MARK_W(1)
-  ) u_fetch_b (
+  scp_lsu_fetch_elem u_fetch_b (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push      (b_push),
@@ -233,9 +229,7 @@ module scp_lsu_elem
       .o_last_mark (mark_unused[1])
   );
 
-  scp_lsu_fetch #(
-      .MARK_W(1)
-  ) u_fetch_old (
+  scp_lsu_fetch_elem u_fetch_old (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push      (old_push),

@@ -142,22 +142,84 @@ module scp_seq
   );
 
   // dispatch, oldest first per unit
-  for (genvar u = 0; u < NUNIT; u++) begin : g_disp
-    scp_seq_disp #(
-        .UNIT(u)
-    ) u_disp (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_entry     (entry_r),
-        .i_valid     (valid_r),
-        .i_dispatched(dispatched_r),
-        .i_head_idx  (head_tag_r[IDX_W-1:0]),
-        .i_trap_seen (trap_seen),
-        .o_valid     (o_disp_valid[u]),
-        .o_uop       (o_disp_uop[u]),
-        .o_sel       (disp_sel[u])
-    );
-  end
+  // every unit has a dispatch module of its own, so a layout of the top can take each as a macro
+  scp_seq_disp_alu u_disp_alu (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_entry     (entry_r),
+      .i_valid     (valid_r),
+      .i_dispatched(dispatched_r),
+      .i_head_idx  (head_tag_r[IDX_W-1:0]),
+      .i_trap_seen (trap_seen),
+      .o_valid     (o_disp_valid[UNIT_ALU]),
+      .o_uop       (o_disp_uop[UNIT_ALU]),
+      .o_sel       (disp_sel[UNIT_ALU])
+  );
+
+  scp_seq_disp_mac u_disp_mac (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_entry     (entry_r),
+      .i_valid     (valid_r),
+      .i_dispatched(dispatched_r),
+      .i_head_idx  (head_tag_r[IDX_W-1:0]),
+      .i_trap_seen (trap_seen),
+      .o_valid     (o_disp_valid[UNIT_MAC]),
+      .o_uop       (o_disp_uop[UNIT_MAC]),
+      .o_sel       (disp_sel[UNIT_MAC])
+  );
+
+  scp_seq_disp_rq u_disp_rq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_entry     (entry_r),
+      .i_valid     (valid_r),
+      .i_dispatched(dispatched_r),
+      .i_head_idx  (head_tag_r[IDX_W-1:0]),
+      .i_trap_seen (trap_seen),
+      .o_valid     (o_disp_valid[UNIT_RQ]),
+      .o_uop       (o_disp_uop[UNIT_RQ]),
+      .o_sel       (disp_sel[UNIT_RQ])
+  );
+
+  scp_seq_disp_perm u_disp_perm (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_entry     (entry_r),
+      .i_valid     (valid_r),
+      .i_dispatched(dispatched_r),
+      .i_head_idx  (head_tag_r[IDX_W-1:0]),
+      .i_trap_seen (trap_seen),
+      .o_valid     (o_disp_valid[UNIT_PERM]),
+      .o_uop       (o_disp_uop[UNIT_PERM]),
+      .o_sel       (disp_sel[UNIT_PERM])
+  );
+
+  scp_seq_disp_mask u_disp_mask (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_entry     (entry_r),
+      .i_valid     (valid_r),
+      .i_dispatched(dispatched_r),
+      .i_head_idx  (head_tag_r[IDX_W-1:0]),
+      .i_trap_seen (trap_seen),
+      .o_valid     (o_disp_valid[UNIT_MASK]),
+      .o_uop       (o_disp_uop[UNIT_MASK]),
+      .o_sel       (disp_sel[UNIT_MASK])
+  );
+
+  scp_seq_disp_lsu u_disp_lsu (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_entry     (entry_r),
+      .i_valid     (valid_r),
+      .i_dispatched(dispatched_r),
+      .i_head_idx  (head_tag_r[IDX_W-1:0]),
+      .i_trap_seen (trap_seen),
+      .o_valid     (o_disp_valid[UNIT_LSU]),
+      .o_uop       (o_disp_uop[UNIT_LSU]),
+      .o_sel       (disp_sel[UNIT_LSU])
+  );
 
   // scoreboard
   scp_seq_board u_board (

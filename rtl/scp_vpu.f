@@ -30,6 +30,8 @@ rtl/scp_lsu_elem.sv
 rtl/scp_lsu_elem_addr.sv
 rtl/scp_lsu_elem_bus.sv
 rtl/scp_lsu_fetch.sv
+rtl/scp_lsu_fetch_elem.sv
+rtl/scp_lsu_fetch_entry.sv
 rtl/scp_lsu_port.sv
 rtl/scp_lsu_region.sv
 rtl/scp_lsu_report.sv
@@ -63,6 +65,12 @@ rtl/scp_rq_sum.sv
 rtl/scp_seq.sv
 rtl/scp_seq_board.sv
 rtl/scp_seq_disp.sv
+rtl/scp_seq_disp_alu.sv
+rtl/scp_seq_disp_lsu.sv
+rtl/scp_seq_disp_mac.sv
+rtl/scp_seq_disp_mask.sv
+rtl/scp_seq_disp_perm.sv
+rtl/scp_seq_disp_rq.sv
 rtl/scp_seq_entry.sv
 rtl/scp_seq_window.sv
 rtl/scp_shadow.sv

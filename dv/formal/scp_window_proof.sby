@@ -33,13 +33,13 @@ cover: smtbmc yices
 cover_deep: smtbmc yices
 
 [script]
-order: read_slang -DFORMAL -DSCP_ORDER_ONLY --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
-owner: read_slang -DFORMAL --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
-cover: read_slang -DFORMAL --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
-owner_free: read_slang -DFORMAL -DSCP_OWNER_STEPS -DSCP_STEP_SELECT=14 -DSCP_STEP_LEVEL=1 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
-owner_pool: read_slang -DFORMAL -DSCP_OWNER_STEPS -DSCP_STEP_SELECT=112 -DSCP_STEP_LEVEL=4 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
-owner_pick: read_slang -DFORMAL -DSCP_OWNER_STEPS -DSCP_STEP_SELECT=1920 -DSCP_STEP_LEVEL=7 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
-cover_deep: read_slang -DFORMAL -DSCP_LMUL_MAX=0 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
+order: read_slang -DFORMAL -DSCP_ORDER_ONLY --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_disp_alu.sv scp_seq_disp_mac.sv scp_seq_disp_rq.sv scp_seq_disp_perm.sv scp_seq_disp_mask.sv scp_seq_disp_lsu.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
+owner: read_slang -DFORMAL --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_disp_alu.sv scp_seq_disp_mac.sv scp_seq_disp_rq.sv scp_seq_disp_perm.sv scp_seq_disp_mask.sv scp_seq_disp_lsu.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
+cover: read_slang -DFORMAL --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_disp_alu.sv scp_seq_disp_mac.sv scp_seq_disp_rq.sv scp_seq_disp_perm.sv scp_seq_disp_mask.sv scp_seq_disp_lsu.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
+owner_free: read_slang -DFORMAL -DSCP_OWNER_STEPS -DSCP_STEP_SELECT=14 -DSCP_STEP_LEVEL=1 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_disp_alu.sv scp_seq_disp_mac.sv scp_seq_disp_rq.sv scp_seq_disp_perm.sv scp_seq_disp_mask.sv scp_seq_disp_lsu.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
+owner_pool: read_slang -DFORMAL -DSCP_OWNER_STEPS -DSCP_STEP_SELECT=112 -DSCP_STEP_LEVEL=4 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_disp_alu.sv scp_seq_disp_mac.sv scp_seq_disp_rq.sv scp_seq_disp_perm.sv scp_seq_disp_mask.sv scp_seq_disp_lsu.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
+owner_pick: read_slang -DFORMAL -DSCP_OWNER_STEPS -DSCP_STEP_SELECT=1920 -DSCP_STEP_LEVEL=7 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_disp_alu.sv scp_seq_disp_mac.sv scp_seq_disp_rq.sv scp_seq_disp_perm.sv scp_seq_disp_mask.sv scp_seq_disp_lsu.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
+cover_deep: read_slang -DFORMAL -DSCP_LMUL_MAX=0 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_disp_alu.sv scp_seq_disp_mac.sv scp_seq_disp_rq.sv scp_seq_disp_perm.sv scp_seq_disp_mask.sv scp_seq_disp_lsu.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
 prep -flatten -top scp_window_proof
 opt_clean
 
@@ -49,6 +49,12 @@ scp_pkg.sv ../../build/formal/scp_pkg.sv
 ../../rtl/scp_seq.sv
 ../../rtl/scp_seq_board.sv
 ../../rtl/scp_seq_disp.sv
+../../rtl/scp_seq_disp_alu.sv
+../../rtl/scp_seq_disp_mac.sv
+../../rtl/scp_seq_disp_rq.sv
+../../rtl/scp_seq_disp_perm.sv
+../../rtl/scp_seq_disp_mask.sv
+../../rtl/scp_seq_disp_lsu.sv
 ../../rtl/scp_seq_entry.sv
 ../../rtl/scp_seq_window.sv
 scp_formal.svh

@@ -9,6 +9,8 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 BUILD = ROOT / "build" / "unit_shadow_seq"
 RTL = [ROOT / "rtl" / name for name in ("scp_pkg.sv", "scp_shadow.sv", "scp_seq.sv", "scp_seq_board.sv", "scp_seq_disp.sv",
+                                         "scp_seq_disp_alu.sv", "scp_seq_disp_mac.sv", "scp_seq_disp_rq.sv",
+                                         "scp_seq_disp_perm.sv", "scp_seq_disp_mask.sv", "scp_seq_disp_lsu.sv",
                                          "scp_seq_entry.sv", "scp_seq_window.sv")]
 VERILATOR_SEED = 29
 JOBS = os.environ.get("SCP_JOBS", "2")
