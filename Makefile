@@ -1,6 +1,8 @@
 TOP := scp_vpu
-# make synth and make sta take one unit alone with UNIT=scp_<unit>
+# make synth, make sta and make pnr-run take one layout run with UNIT=<run>, and a unit whole with
+# UNIT=scp_<unit> FLOW_VARIANT=whole
 UNIT ?= $(TOP)
+FLOW_VARIANT ?= base
 RTL_LIST := rtl/scp_vpu.f
 SIM_LIST := rtl/scp_vpu_sim.f
 MACRO_MODELS := rtl/ram/sim/fakeregfile_64x64.v rtl/ram/sim/fakeregfile_128x64.v
@@ -21,17 +23,21 @@ ELAB_TOP ?= $(TOP)
 ELAB_SOURCES ?= -f $(RTL_LIST) $(addprefix -v ,$(MACRO_MODELS))
 
 FLOW_WORK := $(CURDIR)/$(BUILD)/syn
+# a macro's run comes before the run of the module that takes it
 PNR_RUNS ?= scp_issue scp_shadow scp_perm_wbuf scp_rq_clip scp_rq_sum scp_perm_plan scp_rq_mul \
   scp_mac_store scp_mac_queue scp_perm_reduce scp_perm_fetch scp_mask_fetch scp_mac_sum scp_mac_mul \
   scp_perm_gather scp_perm_exec scp_rq_store scp_rq_queue scp_vrf_bank scp_vrf_return scp_seq_board \
   scp_seq_entry scp_seq_disp_alu scp_seq_disp_mac scp_seq_disp_rq scp_seq_disp_perm scp_seq_disp_mask \
-  scp_seq_disp_lsu scp_seq_window
+  scp_seq_disp_lsu scp_seq_window \
+  scp_alu_slot scp_alu_exec scp_alu_pipe scp_alu_div \
+  scp_lsu_fetch_elem scp_lsu_elem_addr scp_lsu_elem_bus scp_lsu_elem scp_lsu_fetch_entry scp_lsu_table \
+  scp_lsu_check scp_lsu_rob scp_lsu_drain scp_lsu_st \
+  scp_mask scp_perm scp_rq scp_mac scp_vrf scp_seq scp_alu scp_lsu
+# units whose top has not passed layout yet
 PNR_PENDING ?= scp_mask scp_perm scp_rq scp_mac scp_alu scp_lsu scp_seq scp_vrf
-FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(FLOW_WORK) \
-  DESIGN_NAME=$(UNIT) DESIGN_NICKNAME=$(UNIT)
-# a layout run is named by its nickname, and syn/config.mk gives the module and parameters behind it
+# a run is named by its nickname, and syn/config.mk gives the module and parameters behind it
 PNR_FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(FLOW_WORK) \
-  DESIGN_NICKNAME=$(UNIT)
+  DESIGN_NICKNAME=$(UNIT) FLOW_VARIANT=$(FLOW_VARIANT)
 
 .PHONY: all lint lint-verilator lint-slang lint-verible lint-format elab test coverage formal model synth sta pnr \
   netlist-test netlist-reset pnr-run mutants clean
@@ -126,13 +132,17 @@ model:
 
 synth:
 	$(if $(FLOW_HOME),,$(error FLOW_HOME must point to the OpenROAD flow directory))
-	$(FLOW) synth
+	$(PNR_FLOW) synth
 
-# slow-corner setup timing of the netlist that synth leaves
+# slow-corner setup timing of the netlist that synth leaves, with the timing models of the run's macros
 sta:
 	$(if $(FLOW_HOME),,$(error FLOW_HOME must point to the OpenROAD flow directory))
-	NETLIST=$(FLOW_WORK)/results/asap7/$(UNIT)/base/1_2_yosys.v SDC=syn/constraint.sdc TOP=$(UNIT) \
-	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 sta -no_init -exit scripts/sta.tcl
+	design=$$($(PNR_FLOW) -s --no-print-directory print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: *//p'); \
+	  views=$$($(PNR_FLOW) -s --no-print-directory print-BLOCK_VIEWS | sed -n 's/^BLOCK_VIEWS: *//p'); \
+	  test -n "$$design" || { echo "error: no module for the run $(UNIT)" >&2; exit 1; }; \
+	  NETLIST=$(FLOW_WORK)/results/asap7/$(UNIT)/$(FLOW_VARIANT)/1_2_yosys.v SDC=syn/constraint.sdc \
+	  TOP=$$design BLOCK_VIEWS="$$views" PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
+	  sta -no_init -exit scripts/sta.tcl
 
 # one layout at a time, each in its own folder under build/syn, then the figures of every run
 pnr:

@@ -16,6 +16,14 @@ foreach {corner process} {slow SS fast FF} {
   }
 }
 
+# abstracts of the macro runs of a unit top
+if {[info exists ::env(BLOCK_VIEWS)]} {
+  foreach view $::env(BLOCK_VIEWS) {
+    read_liberty -corner slow ${view}_WC.lib
+    read_liberty -corner fast ${view}_BC.lib
+  }
+}
+
 read_verilog $::env(NETLIST)
 link_design $::env(TOP)
 read_sdc $::env(SDC)

@@ -10,18 +10,9 @@ scp_perm_fetch_PARAMS = INFO_W 180 DEPTH 4
 scp_mask_fetch_DESIGN = scp_perm_fetch
 scp_mask_fetch_PARAMS = INFO_W 49 DEPTH 4
 scp_seq_entry_PARAMS = ENTRIES 8
-scp_seq_disp_alu_DESIGN = scp_seq_disp
-scp_seq_disp_alu_PARAMS = UNIT 0
-scp_seq_disp_mac_DESIGN = scp_seq_disp
-scp_seq_disp_mac_PARAMS = UNIT 1
-scp_seq_disp_rq_DESIGN = scp_seq_disp
-scp_seq_disp_rq_PARAMS = UNIT 2
-scp_seq_disp_perm_DESIGN = scp_seq_disp
-scp_seq_disp_perm_PARAMS = UNIT 3
-scp_seq_disp_mask_DESIGN = scp_seq_disp
-scp_seq_disp_mask_PARAMS = UNIT 4
-scp_seq_disp_lsu_DESIGN = scp_seq_disp
-scp_seq_disp_lsu_PARAMS = UNIT 5
+scp_lsu_check_PARAMS = IDX_W 4
+scp_lsu_drain_PARAMS = IDX_W 4
+scp_lsu_st_PARAMS = IDX_W 4
 
 # operand stores and the gather, each laid out before the module that holds it
 scp_mac_store_DESIGN = scp_unit_store
@@ -31,11 +22,21 @@ scp_rq_store_PARAMS = DEPTH 3
 scp_mac_queue_MACROS = scp_mac_store
 scp_rq_queue_MACROS = scp_rq_store
 scp_perm_exec_MACROS = scp_perm_gather
+scp_alu_pipe_MACROS = scp_alu_exec
+# the whole element engine has about 52,000 cells, so its fetches, address walk and bus side are
+# laid out first
+scp_lsu_elem_MACROS = scp_lsu_fetch_elem scp_lsu_elem_addr scp_lsu_elem_bus
 
 export DESIGN_NAME = $(or $($(DESIGN_NICKNAME)_DESIGN),$(DESIGN_NICKNAME))
 export VERILOG_TOP_PARAMS = $($(DESIGN_NICKNAME)_PARAMS)
 
-export VERILOG_FILES = $(addprefix $(SCP_ROOT)/,$(shell cat $(SCP_ROOT)/rtl/scp_vpu.f))
+# a run that takes macros reads no source of their modules, so slang imports each of their
+# instances as the Liberty cell of the run and drops the parameters that the instance sets. With the
+# source read, slang puts every parameter and localparam of the module on the black box, and the
+# hierarchy check of the flow fails because the Liberty cell has none.
+MACRO_DESIGNS = $(foreach run,$(MACRO_RUNS),$(or $($(run)_DESIGN),$(run)))
+export VERILOG_FILES = $(filter-out $(addprefix $(SCP_ROOT)/rtl/,$(addsuffix .sv,$(MACRO_DESIGNS))),\
+  $(addprefix $(SCP_ROOT)/,$(shell cat $(SCP_ROOT)/rtl/scp_vpu.f)))
 export SDC_FILE = $(SCP_ROOT)/syn/constraint.sdc
 
 # synthesis
@@ -56,8 +57,15 @@ scp_perm_MACROS = scp_perm_plan scp_perm_fetch scp_perm_reduce scp_perm_exec scp
 scp_mac_MACROS = scp_mac_queue scp_mac_mul scp_mac_sum
 scp_mask_MACROS = scp_mask_fetch
 scp_vrf_MACROS = scp_vrf_bank scp_vrf_return
+scp_seq_MACROS = scp_seq_window scp_seq_entry scp_seq_disp_alu scp_seq_disp_mac scp_seq_disp_rq \
+  scp_seq_disp_perm scp_seq_disp_mask scp_seq_disp_lsu scp_seq_board
+scp_alu_MACROS = scp_alu_slot scp_alu_pipe scp_alu_div
+scp_lsu_MACROS = scp_lsu_table scp_lsu_check scp_lsu_rob scp_lsu_drain scp_lsu_st scp_lsu_elem \
+  scp_lsu_fetch_entry
 
-BLOCK_VIEWS = $(foreach run,$($(DESIGN_NICKNAME)_MACROS),\
+# a unit synthesized whole (FLOW_VARIANT=whole) takes no macros
+MACRO_RUNS = $(if $(filter whole,$(FLOW_VARIANT)),,$($(DESIGN_NICKNAME)_MACROS))
+BLOCK_VIEWS = $(foreach run,$(MACRO_RUNS),\
   $(WORK_HOME)/results/$(PLATFORM)/$(run)/base/$(or $($(run)_DESIGN),$(run)))
 
 # register-file macros
@@ -67,7 +75,7 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
                          $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
                          $(addsuffix .lef,$(BLOCK_VIEWS))
 export ADDITIONAL_LIBS = $(RAM_LIBS) $(addsuffix _WC.lib,$(BLOCK_VIEWS))
-export ADDITIONAL_GDS = $(foreach run,$($(DESIGN_NICKNAME)_MACROS),\
+export ADDITIONAL_GDS = $(foreach run,$(MACRO_RUNS),\
   $(WORK_HOME)/results/$(PLATFORM)/$(run)/base/6_final.gds)
 export MACRO_PLACE_HALO = $(or $($(DESIGN_NICKNAME)_HALO),2 2)
 
