@@ -79,6 +79,11 @@ export ADDITIONAL_GDS = $(foreach run,$(MACRO_RUNS),\
   $(WORK_HOME)/results/$(PLATFORM)/$(run)/base/6_final.gds)
 export MACRO_PLACE_HALO = $(or $($(DESIGN_NICKNAME)_HALO),2 2)
 
+# power grid of a run that takes macro runs
+ifneq ($(strip $(MACRO_RUNS)),)
+export PDN_TCL = $(SCP_ROOT)/syn/pdn_macros.tcl
+endif
+
 # the fake macros have no layout
 export GDS_ALLOW_EMPTY = fake.*
 
