@@ -973,9 +973,37 @@ its nickname (``UNIT`` of ``make pnr-run``), and ``syn/config.mk`` gives the mod
 nickname and the parameters of its instance, which the flow passes to synthesis as
 ``VERILOG_TOP_PARAMS``. A run takes the name of its module unless two units instantiate the module with
 different parameters. ``scp_perm_fetch`` is laid out with ``INFO_W`` 180 and ``DEPTH`` 4, as in
-``scp_perm``, and ``scp_mask_fetch`` is the same module with ``INFO_W`` 49, as in ``scp_mask``. After
-each run ``make pnr-run`` also makes the flow's ``do-generate_abstract`` target, which writes the
-run's LEF and a Liberty timing model for each corner into its results.
+``scp_perm``, and ``scp_mask_fetch`` is the same module with ``INFO_W`` 49, as in ``scp_mask``.
+``scp_lsu_check``, ``scp_lsu_drain`` and ``scp_lsu_st`` take ``IDX_W`` 4, as in ``scp_lsu``, where the
+default of the module is 3. After each run ``make pnr-run`` also makes the flow's
+``do-generate_abstract`` target, which writes the run's LEF and a Liberty timing model for each corner
+into its results. ``make synth UNIT=<run>`` runs the same synthesis as the layout of the run, and
+``make sta UNIT=<run>`` times its netlist with the timing models of its macros. The names of the
+abstracts are those of the module (``scp_unit_store.lef`` in the folder of ``scp_rq_store``).
+
+Within one unit top a module must never be a macro with two parameter sets, because its Liberty cell,
+LEF macro and GDS cell all carry the module name. The GDS merge of a unit top would add two different
+layouts into one cell of that name. Where a unit instantiates a module with several parameter sets, each
+set has a module of its own that only sets the parameters and is laid out as a run of that name.
+
+.. list-table:: Modules that set the parameters of one instance
+   :header-rows: 1
+
+   * - Module
+     - Instance
+     - Instantiated in
+   * - ``scp_seq_disp_alu`` to ``scp_seq_disp_lsu``
+     - ``scp_seq_disp`` with ``UNIT`` of the ALU, MAC, RQ, PERM, MASK and LSU
+     - ``scp_seq``, once each
+   * - ``scp_lsu_fetch_entry``
+     - ``scp_lsu_fetch`` with ``MARK_W`` of ``LSU_IDX_W`` (4)
+     - ``scp_lsu``, four times
+   * - ``scp_lsu_fetch_elem``
+     - ``scp_lsu_fetch`` with ``MARK_W`` 1
+     - ``scp_lsu_elem``, three times
+
+These modules change no logic. The top-level tests, the unit testbenches of ``scp_seq`` and of the
+``scp_shadow`` and ``scp_seq`` pair and the proofs read them like any other file.
 
 Every run takes a core utilization of 40%, a placement density of 0.60 and a macro halo of 2 um,
 unless ``syn/config.mk`` gives it a floorplan of its own (``<run>_UTILIZATION``, ``<run>_DENSITY`` and
@@ -1010,7 +1038,7 @@ unless ``syn/config.mk`` gives it a floorplan of its own (``<run>_UTILIZATION``,
 A sub-module run has ports of its own, and they are constrained like those of the block. A path from an
 input to a flop therefore has 1,750 ps, and so has a path from a flop to an output, while a path from
 an input straight to an output has 1,000 ps. A sub-module without a clock port (``scp_rq_clip``,
-``scp_perm_plan`` and ``scp_perm_exec``) is timed against a virtual clock ``i_clk`` of the same
+``scp_perm_plan``, ``scp_perm_exec`` and ``scp_alu_exec``) is timed against a virtual clock ``i_clk`` of the same
 period, so every one of its paths has those 1,000 ps. In the unit the same logic runs between two
 registers and has the whole period less the setup time of the capturing flop. A negative setup slack
 on a path from port to port therefore means that the logic takes more than 1,000 ps, not that the
@@ -1052,23 +1080,73 @@ to port before placement, so the multiplier needs about 1,480 ps, against about 
 stage in its stopped layout run. The same steps on the combinational ``scp_rq_mul`` gave -249.6 ps,
 close to the -260.6 ps of its layout, so the estimate before placement is a fair guide here.
 
-A unit top is laid out last, with its sub-module runs as macros. ``syn/config.mk`` lists the runs of
-each unit top (``scp_rq_MACROS`` and the like) and adds their LEF, their GDS and their timing models
-(``_WC.lib`` to the slow corner, ``_BC.lib`` to the fast one) to the run of the unit top, so
-``make pnr-run UNIT=scp_rq`` lays out ``scp_rq`` once its four sub-module runs are done. The slang
-front end of the flow keeps every module that has a Liberty view as a black box, as it does for the
-register-file macros. The flow's own hierarchical option (``BLOCKS``) is not used, because it reads a
-configuration of its own for every block and names the block runs after the top. No unit top has been
-laid out or synthesized this way yet, and a black box of a module instantiated with parameters
-(``scp_perm_fetch``) has not been tried.
+A unit top is laid out last, with its sub-module runs as macros. ``syn/config.mk`` lists the runs that
+a run takes (``scp_rq_MACROS`` and the like) and adds their LEF, their GDS and their timing models
+(``_WC.lib`` to the slow corner, ``_BC.lib`` to the fast one) to it, so ``make pnr-run UNIT=scp_rq``
+lays out ``scp_rq`` once its four sub-module runs are done. The slang front end of the flow black-boxes
+every module that has a Liberty view, as it does for the register-file macros. The source files of the
+macro modules are left out of the synthesis of the run that takes them. Slang then imports each
+instance as the Liberty cell and drops the parameters that the instance sets, which the macro's own run
+already has. With the source read, slang puts every parameter and localparam of the module on the black
+box, and the hierarchy check of the flow fails. The flow's own hierarchical option (``BLOCKS``) is not
+used, because it reads a configuration of its own for every block and names the block runs after the
+top.
 
-A unit top cannot yet take several runs of one module. ``scp_seq`` instantiates ``scp_seq_disp`` once per
-unit with its own ``UNIT``, and the six instances differ in logic, so each is a run of its own
-(``scp_seq_disp_alu`` to ``scp_seq_disp_lsu``). Their abstracts all carry the name ``scp_seq_disp``, and
-synthesis of the top would black-box all six as one cell. ``scp_seq`` therefore has no top run, and it
-stays in ``PNR_PENDING`` until the six instances can be told apart. The four ``scp_vrf_bank`` and six
-``scp_vrf_return`` instances in ``scp_vrf`` have no parameters, so each module is one run and one macro
-(``scp_vrf_MACROS``).
+.. list-table:: Runs that take macros, in the order of ``PNR_RUNS``
+   :header-rows: 1
+
+   * - Run
+     - Macros
+   * - ``scp_mac_queue``
+     - ``scp_mac_store`` (four instances)
+   * - ``scp_perm_exec``
+     - ``scp_perm_gather``
+   * - ``scp_rq_queue``
+     - ``scp_rq_store`` (four instances)
+   * - ``scp_alu_pipe``
+     - ``scp_alu_exec``
+   * - ``scp_lsu_elem``
+     - ``scp_lsu_fetch_elem`` (three instances), ``scp_lsu_elem_addr``, ``scp_lsu_elem_bus``
+   * - ``scp_mask``
+     - ``scp_mask_fetch``
+   * - ``scp_perm``
+     - ``scp_perm_plan``, ``scp_perm_fetch``, ``scp_perm_reduce``, ``scp_perm_exec``, ``scp_perm_wbuf``
+   * - ``scp_rq``
+     - ``scp_rq_queue``, ``scp_rq_mul``, ``scp_rq_sum`` and ``scp_rq_clip`` (eight instances each of
+       the last three)
+   * - ``scp_mac``
+     - ``scp_mac_queue``, ``scp_mac_mul``, ``scp_mac_sum``
+   * - ``scp_vrf``
+     - ``scp_vrf_bank`` (four instances), ``scp_vrf_return`` (six instances)
+   * - ``scp_seq``
+     - ``scp_seq_window``, ``scp_seq_entry`` (two instances), ``scp_seq_disp_alu`` to
+       ``scp_seq_disp_lsu``, ``scp_seq_board``
+   * - ``scp_alu``
+     - ``scp_alu_slot`` (four instances), ``scp_alu_pipe``, ``scp_alu_div``
+   * - ``scp_lsu``
+     - ``scp_lsu_table``, ``scp_lsu_check``, ``scp_lsu_rob``, ``scp_lsu_drain``, ``scp_lsu_st``,
+       ``scp_lsu_elem``, ``scp_lsu_fetch_entry`` (four instances)
+
+The black box was checked on ``scp_rq_queue`` with the abstract of ``scp_rq_store``
+(``scp_unit_store`` with ``DEPTH`` 3). The abstract was written from the clock-tree stage of the
+``scp_rq_store`` run while its detailed routing went on (the flow's ``do-generate_abstract`` with
+``ABSTRACT_SOURCE=4_cts``), and its Liberty cell and LEF macro are both named ``scp_unit_store``.
+``make synth UNIT=scp_rq_queue`` kept the four lane stores of ``scp_unit_operands`` as four instances
+of that cell, with no netlist of their own, in 9,715 cells. ``make sta UNIT=scp_rq_queue`` timed the
+paths into the macro pins against its timing model, with a worst setup slack of 571.7 ps at the slow
+corner before placement. With the sources read as before, the same synthesis stopped in the hierarchy
+check, because the black box carried ``DEPTH`` and the Liberty cell has no parameter.
+
+The flow's ``floorplan`` target of ``scp_rq_queue`` placed the four macros beside 9,686 standard cells
+and then stopped in the power grid (PDN-0233). The grid of the platform connects macros through M4 and
+M5, which fits the register-file macros, while the abstract of a run has its power pins on M6 and
+blocks every layer up to M6. A run that takes macro runs therefore uses ``syn/pdn_macros.tcl``. It adds
+M7 stripes over the grid of the platform and connects them to the M6 pins of every macro run, and its
+own pins are on M7. A macro that takes macros itself therefore has its pins on M7, and the run that
+takes it adds M8 stripes connected to them. With this grid the floorplan of ``scp_rq_queue`` finished,
+with 72 to 81 vias from M7 down to the M6 pins of each macro for each of VDD and VSS. Placement,
+routing and the GDS merge of a run that takes macros have not been run, and neither has the M8 grid of
+a macro inside a macro (``scp_mac`` takes ``scp_mac_queue``, which takes the stores).
 
 .. list-table:: Layout runs (``make pnr``)
    :header-rows: 1
@@ -1189,8 +1267,8 @@ Three sub-modules were above 40,000 cells when synthesized alone and are now spl
 (``scp_unit_store``, 7,456 cells at ``DEPTH`` 4 and 5,720 at ``DEPTH`` 3), which leaves 6,098 and
 9,670 cells in the queues. ``scp_perm_exec`` (41,286) holds its gather in ``scp_perm_gather`` (27,263
 cells), which leaves 16,282. These counts come from the flow's synthesis of each run. None of the
-pieces has been laid out, and a black box of a module with parameters, or of a macro inside a module
-that is itself a macro of its unit top, has not been tried.
+queues and neither ``scp_perm_exec`` nor ``scp_perm_gather`` has been laid out, and a macro inside a
+module that is itself a macro of its unit top has not been tried to the GDS merge.
 
 Lint waivers
 ------------
@@ -1997,8 +2075,8 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        slot still holds two entries of three 256-bit operands, about 26,000 cells per slot.
        ``scp_mask_elem`` works out classes for 256 elements where ``scp_rq`` needs 32. Every piece of
        ``scp_seq``, ``scp_vrf``, the split operand queues and the split crossbar is under 30,000 cells,
-       but most have not been laid out. The six ``scp_seq_disp`` instances differ in their parameters
-       and share one module name, so their abstracts cannot yet be told apart in the ``scp_seq`` top.
+       but most have not been laid out. ``scp_lsu_table`` has 66,838 cells in the whole-block
+       synthesis, above what one run can take, and must be split before ``scp_lsu`` can be laid out.
        A layout of about 5,000 cells with macros took over two hours on this machine beside the other
        work, and no unit top has been laid out with its sub-modules as macros.
    * - The core ownership invariants of ``scp_shadow`` with ``scp_seq`` (exclusive ownership, the maps,

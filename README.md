@@ -70,7 +70,7 @@ make elab           # Yosys: no latch, loop, undriven or multiply driven net
 make formal         # SymbiYosys induction proof of scp_shadow with scp_seq, and a simulation of its properties
 make mutants        # deliberate test bugs in copies of the RTL, each against its test
 make model          # Murphi models of commit, release and rollback, and of load-store ordering (outside CI)
-make synth          # OpenROAD flow synthesis for ASAP7, whole block or UNIT=scp_<unit> (outside CI)
+make synth          # OpenROAD flow synthesis for ASAP7, whole block or one layout run UNIT=<run> (outside CI)
 make sta            # slow-corner timing of the synthesized netlist (outside CI)
 make netlist-test   # the synth netlist on one top-level case, Icarus with ASAP7 cell models (outside CI)
 make netlist-reset  # the same netlist from X: control outputs known in and after reset (outside CI)
@@ -141,15 +141,26 @@ A run may have a floorplan of its own in `syn/config.mk` (utilization, placement
 halo), but no constraint of its own.
 A run passes when every signal net is routed, the detailed router leaves no DRC violation, and the worst
 setup and hold slack are not negative at the slow (WC) and the fast (BC) corner. The report fails on a
-missing report or section, and `make pnr` fails while a unit has no layout run (`PNR_PENDING`).
-`make pnr PNR_RUNS=scp_issue PNR_PENDING=` lays out one run alone. The constraints and the
-figures of each run are in doc/verification.rst.
+missing report or section, and `make pnr` fails while the top of a unit has not passed layout
+(`PNR_PENDING`). `make pnr PNR_RUNS=scp_issue PNR_PENDING=` lays out one run alone, and so does
+`make pnr-run UNIT=scp_issue` without the report. `make synth UNIT=<run>` synthesizes a run as its
+layout does, and `make sta UNIT=<run>` times that netlist with the timing models of the run's macros.
+A unit synthesized whole, as in the unit table above, is `make synth UNIT=scp_<unit> FLOW_VARIANT=whole`.
+The constraints and the figures of each run are in doc/verification.rst.
 
 The flow's memory and run time grow with the cell count, so a unit above 40,000 cells is laid out in
 parts. No unit has a size parameter at its top, because lanes, slots and queue depths are constants of
 the packages, which the flow cannot override. Such a unit is therefore laid out by sub-module. Each
 large sub-module is a run of its own with the parameters of its instance, a sub-module instantiated
-several times is laid out once, and the unit's own top is laid out last with those runs as macros.
+several times with the same parameters is laid out once, and the unit's own top is laid out last with
+those runs as macros. `PNR_RUNS` lists every macro's run before the run that takes it, and the unit
+tops last.
+
+A macro is a Liberty cell named after its module, so a unit top must never take one module with two
+parameter sets. Where a unit needs several, each set has a thin module of its own that only sets the
+parameters. `scp_seq_disp_alu` to `scp_seq_disp_lsu` set `UNIT` of `scp_seq_disp` for each functional
+unit. `scp_lsu_fetch_entry` sets `MARK_W` of `scp_lsu_fetch` for the four operand fetches of
+`scp_lsu`, and `scp_lsu_fetch_elem` sets it for the three of the element engine.
 
 | unit | cells, synthesized | method | layout |
 |---|---|---|---|
@@ -159,10 +170,14 @@ several times is laid out once, and the unit's own top is laid out last with tho
 | scp_perm | about 112,900 | `scp_perm_plan` (1,487 cells), `scp_perm_fetch` (25,792), `scp_perm_reduce` (25,486), `scp_perm_gather` (27,263) and `scp_perm_wbuf` (2,156) alone, `scp_perm_exec` (16,282 cells of its own) with the gather, then `scp_perm` | `scp_perm_plan` and `scp_perm_wbuf` pass |
 | scp_rq | 129,784 | one of the four `scp_rq_store` (`scp_unit_store` with `DEPTH` 3, 5,720 cells) and one each of the eight `scp_rq_mul` (6,840), `scp_rq_sum` (1,095) and `scp_rq_clip` (989) alone, `scp_rq_queue` (9,670 cells of its own) with the stores, then `scp_rq` | `scp_rq_mul`, `scp_rq_clip` and `scp_rq_sum` pass |
 | scp_mac | 147,808 | `scp_mac_mul` (33,726 cells without the multiply-stage rows), `scp_mac_sum` (18,183) and one of the four `scp_mac_store` (`scp_unit_store` with `DEPTH` 4, 7,456 cells) alone, `scp_mac_queue` (6,098 cells of its own) with the stores, then `scp_mac` | not yet laid out |
-| scp_alu | 182,380 | one of the four `scp_alu_slot` (about 26,000 cells each), `scp_alu_exec`, `scp_alu_pipe` and `scp_alu_div` alone, then `scp_alu` | not yet laid out |
-| scp_lsu | 233,961 | `scp_lsu_table`, `scp_lsu_check`, `scp_lsu_rob`, `scp_lsu_drain`, `scp_lsu_st`, `scp_lsu_elem` and one `scp_lsu_fetch` alone, then `scp_lsu` | not yet laid out |
-| scp_seq | 111,914 | `scp_seq_window` (29,959 cells), `scp_seq_entry` (12,246 cells, two instances), the six `scp_seq_disp` (7,398 to 11,176 cells, one run per unit, `scp_seq_disp_alu` to `scp_seq_disp_lsu`) and `scp_seq_board` (1,916) alone, then `scp_seq` (2,646 cells of its own) | not yet laid out, and the top has no run (see doc/verification.rst) |
+| scp_alu | 182,380 | one of the four `scp_alu_slot` (about 26,000 cells each), `scp_alu_exec` (its four lanes, about 29,500 cells) and `scp_alu_div` (11,859) alone, `scp_alu_pipe` (17,822 cells of its own) with `scp_alu_exec`, then `scp_alu` (18,882 cells of its own) | not yet laid out |
+| scp_lsu | 233,961 | one of the four `scp_lsu_fetch_entry` (4,738 to 6,017 cells), `scp_lsu_table` (66,838), `scp_lsu_check` (27,427), `scp_lsu_rob` (12,804 and four macros), `scp_lsu_drain` (19,197) and `scp_lsu_st` (18,933) alone, one of the three `scp_lsu_fetch_elem` (4,816 to 5,892), `scp_lsu_elem_addr` (13,292) and `scp_lsu_elem_bus` (14,791) alone, `scp_lsu_elem` (10,672 cells of its own) with them, then `scp_lsu` (about 12,900 cells of its own) | not yet laid out, and `scp_lsu_table` must be split first |
+| scp_seq | 111,914 | `scp_seq_window` (29,959 cells), `scp_seq_entry` (12,246 cells, two instances), `scp_seq_disp_alu` to `scp_seq_disp_lsu` (7,398 to 11,176 cells) and `scp_seq_board` (1,916) alone, then `scp_seq` (2,646 cells of its own) | not yet laid out |
 | scp_vrf | 112,943 | `scp_vrf_bank` (4,998 cells and 8 macros in its layout run, four instances) and `scp_vrf_return` (12,644 cells, six instances) alone, then `scp_vrf` (19,411 cells of its own) | `scp_vrf_bank` routed, fails hold at the fast corner by 0.3 ps |
+
+The cell counts of the `scp_alu` and `scp_lsu` pieces are those of their modules in the last
+whole-block synthesis. `scp_lsu_table` has 66,838 cells there and cannot be laid out as one run, so
+`scp_lsu` cannot be laid out until the table is split (a known issue).
 
 The runs that have finished give these figures in `make pnr` (cells as synthesized, slack in ps).
 
@@ -185,8 +200,11 @@ run from the multiply-stage register in `scp_mac_mul` to its outputs within one 
 1,260 ps there. `scp_mac_queue` and `scp_rq_queue` hold their operand data in four lane
 stores each, and `scp_perm_exec` holds its gather in a module of its own. These are laid out first,
 and the module around them takes them as macros (`scp_mac_queue_MACROS` and the like in
-`syn/config.mk`). The unit tops are set up in `syn/config.mk` to take their sub-module runs as
-macros, but none has been laid out.
+`syn/config.mk`). Every unit top is set up in `syn/config.mk` to take its sub-module runs as
+macros and is listed in `PNR_RUNS`, but none has been laid out. The black box of a macro run was
+checked on `scp_rq_queue` with an abstract of `scp_rq_store` through synthesis, timing and the
+floorplan, which needed a power grid of its own for runs that take macros (`syn/pdn_macros.tcl`).
+Placement and routing of a run with macros have not been tried.
 
 ## What was run
 
