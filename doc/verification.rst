@@ -1038,12 +1038,13 @@ unless ``syn/config.mk`` gives it a floorplan of its own (``<run>_UTILIZATION``,
 A sub-module run has ports of its own, and they are constrained like those of the block. A path from an
 input to a flop therefore has 1,750 ps, and so has a path from a flop to an output, while a path from
 an input straight to an output has 1,000 ps. A sub-module without a clock port (``scp_rq_clip``,
-``scp_perm_plan``, ``scp_perm_exec`` and ``scp_alu_exec``) is timed against a virtual clock ``i_clk`` of the same
-period, so every one of its paths has those 1,000 ps. In the unit the same logic runs between two
-registers and has the whole period less the setup time of the capturing flop. A negative setup slack
-on a path from port to port therefore means that the logic takes more than 1,000 ps, not that the
-unit misses the clock. The run still fails in ``scripts/pnr_report.py``, because the constraints are
-not changed for it, and the path is timed against the full period only in the run of the unit top.
+``scp_perm_plan``, ``scp_perm_exec`` and ``scp_alu_exec``) is timed against a virtual clock ``i_clk``
+of the same period, so every one of its paths has those 1,000 ps. In the unit the same logic runs
+between two registers and has the whole period less the setup time of the capturing flop. A negative
+setup slack on a path from port to port therefore means that the logic takes more than 1,000 ps, not
+that the unit misses the clock. The run still fails in ``scripts/pnr_report.py``, because the
+constraints are not changed for it, and the path is timed against the full period only in the run of
+the unit top.
 
 The datapath sub-modules of ``scp_rq`` and ``scp_mac`` therefore hold the pipeline register that
 follows them in the unit, with ``i_clk`` and the enable of that register as ports. Each register keeps
@@ -1207,6 +1208,14 @@ a macro inside a macro (``scp_mac`` takes ``scp_mac_queue``, which takes the sto
      - 30.0 ps
      - 1,145.8 ps
      - 28.4 ps
+   * - ``scp_rq_store``
+     - 5,720
+     - 7,355 of 7,355
+     - 0
+     - 1,322.7 ps
+     - 13.4 ps
+     - 1,566.3 ps
+     - 17.7 ps
    * - ``scp_vrf_bank``
      - 4,998 and 8 macros
      - 11,904 of 11,904
@@ -1219,6 +1228,10 @@ a macro inside a macro (``scp_mac`` takes ``scp_mac_queue``, which takes the sto
 The worst setup path of ``scp_issue`` runs from the issue-queue head pointer ``iq_head_r`` to the
 region registers of ``scp_issue_csr``, and the worst hold path from ``i_issue_insn`` into the issue
 queue. Its detailed route took 63 minutes and 4.5 GB on a loaded machine.
+
+``scp_rq_store`` (``make pnr-run UNIT=scp_rq_store``, ``scp_unit_store`` with ``DEPTH`` 3) passes. Its
+detailed route left 1,233 violations after the first iteration and none after the sixth, in 54
+minutes and 6.3 GB beside other layout runs.
 
 ``scp_shadow`` has no layout yet. A run at the shared 40% was stopped in detailed routing with 12,722
 violations after the first iteration. A second run (``make pnr-run UNIT=scp_shadow``, 31,747 cells at

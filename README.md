@@ -168,7 +168,7 @@ unit. `scp_lsu_fetch_entry` sets `MARK_W` of `scp_lsu_fetch` for the four operan
 | scp_shadow | 31,747 | whole | not yet laid out |
 | scp_mask | 46,793 | `scp_mask_fetch` (`scp_perm_fetch` with `INFO_W` 49, 23,196 cells) alone, then `scp_mask` (23,636 cells of its own) | not yet laid out |
 | scp_perm | about 112,900 | `scp_perm_plan` (1,487 cells), `scp_perm_fetch` (25,792), `scp_perm_reduce` (25,486), `scp_perm_gather` (27,263) and `scp_perm_wbuf` (2,156) alone, `scp_perm_exec` (16,282 cells of its own) with the gather, then `scp_perm` | `scp_perm_plan` and `scp_perm_wbuf` pass |
-| scp_rq | 129,784 | one of the four `scp_rq_store` (`scp_unit_store` with `DEPTH` 3, 5,720 cells) and one each of the eight `scp_rq_mul` (6,840), `scp_rq_sum` (1,095) and `scp_rq_clip` (989) alone, `scp_rq_queue` (9,670 cells of its own) with the stores, then `scp_rq` | `scp_rq_mul`, `scp_rq_clip` and `scp_rq_sum` pass |
+| scp_rq | 129,784 | one of the four `scp_rq_store` (`scp_unit_store` with `DEPTH` 3, 5,720 cells) and one each of the eight `scp_rq_mul` (6,840), `scp_rq_sum` (1,095) and `scp_rq_clip` (989) alone, `scp_rq_queue` (9,670 cells of its own) with the stores, then `scp_rq` | `scp_rq_store`, `scp_rq_mul`, `scp_rq_clip` and `scp_rq_sum` pass |
 | scp_mac | 147,808 | `scp_mac_mul` (33,726 cells without the multiply-stage rows), `scp_mac_sum` (18,183) and one of the four `scp_mac_store` (`scp_unit_store` with `DEPTH` 4, 7,456 cells) alone, `scp_mac_queue` (6,098 cells of its own) with the stores, then `scp_mac` | not yet laid out |
 | scp_alu | 182,380 | one of the four `scp_alu_slot` (about 26,000 cells each), `scp_alu_exec` (its four lanes, about 29,500 cells) and `scp_alu_div` (11,859) alone, `scp_alu_pipe` (17,822 cells of its own) with `scp_alu_exec`, then `scp_alu` (18,882 cells of its own) | not yet laid out |
 | scp_lsu | 233,961 | one of the four `scp_lsu_fetch_entry` (4,738 to 6,017 cells), `scp_lsu_table` (66,838), `scp_lsu_check` (27,427), `scp_lsu_rob` (12,804 and four macros), `scp_lsu_drain` (19,197) and `scp_lsu_st` (18,933) alone, one of the three `scp_lsu_fetch_elem` (4,816 to 5,892), `scp_lsu_elem_addr` (13,292) and `scp_lsu_elem_bus` (14,791) alone, `scp_lsu_elem` (10,672 cells of its own) with them, then `scp_lsu` (about 12,900 cells of its own) | not yet laid out, and `scp_lsu_table` must be split first |
@@ -189,7 +189,11 @@ The runs that have finished give these figures in `make pnr` (cells as synthesiz
 | scp_rq_sum | 1,095 | 1,366 of 1,366 | 0 | 31.9 | 147.4 | 553.5 | 88.1 | pass |
 | scp_perm_plan | 1,487 | 2,036 of 2,036 | 0 | 274.8 | 30.0 | 661.3 | 30.0 | pass |
 | scp_rq_mul | 6,840 | 6,869 of 6,869 | 0 | 411.6 | 30.0 | 1,145.8 | 28.4 | pass |
+| scp_rq_store | 5,720 | 7,355 of 7,355 | 0 | 1,322.7 | 13.4 | 1,566.3 | 17.7 | pass |
 | scp_vrf_bank | 4,998 and 8 macros | 11,904 of 11,904 | 0 | 70.7 | 55.9 | 570.7 | -0.3 | fail (BC hold) |
+
+The figures of `scp_rq_store` come from `make pnr-run UNIT=scp_rq_store` and `scripts/pnr_report.py`
+on that run alone.
 
 A sub-module run is constrained like the block, so a path from port to port has 1,000 ps and a path
 that starts or ends at a flop has 1,750 ps. The datapath sub-modules `scp_rq_mul`, `scp_rq_sum`,
