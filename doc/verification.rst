@@ -1136,7 +1136,11 @@ The black box was checked on ``scp_rq_queue`` with the abstract of ``scp_rq_stor
 of that cell, with no netlist of their own, in 9,715 cells. ``make sta UNIT=scp_rq_queue`` timed the
 paths into the macro pins against its timing model, with a worst setup slack of 571.7 ps at the slow
 corner before placement. With the sources read as before, the same synthesis stopped in the hierarchy
-check, because the black box carried ``DEPTH`` and the Liberty cell has no parameter.
+check, because the black box carried ``DEPTH`` and the Liberty cell has no parameter. A thin module
+was checked the same way as far as the elaboration of the flow's synthesis. With an abstract of
+``scp_seq_disp_alu`` written from its floorplan and ``scp_seq_MACROS=scp_seq_disp_alu`` given to the
+flow, ``u_disp_alu`` of ``scp_seq`` became one instance of the Liberty cell ``scp_seq_disp_alu``,
+while the other five dispatch modules were elaborated as before.
 
 The flow's ``floorplan`` target of ``scp_rq_queue`` placed the four macros beside 9,686 standard cells
 and then stopped in the power grid (PDN-0233). The grid of the platform connects macros through M4 and
