@@ -270,7 +270,9 @@ Timing bounds
 The reference event of an instruction is the write of its last destination EG (for a trap, the write of
 the EG that holds the first offending element). For an instruction without a vector destination it is
 the read of its last vector source EG, and for one with neither (CSR access, ``vset{i}vl{i}``) it is its
-acceptance.
+acceptance. A read or write of ``vxsat`` or ``vcsr`` waits for every older instruction to complete, so
+its reference event is the later of its acceptance and the write of the last destination EG of every
+older instruction.
 
 .. list-table:: Bounds
    :header-rows: 1

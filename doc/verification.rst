@@ -366,9 +366,11 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        12 cycles after the last index EG of a busy indexed store was written
        (``response_without_destination`` in the log). ``response_bound_indexed_store_idle`` (unordered,
        ordered and segment indexed stores at LMUL 1 and an unordered one at LMUL 4, each alone in an
-       idle unit) and ``response_bound_vxsat_busy`` (a ``vxsat`` read and a ``vcsr`` write, each right
-       behind an add of 32 EGs) are counted in the same way.
-     - ``response_bound_scalar_results`` passes, the other two fail (known issues)
+       idle unit) is counted in the same way. ``response_bound_vxsat_busy`` runs a ``vxsat`` read and a
+       ``vcsr`` write, each right behind an add of 32 EGs that answers at once, and counts from the write
+       of the add's last EG, since these accesses wait for every older instruction to complete.
+     - ``response_bound_scalar_results`` and ``response_bound_vxsat_busy`` pass,
+       ``response_bound_indexed_store_idle`` fails (known issue)
    * - Bus error and a clear of the status in one cycle
      - ``bus_error_clear_read``, ``bus_error_clear_write``: an SLVERR read beat or a DECERR write
        response, and a ``csrrw`` that clears ``scpbuserr`` behind a ``scp.vqdot.vx`` at LMUL 8 with its
@@ -2169,13 +2171,6 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        that read, and the response is more than 12 cycles after it. A unit-stride store answers 8
        cycles after acceptance and a strided one 11, and an indexed store right behind the load of its
        indices answers 12 cycles after the last index EG is written.
-   * - A ``vxsat`` read and a ``vcsr`` write miss the response bound behind an instruction that is still
-       running (``response_bound_vxsat_busy``: 40 cycles behind an add of 32 EGs, expected failure).
-     - The interface specification makes these accesses wait for every older instruction to complete,
-       and it also counts their bound from acceptance or from the previous response, which an
-       instruction that answers at decode gives at once. The two rules cannot both hold behind an
-       instruction that runs for more than about 12 cycles. The other tests leave these accesses out
-       of the bound (``reference_event`` in ``dv/tb/env.py``).
    * - A burst that the memory holds back still stops the reads once the 32 reorder slots are in use.
      - The slots of loads drained ahead of the late burst are freed only when the drain order reaches
        them, so the late burst holds them as well as its own. Loads that read old destination values or

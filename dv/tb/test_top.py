@@ -52,8 +52,6 @@ KNOWN_ISSUES = {
     "response_bound_indexed_store_idle": "undecided: an indexed store in an idle unit answers 20 cycles after acceptance "
     "(32 with 16 index EGs), and the bound counts from its last source read, which no probe shows and which may come as "
     "late as its last W beat",
-    "response_bound_vxsat_busy": "a vxsat read and a vcsr write answer 40 cycles after the response of an add of 32 EGs "
-    "that answers at once, because they wait for it to complete, which the bound counted from acceptance leaves no room for",
     "lsu_element_rate": "0.960 elements per cycle for strided and 0.955 for indexed loads at latency 0 against one, because "
     "the element engine takes the next access only after the last EG of the one before is written, 16 and 18 idle cycles",
 }

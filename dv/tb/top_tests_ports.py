@@ -74,7 +74,7 @@ SCALAR_READERS = [
     ("late_region_write", None, None),
 ]
 
-VXSAT_READERS = [("busy_vxsat_read", None, None), ("busy_vcsr_write", None, None)]
+VXSAT_READERS = [("busy_vxsat_read", "busy_add", None), ("busy_vcsr_write", "busy_saturating_add", None)]
 
 INDEXED_READERS = [(label, None, None) for label in ("idle_unordered", "idle_ordered", "idle_segment", "idle_group")]
 
