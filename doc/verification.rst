@@ -358,7 +358,7 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        EGs within (G - 1) x R + 1 cycles, R being 1 at SEW 8 and for the dot products, 2 at SEW 16 and 4
        at SEW 32 (the source SEW for the widening forms), and the second must write its first EG no more
        than R cycles after the first's last.
-     - fail, known issue
+     - pass
    * - Dot product
      - ``dot_numpy`` (every form against NumPy, the most negative byte by itself in every form),
        ``random_stream_dot``, ``dot_trap_first_element``, ``dot_trap_last_element`` (LMUL 8),
@@ -2062,15 +2062,6 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        cycle, with 16 (strided) or 18 (indexed) idle cycles between loads.
      - The element engine runs one access at a time. The next one starts from the table head after
        the last EG of the one before is written and that entry has retired.
-   * - The multiply unit misses its stated rate in two cases (``mac_rate``, expected failure).
-       ``vwmaccu.vv`` and ``vwmaccsu.vv`` at SEW 8 write 8 EGs in 9 cycles at LMUL 1 and 32 EGs in 42
-       cycles at LMUL 4, against one EG per cycle, with single-cycle gaps spread over the group. The
-       ``.vx`` forms, ``vwmacc.vx``, ``vwmaccus.vx`` and every form at SEW 16 meet the rate. A
-       ``scp.vqdot.vv`` at LMUL 1 issued right behind another writes its first EG 2 cycles after the
-       other's last EG instead of 1. The same pair at LMUL 8 and ``scp.vqdotus.vx`` at LMUL 4 follow
-       without a gap.
-     - The cause has not been traced in the RTL. The slow forms are the widening multiply-adds that
-       read three register groups (vs2, vs1 and the wide accumulator), while the ``.vx`` forms read two.
    * - Strided and indexed loads reach 0.338 and 0.336 elements per cycle at 40-cycle latency
        (``lsu_element_rate``).
      - Each element is a single narrow transfer with its own read ID, and 16 IDs cover about 45 cycles

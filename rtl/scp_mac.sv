@@ -85,6 +85,8 @@ module scp_mac
   logic                                        policy_active;
   /* verilator lint_on UNUSEDSIGNAL */
   eg_data_t       [         NRP-1:0]           head_data;
+  eg_data_t                                    shared_a_r;
+  eg_data_t                                    shared_b_r;
   logic                                        head_ready;
   logic           [             1:0]           pass_r;
   logic           [             1:0]           pass_last;
@@ -233,10 +235,11 @@ module scp_mac
   assign push = fetch_valid && !i_kill.valid && (!queue_full || pop);
 
   always_comb begin
-    push_entry.insn = fetch_insn;
-    push_entry.dest = fetch_dest_r;
-    push_entry.body = fetch_step.body;
-    push_entry.last = fetch_last;
+    push_entry.insn  = fetch_insn;
+    push_entry.dest  = fetch_dest_r;
+    push_entry.body  = fetch_step.body;
+    push_entry.reuse = fetch_step.reuse;
+    push_entry.last  = fetch_last;
     for (int i = 0; i < MAC_INSNS; i++) begin
       insn_tag[i] = insn_r[i].tag;
     end
@@ -280,9 +283,18 @@ module scp_mac
     for (int p = 0; p < NRP; p++) begin
       head_ready = head_ready && (queue_state[queue_head][p] == OPERAND_FULL ||
           queue_state[queue_head][p] == OPERAND_INFLIGHT);
-      head_data[p] = queue_state[queue_head][p] == OPERAND_INFLIGHT ? i_rdata[p] :
-          queue_data[queue_head][p];
+      head_data[p] = queue_data[queue_head][p];
     end
+    if (head.reuse) begin
+      head_data[SRC_A] = shared_a_r;
+      head_data[SRC_B] = shared_b_r;
+    end
+
+    // read data arrives late, so it takes the last select
+    for (int p = 0; p < NRP; p++) begin
+      if (queue_state[queue_head][p] == OPERAND_INFLIGHT) head_data[p] = i_rdata[p];
+    end
+
     if (head.body && !head_info.dot) begin
       case (head_info.sew)
         SEW8: pass_last = 2'd0;
@@ -309,6 +321,14 @@ module scp_mac
       pass_r <= '0;
     end else if (issue) begin
       pass_r <= pass_r + 1'b1;
+    end
+  end
+
+  // multiplicands of the even half of a widening step
+  always_ff @(posedge i_clk) begin
+    if (issue && head_info.wide && !head.dest[0]) begin
+      shared_a_r <= head_data[SRC_A];
+      shared_b_r <= head_data[SRC_B];
     end
   end
 
@@ -562,6 +582,21 @@ module scp_mac
       head_info.sew != SEW32 && head_info.eew_vd == sew_e'(head_info.sew + 1'b1));
   a_issue_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !killed(head_info.tag));
+
+  insn_idx_t shared_insn_r;
+  logic [GEG_W-1:0] shared_dest_r;
+
+  always_ff @(posedge i_clk) begin
+    if (issue && head_info.wide && !head.dest[0]) begin
+      shared_insn_r <= head.insn;
+      shared_dest_r <= head.dest;
+    end
+  end
+
+  // a reusing half issues right behind the even half that loaded the multiplicands
+  a_reuse_partner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue && head.reuse |->
+      shared_insn_r == head.insn && shared_dest_r == (head.dest ^ GEG_W'(1)));
 `endif
 
 endmodule

@@ -15,10 +15,12 @@ package scp_mac_pkg;
   localparam int unsigned WIDE_W = 2 * DLEN;
   localparam int unsigned PRODUCT_W = 18;
 
-  // operand ports, one per read request port
-  localparam int unsigned SRC_A = 0;
-  localparam int unsigned SRC_B = 1;
-  localparam int unsigned SRC_C = 2;
+  // operand ports, one per read request port. The register file breaks a bank tie within one tag by
+  // port number, so the accumulator goes first: it is read for every destination EG, while a widening
+  // form reads vs2 and vs1 for every other one and can retry in the gap.
+  localparam int unsigned SRC_C = 0;
+  localparam int unsigned SRC_A = 1;
+  localparam int unsigned SRC_B = 2;
   localparam int unsigned SRC_V0 = 3;
 
   // each element is held at twice its width between the multipliers and the final add
@@ -55,6 +57,7 @@ package scp_mac_pkg;
     logic [INSN_W-1:0] insn;
     logic [GEG_W-1:0]  dest;
     logic              body;
+    logic              reuse;
     logic              last;
   } mac_entry_t;
 
@@ -100,6 +103,7 @@ package scp_mac_pkg;
   // operands of one destination eg
   typedef struct packed {
     logic                      body;
+    logic                      reuse;
     logic [NRP-1:0]            need;
     logic [NRP-1:0][GEG_W-1:0] index;
   } mac_step_t;
@@ -174,12 +178,16 @@ package scp_mac_pkg;
     source = s.wide ? dest >> 1 : dest;
 
     p.body = (first < s.evl) && (after > s.vstart);
+
+    // the odd half of a widening step takes vs2 and vs1 from the even half, when that one had a body
+    p.reuse = s.wide && dest[0] && p.body && (first > s.vstart);
+
     p.index[SRC_A] = s.swap ? dest : source;
     p.index[SRC_B] = source;
     p.index[SRC_C] = dest;
     p.index[SRC_V0] = GEG_W'(first[EG_BIT_W+:EG_W]);
-    p.need[SRC_A] = s.swap ? (s.rd_vd || p.body) : (s.rd_vs2 && p.body);
-    p.need[SRC_B] = s.rd_vs1 && !s.src1_scalar && p.body;
+    p.need[SRC_A] = s.swap ? (s.rd_vd || p.body) : (s.rd_vs2 && p.body && !p.reuse);
+    p.need[SRC_B] = s.rd_vs1 && !s.src1_scalar && p.body && !p.reuse;
     p.need[SRC_C] = s.swap ? (s.rd_vs2 && p.body) : s.rd_vd;
     p.need[SRC_V0] = !s.vm && p.body;
     return p;

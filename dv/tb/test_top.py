@@ -46,9 +46,6 @@ KNOWN_ISSUES = {
     "conv_pipelined_reordering": "MAC use 0.841 against 0.85 with the trap enables clear on a memory that reorders "
     "bursts across IDs: late weight bursts as in conv_throughput_reordering stretch the dot products that wait for them, "
     "207 cycles lost inside dot products and 68 between them",
-    "mac_rate": "vwmaccu.vv and vwmaccsu.vv at SEW 8 write 8 EGs in 9 cycles at LMUL 1 and 32 in 42 at LMUL 4 against "
-    "one EG per cycle, and a scp.vqdot.vv at LMUL 1 right behind another writes its first EG 2 cycles after the other's "
-    "last, against no gap",
     "lsu_element_rate": "0.960 elements per cycle for strided and 0.955 for indexed loads at latency 0 against one, because "
     "the element engine takes the next access only after the last EG of the one before is written, 16 and 18 idle cycles",
 }
