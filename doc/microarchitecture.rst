@@ -569,17 +569,33 @@ driven straight from a register.
    * - Port
      - Operand
    * - ``rreq[0]``
-     - a: vs2, or the old vd for ``vmadd`` and ``vnmsub``
-   * - ``rreq[1]``
-     - b: vs1 (not read for ``.vx`` forms, whose scalar is replicated at SEW)
-   * - ``rreq[2]``
      - c: the old vd (accumulator and merge value), or vs2 for ``vmadd`` and ``vnmsub``
+   * - ``rreq[1]``
+     - a: vs2, or the old vd for ``vmadd`` and ``vnmsub``
+   * - ``rreq[2]``
+     - b: vs1 (not read for ``.vx`` forms, whose scalar is replicated at SEW)
    * - ``rreq[3]``
      - v0
 
 Each port requests the operand of the oldest queue entry that still needs a read. An operand is read only for
 EGs that hold a body element, except the old destination value, which is read whenever decode asks for
-it (``rd_vd``) because tail, prestart and inactive elements may keep it.
+it (``rd_vd``) because tail, prestart and inactive elements may keep it. A widening form reads a and b
+once per source EG. The odd destination EG of each pair is queued with ``reuse`` set and issues with
+the a and b values that the even one left in a register at its issue. When vstart leaves the even EG
+without a body element, the odd one reads a and b itself.
+
+The three sources of a multiply-add can fall into one bank, which has two read ports. Within one tag
+the register file grants a bank by port number, so c is placed on port 0. It is read for every
+destination EG, while a widening form requests a and b only for every other one, so a request of a or b
+that loses its bank is granted in the next cycle and the queue hides the delay.
+
+A non-widening multiply-add or dot product reads all three for every EG, so the port that loses stays
+one EG behind the others until the unit runs dry. The lagging port then reads a different bank from
+the other two, and a further conflict can only come where the next register of a group or the next
+instruction starts. When the unit starts from idle, the queue holds only the entries that cover the read
+latency. A lag that arises at the first EG only delays the start. One that arises later stalls the head
+for a cycle in the middle of the instruction, and the entry that the stall adds to the queue then hides
+one EG of lag.
 
 Operand queues
 ~~~~~~~~~~~~~~
@@ -728,7 +744,10 @@ pushes nothing into the queue.
 Synthesized alone (``make synth UNIT=scp_mac scp_mac_MACROS= scp_mac_queue_MACROS=``, then
 ``make sta UNIT=scp_mac``), the unit has 117,213 cells and meets the 2,500 ps clock at the slow corner
 with 232.3 ps of slack. The worst path runs from the read data through the head pick and the multiply
-stage into the sum stage register. The unit has not been laid out.
+stage into the sum stage register. The unit has not been laid out. These figures were taken without the
+register that keeps a and b for the odd half of a widening step (512 flops) and its select at the head,
+which have not been synthesized. That select comes before the read-data select in the RTL, off the
+path from the read data.
 
 Requantize unit
 ---------------

@@ -2062,6 +2062,17 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        cycle, with 16 (strided) or 18 (indexed) idle cycles between loads.
      - The element engine runs one access at a time. The next one starts from the table head after
        the last EG of the one before is written and that entry has retired.
+   * - A multiply-add or dot product at SEW 8 or 32 that reads three register groups for every EG
+       (``vmacc.vv``, ``vnmsac.vv``, ``vmadd.vv``, ``scp.vqdot*.vv``), or a masked multiply that reads v0
+       beside its sources, can lose one cycle against the stated rate. Pairs with random registers run
+       outside the suite wrote 16 EGs in 17 cycles (``vnmsac.vv`` at SEW 8 and LMUL 4,
+       ``scp.vqdotu.vv`` at LMUL 4, masked ``vwmacc.vv`` at SEW 8 and LMUL 2) and left a gap of 2
+       cycles behind a masked ``vmadd.vv``. ``mac_rate`` holds no such pair.
+     - These ports read once per EG, so a port that loses a three-way bank tie after the first EG
+       stays one EG behind, and the operand queue has no spare entry when the unit starts from idle
+       (*Scarp-VPU microarchitecture*, section Multiply unit). Holding the first issue from idle for
+       one cycle would give the queue that entry at one cycle of latency. Keeping the v0 EG across the
+       destination EGs that share it would take v0 out of the tie for masked forms.
    * - Strided and indexed loads reach 0.338 and 0.336 elements per cycle at 40-cycle latency
        (``lsu_element_rate``).
      - Each element is a single narrow transfer with its own read ID, and 16 IDs cover about 45 cycles
