@@ -1,6 +1,7 @@
 [tasks]
 order
 owner
+owner_core
 owner_free
 owner_pool
 owner_pick
@@ -12,6 +13,8 @@ order: mode prove
 order: depth 1
 owner: mode bmc
 owner: depth 4
+owner_core: mode prove
+owner_core: depth 1
 owner_free: mode prove
 owner_pool: mode prove
 owner_pick: mode prove
@@ -29,6 +32,7 @@ owner_free: smtbmc bitwuzla
 owner_pool: smtbmc bitwuzla
 owner_pick: smtbmc bitwuzla
 owner: smtbmc yices
+owner_core: smtbmc bitwuzla
 cover: smtbmc yices
 cover_deep: smtbmc yices
 
@@ -36,9 +40,10 @@ cover_deep: smtbmc yices
 order: read_slang -DFORMAL -DSCP_ORDER_ONLY --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
 owner: read_slang -DFORMAL --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
 cover: read_slang -DFORMAL --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
-owner_free: read_slang -DFORMAL -DSCP_OWNER_STEPS -DSCP_STEP_SELECT=14 -DSCP_STEP_LEVEL=1 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
-owner_pool: read_slang -DFORMAL -DSCP_OWNER_STEPS -DSCP_STEP_SELECT=112 -DSCP_STEP_LEVEL=4 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
-owner_pick: read_slang -DFORMAL -DSCP_OWNER_STEPS -DSCP_STEP_SELECT=1920 -DSCP_STEP_LEVEL=7 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
+owner_core: read_slang -DFORMAL -DSCP_OWNER_CORE -DSCP_SELECT=128 -DSCP_LEVEL=0 -DSCP_USE=0 -DSCP_STEP_USE=0 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
+owner_free: read_slang -DFORMAL -DSCP_OWNER_STEPS -DSCP_SELECT=14 -DSCP_LEVEL=1 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
+owner_pool: read_slang -DFORMAL -DSCP_OWNER_STEPS -DSCP_SELECT=112 -DSCP_LEVEL=4 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
+owner_pick: read_slang -DFORMAL -DSCP_OWNER_STEPS -DSCP_SELECT=1920 -DSCP_LEVEL=7 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
 cover_deep: read_slang -DFORMAL -DSCP_LMUL_MAX=0 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
 prep -flatten -top scp_window_proof
 opt_clean

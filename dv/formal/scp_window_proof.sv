@@ -290,22 +290,23 @@ module scp_window_proof
 `ifndef SCP_ORDER_ONLY
 
   // one owner per register, freed once, nothing lost or duplicated
-  `SCP_CORE(arch_distinct, arch_distinct)
-  `SCP_CORE(owner_disjoint, overlap == '0)
-  `SCP_CORE(owner_cover, (pool | arch | held | speculative | pending) == '1)
-  `SCP_CORE(speculative_exact, speculative == fresh && groups_apart)
-  `SCP_CORE(group_distinct, group_distinct == '1)
-  `SCP_CORE(maps, maps_match)
-  `SCP_CORE(unfinished_kept, unfinished_kept)
+  `SCP_CORE(0, arch_distinct, arch_distinct)
+  `SCP_CORE(1, owner_disjoint, overlap == '0)
+  `SCP_CORE(2, owner_cover, (pool | arch | held | speculative | pending) == '1)
+  `SCP_CORE(3, speculative_exact, speculative == fresh && groups_apart)
+  `SCP_CORE(4, group_distinct, group_distinct == '1)
+  `SCP_CORE(5, maps, maps_match)
+  `SCP_CORE(6, unfinished_kept, unfinished_kept)
   `SCP_STEP(2, release_once, 1'b1, (release_regs & ~(held | commit_old)) == '0)
   `SCP_STEP(3, alloc_free, 1'b1, (alloc_regs & ~pool) == '0)
-  `SCP_CORE(pick_free, (u_env.u_shadow.pick_pool_r & ~pool) == '0 && pick_ordered)
+  `SCP_CORE(7, pick_free, (u_env.u_shadow.pick_pool_r & ~pool) == '0)
+  `SCP_CORE(10, pick_ordered, pick_ordered)
   `SCP_STEP(4, rollback_exact, live_r && kill_r, pool == pool_after_kill_r)
   `SCP_STEP(5, alloc_leaves_pool, live_r, (alloc_r & pool) == '0)
 
   // no chained consumer reads an EG before it is written
   `SCP_STEP(1, scoreboard, 1'b1, u_env.eg_ready == u_env.written_r)
-  `SCP_CORE(read_kept, (kept & (pool | pending)) == '0 && read_written && read_unique)
+  `SCP_CORE(8, read_kept, (kept & (pool | pending)) == '0 && read_written && read_unique)
 
   // a register that is not free is written, or has a writer in the window that has not finished it
   logic writer_known;
@@ -349,7 +350,7 @@ module scp_window_proof
     end
   end
 
-  `SCP_CORE(writer_known, writer_known)
+  `SCP_CORE(9, writer_known, writer_known)
   `SCP_STEP(6, drain_next, live_r, (drained_r & ~pool) == '0)
   `SCP_STEP(7, pick_follows_pool, live_r && !rename_r, u_env.u_shadow.pick_pool_r == pool_r)
   `SCP_STEP(8, pick_complete, live_r && !rename_r && int'(u_env.u_shadow.pick_cnt_r) < MAX_GRP,
