@@ -1485,14 +1485,75 @@ contradict the task that proves it, so the split is sound. One task for all ten 
 in 5 minutes. Because the order properties are proved on their own, the steps hold in every cycle of
 every run from reset on which the core invariants hold.
 
-The ``owner`` task is a bounded search from reset, 4 cycles deep, of every ownership property, core
-and step, and the Verilator run below checks them all at the full sizes. The core invariants are
-therefore proved only to 4 cycles. Their induction gave no result in 13 minutes with Yices for the
-whole set, nor in 2 to 6 minutes with Bitwuzla for any one of them with every other property
-assumed. A bounded search from reset stalls at cycle 5. With Yices that cycle alone took about 8
+The ``owner_core`` task proves the core invariant ``pick_free`` by k-induction of length 1
+(Bitwuzla) with only the order properties assumed, so it holds in every state reachable from reset.
+Every other core invariant is left to the ``owner`` task, a bounded search from reset, 4 cycles deep,
+of every ownership property, core and step, and the Verilator run below checks them all at the full
+sizes. Those core invariants are therefore proved only to 4 cycles, and the deeper cases (release,
+reallocation and a kill with a chained consumer) are reached by the covers below, not by a bounded
+proof. A bounded search from reset stalls at cycle 5. With Yices that cycle alone took about 8
 minutes, even with a 2-entry window and groups of one register, and ABC's ``bmc3`` was stopped there
-after a minute. The deeper cases (release, reallocation and a kill with a chained consumer) are
-reached by the covers below, not by a bounded proof. This is listed under Known issues.
+after a minute. This is listed under Known issues.
+
+The harness can run the induction of any one core invariant (``SCP_OWNER_CORE``), with the
+lower-numbered core invariants assumed in the same cycle and the higher-numbered ones and the steps in
+the cycle before, which is sound for the reason given above. ``SCP_USE`` and ``SCP_STEP_USE`` drop the
+others from the assumptions, so that the induction can be run with only the invariants it needs. The
+runs in the table below were made to find the unreachable states that break the induction step. A run
+that assumes too little returns a counterexample within 2 minutes, and the states found broke an
+invariant that the run did not assume. Once those invariants were assumed too, no run reached a result
+within its limit, so no counterexample was left to show a missing relation, and no strengthening
+invariant was added. The whole set gave no result in 13 minutes with Yices, nor in 2 to 6 minutes with
+Bitwuzla for any one invariant with every other property assumed.
+
+.. list-table:: Induction runs of single core invariants, with the order properties assumed
+   :header-rows: 1
+   :widths: 20 40 14 26
+
+   * - Invariant
+     - Also assumed
+     - Engine
+     - Result
+   * - ``pick_free``
+     - nothing
+     - Bitwuzla
+     - proved (``owner_core``, see Results)
+   * - ``pick_free`` and ``pick_ordered`` as one invariant
+     - nothing
+     - Bitwuzla
+     - no result in 400 s
+   * - ``unfinished_kept``
+     - ``speculative_exact``, ``scoreboard``, ``alloc_free``
+     - Bitwuzla
+     - counterexample in 93 s, from a state whose pool and pending bitmap overlap
+   * - ``unfinished_kept``
+     - the same and ``owner_disjoint``
+     - Bitwuzla
+     - counterexample in 92 s, from a state whose 8-register group names a register twice
+   * - ``unfinished_kept``
+     - the same and ``group_distinct``
+     - Bitwuzla
+     - no result in 600 s
+   * - ``arch_distinct``
+     - ``owner_disjoint``, ``speculative_exact``, ``group_distinct``
+     - Bitwuzla, Yices
+     - no result in 400 s with either, nor with every group restricted to one register
+   * - ``owner_disjoint``
+     - ``arch_distinct``, ``owner_cover``, ``speculative_exact``, ``maps``, ``scoreboard``,
+       ``release_once``, ``alloc_free``
+     - Bitwuzla
+     - no result in 600 s
+   * - ``maps``
+     - nothing
+     - Bitwuzla
+     - no result in 600 s
+   * - every core invariant
+     - every step
+     - ABC ``pdr``
+     - stopped after about 5 minutes with no invariant decided
+
+The limits are wall times on a shared 8-core machine at a load average of 25 to 40, where each solver
+process had between half and most of one core.
 
 The ``cover`` task is a bounded search from reset, 10 cycles deep, which shows that each deep case the
 harness claims is reachable in the reduced machine. The ``cover_deep`` task searches the same machine
@@ -1557,7 +1618,10 @@ Properties
        disjoint. The speculative map and the superseded registers of every uncommitted entry follow
        from the committed map and the uncommitted entries in program order.
    * - ``pick_free``
-     - The preselected registers are the lowest of a subset of the pool, in order.
+     - The set the preselected registers are taken from is a subset of the pool. Proved by induction
+       in ``owner_core`` and searched in ``owner``.
+   * - ``pick_ordered``
+     - The preselected registers are the lowest of that set, in order.
    * - ``unfinished_kept``, ``writer_known``
      - A register whose writer has not written all its EGs is not free and belongs to that writer. A
        register that is not free is written, or its writer is in the window and has not finished it.
@@ -1683,9 +1747,17 @@ steps with the task of the step in ``FORMAL_TASKS``, and a fault of the core inv
        step tasks assume, excludes the release. ``make formal FORMAL_TASKS=order FORMAL_SIM=`` fails on
        the copy: the induction finds a counterexample to ``release_at_pointer`` in 48 s.
 
+``owner_core`` was checked on a copy of the tree in which ``scp_shadow`` keeps the registers it has
+just allocated in the preselection set (``pick_pool_r & ~alloc_mask : pool_r;`` becomes
+``pick_pool_r : pool_r;``). ``make formal FORMAL_TASKS=owner_core FORMAL_SIM=`` fails on the copy: the
+base case passes and the induction finds a counterexample to ``pick_free`` in 44 s. This fault is not
+a row of ``dv/planted.tsv``, and ``pick_stale``, which is, leaves ``pick_free`` intact because the
+pool shrinks only at a rename.
+
 A step task therefore catches only a fault that leaves the core invariants and the order properties
-intact, such as ``ready_on_alloc``. A fault that breaks a core invariant is left to the 4-cycle
-``owner`` search and the Verilator run, and one that breaks an order property to the ``order`` task.
+intact, such as ``ready_on_alloc``. A fault that breaks a core invariant other than ``pick_free`` is
+left to the 4-cycle ``owner`` search and the Verilator run, and one that breaks an order property to
+the ``order`` task.
 
 Simulation of the properties
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1708,41 +1780,44 @@ kills, retirements, releases and pointer passes over quiet loads ahead of their 
    * - ``order``
      - k-induction, length 1
      - pass
-     - 56 s (82 s wall)
+     - 56 s (96 s wall)
    * - ``owner``
      - bounded search, 4 cycles
      - pass
-     - 74 s (105 s wall)
+     - 74 s (116 s wall)
+   * - ``owner_core``
+     - k-induction, length 1, ``pick_free`` only
+     - pass
+     - 37 s (58 s wall)
    * - ``owner_free``
      - k-induction, length 1, core invariants assumed
      - pass
-     - 153 s (209 s wall)
+     - 155 s (348 s wall)
    * - ``owner_pool``
      - k-induction, length 1, core invariants assumed
      - pass
-     - 110 s (135 s wall)
+     - 135 s (311 s wall)
    * - ``owner_pick``
      - k-induction, length 1, core invariants assumed
      - pass
-     - 85 s (131 s wall)
+     - 84 s (104 s wall)
    * - ``cover``
      - bounded search, 10 cycles
      - pass, every cover reached
-     - 94 s (143 s wall)
+     - 97 s (124 s wall)
    * - ``cover_deep``
      - bounded search, 11 cycles, groups of one register
      - pass, every cover reached
-     - 145 s (139 s wall)
+     - 181 s (192 s wall)
    * - ``sim_harness.py``
      - 3 seeds, 40,000 cycles each, full sizes
      - pass, 3 runs
-     - 62 s with the build
+     - 524 s with the build
 
 Times are solver process times with the wall time in brackets, from one run of ``make formal JOBS=2``
-on a shared 8-core machine at a load average of 10 to 16, where two tasks and the Verilator run go in
-parallel. The whole target took 516 s, in which ``cover_deep`` failed at a depth of 10 because sby
-counts the reset cycle in the depth. Its row is from a second run at depth 11
-(``make formal FORMAL_TASKS=cover_deep FORMAL_SIM=``) at a load average of about 5.
+on a shared 8-core machine at a load average of about 30, where two tasks and the Verilator run go
+in parallel. The whole target took 783 s. No run with ``JOBS`` at 8, as in CI, was made for this
+version.
 
 Coverage
 --------
@@ -2001,19 +2076,20 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        and share one module name, so their abstracts cannot yet be told apart in the ``scp_seq`` top.
        A layout of about 5,000 cells with macros took over two hours on this machine beside the other
        work, and no unit top has been laid out with its sub-modules as macros.
-   * - The core ownership invariants of ``scp_shadow`` with ``scp_seq`` (exclusive ownership, the maps,
-       the preselection, unfinished and still-read registers) are proved only 4 cycles deep from reset
-       (the ``owner`` task of ``dv/formal/scp_window_proof.sby``), which reaches no release,
-       reallocation or kill. The ownership steps (scoreboard, release once, allocation, rollback and the
-       pool progress steps) are proved by induction only on the condition that the core invariants
-       hold. Every proof runs at reduced sizes (8 shadow slots, a window of 4 entries), and the progress
-       bounds are composed from one-cycle steps rather than proved as one property.
-     - The induction of the core invariants gave no result in 13 minutes with Yices, nor in 2 to 6
-       minutes with Bitwuzla for any one of them, and a bounded search stalls at cycle 5 (about 8
-       minutes for that cycle with Yices, with a 2-entry window and groups of one register). The core
-       invariants are checked by the Verilator run of ``make formal`` at full size and by the
-       assertions of the RTL in every test, and ``reuse_kill`` shows the deep case reachable at 10
-       cycles.
+   * - Of the core ownership invariants of ``scp_shadow`` with ``scp_seq``, only ``pick_free`` is proved
+       by induction (``owner_core``). The others (exclusive ownership, the maps, the ordering of the
+       preselection, unfinished and still-read registers) are proved only 4 cycles deep from reset
+       (``owner``), which reaches no release, reallocation or kill. The ownership steps (scoreboard,
+       release once, allocation, rollback and the pool progress steps) are proved by induction only on
+       the condition that the core invariants hold. Every proof runs at reduced sizes (8 shadow slots,
+       a window of 4 entries), and the progress bounds are composed from one-cycle steps rather than
+       proved as one property.
+     - The induction of each of the other core invariants, with the invariants it needs assumed, gave
+       no result in 400 to 600 s with Bitwuzla or Yices, and ABC's ``pdr`` decided none in 5 minutes
+       (Formal proofs). The runs with fewer invariants assumed found no missing relation. A bounded
+       search stalls at cycle 5. The core invariants are checked by the Verilator run of
+       ``make formal`` at full size and by the assertions of the RTL in every test, and
+       ``reuse_kill`` shows the deep case reachable at 10 cycles.
    * - Without assertions, ``reset_release_pending`` passes with a reset that leaves the reads-done
        pointer set and with a bitmap that drops a waiting register (``reset_pointer`` and
        ``bitmap_drop`` in Deliberate test bugs).
