@@ -2,6 +2,7 @@
 order
 owner
 owner_core
+owner_known
 owner_free
 owner_pool
 owner_pick
@@ -15,6 +16,8 @@ owner: mode bmc
 owner: depth 4
 owner_core: mode prove
 owner_core: depth 1
+owner_known: mode prove
+owner_known: depth 1
 owner_free: mode prove
 owner_pool: mode prove
 owner_pick: mode prove
@@ -33,6 +36,7 @@ owner_pool: smtbmc bitwuzla
 owner_pick: smtbmc bitwuzla
 owner: smtbmc yices
 owner_core: smtbmc bitwuzla
+owner_known: smtbmc bitwuzla
 cover: smtbmc yices
 cover_deep: smtbmc yices
 
@@ -41,6 +45,7 @@ order: read_slang -DFORMAL -DSCP_ORDER_ONLY --unroll-limit=65536 --top scp_windo
 owner: read_slang -DFORMAL --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
 cover: read_slang -DFORMAL --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
 owner_core: read_slang -DFORMAL -DSCP_OWNER_CORE -DSCP_SELECT=128 -DSCP_LEVEL=0 -DSCP_USE=0 -DSCP_STEP_USE=0 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
+owner_known: read_slang -DFORMAL -DSCP_OWNER_CORE -DSCP_SELECT=512 -DSCP_LEVEL=9 -DSCP_USE=74 -DSCP_STEP_USE=10 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
 owner_free: read_slang -DFORMAL -DSCP_OWNER_STEPS -DSCP_SELECT=14 -DSCP_LEVEL=1 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
 owner_pool: read_slang -DFORMAL -DSCP_OWNER_STEPS -DSCP_SELECT=112 -DSCP_LEVEL=4 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
 owner_pick: read_slang -DFORMAL -DSCP_OWNER_STEPS -DSCP_SELECT=1920 -DSCP_LEVEL=7 --unroll-limit=65536 --top scp_window_proof scp_pkg.sv scp_formal_pkg.sv scp_shadow.sv scp_seq.sv scp_seq_board.sv scp_seq_disp.sv scp_seq_entry.sv scp_seq_window.sv scp_window_env.sv scp_window_proof.sv
