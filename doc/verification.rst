@@ -1485,15 +1485,18 @@ contradict the task that proves it, so the split is sound. One task for all ten 
 in 5 minutes. Because the order properties are proved on their own, the steps hold in every cycle of
 every run from reset on which the core invariants hold.
 
-The ``owner_core`` task proves the core invariant ``pick_free`` by k-induction of length 1
-(Bitwuzla) with only the order properties assumed, so it holds in every state reachable from reset.
-Every other core invariant is left to the ``owner`` task, a bounded search from reset, 4 cycles deep,
-of every ownership property, core and step, and the Verilator run below checks them all at the full
-sizes. Those core invariants are therefore proved only to 4 cycles, and the deeper cases (release,
-reallocation and a kill with a chained consumer) are reached by the covers below, not by a bounded
-proof. A bounded search from reset stalls at cycle 5. With Yices that cycle alone took about 8
-minutes, even with a 2-entry window and groups of one register, and ABC's ``bmc3`` was stopped there
-after a minute. This is listed under Known issues.
+The ``owner_core`` task proves the core invariant ``pick_free`` by k-induction of length 1 (Bitwuzla)
+with only the order properties assumed, so it holds in every state reachable from reset. The
+``owner_known`` task proves ``writer_known`` the same way with ``owner_disjoint``,
+``speculative_exact`` and ``unfinished_kept`` assumed in the same cycle and the steps ``scoreboard``
+and ``alloc_free`` in the cycle before, so, like the steps, it holds on every run on which the other
+core invariants hold. Every other core invariant is left to the ``owner`` task, a bounded search from
+reset, 4 cycles deep, of every ownership property, core and step, and the Verilator run below checks
+them all at the full sizes. Those core invariants are therefore proved only to 4 cycles, and the
+deeper cases (release, reallocation and a kill with a chained consumer) are reached by the covers
+below, not by a bounded proof. A bounded search from reset stalls at cycle 5. With Yices that cycle
+alone took about 8 minutes, even with a 2-entry window and groups of one register, and ABC's ``bmc3``
+was stopped there after a minute. This is listed under Known issues.
 
 The harness can run the induction of any one core invariant (``SCP_OWNER_CORE``), with the
 lower-numbered core invariants assumed in the same cycle and the higher-numbered ones and the steps in
@@ -1534,6 +1537,10 @@ Bitwuzla for any one invariant with every other property assumed.
      - the same and ``group_distinct``
      - Bitwuzla
      - no result in 600 s
+   * - ``writer_known``
+     - ``owner_disjoint``, ``speculative_exact``, ``unfinished_kept``, ``scoreboard``, ``alloc_free``
+     - Bitwuzla
+     - proved (``owner_known``, see Results)
    * - ``arch_distinct``
      - ``owner_disjoint``, ``speculative_exact``, ``group_distinct``
      - Bitwuzla, Yices
@@ -1625,6 +1632,7 @@ Properties
    * - ``unfinished_kept``, ``writer_known``
      - A register whose writer has not written all its EGs is not free and belongs to that writer. A
        register that is not free is written, or its writer is in the window and has not finished it.
+       ``writer_known`` is also proved by induction in ``owner_known``.
    * - ``read_kept``
      - A register that an entry may still read (a source, or the superseded register it merges) is
        neither free nor pending, is not given to a younger entry, and is not superseded by an older
@@ -1754,10 +1762,16 @@ base case passes and the induction finds a counterexample to ``pick_free`` in 44
 a row of ``dv/planted.tsv``, and ``pick_stale``, which is, leaves ``pick_free`` intact because the
 pool shrinks only at a rename.
 
+``owner_known`` was checked the same way on a copy in which a kill no longer returns the registers of
+the killed entries to the pool (``pool_nxt = pool_nxt | speculative_nxt;`` becomes
+``pool_nxt = pool_nxt;``). ``make formal FORMAL_TASKS=owner_known FORMAL_SIM=`` fails on the copy: the
+induction finds a counterexample to ``writer_known`` in 84 s. The fault also breaks
+``owner_cover``, which ``owner_known`` does not assume.
+
 A step task therefore catches only a fault that leaves the core invariants and the order properties
-intact, such as ``ready_on_alloc``. A fault that breaks a core invariant other than ``pick_free`` is
-left to the 4-cycle ``owner`` search and the Verilator run, and one that breaks an order property to
-the ``order`` task.
+intact, such as ``ready_on_alloc``. A fault that breaks a core invariant other than ``pick_free`` or
+``writer_known`` is left to the 4-cycle ``owner`` search and the Verilator run, and one that breaks an
+order property to the ``order`` task.
 
 Simulation of the properties
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1789,6 +1803,10 @@ kills, retirements, releases and pointer passes over quiet loads ahead of their 
      - k-induction, length 1, ``pick_free`` only
      - pass
      - 37 s (58 s wall)
+   * - ``owner_known``
+     - k-induction, length 1, ``writer_known`` only, three core invariants assumed
+     - pass
+     - 139 s (154 s wall)
    * - ``owner_free``
      - k-induction, length 1, core invariants assumed
      - pass
@@ -1815,9 +1833,10 @@ kills, retirements, releases and pointer passes over quiet loads ahead of their 
      - 524 s with the build
 
 Times are solver process times with the wall time in brackets, from one run of ``make formal JOBS=2``
-on a shared 8-core machine at a load average of about 30, where two tasks and the Verilator run go
-in parallel. The whole target took 783 s. No run with ``JOBS`` at 8, as in CI, was made for this
-version.
+on a shared 8-core machine at a load average of about 30, where two tasks and the Verilator run go in
+parallel. The whole target took 783 s. The ``owner_known`` row is from a run of ``make formal
+FORMAL_TASKS=owner_known FORMAL_SIM=`` after it, at a load average of about 20. No run with ``JOBS``
+at 8, as in CI, was made for this version.
 
 Coverage
 --------
@@ -2076,14 +2095,15 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        and share one module name, so their abstracts cannot yet be told apart in the ``scp_seq`` top.
        A layout of about 5,000 cells with macros took over two hours on this machine beside the other
        work, and no unit top has been laid out with its sub-modules as macros.
-   * - Of the core ownership invariants of ``scp_shadow`` with ``scp_seq``, only ``pick_free`` is proved
-       by induction (``owner_core``). The others (exclusive ownership, the maps, the ordering of the
-       preselection, unfinished and still-read registers) are proved only 4 cycles deep from reset
-       (``owner``), which reaches no release, reallocation or kill. The ownership steps (scoreboard,
-       release once, allocation, rollback and the pool progress steps) are proved by induction only on
-       the condition that the core invariants hold. Every proof runs at reduced sizes (8 shadow slots,
-       a window of 4 entries), and the progress bounds are composed from one-cycle steps rather than
-       proved as one property.
+   * - Of the core ownership invariants of ``scp_shadow`` with ``scp_seq``, only ``pick_free`` is
+       proved by induction from reset (``owner_core``), and ``writer_known`` by induction on the
+       condition that three others hold (``owner_known``). The others (exclusive ownership, the maps,
+       the ordering of the preselection, unfinished and still-read registers) are proved only 4 cycles
+       deep from reset (``owner``), which reaches no release, reallocation or kill. The ownership
+       steps (scoreboard, release once, allocation, rollback and the pool progress steps) are proved
+       by induction only on the condition that the core invariants hold. Every proof runs at reduced
+       sizes (8 shadow slots, a window of 4 entries), and the progress bounds are composed from
+       one-cycle steps rather than proved as one property.
      - The induction of each of the other core invariants, with the invariants it needs assumed, gave
        no result in 400 to 600 s with Bitwuzla or Yices, and ABC's ``pdr`` decided none in 5 minutes
        (Formal proofs). The runs with fewer invariants assumed found no missing relation. A bounded
