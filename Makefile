@@ -86,7 +86,7 @@ coverage:
 # failed, undecided or erroring proof and on an unreached cover, and a run past ten minutes is stopped
 FORMAL_SIZES := -e 's/NSLOT = 16;/NSLOT = 8;/' -e 's/WIN = 16;/WIN = 4;/' -e 's/TAG_W = 6;/TAG_W = 4;/'
 # FORMAL_TASKS=order FORMAL_SIM= runs the induction alone, as the planted faults do
-FORMAL_TASKS ?= order owner owner_core owner_known owner_free owner_pool owner_pick cover cover_deep
+FORMAL_TASKS ?= order owner owner_core owner_known owner_all owner_rank owner_free owner_pool owner_pick cover cover_deep
 FORMAL_SIM ?= yes
 
 formal:
