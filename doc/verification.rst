@@ -1489,14 +1489,19 @@ The ``owner_core`` task proves the core invariant ``pick_free`` by k-induction o
 with only the order properties assumed, so it holds in every state reachable from reset. The
 ``owner_known`` task proves ``writer_known`` the same way with ``owner_disjoint``,
 ``speculative_exact`` and ``unfinished_kept`` assumed in the same cycle and the steps ``scoreboard``
-and ``alloc_free`` in the cycle before, so, like the steps, it holds on every run on which the other
-core invariants hold. Every other core invariant is left to the ``owner`` task, a bounded search from
-reset, 4 cycles deep, of every ownership property, core and step, and the Verilator run below checks
-them all at the full sizes. Those core invariants are therefore proved only to 4 cycles, and the
-deeper cases (release, reallocation and a kill with a chained consumer) are reached by the covers
-below, not by a bounded proof. A bounded search from reset stalls at cycle 5. With Yices that cycle
-alone took about 8 minutes, even with a 2-entry window and groups of one register, and ABC's ``bmc3``
-was stopped there after a minute. This is listed under Known issues.
+and ``alloc_free`` in the cycle before. The ``owner_all`` task proves ``owner_cover`` with
+``arch_distinct`` and ``owner_disjoint`` assumed in the same cycle and ``speculative_exact``, ``maps``
+and the steps ``release_once``, ``alloc_free``, ``rollback_exact`` and ``drain_next`` in the cycle
+before. The ``owner_rank`` task proves ``pick_ordered`` with ``pick_free`` assumed in the same cycle
+and the steps ``pick_follows_pool`` and ``pick_complete`` in the cycle before. Like the steps, these
+three hold on every run on which the other core invariants hold. Every other core invariant is left to
+the ``owner`` task, a bounded search from reset, 4 cycles deep, of every ownership property, core and
+step, and the Verilator run below checks them all at the full sizes. Those core invariants are
+therefore proved only to 4 cycles, and the deeper cases (release, reallocation and a kill with a
+chained consumer) are reached by the covers below, not by a bounded proof. A bounded search from reset
+stalls at cycle 5. With Yices that cycle alone took about 8 minutes, even with a 2-entry window and
+groups of one register, and ABC's ``bmc3`` was stopped there after a minute. This is listed under
+Known issues.
 
 The harness can run the induction of any one core invariant (``SCP_OWNER_CORE``), with the
 lower-numbered core invariants assumed in the same cycle and the higher-numbered ones and the steps in
@@ -1504,10 +1509,11 @@ the cycle before, which is sound for the reason given above. ``SCP_USE`` and ``S
 others from the assumptions, so that the induction can be run with only the invariants it needs. The
 runs in the table below were made to find the unreachable states that break the induction step. A run
 that assumes too little returns a counterexample within 2 minutes, and the states found broke an
-invariant that the run did not assume. Once those invariants were assumed too, no run reached a result
-within its limit, so no counterexample was left to show a missing relation, and no strengthening
-invariant was added. The whole set gave no result in 13 minutes with Yices, nor in 2 to 6 minutes with
-Bitwuzla for any one invariant with every other property assumed.
+invariant that the run did not assume. With enough of the others assumed, ``writer_known``,
+``owner_cover`` and ``pick_ordered`` were proved. The other runs reached no result within their limit,
+so no counterexample was left to show a missing relation, and no strengthening invariant was added.
+The whole set gave no result in 13 minutes with Yices, nor in 2 to 6 minutes with Bitwuzla for any one
+invariant with every other property assumed.
 
 .. list-table:: Induction runs of single core invariants, with the order properties assumed
    :header-rows: 1
@@ -1541,6 +1547,15 @@ Bitwuzla for any one invariant with every other property assumed.
      - ``owner_disjoint``, ``speculative_exact``, ``unfinished_kept``, ``scoreboard``, ``alloc_free``
      - Bitwuzla
      - proved (``owner_known``, see Results)
+   * - ``owner_cover``
+     - ``arch_distinct``, ``owner_disjoint``, ``speculative_exact``, ``maps``, ``release_once``,
+       ``alloc_free``, ``rollback_exact``, ``drain_next``
+     - Bitwuzla
+     - proved (``owner_all``, see Results)
+   * - ``pick_ordered``
+     - ``pick_free``, ``pick_follows_pool``, ``pick_complete``
+     - Bitwuzla
+     - proved (``owner_rank``, see Results)
    * - ``arch_distinct``
      - ``owner_disjoint``, ``speculative_exact``, ``group_distinct``
      - Bitwuzla, Yices
@@ -1619,7 +1634,7 @@ Properties
    * - ``owner_disjoint``, ``owner_cover``, ``arch_distinct``
      - Every physical register is in exactly one of the free pool, the committed set, the superseded
        registers not yet released, the speculative set and the pending-release bitmap. The committed
-       map names distinct registers.
+       map names distinct registers. ``owner_cover`` is also proved by induction in ``owner_all``.
    * - ``speculative_exact``, ``group_distinct``, ``maps``
      - The speculative set is exactly the groups of the uncommitted entries, which are distinct and
        disjoint. The speculative map and the superseded registers of every uncommitted entry follow
@@ -1628,7 +1643,8 @@ Properties
      - The set the preselected registers are taken from is a subset of the pool. Proved by induction
        in ``owner_core`` and searched in ``owner``.
    * - ``pick_ordered``
-     - The preselected registers are the lowest of that set, in order.
+     - The preselected registers are the lowest of that set, in order. Proved by induction in
+       ``owner_rank`` and searched in ``owner``.
    * - ``unfinished_kept``, ``writer_known``
      - A register whose writer has not written all its EGs is not free and belongs to that writer. A
        register that is not free is written, or its writer is in the window and has not finished it.
@@ -1747,7 +1763,8 @@ steps with the task of the step in ``FORMAL_TASKS``, and a fault of the core inv
      - ``owner_pool`` passes on the copy, because the dropped register breaks ``owner_cover``, a core
        invariant that the step tasks assume, and so every run that shows the fault is excluded. The
        Verilator run fails on ``a_drain_next`` for every seed, within the first 1,510 cycles. The
-       ``owner`` search was not run on the copy.
+       ``owner`` search was not run on the copy. ``make formal FORMAL_TASKS=owner_all FORMAL_SIM=``
+       fails on the copy: the induction finds a counterexample to ``owner_cover`` in 58 s.
    * - ``release_uncommitted``
      - In ``rtl/scp_seq.sv`` the pointer releases the superseded registers of an entry that has not
        committed (``committed_r[rd_idx] &&`` is removed from ``o_release``)
@@ -1760,7 +1777,8 @@ just allocated in the preselection set (``pick_pool_r & ~alloc_mask : pool_r;`` 
 ``pick_pool_r : pool_r;``). ``make formal FORMAL_TASKS=owner_core FORMAL_SIM=`` fails on the copy: the
 base case passes and the induction finds a counterexample to ``pick_free`` in 44 s. This fault is not
 a row of ``dv/planted.tsv``, and ``pick_stale``, which is, leaves ``pick_free`` intact because the
-pool shrinks only at a rename.
+pool shrinks only at a rename. ``scripts/planted.sh pick_stale -- make formal FORMAL_TASKS=owner_rank
+FORMAL_SIM=`` fails instead: the induction finds a counterexample to ``pick_ordered`` in 45 s.
 
 ``owner_known`` was checked the same way on a copy in which a kill no longer returns the registers of
 the killed entries to the pool (``pool_nxt = pool_nxt | speculative_nxt;`` becomes
@@ -1769,9 +1787,9 @@ induction finds a counterexample to ``writer_known`` in 84 s. The fault also bre
 ``owner_cover``, which ``owner_known`` does not assume.
 
 A step task therefore catches only a fault that leaves the core invariants and the order properties
-intact, such as ``ready_on_alloc``. A fault that breaks a core invariant other than ``pick_free`` or
-``writer_known`` is left to the 4-cycle ``owner`` search and the Verilator run, and one that breaks an
-order property to the ``order`` task.
+intact, such as ``ready_on_alloc``. A fault that breaks a core invariant other than ``pick_free``,
+``pick_ordered``, ``owner_cover`` or ``writer_known`` is left to the 4-cycle ``owner`` search and the
+Verilator run, and one that breaks an order property to the ``order`` task.
 
 Simulation of the properties
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1807,6 +1825,14 @@ kills, retirements, releases and pointer passes over quiet loads ahead of their 
      - k-induction, length 1, ``writer_known`` only, three core invariants assumed
      - pass
      - 139 s (154 s wall)
+   * - ``owner_all``
+     - k-induction, length 1, ``owner_cover`` only, four core invariants assumed
+     - pass
+     - 182 s (191 s wall)
+   * - ``owner_rank``
+     - k-induction, length 1, ``pick_ordered`` only, ``pick_free`` assumed
+     - pass
+     - 176 s (189 s wall)
    * - ``owner_free``
      - k-induction, length 1, core invariants assumed
      - pass
@@ -1834,9 +1860,9 @@ kills, retirements, releases and pointer passes over quiet loads ahead of their 
 
 Times are solver process times with the wall time in brackets, from one run of ``make formal JOBS=2``
 on a shared 8-core machine at a load average of about 30, where two tasks and the Verilator run go in
-parallel. The whole target took 783 s. The ``owner_known`` row is from a run of ``make formal
-FORMAL_TASKS=owner_known FORMAL_SIM=`` after it, at a load average of about 20. No run with ``JOBS``
-at 8, as in CI, was made for this version.
+parallel. The whole target took 783 s. The ``owner_known``, ``owner_all`` and ``owner_rank`` rows are
+from later runs of ``make formal`` with those tasks in ``FORMAL_TASKS`` and ``FORMAL_SIM`` empty, at a
+load average of about 20. No run with ``JOBS`` at 8, as in CI, was made for this version.
 
 Coverage
 --------
@@ -2096,20 +2122,23 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        A layout of about 5,000 cells with macros took over two hours on this machine beside the other
        work, and no unit top has been laid out with its sub-modules as macros.
    * - Of the core ownership invariants of ``scp_shadow`` with ``scp_seq``, only ``pick_free`` is
-       proved by induction from reset (``owner_core``), and ``writer_known`` by induction on the
-       condition that three others hold (``owner_known``). The others (exclusive ownership, the maps,
-       the ordering of the preselection, unfinished and still-read registers) are proved only 4 cycles
-       deep from reset (``owner``), which reaches no release, reallocation or kill. The ownership
-       steps (scoreboard, release once, allocation, rollback and the pool progress steps) are proved
-       by induction only on the condition that the core invariants hold. Every proof runs at reduced
-       sizes (8 shadow slots, a window of 4 entries), and the progress bounds are composed from
-       one-cycle steps rather than proved as one property.
-     - The induction of each of the other core invariants, with the invariants it needs assumed, gave
-       no result in 400 to 600 s with Bitwuzla or Yices, and ABC's ``pdr`` decided none in 5 minutes
-       (Formal proofs). The runs with fewer invariants assumed found no missing relation. A bounded
-       search stalls at cycle 5. The core invariants are checked by the Verilator run of
-       ``make formal`` at full size and by the assertions of the RTL in every test, and
-       ``reuse_kill`` shows the deep case reachable at 10 cycles.
+       proved by induction from reset (``owner_core``), and ``writer_known``, ``owner_cover`` and
+       ``pick_ordered`` by induction on the condition that some of the others hold (``owner_known``,
+       ``owner_all``, ``owner_rank``). The others (``arch_distinct``, ``owner_disjoint``,
+       ``speculative_exact``, ``group_distinct``, ``maps``, ``unfinished_kept`` and ``read_kept``) are
+       proved only 4 cycles deep from reset (``owner``), which reaches no release, reallocation or
+       kill. The ownership steps (scoreboard, release once, allocation, rollback and the pool progress
+       steps) are proved by induction only on the condition that the core invariants hold. Every proof
+       runs at reduced sizes (8 shadow slots, a window of 4 entries), and the progress bounds are
+       composed from one-cycle steps rather than proved as one property.
+     - The induction of ``arch_distinct``, ``owner_disjoint``, ``maps`` and ``unfinished_kept``, with
+       the invariants each needs assumed, gave no result in 400 to 600 s with Bitwuzla or Yices, and
+       ABC's ``pdr`` decided none of the core invariants in 5 minutes (Formal proofs).
+       ``speculative_exact``, ``group_distinct`` and ``read_kept`` were not run alone. The runs with
+       fewer invariants assumed found no missing relation. A bounded search stalls at cycle 5. The
+       core invariants are checked by the Verilator run of ``make formal`` at full size and by the
+       assertions of the RTL in every test, and ``reuse_kill`` shows the deep case reachable at 10
+       cycles.
    * - Without assertions, ``reset_release_pending`` passes with a reset that leaves the reads-done
        pointer set and with a bitmap that drops a waiting register (``reset_pointer`` and
        ``bitmap_drop`` in Deliberate test bugs).
