@@ -1812,57 +1812,55 @@ kills, retirements, releases and pointer passes over quiet loads ahead of their 
    * - ``order``
      - k-induction, length 1
      - pass
-     - 56 s (96 s wall)
+     - 57 s (108 s wall)
    * - ``owner``
      - bounded search, 4 cycles
      - pass
-     - 74 s (116 s wall)
+     - 73 s (120 s wall)
    * - ``owner_core``
      - k-induction, length 1, ``pick_free`` only
      - pass
-     - 37 s (58 s wall)
+     - 34 s (53 s wall)
    * - ``owner_known``
      - k-induction, length 1, ``writer_known`` only, three core invariants assumed
      - pass
-     - 139 s (154 s wall)
+     - 140 s (189 s wall)
    * - ``owner_all``
      - k-induction, length 1, ``owner_cover`` only, four core invariants assumed
      - pass
-     - 182 s (191 s wall)
+     - 154 s (189 s wall)
    * - ``owner_rank``
      - k-induction, length 1, ``pick_ordered`` only, ``pick_free`` assumed
      - pass
-     - 176 s (189 s wall)
+     - 172 s (197 s wall)
    * - ``owner_free``
      - k-induction, length 1, core invariants assumed
      - pass
-     - 155 s (348 s wall)
+     - 139 s (151 s wall)
    * - ``owner_pool``
      - k-induction, length 1, core invariants assumed
      - pass
-     - 135 s (311 s wall)
+     - 115 s (121 s wall)
    * - ``owner_pick``
      - k-induction, length 1, core invariants assumed
      - pass
-     - 84 s (104 s wall)
+     - 75 s (79 s wall)
    * - ``cover``
      - bounded search, 10 cycles
      - pass, every cover reached
-     - 97 s (124 s wall)
+     - 87 s (90 s wall)
    * - ``cover_deep``
      - bounded search, 11 cycles, groups of one register
      - pass, every cover reached
-     - 181 s (192 s wall)
+     - 165 s (167 s wall)
    * - ``sim_harness.py``
      - 3 seeds, 40,000 cycles each, full sizes
      - pass, 3 runs
-     - 524 s with the build
+     - 314 s with the build
 
 Times are solver process times with the wall time in brackets, from one run of ``make formal JOBS=2``
-on a shared 8-core machine at a load average of about 30, where two tasks and the Verilator run go in
-parallel. The whole target took 783 s. The ``owner_known``, ``owner_all`` and ``owner_rank`` rows are
-from later runs of ``make formal`` with those tasks in ``FORMAL_TASKS`` and ``FORMAL_SIM`` empty, at a
-load average of about 20. No run with ``JOBS`` at 8, as in CI, was made for this version.
+on a shared 8-core machine at a load average of about 25, where two tasks and the Verilator run go in
+parallel. The whole target took 869 s. No run with ``JOBS`` at 8, as in CI, was made for this version.
 
 Coverage
 --------
