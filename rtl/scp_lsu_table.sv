@@ -95,32 +95,33 @@ module scp_lsu_table
   typedef lsu_regs_t regs_t;
   typedef lsu_view_t view_t;
 
-  entry_t                 entry_r      [DEPTH];
-  regs_t                  regs_r       [DEPTH];
-  logic       [DEPTH-1:0] checked_r;
-  logic       [DEPTH-1:0] ld_done_r;
-  logic       [DEPTH-1:0] st_done_r;
-  logic       [DEPTH-1:0] b_done_r;
-  logic       [DEPTH-1:0] st_go_r;
-  logic       [DEPTH-1:0] responded_r;
-  logic       [DEPTH-1:0] el_started_r;
-  logic       [DEPTH-1:0] bare_r;
-  logic       [DEPTH-1:0] ahead_done_r;
-  lsu_order_t             order_r      [DEPTH];
+  logic [DEPTH-1:0] checked_r;
+  logic [DEPTH-1:0] ld_done_r;
+  logic [DEPTH-1:0] st_done_r;
+  logic [DEPTH-1:0] b_done_r;
+  logic [DEPTH-1:0] st_go_r;
+  logic [DEPTH-1:0] responded_r;
+  logic [DEPTH-1:0] el_started_r;
+  logic [DEPTH-1:0] bare_r;
+  logic [DEPTH-1:0] ahead_done_r;
 
-  ptr_t                   head_r;
-  ptr_t                   tail_r;
-  ptr_t                   chk_r;
-  ptr_t                   ar_r;
-  ptr_t                   fe_r;
-  ptr_t                   dr_r;
-  ptr_t                   st_r;
-  ptr_t                   ahead_r;
-  ptr_t                   count;
-  ptr_t                   keep;
-  logic       [DEPTH-1:0] entry_live;
-  logic       [DEPTH-1:0] entry_killed;
-  ptr_t                   entry_rel    [DEPTH];
+  ptr_t             head_r;
+  ptr_t             tail_r;
+  ptr_t             chk_r;
+  ptr_t             ar_r;
+  ptr_t             fe_r;
+  ptr_t             dr_r;
+  ptr_t             st_r;
+  ptr_t             ahead_r;
+  ptr_t             count;
+  ptr_t             keep;
+  logic [DEPTH-1:0] entry_live;
+  logic [DEPTH-1:0] entry_killed;
+  ptr_t             entry_rel    [DEPTH];
+  logic [DEPTH-1:0] entry_store;
+  logic [DEPTH-1:0] entry_empty;
+  logic [DEPTH-1:0] entry_vm;
+  tag_t [DEPTH-1:0] entry_tags;
 
   function automatic view_t view_of(ptr_t ptr, ptr_t tail, entry_t e, logic checked);
     view_t v;
@@ -149,24 +150,81 @@ module scp_lsu_table
   view_t ahead_view;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign chk_view = view_of(chk_r, tail_r, entry_r[idx_t'(chk_r)], checked_r[idx_t'(chk_r)]);
-  assign ar_view = view_of(ar_r, tail_r, entry_r[idx_t'(ar_r)], checked_r[idx_t'(ar_r)]);
-  assign fe_view = view_of(fe_r, tail_r, entry_r[idx_t'(fe_r)], checked_r[idx_t'(fe_r)]);
-  assign dr_view = view_of(dr_r, tail_r, entry_r[idx_t'(dr_r)], checked_r[idx_t'(dr_r)]);
-  assign st_view = view_of(st_r, tail_r, entry_r[idx_t'(st_r)], checked_r[idx_t'(st_r)]);
+  // entry banks, picked by the upper index bits
+  localparam int unsigned BANKS = 4;
+  localparam int unsigned BANK_ENTRIES = DEPTH / BANKS;
+  localparam int unsigned SLOT_W = $clog2(BANK_ENTRIES);
+  localparam int unsigned BANK_W = LSU_IDX_W - SLOT_W;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [BANK_W-1:0] bank_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic slot_t slot_of(idx_t idx);
+    return idx[SLOT_W-1:0];
+  endfunction
+
+  function automatic bank_t bank_of(idx_t idx);
+    return idx[LSU_IDX_W-1:SLOT_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  entry_t                 bank_chk_entry  [BANKS];
+  lsu_group_t             bank_chk_pvs2   [BANKS];
+  entry_t                 bank_ar_entry   [BANKS];
+  entry_t                 bank_fe_entry   [BANKS];
+  lsu_group_t             bank_fe_pvd_old [BANKS];
+  entry_t                 bank_dr_entry   [BANKS];
+  lsu_group_t             bank_dr_pvd     [BANKS];
+  entry_t                 bank_st_entry   [BANKS];
+  lsu_group_t             bank_st_pvd_old [BANKS];
+  entry_t                 bank_ahead_entry[BANKS];
+  lsu_group_t             bank_ahead_pvd  [BANKS];
+  lsu_order_t             bank_ahead_order[BANKS];
+  entry_t                 bank_head_entry [BANKS];
+  regs_t                  bank_head_regs  [BANKS];
+  logic       [BANKS-1:0] bank_res_store;
+  logic       [BANKS-1:0] bank_res_early;
+  logic       [DEPTH-1:0] meets_ar;
+  logic       [DEPTH-1:0] meets_st;
+
+  idx_t                   chk_idx;
+  idx_t                   ar_idx;
+  idx_t                   fe_idx;
+  idx_t                   dr_idx;
+  idx_t                   st_idx;
+  idx_t                   ahead_idx;
+  lsu_group_t             chk_pvs2;
+  lsu_group_t             ahead_pvd;
+  lsu_order_t             ahead_order;
+  regs_t                  head_regs;
+  logic                   res_store;
+
+  assign chk_idx = idx_t'(chk_r);
+  assign ar_idx = idx_t'(ar_r);
+  assign fe_idx = idx_t'(fe_r);
+  assign dr_idx = idx_t'(dr_r);
+  assign st_idx = idx_t'(st_r);
+  assign ahead_idx = idx_t'(ahead_r);
+
+  assign chk_view = view_of(chk_r, tail_r, bank_chk_entry[bank_of(chk_idx)], checked_r[chk_idx]);
+  assign ar_view = view_of(ar_r, tail_r, bank_ar_entry[bank_of(ar_idx)], checked_r[ar_idx]);
+  assign fe_view = view_of(fe_r, tail_r, bank_fe_entry[bank_of(fe_idx)], checked_r[fe_idx]);
+  assign dr_view = view_of(dr_r, tail_r, bank_dr_entry[bank_of(dr_idx)], checked_r[dr_idx]);
+  assign st_view = view_of(st_r, tail_r, bank_st_entry[bank_of(st_idx)], checked_r[st_idx]);
   assign ahead_view = view_of(
-      ahead_r, tail_r, entry_r[idx_t'(ahead_r)], checked_r[idx_t'(ahead_r)]
+      ahead_r, tail_r, bank_ahead_entry[bank_of(ahead_idx)], checked_r[ahead_idx]
   );
+
+  assign chk_pvs2 = bank_chk_pvs2[bank_of(chk_idx)];
+  assign ahead_pvd = bank_ahead_pvd[bank_of(ahead_idx)];
+  assign ahead_order = bank_ahead_order[bank_of(ahead_idx)];
+  assign res_store = bank_res_store[bank_of(i_res_idx)];
+  assign o_res_early = bank_res_early[bank_of(i_res_idx)];
 
   assign count = tail_r - head_r;
 
   // entry ages
-  function automatic logic ranges_meet(logic [AXI_ADDR_W-1:0] a_lo, logic [AXI_ADDR_W-1:0] a_last,
-                                       logic a_wrap, logic [AXI_ADDR_W-1:0] b_lo,
-                                       logic [AXI_ADDR_W-1:0] b_last, logic b_wrap);
-    return a_wrap || b_wrap || (a_lo <= b_last && b_lo <= a_last);
-  endfunction
-
   always_comb begin
     keep = '0;
     for (int j = 0; j < DEPTH; j++) begin
@@ -175,7 +233,7 @@ module scp_lsu_table
       // Compare tags only while the entry has not responded. A responded load can wait here
       // behind an older store's B long after its window entry retired and its tag was reused.
       entry_killed[j] = entry_live[j] && !responded_r[j] && !st_go_r[j] && i_kill.valid &&
-          tag_older(i_kill.tag, entry_r[j].tag);
+          tag_older(i_kill.tag, entry_tags[j]);
       if (entry_live[j] && !entry_killed[j]) begin
         keep = keep + 1'b1;
       end
@@ -188,33 +246,15 @@ module scp_lsu_table
   logic st_commit_ok;
   logic [DEPTH-1:0] before_ar;
   logic [DEPTH-1:0] before_st;
-  logic [DEPTH-1:0] meets_ar;
-  logic [DEPTH-1:0] meets_st;
   logic [DEPTH-1:0] store_open;
   logic [DEPTH-1:0] load_open;
 
   always_comb begin
     for (int j = 0; j < DEPTH; j++) begin
-      before_ar[j] = entry_live[j] && entry_rel[j] < ar_r - head_r;
-      before_st[j] = entry_live[j] && entry_rel[j] < st_r - head_r;
-      meets_ar[j] = ranges_meet(
-        entry_r[j].lo,
-        entry_r[j].last,
-        entry_r[j].wrap || entry_r[j].elem,
-        ar_view.e.lo,
-        ar_view.e.last,
-        ar_view.e.wrap || ar_view.e.elem
-      );
-      meets_st[j] = ranges_meet(
-        entry_r[j].lo,
-        entry_r[j].last,
-        entry_r[j].wrap || entry_r[j].elem,
-        st_view.e.lo,
-        st_view.e.last,
-        st_view.e.wrap || st_view.e.elem
-      );
-      store_open[j] = entry_r[j].store && !b_done_r[j] && !entry_r[j].empty;
-      load_open[j] = !entry_r[j].store && !ld_done_r[j] && !entry_r[j].empty;
+      before_ar[j]  = entry_live[j] && entry_rel[j] < ar_r - head_r;
+      before_st[j]  = entry_live[j] && entry_rel[j] < st_r - head_r;
+      store_open[j] = entry_store[j] && !b_done_r[j] && !entry_empty[j];
+      load_open[j]  = !entry_store[j] && !ld_done_r[j] && !entry_empty[j];
     end
   end
 
@@ -240,7 +280,7 @@ module scp_lsu_table
 
   always_ff @(posedge i_clk) begin
     chk_entry_r <= chk_view.e;
-    chk_pvs2_r  <= regs_r[chk_view.idx].pvs2;
+    chk_pvs2_r  <= chk_pvs2;
     chk_idx_r   <= chk_view.idx;
   end
 
@@ -284,8 +324,8 @@ module scp_lsu_table
 
   always_ff @(posedge i_clk) begin
     ahead_copy_r  <= ahead_view;
-    ahead_pvd_r   <= regs_r[ahead_view.idx].pvd;
-    ahead_first_r <= order_r[ahead_view.idx];
+    ahead_pvd_r   <= ahead_pvd;
+    ahead_first_r <= ahead_order;
   end
 
   assign o_ahead_take = ahead_copy_valid_r && !ahead_done_r[ahead_copy_r.idx] &&
@@ -310,7 +350,8 @@ module scp_lsu_table
   regs_t  el_regs_r;
 
   assign head_idx = idx_t'(head_r);
-  assign head_entry = entry_r[head_idx];
+  assign head_entry = bank_head_entry[bank_of(head_idx)];
+  assign head_regs = bank_head_regs[bank_of(head_idx)];
   assign el_start = count != '0 && head_entry.elem && checked_r[head_idx] &&
       !entry_killed[head_idx] && !el_started_r[head_idx] && i_el_free && !el_start_r &&
       (head_entry.store ? i_st_idle : i_ld_idle);
@@ -334,7 +375,7 @@ module scp_lsu_table
   always_ff @(posedge i_clk) begin
     if (el_start) begin
       el_entry_r <= head_entry;
-      el_regs_r  <= regs_r[head_idx];
+      el_regs_r  <= head_regs;
     end
   end
 
@@ -346,10 +387,9 @@ module scp_lsu_table
   logic dr_move;
   logic st_move;
 
-  assign head_retire = count != '0 && checked_r[idx_t'(head_r)] &&
-      !entry_killed[idx_t'(head_r)] && i_rdone_sent[idx_t'(head_r)] &&
-      i_done_sent[idx_t'(head_r)] && (entry_r[idx_t'(head_r)].store ?
-      (st_done_r[idx_t'(head_r)] && b_done_r[idx_t'(head_r)]) : ld_done_r[idx_t'(head_r)]);
+  assign head_retire = count != '0 && checked_r[head_idx] && !entry_killed[head_idx] &&
+      i_rdone_sent[head_idx] && i_done_sent[head_idx] && (head_entry.store ?
+      (st_done_r[head_idx] && b_done_r[head_idx]) : ld_done_r[head_idx]);
   assign chk_move = i_chk_advance;
   assign ar_move = ar_view.present && ar_view.checked && (ar_view.e.elem ?
       (ar_view.e.store || ld_done_r[ar_view.idx]) :
@@ -477,7 +517,7 @@ module scp_lsu_table
 
       // responded, sampled while the tag is still live
       for (int j = 0; j < DEPTH; j++) begin
-        if (entry_live[j] && tag_older(entry_r[j].tag, i_cmt_tag)) begin
+        if (entry_live[j] && tag_older(entry_tags[j], i_cmt_tag)) begin
           responded_r[j] <= 1'b1;
         end
       end
@@ -485,7 +525,7 @@ module scp_lsu_table
       // completion flags
       if (i_res_valid) begin
         checked_r[i_res_idx] <= 1'b1;
-        if (entry_r[i_res_idx].store && i_res_empty) begin
+        if (res_store && i_res_empty) begin
           b_done_r[i_res_idx] <= 1'b1;
         end
       end
@@ -536,44 +576,71 @@ module scp_lsu_table
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_ar_start) begin
-      order_r[ar_view.idx] <= i_ar_order;
-    end
+  // entry storage
+  regs_t disp_regs;
+
+  assign disp_regs = '{pvd: i_disp_uop.pvd, pvd_old: i_disp_uop.pvd_old, pvs2: i_disp_uop.pvs2};
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    scp_lsu_table_bank #(
+        .ENTRIES(BANK_ENTRIES)
+    ) u_bank (
+        .i_clk         (i_clk),
+        .i_disp_take   (disp_take && bank_of(disp_idx) == bank_t'(b)),
+        .i_disp_slot   (slot_of(disp_idx)),
+        .i_disp_entry  (disp_entry),
+        .i_disp_regs   (disp_regs),
+        .i_res_valid   (i_res_valid && bank_of(i_res_idx) == bank_t'(b)),
+        .i_res_slot    (slot_of(i_res_idx)),
+        .i_res_fault   (i_res_fault),
+        .i_res_trap    (i_res_trap),
+        .i_res_cut     (i_res_cut),
+        .i_res_last    (i_res_last),
+        .i_res_empty   (i_res_empty),
+        .i_res_defer   (i_res_defer),
+        .o_res_store   (bank_res_store[b]),
+        .o_res_early   (bank_res_early[b]),
+        .i_el_chk_take (i_el_chk_take && bank_of(head_idx) == bank_t'(b)),
+        .i_el_chk_fault(i_el_chk_fault),
+        .i_el_chk_trap (i_el_chk_trap),
+        .i_el_chk_elem (i_el_chk_elem),
+        .i_ar_start    (i_ar_start && bank_of(ar_idx) == bank_t'(b)),
+        .i_ar_order    (i_ar_order),
+        .i_chk_slot    (slot_of(chk_idx)),
+        .o_chk_entry   (bank_chk_entry[b]),
+        .o_chk_pvs2    (bank_chk_pvs2[b]),
+        .i_ar_slot     (slot_of(ar_idx)),
+        .o_ar_entry    (bank_ar_entry[b]),
+        .i_fe_slot     (slot_of(fe_idx)),
+        .o_fe_entry    (bank_fe_entry[b]),
+        .o_fe_pvd_old  (bank_fe_pvd_old[b]),
+        .i_dr_slot     (slot_of(dr_idx)),
+        .o_dr_entry    (bank_dr_entry[b]),
+        .o_dr_pvd      (bank_dr_pvd[b]),
+        .i_st_slot     (slot_of(st_idx)),
+        .o_st_entry    (bank_st_entry[b]),
+        .o_st_pvd_old  (bank_st_pvd_old[b]),
+        .i_ahead_slot  (slot_of(ahead_idx)),
+        .o_ahead_entry (bank_ahead_entry[b]),
+        .o_ahead_pvd   (bank_ahead_pvd[b]),
+        .o_ahead_order (bank_ahead_order[b]),
+        .i_head_slot   (slot_of(head_idx)),
+        .o_head_entry  (bank_head_entry[b]),
+        .o_head_regs   (bank_head_regs[b]),
+        .i_ar_lo       (ar_view.e.lo),
+        .i_ar_last     (ar_view.e.last),
+        .i_ar_wide     (ar_view.e.wrap || ar_view.e.elem),
+        .i_st_lo       (st_view.e.lo),
+        .i_st_last     (st_view.e.last),
+        .i_st_wide     (st_view.e.wrap || st_view.e.elem),
+        .o_meets_ar    (meets_ar[b*BANK_ENTRIES+:BANK_ENTRIES]),
+        .o_meets_st    (meets_st[b*BANK_ENTRIES+:BANK_ENTRIES]),
+        .o_store       (entry_store[b*BANK_ENTRIES+:BANK_ENTRIES]),
+        .o_empty       (entry_empty[b*BANK_ENTRIES+:BANK_ENTRIES]),
+        .o_vm          (entry_vm[b*BANK_ENTRIES+:BANK_ENTRIES]),
+        .o_tags        (entry_tags[b*BANK_ENTRIES+:BANK_ENTRIES])
+    );
   end
-
-  always_ff @(posedge i_clk) begin
-    if (i_res_valid) begin
-      entry_r[i_res_idx].fault <= i_res_fault;
-      entry_r[i_res_idx].trap  <= i_res_trap;
-      entry_r[i_res_idx].cut   <= i_res_cut;
-      entry_r[i_res_idx].last  <= i_res_last;
-      entry_r[i_res_idx].empty <= i_res_empty;
-      entry_r[i_res_idx].defer <= i_res_defer;
-    end
-    if (i_el_chk_take) begin
-      entry_r[head_idx].fault <= i_el_chk_fault;
-      entry_r[head_idx].trap  <= i_el_chk_trap;
-      entry_r[head_idx].cut   <= i_el_chk_elem;
-    end
-    if (disp_take) begin
-      entry_r[disp_idx] <= disp_entry;
-      regs_r[disp_idx] <= '{
-          pvd: i_disp_uop.pvd,
-          pvd_old: i_disp_uop.pvd_old,
-          pvs2: i_disp_uop.pvs2
-      };
-    end
-  end
-
-  // last read known at the check
-  logic [BYTE_W:0] res_body_end;
-
-  assign res_body_end = (BYTE_W + 1)'(i_res_cut) << entry_r[i_res_idx].wshift;
-  assign o_res_early = !entry_r[i_res_idx].elem && entry_r[i_res_idx].vm &&
-      entry_r[i_res_idx].vstart == '0 && !i_res_trap &&
-      (entry_r[i_res_idx].vta || entry_r[i_res_idx].mask_layout ||
-       res_body_end == (BYTE_W + 1)'({entry_r[i_res_idx].egs, 5'd0}));
 
   // outputs
   assign o_chk_valid = chk_valid_r;
@@ -591,27 +658,22 @@ module scp_lsu_table
   assign o_el_regs_r = el_regs_r;
   assign o_ar_view = ar_view;
   assign o_fe_view = fe_view;
-  assign o_fe_pvd_old = regs_r[fe_view.idx].pvd_old;
+  assign o_fe_pvd_old = bank_fe_pvd_old[bank_of(fe_idx)];
   assign o_dr_view = dr_view;
-  assign o_dr_pvd = regs_r[dr_view.idx].pvd;
+  assign o_dr_pvd = bank_dr_pvd[bank_of(dr_idx)];
   assign o_dr_bare = bare_r[dr_view.idx];
   assign o_ahead_view = ahead_copy_r;
   assign o_ahead_pvd = ahead_pvd_r;
   assign o_ahead_order = ahead_first_r;
   assign o_st_view = st_view;
-  assign o_st_pvd_old = regs_r[st_view.idx].pvd_old;
+  assign o_st_pvd_old = bank_st_pvd_old[bank_of(st_idx)];
   assign o_live = entry_live;
   assign o_killed = entry_killed;
   assign o_checked = checked_r;
   assign o_ld_done = ld_done_r;
-
-  always_comb begin
-    for (int j = 0; j < DEPTH; j++) begin
-      o_store[j] = entry_r[j].store;
-      o_vm[j]    = entry_r[j].vm;
-      o_tags[j]  = entry_r[j].tag;
-    end
-  end
+  assign o_store = entry_store;
+  assign o_vm = entry_vm;
+  assign o_tags = entry_tags;
 
 `ifndef SYNTHESIS
   pointers_in_window :
@@ -638,7 +700,7 @@ module scp_lsu_table
 
   retire_after_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_retire && !entry_r[idx_t'(head_r)].store && !entry_r[idx_t'(head_r)].elem |->
+    head_retire && !head_entry.store && !head_entry.elem |->
       dr_r != head_r || dr_move);
 
   checks_in_order :
@@ -659,8 +721,8 @@ module scp_lsu_table
     for (int j = 0; j < DEPTH; j++) begin
       kept_but_killed[j] = entry_live[j] && entry_rel[j] < keep && entry_killed[j];
       killed_but_kept[j] = entry_live[j] && entry_rel[j] >= keep && !entry_killed[j];
-      tag_out_of_window[j] = entry_live[j] && !responded_r[j] && !tag_older(
-          entry_r[j].tag, i_cmt_tag) && tag_t'(entry_r[j].tag - i_kill.tag) >= tag_t'(WIN);
+      tag_out_of_window[j] = entry_live[j] && !responded_r[j] &&
+          !tag_older(entry_tags[j], i_cmt_tag) && tag_t'(entry_tags[j] - i_kill.tag) >= tag_t'(WIN);
     end
   end
 
@@ -686,7 +748,7 @@ module scp_lsu_table
   ahead_copy_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ahead_copy_valid_r |-> entry_live[ahead_copy_r.idx] &&
-      entry_r[ahead_copy_r.idx].tag == ahead_copy_r.e.tag);
+      entry_tags[ahead_copy_r.idx] == ahead_copy_r.e.tag);
 
   ahead_unit_stride :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -42,6 +42,7 @@ rtl/scp_lsu_rob.sv
 rtl/scp_lsu_slice.sv
 rtl/scp_lsu_st.sv
 rtl/scp_lsu_table.sv
+rtl/scp_lsu_table_bank.sv
 rtl/scp_lsu_wbuf.sv
 rtl/scp_mac.sv
 rtl/scp_mac_mul.sv
