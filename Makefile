@@ -30,8 +30,8 @@ PNR_RUNS ?= scp_issue scp_shadow scp_perm_wbuf scp_rq_clip scp_rq_sum scp_perm_p
   scp_seq_entry scp_seq_disp_alu scp_seq_disp_mac scp_seq_disp_rq scp_seq_disp_perm scp_seq_disp_mask \
   scp_seq_disp_lsu scp_seq_window \
   scp_alu_slot scp_alu_exec scp_alu_pipe scp_alu_div \
-  scp_lsu_fetch_elem scp_lsu_elem_addr scp_lsu_elem_bus scp_lsu_elem scp_lsu_fetch_entry scp_lsu_table \
-  scp_lsu_check scp_lsu_rob scp_lsu_drain scp_lsu_st \
+  scp_lsu_fetch_elem scp_lsu_elem_addr scp_lsu_elem_bus scp_lsu_elem scp_lsu_fetch_entry scp_lsu_table_bank \
+  scp_lsu_table scp_lsu_check scp_lsu_rob scp_lsu_drain scp_lsu_st \
   scp_mask scp_perm scp_rq scp_mac scp_vrf scp_seq scp_alu scp_lsu
 # units whose top has not passed layout yet
 PNR_PENDING ?= scp_mask scp_perm scp_rq scp_mac scp_alu scp_lsu scp_seq scp_vrf

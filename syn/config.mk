@@ -26,6 +26,10 @@ scp_alu_pipe_MACROS = scp_alu_exec
 # the whole element engine has about 52,000 cells, so its fetches, address walk and bus side are
 # laid out first
 scp_lsu_elem_MACROS = scp_lsu_fetch_elem scp_lsu_elem_addr scp_lsu_elem_bus
+# the table had about 67,000 cells as one module, so its entries are held in four banks that share
+# one run
+scp_lsu_table_bank_PARAMS = ENTRIES 4
+scp_lsu_table_MACROS = scp_lsu_table_bank
 
 export DESIGN_NAME = $(or $($(DESIGN_NICKNAME)_DESIGN),$(DESIGN_NICKNAME))
 export VERILOG_TOP_PARAMS = $($(DESIGN_NICKNAME)_PARAMS)
