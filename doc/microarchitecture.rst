@@ -1022,9 +1022,13 @@ Load-store unit
 Six pointers walk the table: the address check, the read-address generator, the old-value fetch, the
 load drain, the out-of-order load drain and the store path. Each pointer passes over entries of the other kind, so loads and stores
 proceed independently of each other except where their byte ranges meet. The table is built from
-flip-flops, because every pointer reads it, and is kept as two arrays (the access fields, 206 bits per
-entry, and the physical register numbers, 144 bits per entry) so that each stays within the
-4,096-bit limit that the flow sets on inferred memories. Unit-stride, mask,
+flip-flops, because every pointer reads it. Its entries are held in four banks of four entries
+(``scp_lsu_table_bank``), and entry i is slot i mod 4 of bank i / 4. A bank keeps the access fields
+(206 bits per entry), the physical register numbers (144 bits per entry) and the read order of its
+entries. It returns the entry at the slot of each of the seven readers (the six pointers and the
+head) and compares the byte range of each of its entries with the ranges at the read-address and
+store pointers. ``scp_lsu_table`` picks among the banks by the upper two index bits and keeps the
+pointers, the per-entry flags and every ordering decision. Unit-stride, mask,
 whole-register and fault-only-first accesses move whole 32-byte beats through these pipelines.
 Strided, indexed and segment accesses (element accesses) are run one element per cycle by the element
 engine ``scp_lsu_elem``. An entry leaves the table from its head once a load has written its last EG,
@@ -1036,8 +1040,9 @@ have been sent.
 
    * - Module
      - Contents
-   * - ``scp_lsu_table``
-     - dispatch, the table, the pointers, load and store ordering, the start of the element engine
+   * - ``scp_lsu_table``, ``scp_lsu_table_bank``
+     - dispatch, the pointers, load and store ordering, the start of the element engine, and the
+       entries in four banks
    * - ``scp_lsu_check``, ``scp_lsu_check_range``
      - the address check and its stepper, and the strided and indexed range checks
    * - ``scp_lsu_rob``, ``scp_lsu_drain``
@@ -1054,6 +1059,32 @@ have been sent.
      - a read queue on one register-file port, for old values, masks, indices or store data
    * - ``scp_lsu_region``
      - the compare of a granule range with the eight regions, used by the checks and the element engine
+
+The table is split so that it can be laid out. Synthesized whole
+(``make synth UNIT=scp_lsu_table FLOW_VARIANT=whole``), it had 86,676 cells as one module and has
+97,718 cells with its banks, of which 18,732 are its own and 19,667 to 19,898 are in each bank. The
+four banks are identical, so one layout run serves all of them.
+
+.. list-table:: Table parts synthesized alone (``make synth`` and ``make sta`` with ``UNIT`` set)
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Worst setup slack
+     - Worst path from port to port
+   * - ``scp_lsu_table_bank``
+     - 20,081
+     - 567.1 ps
+     - ``i_st_lo`` to ``o_meets_st``, 432.9 ps
+   * - ``scp_lsu_table`` (``FLOW_VARIANT=whole``)
+     - 18,732 of its own
+     - -169.0 ps
+     - ``i_kill`` to ``o_disp_idx``, 1,169.0 ps
+
+The path from ``i_kill`` to ``o_disp_idx`` counts the entries that a kill keeps and adds the count to
+the head. It missed by 172.7 ps before the split as well and has not been shortened. The run of
+``scp_lsu_table`` with the bank abstract as a macro needs the layout of the bank first and has not
+been run.
 
 Address check
   At dispatch the unit computes the byte range of the body elements (vstart to evl). The checker works
