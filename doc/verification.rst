@@ -822,9 +822,9 @@ The control units were synthesized alone (``make synth UNIT=...``) and timed at 
      - 141.3 ps
      - ``o_ren_uop`` (the ``trappable`` bit, from ``i_dec_uop``)
    * - ``scp_issue``
-     - 10,419
-     - 94 ps
-     - ``vstart_r``
+     - 11,091
+     - 1,131.1 ps
+     - ``lq_r`` (from the registered head class through the legality checks)
 
 ``scp_seq`` is mapped sub-module by sub-module (``scp_seq_window``, two ``scp_seq_entry``, six
 ``scp_seq_disp`` and ``scp_seq_board``), which gives 111,914 cells where the same logic in one module

@@ -122,7 +122,7 @@ those of `scp_lsu` and `scp_alu` with the new read-port select and read requests
 | unit | cells | worst setup slack alone |
 |---|---|---|
 | scp_alu | 187,211 | +360.4 ps |
-| scp_mac | 117,213 | +232.3 ps |
+| scp_mac | 107,085 | +89.5 ps |
 | scp_rq | 114,541 | +426.1 ps |
 | scp_vrf | 112,943 | +161.6 ps |
 | scp_perm | 113,925 | +583.7 ps |
@@ -130,7 +130,7 @@ those of `scp_lsu` and `scp_alu` with the new read-port select and read requests
 | scp_mask | 46,793 | +430.7 ps |
 | scp_lsu | 234,433 | +295.7 ps |
 | scp_shadow | 31,747 | +141.3 ps |
-| scp_issue | 10,419 | +94 ps |
+| scp_issue | 11,091 | +1,131.1 ps |
 
 ## Layout
 
