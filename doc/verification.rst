@@ -1224,23 +1224,20 @@ the enable of its pipeline stage and, like the other data registers of the stage
      - Stage B rounded product
      - ``pipe_go``
    * - ``scp_mac_mul``
-     - Sum and carry rows of the multiply stage
+     - Sum and carry rows of the multiply stage, which carry the running total of the passes
      - ``issue``
-   * - ``scp_mac_sum``
-     - Running total of the passes
-     - ``stage_valid_r``
 
-Every path of the ``scp_rq_mul``, ``scp_rq_sum`` and ``scp_mac_mul`` runs starts or ends at a flop,
-and their outputs are flops. ``scp_rq_clip`` stays combinational, because its result passes
-through the element policy and the merge of stage S before it reaches a register. ``scp_mac_sum``
-still has paths from port to port, from the sum and carry rows through the final add to ``o_result``,
-``o_sat`` and ``o_overflow``. The register in front of it is the multiply-stage register, which can be
-held by only one of the two modules. It is placed in ``scp_mac_mul``, whose logic needs more time
-than that of ``scp_mac_sum``. With the multiply-stage register outside both modules, ``make synth
-UNIT=scp_mac_mul`` and ``make sta UNIT=scp_mac_mul`` gave a worst setup slack of -479.5 ps from port
-to port before placement, so the multiplier needs about 1,480 ps, against about 1,260 ps for the sum
-stage in its stopped layout run. The same steps on the combinational ``scp_rq_mul`` gave -249.6 ps,
-close to the -260.6 ps of its layout, so the estimate before placement is a fair guide here.
+Every path of the ``scp_rq_mul``, ``scp_rq_sum`` and ``scp_mac_mul`` runs starts or ends at a flop.
+``scp_rq_clip`` stays combinational, because its result passes through the element policy and the
+merge of stage S before it reaches a register. ``scp_mac_mul`` adds the addend, or the sum and carry
+rows of the pass before, as rows of its carry-save tree and ends in the adder after the stage register,
+so ``scp_mac_sum`` only picks the result bits and works out the saturation and overflow flags. With
+``make synth UNIT=<run>`` and ``make sta UNIT=<run>``, ``scp_mac_sum`` has 3,573 cells, a worst setup
+slack of 635.8 ps and one path from port to port, of 364.2 ps (``i_total`` to ``o_result``), and
+``scp_mac_mul`` has 43,695 cells, 94.5 ps and no path from port to port. Before this change
+``scp_mac_sum`` held the running total and had 18,160 cells and -187.9 ps there, on the path from
+``i_first`` to ``o_result[64]``, and its layout stopped at -263.2 ps. Neither new run has been laid
+out, and ``scp_mac_mul`` is above the 40,000 cells that one run was meant to hold.
 
 A unit top is laid out last, with its sub-module runs as macros. ``syn/config.mk`` lists the runs that
 a run takes (``scp_rq_MACROS`` and the like) and adds their LEF, their GDS and their timing models
@@ -2405,14 +2402,15 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        (46,793) are each above 40,000 cells and have no layout of the whole unit, and ``scp_shadow``
        (31,747) has none either, so ``make pnr`` fails. Of their sub-modules, ``scp_perm_plan``,
        ``scp_perm_wbuf``, ``scp_rq_mul``, ``scp_rq_sum`` and ``scp_rq_clip`` pass layout alone
-       (``make pnr``), ``scp_mac_sum`` still has paths from port to port that need about 1,260 ps
-       against 1,000 ps, and ``scp_vrf_bank`` is routed but fails hold at the fast corner by 0.3 ps.
+       (``make pnr``), and ``scp_vrf_bank`` is routed but fails hold at the fast corner by 0.3 ps.
      - They must be laid out by sub-module, since no unit has a size parameter at its top. Each ALU
        slot still holds two entries of three 256-bit operands, about 26,000 cells per slot.
        ``scp_mask_elem`` works out classes for 256 elements where ``scp_rq`` needs 32. Every piece of
        ``scp_seq``, ``scp_vrf``, the split operand queues and the split crossbar is under 30,000 cells,
-       but most have not been laid out. ``scp_lsu_table`` has 66,838 cells in the whole-block
-       synthesis, above what one run can take, and must be split before ``scp_lsu`` can be laid out.
+       but most have not been laid out. ``scp_lsu_table`` is split into four banks of four entries
+       (``scp_lsu_table_bank``, 20,081 cells alone) and 18,732 cells of its own, and its own path from
+       ``i_kill`` to ``o_disp_idx`` needs 1,169 ps between ports against 1,000 ps
+       (``make synth UNIT=scp_lsu_table FLOW_VARIANT=whole``, then ``make sta``).
        A layout of about 5,000 cells with macros took over two hours on this machine beside the other
        work, and no unit top has been laid out with its sub-modules as macros.
    * - Of the core ownership invariants of ``scp_shadow`` with ``scp_seq``, only ``pick_free`` is
