@@ -31,53 +31,49 @@ module scp_alu_pipe
 );
 
   // execute register
-  logic                                       exec_valid_r;
-  logic                                       exec_chained_r;
-  logic       [   SLOT_W-1:0]                 exec_slot_r;
+  logic                      exec_valid_r;
+  logic                      exec_chained_r;
+  logic      [   SLOT_W-1:0] exec_slot_r;
   /* verilator lint_off UNUSEDSIGNAL */
-  alu_step_t                                  exec_step_r;
-  alu_slot_t                                  pipe;
+  alu_step_t                 exec_step_r;
+  alu_slot_t                 exec_info_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  lane_ctrl_t                                 exec_ctrl_r;
-  eg_data_t                                   exec_a_r;
-  eg_data_t                                   exec_b_r;
-  eg_data_t                                   exec_old_r;
-  logic       [V0_WINDOW-1:0]                 exec_v0_r;
-  logic       [    NLANE-1:0][LANE_ELEMS-1:0] exec_lane_v0_r;
-  logic                                       exec_killed;
-  logic                                       exec_hold;
-  logic                                       exec_fire;
+  eg_data_t                  exec_old_r;
+  logic      [V0_WINDOW-1:0] exec_v0_r;
+  logic                      exec_killed;
+  logic                      exec_hold;
+  logic                      exec_fire;
 
   // execute stage
-  eg_data_t                                   exec_res;
-  logic       [   DLEN/2-1:0]                 exec_narrow;
-  logic       [   DLEN_B-1:0]                 exec_flag;
-  logic       [   DLEN_B-1:0]                 exec_sat;
-  eg_data_t                                   placed;
-  eg_data_t                                   chunk;
-  eg_data_t                                   chunk_merged;
-  eg_data_t                                   policy_v0;
-  eg_data_t                                   merged_new;
-  eg_data_t                                   write_data;
-  eg_data_t                                   keep_old;
-  eg_data_t                                   policy_new;
-  eg_data_t                                   policy_ones;
-  logic                                       policy_active;
-  logic                                       policy_vm;
-  logic       [   DLEN_B-1:0]                 sat_active;
-  eg_data_t                                   sat_base;
-  logic                                       sat_any;
+  logic      [     XLEN-1:0] exec_first;
+  eg_data_t                  exec_res;
+  logic      [   DLEN/2-1:0] exec_narrow;
+  logic      [   DLEN_B-1:0] exec_flag;
+  logic      [   DLEN_B-1:0] exec_sat;
+  eg_data_t                  placed;
+  eg_data_t                  chunk;
+  eg_data_t                  chunk_merged;
+  eg_data_t                  policy_v0;
+  eg_data_t                  merged_new;
+  eg_data_t                  write_data;
+  eg_data_t                  keep_old;
+  eg_data_t                  policy_new;
+  eg_data_t                  policy_ones;
+  logic                      policy_active;
+  logic                      policy_vm;
+  logic      [   DLEN_B-1:0] sat_active;
+  eg_data_t                  sat_base;
+  logic                      sat_any;
 
-  eg_data_t   [ALU_SLOTS-1:0]                 partial_r;
-  eg_data_t   [ALU_SLOTS-1:0]                 partial_nxt;
-  logic       [ALU_SLOTS-1:0]                 vxsat_r;
-  logic       [ALU_SLOTS-1:0]                 vxsat_nxt;
+  eg_data_t  [ALU_SLOTS-1:0] partial_r;
+  eg_data_t  [ALU_SLOTS-1:0] partial_nxt;
+  logic      [ALU_SLOTS-1:0] vxsat_r;
+  logic      [ALU_SLOTS-1:0] vxsat_nxt;
 
   // execute register
-  assign pipe = i_slot_info[exec_slot_r];
-  assign exec_killed = exec_valid_r && i_kill.valid && tag_older(i_kill.tag, pipe.tag);
-  assign exec_hold = exec_valid_r && i_wb_full;
-  assign exec_fire = exec_valid_r && !exec_hold && !exec_killed;
+  assign exec_killed = exec_valid_r && i_kill.valid && tag_older(i_kill.tag, exec_info_r.tag);
+  assign exec_hold   = exec_valid_r && i_wb_full;
+  assign exec_fire   = exec_valid_r && !exec_hold && !exec_killed;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -90,22 +86,26 @@ module scp_alu_pipe
   always_ff @(posedge i_clk) begin
     if (i_load) begin
       exec_slot_r <= i_slot;
+      // a slot is never reloaded while one of its steps is in the pipe, so its fields are copied
+      // here to keep them off the paths from the ports
+      exec_info_r <= i_slot_info[i_slot];
       exec_chained_r <= i_chained;
       exec_step_r <= i_step;
-      exec_ctrl_r <= i_ctrl;
-      exec_a_r <= i_a;
-      exec_b_r <= i_b;
       exec_old_r <= i_old;
       exec_v0_r <= i_v0;
-      exec_lane_v0_r <= i_lane_v0;
     end
   end
 
+  // the lane operands and controls are registered inside the lanes' own module, so that its
+  // layout run times the lanes from a flop and not from port to port
   scp_alu_exec u_exec (
-      .i_ctrl  (exec_ctrl_r),
-      .i_a     (exec_a_r),
-      .i_b     (exec_b_r),
-      .i_v0    (exec_lane_v0_r),
+      .i_clk   (i_clk),
+      .i_load  (i_load),
+      .i_ctrl  (i_ctrl),
+      .i_a     (i_a),
+      .i_b     (i_b),
+      .i_v0    (i_lane_v0),
+      .o_first (exec_first),
       .o_result(exec_res),
       .o_narrow(exec_narrow),
       .o_flag  (exec_flag),
@@ -113,20 +113,21 @@ module scp_alu_pipe
   );
 
   // element policy
-  assign policy_vm = pipe.vm || pipe.op inside {ALU_ADC, ALU_SBC, ALU_MADC, ALU_MSBC, ALU_MERGE};
+  assign policy_vm = exec_info_r.vm ||
+      exec_info_r.op inside {ALU_ADC, ALU_SBC, ALU_MADC, ALU_MSBC, ALU_MERGE};
 
   scp_mask_elem u_policy (
-      .i_eew      (pipe.eew_vd),
-      .i_vd_mask  (pipe.vd_mask),
+      .i_eew      (exec_info_r.eew_vd),
+      .i_vd_mask  (exec_info_r.vd_mask),
       .i_eg       (exec_step_r.dest),
-      .i_evl      (pipe.evl),
-      .i_vstart   (pipe.vstart),
+      .i_evl      (exec_info_r.evl),
+      .i_vstart   (exec_info_r.vstart),
       .i_cut_valid(1'b0),
       .i_cut      ('0),
       .i_vm       (policy_vm),
       .i_v0       (policy_v0),
-      .i_vta      (pipe.vta),
-      .i_vma      (pipe.vma),
+      .i_vta      (exec_info_r.vta),
+      .i_vma      (exec_info_r.vma),
       .o_new      (policy_new),
       .o_ones     (policy_ones),
       .o_active   (policy_active)
@@ -136,20 +137,20 @@ module scp_alu_pipe
   // bits outside the chunk are taken as set, so the policy marks only the tail there.
   always_comb begin
     chunk = '0;
-    case (pipe.sew)
+    case (exec_info_r.sew)
       SEW8: chunk[32*exec_step_r.v0_offset[7:5]+:32] = '1;
       SEW16: chunk[16*exec_step_r.v0_offset[7:4]+:16] = '1;
       default: chunk[8*exec_step_r.v0_offset[7:3]+:8] = '1;
     endcase
     policy_v0 = {(DLEN / V0_WINDOW) {exec_v0_r}};
-    if (pipe.kind == KIND_MASK) policy_v0 = policy_v0 | ~chunk;
+    if (exec_info_r.kind == KIND_MASK) policy_v0 = policy_v0 | ~chunk;
   end
 
   // place partial results and merge
   always_comb begin
-    case (pipe.kind)
+    case (exec_info_r.kind)
       KIND_MASK: begin
-        case (pipe.sew)
+        case (exec_info_r.sew)
           SEW8: placed = {(DLEN / 32) {exec_flag}} & chunk;
           SEW16: placed = {(DLEN / 16) {exec_flag[15:0]}} & chunk;
           default: placed = {(DLEN / 8) {exec_flag[7:0]}} & chunk;
@@ -161,7 +162,7 @@ module scp_alu_pipe
       default: placed = exec_res;
     endcase
     merged_new = placed;
-    if (pipe.kind == KIND_NARROW) merged_new = placed | partial_r[exec_slot_r];
+    if (exec_info_r.kind == KIND_NARROW) merged_new = placed | partial_r[exec_slot_r];
     keep_old = ~policy_new & ~policy_ones;
     write_data = (merged_new & policy_new) | (exec_old_r & keep_old) | policy_ones;
     chunk_merged = partial_r[exec_slot_r] | (write_data & chunk);
@@ -171,10 +172,10 @@ module scp_alu_pipe
   // saturation of active elements only
   always_comb begin
     sat_base = policy_new;
-    if (pipe.kind == KIND_NARROW && exec_step_r.half) sat_base = policy_new >> (DLEN / 2);
+    if (exec_info_r.kind == KIND_NARROW && exec_step_r.half) sat_base = policy_new >> (DLEN / 2);
     sat_active = '0;
     for (int j = 0; j < DLEN_B; j++) begin
-      case (pipe.sew)
+      case (exec_info_r.sew)
         SEW8: sat_active[j] = sat_base[8*j];
         SEW16: sat_active[j] = j < 16 && sat_base[16*j];
         default: sat_active[j] = j < 8 && sat_base[32*j];
@@ -187,7 +188,7 @@ module scp_alu_pipe
     partial_nxt = partial_r;
     vxsat_nxt   = vxsat_r;
     if (exec_fire) begin
-      case (pipe.kind)
+      case (exec_info_r.kind)
         KIND_MASK: partial_nxt[exec_slot_r] = exec_step_r.writes ? '0 : chunk_merged;
         KIND_NARROW: partial_nxt[exec_slot_r] = exec_step_r.writes ? '0 : placed;
         default: ;
@@ -216,9 +217,9 @@ module scp_alu_pipe
 
   // towards the write buffer
   always_comb begin
-    o_write.preg = pipe.pvd[exec_step_r.dest[GEG_W-1:EG_W]];
+    o_write.preg = exec_info_r.pvd[exec_step_r.dest[GEG_W-1:EG_W]];
     o_write.eg = exec_step_r.dest[EG_W-1:0];
-    o_write.tag = pipe.tag;
+    o_write.tag = exec_info_r.tag;
     o_write.data = write_data;
     o_write.slot = exec_slot_r;
     o_write.last = exec_step_r.last;
@@ -226,27 +227,30 @@ module scp_alu_pipe
     o_write.chained = exec_chained_r;
   end
 
-  assign o_push = exec_fire && (exec_step_r.writes || pipe.kind == KIND_MVXS);
+  assign o_push = exec_fire && (exec_step_r.writes || exec_info_r.kind == KIND_MVXS);
   assign o_valid = exec_valid_r;
   assign o_vxsat = vxsat_r;
 
   // vmv.x.s result
-  assign o_scalar_valid = exec_fire && pipe.kind == KIND_MVXS;
+  assign o_scalar_valid = exec_fire && exec_info_r.kind == KIND_MVXS;
 
   always_comb begin
-    case (pipe.sew)
-      SEW8: o_scalar = {{24{exec_a_r[7]}}, exec_a_r[7:0]};
-      SEW16: o_scalar = {{16{exec_a_r[15]}}, exec_a_r[15:0]};
-      default: o_scalar = exec_a_r[XLEN-1:0];
+    case (exec_info_r.sew)
+      SEW8: o_scalar = {{24{exec_first[7]}}, exec_first[7:0]};
+      SEW16: o_scalar = {{16{exec_first[15]}}, exec_first[15:0]};
+      default: o_scalar = exec_first;
     endcase
   end
 
 `ifndef SYNTHESIS
   a_active_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) exec_fire && policy_active |->
-      exec_step_r.writes || pipe.kind inside {KIND_MASK, KIND_NARROW, KIND_MVXS});
+      exec_step_r.writes || exec_info_r.kind inside {KIND_MASK, KIND_NARROW, KIND_MVXS});
   a_load_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !exec_hold);
+  a_info_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exec_valid_r |->
+      exec_info_r == i_slot_info[exec_slot_r]);
   a_issue_loaded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> i_load);
 `endif
