@@ -507,7 +507,8 @@ Pipeline
   oldest slot with a chained head goes first, then a ``vmv.x.s``, then the oldest. A chained head
   keeps this priority after its capture cycle, so that a held pipe or a late read does not hand the
   slot to an older instruction. The chosen step, its decoded lane controls and its operands, with
-  scalars replicated and widened halves extended, are registered at the end of the cycle. The step
+  scalars replicated and widened halves extended, are registered at the end of the cycle in the
+  execute register (see `Execute register`_). The step
   goes on only if its slot is not killed in that cycle and, when it waits for the own write, that
   write is granted in the same cycle. Otherwise the slot keeps its head and the execute register
   stays empty. The kill and the write grant reach only these valid and pop bits, never the operand
@@ -549,6 +550,47 @@ the write buffer only after its ``rdone`` has been reported. ``done`` follows th
 with ``done_vxsat`` set if an active element saturated. ``vmv.x.s`` reports its ``st`` from the execute
 stage. On a kill, every younger slot, the execute register, write buffer entries and the divider drop
 their work in the kill cycle.
+
+Execute register
+~~~~~~~~~~~~~~~~
+
+The execute register is split between two modules, which load on the same ``i_load`` and form one
+stage. ``scp_alu_exec``, the module of the four lanes, holds the lane controls, both source operands and
+the v0 bits of the lanes. ``scp_alu_pipe`` holds the valid bit, the step, its slot, a copy of the slot's
+fields, the old value and the v0 window of the element policy. Each module is laid out on its own
+against the port delays of the block, so the lanes must start at flops. With the register outside
+``scp_alu_exec``, its run timed the lanes from port to port, where they need about 1,320 ps against
+1,000 ps.
+
+The pipe copies the slot's fields at issue instead of selecting them from ``i_slot_info`` in the execute
+cycle. The selection put the element policy on a path from port to port of about 1,240 ps. The copy
+equals the slot's own fields for as long as the step is in the pipe, because a slot is freed only when
+its last EG leaves the write buffer, and the assertion ``a_info_held`` checks this.
+
+.. list-table:: ALU pipe synthesized alone (``make synth`` and ``make sta``, slow corner, before placement)
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Worst setup slack
+     - Worst path
+     - Worst path from port to port
+   * - ``UNIT=scp_alu_exec``
+     - 32,146
+     - 297.8 ps
+     - ``ctrl_r`` through a lane to ``o_sat``, 1,452.2 ps
+     - none
+   * - ``UNIT=scp_alu_pipe FLOW_VARIANT=whole``
+     - 50,035
+     - 82.9 ps
+     - ``u_exec.ctrl_r`` through a lane and the merge to ``o_write``, 1,667.1 ps
+     - ``i_kill`` to ``o_push``, 248.1 ps
+
+The paths from input ports to flops take at most 156.3 ps in ``scp_alu_exec``. The path from the
+execute register through the lanes and the merge to the write buffer is one cycle in the unit, so it
+is timed in full only in the run of ``scp_alu``. In the run of ``scp_alu_pipe`` that takes
+``scp_alu_exec`` as a macro, it starts at the macro's outputs, and the merge adds about 400 ps to the
+lanes there. That run has not been made, because it needs the abstract of a laid-out ``scp_alu_exec``.
 
 Multiply unit
 -------------
