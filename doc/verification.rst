@@ -1199,7 +1199,7 @@ unless ``syn/config.mk`` gives it a floorplan of its own (``<run>_UTILIZATION``,
 A sub-module run has ports of its own, and they are constrained like those of the block. A path from an
 input to a flop therefore has 1,750 ps, and so has a path from a flop to an output, while a path from
 an input straight to an output has 1,000 ps. A sub-module without a clock port (``scp_rq_clip``,
-``scp_perm_plan``, ``scp_perm_exec`` and ``scp_alu_exec``) is timed against a virtual clock ``i_clk``
+``scp_perm_plan`` and ``scp_perm_exec``) is timed against a virtual clock ``i_clk``
 of the same period, so every one of its paths has those 1,000 ps. In the unit the same logic runs
 between two registers and has the whole period less the setup time of the capturing flop. A negative
 setup slack on a path from port to port therefore means that the logic takes more than 1,000 ps, not
@@ -1226,8 +1226,14 @@ the enable of its pipeline stage and, like the other data registers of the stage
    * - ``scp_mac_mul``
      - Sum and carry rows of the multiply stage, which carry the running total of the passes
      - ``issue``
+   * - ``scp_alu_exec``
+     - Lane controls, both source operands and the lane v0 bits of the execute stage
+     - ``i_load``
 
-Every path of the ``scp_rq_mul``, ``scp_rq_sum`` and ``scp_mac_mul`` runs starts or ends at a flop.
+Every path of the ``scp_rq_mul``, ``scp_rq_sum``, ``scp_mac_mul`` and ``scp_alu_exec`` runs starts or
+ends at a flop. ``scp_alu_exec`` alone has 32,146 cells and a worst setup slack of 297.8 ps, and
+``scp_alu_pipe`` with it inside (``FLOW_VARIANT=whole``) 50,035 cells and 82.9 ps, against 30,397 cells
+and -315.4 ps (``i_ctrl[20]`` to ``o_sat[12]``) and 49,029 cells and -241.9 ps before the register moved.
 ``scp_rq_clip`` stays combinational, because its result passes through the element policy and the
 merge of stage S before it reaches a register. ``scp_mac_mul`` adds the addend, or the sum and carry
 rows of the pass before, as rows of its carry-save tree and ends in the adder after the stage register,
