@@ -199,8 +199,9 @@ The figures of `scp_rq_store` come from `make pnr-run UNIT=scp_rq_store` and `sc
 on that run alone.
 
 A sub-module run is constrained like the block, so a path from port to port has 1,000 ps and a path
-that starts or ends at a flop has 1,750 ps. The datapath sub-modules `scp_rq_mul`, `scp_rq_sum`,
-`scp_mac_mul` and `scp_mac_sum` therefore hold the pipeline register that follows them in their unit.
+that starts or ends at a flop has 1,750 ps. The datapath sub-modules `scp_rq_mul`, `scp_rq_sum` and
+`scp_mac_mul` therefore hold the pipeline register that follows them in their unit, and `scp_alu_exec`
+holds the execute register in front of its lanes.
 `scp_rq_mul` passes with the stage A register inside and missed by 260.6 ps without it. The figures of
 `scp_rq_sum` are of its version without the stage B register. `scp_mac_mul` now also carries the
 running total in the sum and carry rows of its stage register and ends in the final adder, so
