@@ -121,6 +121,9 @@ scp_vrf_bank_ROUTE_HOLD_MARGIN = 5
 scp_vrf_return_UTILIZATION = 15
 scp_vrf_return_DENSITY = 0.30
 
+# 1,791 ports need a die perimeter of at least 172 um, where 40% gives this board 110 um
+scp_seq_board_UTILIZATION = 12
+
 # the shared utilization left 12,722 violations after the first detailed-routing iteration
 scp_shadow_UTILIZATION = 25
 scp_shadow_DENSITY = 0.45
