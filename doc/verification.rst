@@ -92,7 +92,9 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - ``alu_smoke``, ``alu_smoke_response_backpressure``, ``alu_cover_e8``, ``alu_cover_e16``,
        ``alu_cover_e32``, ``alu_cover_mixed`` (every ALU instruction at each SEW, LMUL mf4 to m8, masked
        and unmasked, ta/tu, ma/mu, all vxrm modes, vstart inside a group, vl = 0, corner operands),
-       ``random_stream_alu``, ``vxsat_order``
+       ``alu_logic`` (``vand``, ``vor`` and ``vxor`` in every operand form at SEW 8, 16 and 32, masked
+       and unmasked, under both policies, against the model and QEMU), ``random_stream_alu``,
+       ``vxsat_order``
      - pass
    * - Chaining
      - ``alu_chain_timing``, ``alu_chain_timing_three_groups``, ``chain_random`` (ALU and load
@@ -113,7 +115,12 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        the same cycle and 1, 2 and 3 cycles after it. The status is read 32 times while both errors
        arrive, once more with the unit idle, and then cleared), ``random_stream_memory``,
        ``lsu_reads_outstanding_split`` (16 reads outstanding from single-register loads that cross
-       4 KB, two bursts each)
+       4 KB, two bursts each), ``axi_aw_after_w`` (stores and loads of the same bytes on a memory that
+       holds AWREADY low until it has seen WVALID of the burst, for every burst and then for about half of
+       them with channel pauses. It fails unless some AW bursts waited),
+       ``store_b_delay_tag_wrap`` (the B response of a store held 400 cycles while 40 younger
+       instructions wrap the window tags past it, then a load of the stored bytes, which must wait for
+       that B and return the stored data, and an illegal instruction behind it)
      - pass
    * - Regions and AXI access rules
      - ``region_sweep_fast`` (seed 0x2e610001, memory at latency 0), ``region_sweep_lat40`` (seed
@@ -539,6 +546,12 @@ The known failing tests stay in the suite, marked as expected failures with thei
        programs against their expected trap lists, and model streams of permutations chained behind
        ALU instructions and loads
      - pass
+   * - Programs of the standard instructions
+     - ``dv/tb/test_programs.py``: the directed programs of the ALU, memory, chaining, release and
+       full-window cases, the random ALU and memory streams, the ALU cover and mixed streams, the memory
+       cover streams and the chaining streams against QEMU on the model, and the trap program against its
+       expected handler log
+     - pass
    * - ``scp_shadow``
      - ``dv/unit/shadow``: random rename, commit, release with writers finishing at random, retirement
        and rollback against a reference model in the testbench, commits without a response, no rename
@@ -568,7 +581,7 @@ The known failing tests stay in the suite, marked as expected failures with thei
        fractional ones included, with every vd from v0 to v31 against aligned and misaligned vs2 and
        overlapping vs1, and for ``scp.vrq`` at every LMUL with every vd against five vs2 and five vs1
        positions, masked and unmasked
-     - pass for the narrowing instructions, expected failure for ``scp.vrq`` (known issues)
+     - pass
    * - ``scp_ram_1r1w``
      - ``dv/unit/ram``: random reads and masked writes against a golden array in five configurations
        (flops, one 64-word macro row, forced macro, the 128-word reorder-buffer shape, several 128-word
