@@ -161,11 +161,14 @@ hierarchical name.
    * - Module
      - Contents
    * - ``scp_seq_entry``
-     - Payload of eight entries, written at rename (two instances)
+     - Payload of eight entries, written at rename (two instances, one per half of the window)
    * - ``scp_seq_window``
      - Per-entry status, the head, commit and tail pointers, the commit candidate and retirement
-   * - ``scp_seq_disp``
-     - Dispatch of one unit (six instances), oldest entry first from the window head
+   * - ``scp_seq_disp_alu``, ``scp_seq_disp_mac``, ``scp_seq_disp_rq``, ``scp_seq_disp_perm``,
+       ``scp_seq_disp_mask``, ``scp_seq_disp_lsu``
+     - Dispatch of one unit, oldest entry first from the window head. Each holds one ``scp_seq_disp``
+       and only sets its ``UNIT`` parameter, because a layout macro is named after its module and one
+       module can therefore be taken with one parameter set only.
    * - ``scp_seq_board``
      - The scoreboard and ``reg_written``
 
