@@ -1119,8 +1119,11 @@ have been sent.
      - ``rdone``, ``done``, ``st`` and bus-error reports
    * - ``scp_lsu_port``, ``scp_lsu_slice``, ``scp_lsu_wbuf``
      - the AXI channels and the register-file write port, each leaving from a register
-   * - ``scp_lsu_fetch``
-     - a read queue on one register-file port, for old values, masks, indices or store data
+   * - ``scp_lsu_fetch_entry``, ``scp_lsu_fetch_elem``
+     - a read queue on one register-file port, for old values, masks, indices or store data. Both
+       hold one ``scp_lsu_fetch`` and only set the width of its mark. The four queues of ``scp_lsu``
+       (one per port) mark their entries with the table index, and the three of ``scp_lsu_elem`` with
+       one bit.
    * - ``scp_lsu_region``
      - the compare of a granule range with the eight regions, used by the checks and the element engine
 
