@@ -12,22 +12,42 @@ instruction, in program order. Memory is reached through one 256-bit AXI4 master
 This is version 0.9 of the block. Release 1.0 waits for a layout of every unit and for a
 whole-block synthesis that meets the clock, both listed in the known issues of doc/verification.rst.
 
+## Block diagram
+
 ```
- issue --> +-----------+   uop     +-------------+  renamed uop  +-------------+
- resp  <-- | scp_issue | --------> | scp_shadow  | ------------> |  scp_seq    |
-           | queue,    | <-------- | maps, pool, | <-----------> | window,     |
-           | decode,   |  commit,  | commit,     |  candidate,   | scoreboard, |
-           | CSRs      |  rollback | rollback    |  release      | dispatch    |
-           +-----------+           +-------------+               +-------------+
-              |     ^                                          dispatch, |    ^ reports
-      regions |     | bus errors                               kill,     |    |
-              v     |                                          cmt_tag   v    |
-           +------------------------------------------------------------------+
- AXI4 <--> |  scp_lsu   scp_alu   scp_mac   scp_rq   scp_perm   scp_mask       |
-           +------------------------------------------------------------------+
-                        read and write requests |  ^ read data, write bus
-                                                v  |
-                        scp_vrf: 4 banks x (2 read, 1 write) ports
+   issue port                         response port
+   (insn, opa, opb)                   (trap, cause, data)
+       |                                  ^
+       v                                  |
+ +-----------------------------------------------------+
+ | scp_issue                                           |------> o_irq_buserr
+ | issue queue, decode, legality checks, vtype, vl,    |
+ | vstart, CSRs, local and response queues             |<-----------+
+ +-----------------------------------------------------+            |
+       | uop                              ^ response,               | regions (down),
+       v                                  | rollback                | bus errors (up)
+ +-----------------------------------------------------+            |
+ | scp_shadow                                          |            |
+ | maps, 16 shadow slots, free pool, commit, rollback  |            |
+ +-----------------------------------------------------+            |
+       | renamed uop                      ^ commit candidate,       |
+       v                                  | release                 |
+ +-----------------------------------------------------+            |
+ | scp_seq                                             |            |
+ | 16-entry window, EG scoreboard, dispatch, kill      |            |
+ +-----------------------------------------------------+            |
+       | dispatch, kill                   ^ reports                 |
+       v                                  |                         v
+ +---------+ +---------+ +---------+ +---------+ +---------+ +---------+
+ | scp_alu | | scp_mac | | scp_rq  | |scp_perm | |scp_mask | | scp_lsu |<===> AXI4 master
+ +---------+ +---------+ +---------+ +---------+ +---------+ +---------+      AR, R, AW, W, B
+       | read requests (4 per unit),      ^ read data (4 per unit),
+       v write request (1 per unit)       | write bus (1 per bank)
+ +---------------------------------------------------------------------+
+ | scp_vrf                                                             |
+ | 48 x 1,024-bit registers, 4 banks of 2 read and 1 write ports,      |
+ | oldest tag first                                                    |
+ +---------------------------------------------------------------------+
 ```
 
 ## Features
