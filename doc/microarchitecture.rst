@@ -28,9 +28,88 @@ takes them from the window or, for instructions finished at decode, from its own
 
 Shared types, opcodes and sizes are in ``rtl/scp_pkg.sv``. Functions that several units use (a scalar
 replicated at SEW, element flags spread over the bytes of their elements, the number of elements per EG
-as a shift, and the rounding increment under vxrm) are in ``rtl/scp_unit_pkg.sv``. The rest of this
-document defines the interfaces between the units. The ports and registers seen by software and by the
-system are specified in the interface specification.
+as a shift, and the rounding increment under vxrm) are in ``rtl/scp_unit_pkg.sv``. Most units keep
+their own types, sizes and port numbers in a package of their own (``scp_issue_pkg``,
+``scp_alu_pkg``, ``scp_mac_pkg``, ``scp_rq_pkg``, ``scp_perm_pkg`` and ``scp_lsu_pkg``). The rest of this document
+defines the interfaces between the units. The ports and registers seen by software and by the system
+are specified in the interface specification.
+
+Module hierarchy
+----------------
+
+Every module is in a file of its own under ``rtl/``, and the RAM wrapper ``scp_ram_1r1w`` with the
+simulation models of its macros is under ``rtl/ram/``. The instance counts are given in parentheses.
+
+.. code-block:: text
+
+   scp_vpu
+     scp_issue
+       scp_issue_cls (2, one a simulation-only check of the other)
+         scp_issue_opv, scp_issue_mem
+       scp_issue_dec, scp_issue_vset, scp_issue_csr
+       scp_issue_ptr (3: issue queue, local queue, response queue)
+     scp_shadow
+     scp_seq
+       scp_seq_entry (2), scp_seq_window, scp_seq_board
+       scp_seq_disp_alu, scp_seq_disp_mac, scp_seq_disp_rq,
+       scp_seq_disp_perm, scp_seq_disp_mask, scp_seq_disp_lsu
+         scp_seq_disp (1 in each)
+     scp_vrf
+       scp_vrf_bank (4)
+         scp_ram_1r1w (2), each of four fakeregfile_64x64
+       scp_vrf_return (6)
+     scp_alu
+       scp_alu_slot (4), scp_alu_wbuf
+       scp_alu_div
+         scp_alu_adder (8)
+       scp_alu_pipe
+         scp_alu_exec
+           scp_alu_lane (4)
+             scp_alu_adder
+         scp_mask_elem
+     scp_mac
+       scp_mac_queue
+         scp_unit_operands
+           scp_unit_store (4)
+       scp_mac_mul, scp_mac_sum, scp_mac_wbuf, scp_mask_elem
+     scp_rq
+       scp_rq_queue
+         scp_unit_operands
+           scp_unit_store (4)
+       scp_rq_mul (8), scp_rq_sum (8), scp_rq_clip (8), scp_mask_elem, scp_perm_wbuf
+     scp_perm
+       scp_perm_plan, scp_perm_fetch, scp_perm_reduce, scp_mask_elem
+       scp_perm_exec
+         scp_perm_slide, scp_perm_gather, scp_perm_compress
+       scp_perm_report
+         scp_perm_wbuf, scp_unit_check (simulation only)
+     scp_mask
+       scp_perm_fetch, scp_mask_elem
+       scp_perm_report
+         scp_perm_wbuf, scp_unit_check (simulation only)
+     scp_lsu
+       scp_lsu_table
+         scp_lsu_table_bank (4)
+       scp_lsu_check
+         scp_lsu_check_range
+           scp_lsu_region (2)
+         scp_lsu_region (2)
+       scp_lsu_rob
+         scp_ram_1r1w, of eight fakeregfile_128x64
+       scp_lsu_fetch_entry (4)
+         scp_lsu_fetch
+       scp_lsu_drain, scp_lsu_st
+         scp_mask_elem (1 in each)
+       scp_lsu_elem
+         scp_lsu_elem_addr
+           scp_lsu_region
+         scp_lsu_elem_bus
+         scp_lsu_fetch_elem (3)
+           scp_lsu_fetch
+         scp_mask_elem
+       scp_lsu_wbuf, scp_lsu_report
+       scp_lsu_port
+         scp_lsu_slice (5)
 
 Tags and age
 ------------
