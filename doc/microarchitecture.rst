@@ -1119,7 +1119,8 @@ Reports and kills
 
 ``rdone`` is reported when the last step of an instruction leaves the fetch queue, since every read of
 the instruction belongs to one of its steps. ``done`` is reported when the last entry of the instruction
-leaves the write buffer. Every step that writes or is the last of its instruction enters the write buffer,
+leaves the write buffer. The write buffer and the report register are in ``scp_perm_report``, which
+``scp_mask`` uses as well. Every step that writes or is the last of its instruction enters the write buffer,
 so an instruction whose last destination EG was written by an earlier step still reports ``done`` in
 order. The unit reports no status. On a kill, the planned instruction, queue entries, stage registers,
 reduction pipeline entries and write-buffer entries with younger tags are dropped in the kill cycle.
@@ -1156,7 +1157,7 @@ instruction. A step adds the population count of its active bits, or for ``viota
 its E mask bits, to the running count. ``vmsbf.m``, ``vmsif.m`` and ``vmsof.m`` find the first set bit of
 an EG with a prefix OR. ``vcpop.m`` and ``vfirst.m`` report their result through ``st`` with
 ``st_data`` from the last step, and then ``done`` from the write buffer. ``rdone`` and kills are handled
-as in the permutation unit.
+as in the permutation unit, through the same ``scp_perm_report``.
 
 Load-store unit
 ---------------
