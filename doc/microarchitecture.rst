@@ -928,20 +928,23 @@ Stage A
   All four 17 x 17 partial products of each element. The accumulator and the multiplier are split
   into a signed high half and a low half with a zero sign bit, as in the wide multiplier of
   *Implementasi FFT Integer FPGA*, section Implementasi pengganda "lebar". The operand pair
-  -2^31 x -2^31 is flagged here.
+  -2^31 x -2^31 is flagged here. Each element has its own ``scp_rq_mul``, which also holds the stage A
+  register of its element.
 Stage B
   A 4:2 compressor and a compound adder. The result keeps product bits 62 to 31, as in the sections
   Pemotongan kedalaman bit dari atas and Pemotongan bit dari bawah of the same article. Bit 63
   differs from bit 62 only for -2^31 x -2^31, which the article avoids by never using the most
   negative coefficient. Here that pair is allowed and is saturated to 2^31 - 1 from the stage A flag.
   The low 31 bits give the carry into bit 31 and the vxrm rounding bit, and these pick the sum, the
-  sum + 1 or the sum + 2 of the high bits.
+  sum + 1 or the sum + 2 of the high bits. Each element has its own ``scp_rq_sum``, which also holds
+  the stage B register of its element.
 Stage S
   The arithmetic shift by the low five bits of the shift element, with its rounding bit as the
   carry-in of a 34-bit add of the zero point. The sum cannot overflow, so the vsadd saturation and both
   vnclip steps reduce to one clamp of the sum to -128..127. Operand ranges are not limited in advance,
   unlike the fixed-point FFT of *FFT Algoritmalarının FPGA Üzerinde Gerçeklenmesi*, section 4.2.2, so
-  the adder is wide enough for any zero point. The stage then applies the element policy through
+  the adder is wide enough for any zero point. The shift, add and clamp of each element are in its
+  own ``scp_rq_clip``. The stage then applies the element policy through
   ``scp_mask_elem``, finds the first saturating active element, merges the result bytes with the old
   destination EG and pushes the output EG into a two-entry write buffer. This is ``scp_perm_wbuf``,
   the write buffer of ``scp_perm`` and ``scp_mask``. The last write of an instruction always belongs
