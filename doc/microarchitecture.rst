@@ -542,8 +542,8 @@ valid one cycle after the window sends the trap response to ``scp_issue``.
 Integer ALU
 -----------
 
-``scp_alu`` holds up to four instructions in slots and issues one EG per cycle from any of them. Each
-slot fetches its steps in order into a two-entry operand queue, one entry per step, with four operands
+``scp_alu`` holds up to four instructions in slots (``scp_alu_slot``) and issues one EG per cycle from
+any of them into its pipe (``scp_alu_pipe``), which writes through ``scp_alu_wbuf``. Each slot fetches its steps in order into a two-entry operand queue, one entry per step, with four operands
 per entry. A source or v0 operand that is not yet written waits in its entry and is captured off the
 write bus in the cycle it is written. Each port of a slot has one capture path. It serves the head
 entry, then the other entry, then the step being fetched, and its bank is chosen from the waiting
@@ -616,7 +616,7 @@ Datapath
   bit, sticky bits and kept bit of a right shift are found from the shift amount beside the shifter
   and enter the adder as the carry-in.
 Divider
-  Divide and remainder EGs go through one restoring divider beside the pipe, one EG per SEW + 2 cycles.
+  Divide and remainder EGs go through one restoring divider (``scp_alu_div``) beside the pipe, one EG per SEW + 2 cycles.
   The divider takes the oldest slot whose head is a divide step with body elements. The step stays at
   the head of its slot until the quotient or remainder is ready, then passes through the execute stage
   like any other step, so the old value and v0 of the EG are read once and held in the operand queue.
