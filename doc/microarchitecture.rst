@@ -638,8 +638,8 @@ Execute register
 
 The execute register is split between two modules, which load on the same ``i_load`` and form one
 stage. ``scp_alu_exec``, the module of the four lanes, holds the lane controls, both source operands and
-the v0 bits of the lanes. ``scp_alu_pipe`` holds the valid bit, the step, its slot, a copy of the slot's
-fields, the old value and the v0 window of the element policy. Each module is laid out on its own
+the v0 bits of the lanes. ``scp_alu_pipe`` holds the valid bit, the step, its slot and chained flag, a
+copy of the slot's fields, the old value and the v0 window of the element policy. Each module is laid out on its own
 against the port delays of the block, so the lanes must start at flops. With the register outside
 ``scp_alu_exec``, its run timed the lanes from port to port, where they need about 1,320 ps against
 1,000 ps.
