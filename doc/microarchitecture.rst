@@ -158,6 +158,12 @@ in that cycle. The legality checks therefore start from flops. A CSR write, the 
 the vector legality checks, whose verdict is applied last. The copy adds no stage, so an instruction
 accepted into an empty queue is decoded in the next cycle.
 
+``scp_issue_cls`` classes the OP-V and custom-2 words in ``scp_issue_opv`` and the loads and stores in
+``scp_issue_mem``. ``scp_issue_dec`` applies vtype, vl and vstart to the class, forms the uop and gives
+the legality verdict, ``scp_issue_vset`` computes the vtype and vl of ``vset{i}vl{i}``, and
+``scp_issue_csr`` holds the CSRs. The issue, local and response queues each keep their pointers in an
+``scp_issue_ptr``.
+
 ``scp_shadow`` renames the uop into ``ruop_t``: ``pvd`` are fresh physical registers for the written
 group, ``pvd_old`` the current mapping of the vd group (the superseded registers of a writer, the data
 of a store, the accumulator of a multiply-add), ``pvs1`` and ``pvs2`` the source groups, ``pvs3`` the
