@@ -584,8 +584,10 @@ The known failing tests stay in the suite, marked as expected failures with thei
      - pass
    * - ``scp_ram_1r1w``
      - ``dv/unit/ram``: random reads and masked writes against a golden array in five configurations
-       (flops, one 64-word macro row, forced macro, the 128-word reorder-buffer shape, several 128-word
-       rows with a narrow last slice), with same-address read and write in one cycle and held read data.
+       (flops, the 48 x 256 register-file bank in one row of 64-word macros, a forced macro, 128 x 256
+       in one row of 128-word macros, and 300 x 100 in three rows of 128-word macros with a narrow last
+       slice), with same-address read and write in one cycle and held read data. The reorder buffer of
+       ``scp_lsu`` (256 x 256, two rows of 128-word macros) is not one of them.
      - pass
 
 Targets
