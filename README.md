@@ -89,12 +89,14 @@ make test           # python3 -m pytest -n JOBS dv, then the cover points of the
 make coverage       # line, branch and cover-point coverage from the data make test leaves
 make elab           # Yosys: no latch, loop, undriven or multiply driven net
 make formal         # SymbiYosys induction proof of scp_shadow with scp_seq, and a simulation of its properties
-make mutants        # deliberate test bugs in copies of the RTL, each against its test
+make mutants        # the one-line RTL faults of dv/mutants.tsv, each in a copy against its test or eqy
 make model          # Murphi models of commit, release and rollback, and of load-store ordering (outside CI)
 make synth          # OpenROAD flow synthesis for ASAP7, whole block or one layout run UNIT=<run> (outside CI)
 make sta            # slow-corner timing of the synthesized netlist (outside CI)
 make netlist-test   # the synth netlist on one top-level case, Icarus with ASAP7 cell models (outside CI)
 make netlist-reset  # the same netlist from X: control outputs known in and after reset (outside CI)
+make pnr            # layout of every run in PNR_RUNS, then the report of their figures (outside CI)
+make pnr-run UNIT=<run>  # the layout of one run and its abstract, without the report (outside CI)
 ```
 
 The standard instructions are checked against QEMU (`qemu-riscv32` with `v=true,vlen=1024` and
