@@ -28,11 +28,11 @@ takes them from the window or, for instructions finished at decode, from its own
 
 Shared types, opcodes and sizes are in ``rtl/scp_pkg.sv``. Functions that several units use (a scalar
 replicated at SEW, element flags spread over the bytes of their elements, the number of elements per EG
-as a shift, and the rounding increment under vxrm) are in ``rtl/scp_unit_pkg.sv``. Most units keep
-their own types, sizes and port numbers in a package of their own (``scp_issue_pkg``,
-``scp_alu_pkg``, ``scp_mac_pkg``, ``scp_rq_pkg``, ``scp_perm_pkg`` and ``scp_lsu_pkg``). The rest of this document
-defines the interfaces between the units. The ports and registers seen by software and by the system
-are specified in the interface specification.
+as a shift, and the rounding increment under vxrm) are in ``rtl/scp_unit_pkg.sv``. Most units keep their
+own types, sizes and port numbers in a package of their own (``scp_issue_pkg``, ``scp_alu_pkg``,
+``scp_mac_pkg``, ``scp_rq_pkg``, ``scp_perm_pkg`` and ``scp_lsu_pkg``). The rest of this document
+defines the interfaces between the units. The ports and registers seen by software and by the system are
+specified in the interface specification.
 
 Module hierarchy
 ----------------
@@ -549,13 +549,14 @@ Integer ALU
 -----------
 
 ``scp_alu`` holds up to four instructions in slots (``scp_alu_slot``) and issues one EG per cycle from
-any of them into its pipe (``scp_alu_pipe``), which writes through ``scp_alu_wbuf``. Each slot fetches its steps in order into a two-entry operand queue, one entry per step, with four operands
-per entry. A source or v0 operand that is not yet written waits in its entry and is captured off the
-write bus in the cycle it is written. Each port of a slot has one capture path. It serves the head
-entry, then the other entry, then the step being fetched, and its bank is chosen from the waiting
-register alone. An operand that is written while the path serves another entry is read from its bank
-in the next cycle instead. The old destination operand is never captured. It waits for its write and
-is then read, since it only supplies tail, prestart, inactive and masked-off elements.
+any of them into its pipe (``scp_alu_pipe``), which writes through ``scp_alu_wbuf``. Each slot fetches
+its steps in order into a two-entry operand queue, one entry per step, with four operands per entry. A
+source or v0 operand that is not yet written waits in its entry and is captured off the write bus in the
+cycle it is written. Each port of a slot has one capture path. It serves the head entry, then the other
+entry, then the step being fetched, and its bank is chosen from the waiting register alone. An operand
+that is written while the path serves another entry is read from its bank in the next cycle instead. The
+old destination operand is never captured. It waits for its write and is then read, since it only
+supplies tail, prestart, inactive and masked-off elements.
 
 An entry is chained when it captured or waits for a source or v0 operand, or when the last EG of its
 vs1 or vs2 group is not yet written. A chained entry gets its reads ahead of older requests, so that it
@@ -622,13 +623,13 @@ Datapath
   bit, sticky bits and kept bit of a right shift are found from the shift amount beside the shifter
   and enter the adder as the carry-in.
 Divider
-  Divide and remainder EGs go through one restoring divider (``scp_alu_div``) beside the pipe, one EG per SEW + 2 cycles.
-  The divider takes the oldest slot whose head is a divide step with body elements. The step stays at
-  the head of its slot until the quotient or remainder is ready, then passes through the execute stage
-  like any other step, so the old value and v0 of the EG are read once and held in the operand queue.
-  One adder makes the dividend positive in the cycle the divider starts and then runs the iterations,
-  in which a negative divisor is added instead of subtracted. The result is negated by a second adder,
-  which keeps the start path apart from the path into the execute register.
+  Divide and remainder EGs go through one restoring divider (``scp_alu_div``) beside the pipe, one EG
+  per SEW + 2 cycles. The divider takes the oldest slot whose head is a divide step with body elements.
+  The step stays at the head of its slot until the quotient or remainder is ready, then passes through
+  the execute stage like any other step, so the old value and v0 of the EG are read once and held in the
+  operand queue. One adder makes the dividend positive in the cycle the divider starts and then runs the
+  iterations, in which a negative divisor is added instead of subtracted. The result is negated by a
+  second adder, which keeps the start path apart from the path into the execute register.
 
 ``rdone`` is reported once a slot has fetched every step and every read it requested has been granted.
 Source operands that still wait for a capture are taken off the write bus and never read from a bank,
@@ -642,11 +643,11 @@ their work in the kill cycle.
 Execute register
 ~~~~~~~~~~~~~~~~
 
-The execute register is split between two modules, which load on the same ``i_load`` and form one
-stage. ``scp_alu_exec``, the module of the four lanes, holds the lane controls, both source operands and
-the v0 bits of the lanes. ``scp_alu_pipe`` holds the valid bit, the step, its slot and chained flag, a
-copy of the slot's fields, the old value and the v0 window of the element policy. Each module is laid out on its own
-against the port delays of the block, so the lanes must start at flops. With the register outside
+The execute register is split between two modules, which load on the same ``i_load`` and form one stage.
+``scp_alu_exec``, the module of the four lanes, holds the lane controls, both source operands and the v0
+bits of the lanes. ``scp_alu_pipe`` holds the valid bit, the step, its slot and chained flag, a copy of
+the slot's fields, the old value and the v0 window of the element policy. Each module is laid out on its
+own against the port delays of the block, so the lanes must start at flops. With the register outside
 ``scp_alu_exec``, its run timed the lanes from port to port, where they need about 1,320 ps against
 1,000 ps.
 
@@ -1128,11 +1129,12 @@ Reports and kills
 
 ``rdone`` is reported when the last step of an instruction leaves the fetch queue, since every read of
 the instruction belongs to one of its steps. ``done`` is reported when the last entry of the instruction
-leaves the write buffer. The write buffer and the report register are in ``scp_perm_report``, which
-``scp_mask`` uses as well. Every step that writes or is the last of its instruction enters the write buffer,
-so an instruction whose last destination EG was written by an earlier step still reports ``done`` in
-order. The unit reports no status. On a kill, the planned instruction, queue entries, stage registers,
-reduction pipeline entries and write-buffer entries with younger tags are dropped in the kill cycle.
+leaves the write buffer. Every step that writes or is the last of its instruction enters the write
+buffer, so an instruction whose last destination EG was written by an earlier step still reports
+``done`` in order. The unit reports no status. On a kill, the planned instruction, queue entries, stage
+registers, reduction pipeline entries and write-buffer entries with younger tags are dropped in the kill
+cycle. The write buffer and the report register are in ``scp_perm_report``, which ``scp_mask`` uses as
+well.
 
 Mask unit
 ---------
