@@ -89,7 +89,7 @@ make test           # python3 -m pytest -n JOBS dv, then the cover points of the
 make coverage       # line, branch and cover-point coverage from the data make test leaves
 make elab           # Yosys: no latch, loop, undriven or multiply driven net
 make formal         # SymbiYosys induction proof of scp_shadow with scp_seq, and a simulation of its properties
-make mutants        # the one-line RTL faults of dv/mutants.tsv, each in a copy against its test or eqy
+make mutants        # the deliberate test bugs of dv/mutants.tsv, each in a copy of the RTL against its test or eqy
 make model          # Murphi models of commit, release and rollback, and of load-store ordering (outside CI)
 make synth          # OpenROAD flow synthesis for ASAP7, whole block or one layout run UNIT=<run> (outside CI)
 make sta            # slow-corner timing of the synthesized netlist (outside CI)
