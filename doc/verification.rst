@@ -841,8 +841,8 @@ The control units were synthesized alone (``make synth UNIT=...``) and timed at 
      - 1,131.1 ps
      - ``lq_r`` (from the registered head class through the legality checks)
 
-``scp_seq`` is mapped sub-module by sub-module (``scp_seq_window``, two ``scp_seq_entry``, six
-``scp_seq_disp`` and ``scp_seq_board``), which gives 111,914 cells where the same logic in one module
+``scp_seq`` is mapped sub-module by sub-module (``scp_seq_window``, two ``scp_seq_entry``, the six
+dispatch modules ``scp_seq_disp_alu`` to ``scp_seq_disp_lsu`` and ``scp_seq_board``), which gives 111,914 cells where the same logic in one module
 gave 86,091.
 
 The same two targets on the version of ``scp_shadow`` that looked the bounds up through the
@@ -1567,8 +1567,8 @@ is the longest item, and it is not changed here. ``make mutants`` after the chan
 have not been timed. In ``.ci/run`` the targets
 ``lint``, ``elab`` and ``formal`` now run side by side before ``make test``, because each spends most of
 its time in one single-threaded tool. ``make test``, ``make coverage`` and ``make mutants`` follow one
-after another as before. ``formal`` is kept apart from the simulations because its ``scp_seq_order``
-bmc task already needs most of its ten-minute limit on a shared machine.
+after another as before. ``formal`` is kept apart from the simulations because its longest tasks already need most of
+their ten-minute limit on a shared machine.
 
 The table holds three rows for each of the ten units: ``scp_issue``, ``scp_shadow``, ``scp_seq``,
 ``scp_vrf``, ``scp_alu``, ``scp_mac``, ``scp_rq``, ``scp_perm``, ``scp_lsu`` and ``scp_mask`` (its
