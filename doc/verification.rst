@@ -310,6 +310,17 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        and 5 younger loads killed after their first write. A handler load was written ahead of the late
        load after 14 kills, and the handler wrote a register of a killed load after 4.
      - pass
+   * - Kill of strided and segment loads with element reads in flight
+     - ``kill_narrow_reissue``: ``vlseg4e32.v`` (vl 17) behind an illegal custom word, which waits for
+       a ``scp.vqdot.vx`` at e32 m8 with its trap enabled, so that the load has sent its 16 element
+       reads when the kill comes. The reads return while the handler runs, and the handler skips the
+       illegal word, so the load is sent again. ``kill_narrow_outside``: the same load at an address
+       outside every region, behind a chain of two ``scp.vrq`` and a ``scp.vqdot.vx`` at e32 m1, and
+       entered right after a scalar trap so that the vector words arrive back to back. The load faults
+       when it is sent again. ``decode_sweep_kill_segment``: the program of ``decode_sweep`` with seed
+       0xea390012 (``DECODE_KILL_SEGMENT``), in which a ``vlseg4e32.v`` is killed in this way.
+       Memory latency 40, 20% of the responses held back.
+     - fail, known issue
    * - Shadow slots and release
      - ``slots_full_widening``, ``slots_full_load``, ``release_after_readers``,
        ``release_store_backpressure``, ``release_trap_kills_reader``, ``release_writer_late``, and the
@@ -2339,6 +2350,14 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - The late weight bursts of the issue above stretch the dot products that wait for them. Of the
        2,434 cycles, 207 are lost inside dot products and 68 between them, 54 of those put down to the
        weights and none to the scalar core. See Convolution loop cycles.
+   * - A strided or segment load that is killed while its element reads are in flight corrupts the
+       next access of the element engine (``decode_sweep_kill_segment``), or fails an assertion (``eg_responses_bounded`` of ``scp_lsu_elem`` in ``kill_narrow_reissue``,
+       ``a_write_owner`` of ``scp_seq`` in ``kill_narrow_outside``). All three are expected failures.
+     - Not fixed. In ``decode_sweep_kill_segment`` the load is sent again after the handler and writes
+       its first EG 35 cycles before the first of its own reads returns, with the data of the reads of
+       the killed instance (elements 0 and 1 of v28 hold elements 8 and 9 of the field). The killed
+       unit-stride loads of the ``kill_ahead_*`` tests are not affected. This is data corruption, so it
+       blocks a release.
    * - Three back-to-back strided or indexed loads of 256 elements miss one element per cycle at
        latency 0 (``lsu_element_rate``: 0.960 strided, 0.955 indexed). Each load moves one element per
        cycle, with 16 (strided) or 18 (indexed) idle cycles between loads.

@@ -448,6 +448,22 @@ async def kill_ahead_reuse_random(dut):
 
 
 @cocotb.test()
+async def kill_narrow_reissue(dut):
+    env = await start(dut, "kill_narrow_reissue", profile="lat40", resp_ready_pause=0.2)
+    elf = program.build("kill_narrow_reissue")
+    await env.run_program(elf)
+    expect_traps(env, elf, [("older", 2, None, 0)])
+
+
+@cocotb.test()
+async def kill_narrow_outside(dut):
+    env = await start(dut, "kill_narrow_outside", profile="lat40", resp_ready_pause=0.2)
+    elf = program.build("kill_narrow_outside")
+    await env.run_program(elf)
+    expect_traps(env, elf, [("scalar", 2, None, None), ("older", 2, None, 0), ("young", 5, 1400, 0)])
+
+
+@cocotb.test()
 async def kill_ahead_sweep_hold(dut):
     # The kill lands in the younger loads' drains while the late burst is held a cycle longer in each
     # episode, the late load alternately older and younger than the dot product. The memory takes due

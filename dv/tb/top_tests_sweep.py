@@ -253,3 +253,13 @@ async def decode_sweep(dut):
         env.log.info("decode sweep seed %#x", seed)
         await env.run_program(program.build(str(sweep_streams.decode_sweep(seed))))
         await env.reset()
+
+
+# a segment load killed behind a trapping custom word takes stale element data when it is sent again
+DECODE_KILL_SEGMENT = 0xEA39_0012
+
+
+@cocotb.test()
+async def decode_sweep_kill_segment(dut):
+    env = await start(dut, "decode_sweep_kill_segment", profile="lat40", resp_ready_pause=0.2)
+    await env.run_program(program.build(str(sweep_streams.decode_sweep(DECODE_KILL_SEGMENT))))
