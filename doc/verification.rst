@@ -310,6 +310,11 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        and 5 younger loads killed after their first write. A handler load was written ahead of the late
        load after 14 kills, and the handler wrote a register of a killed load after 4.
      - pass
+   * - Kill of loads drained out of order, random programs with narrow younger loads
+     - ``kill_ahead_random_forms``: as ``kill_ahead_random_c`` on seed 0x5cde0014
+       (``KILL_NARROW_OWNER``), with more than half of the younger loads unit-stride segment loads of
+       two to eight fields or strided loads with stride x0, which move one element per transfer.
+     - fail, known issue
    * - Kill of strided and segment loads with element reads in flight
      - ``kill_narrow_reissue``: ``vlseg4e32.v`` (vl 17) behind an illegal custom word, which waits for
        a ``scp.vqdot.vx`` at e32 m8 with its trap enabled, so that the load has sent its 16 element
@@ -2352,7 +2357,8 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        weights and none to the scalar core. See Convolution loop cycles.
    * - A strided or segment load that is killed while its element reads are in flight corrupts the
        next access of the element engine (``decode_sweep_kill_segment``), or fails an assertion (``eg_responses_bounded`` of ``scp_lsu_elem`` in ``kill_narrow_reissue``,
-       ``a_write_owner`` of ``scp_seq`` in ``kill_narrow_outside``). All three are expected failures.
+       ``a_write_owner`` of ``scp_seq`` in ``kill_narrow_outside`` and ``kill_ahead_random_forms``). All
+       four are expected failures.
      - Not fixed. In ``decode_sweep_kill_segment`` the load is sent again after the handler and writes
        its first EG 35 cycles before the first of its own reads returns, with the data of the reads of
        the killed instance (elements 0 and 1 of v28 hold elements 8 and 9 of the field). The killed

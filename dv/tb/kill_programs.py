@@ -22,7 +22,9 @@ def vtype_bits(sew, lmul, policy):
 
 @dataclass
 class Load:
-    """A unit-stride load under its own vtype. avl is 'a6' (VLMAX) or 'a7' (the episode's short AVL)."""
+    """A load under its own vtype. avl is 'a6' (VLMAX) or 'a7' (the episode's short AVL). A load with
+    fields above one is a unit-stride segment load, and a strided one reads every element from its base
+    (stride x0). Both move one element per transfer."""
 
     eew: int
     sew: int
@@ -32,13 +34,20 @@ class Load:
     policy: str = "ta, ma"
     avl: str = "a6"
     masked: bool = False
+    fields: int = 1
+    strided: bool = False
 
     def lines(self, base, label=None):
         lines = [f"vsetvli x0, {self.avl}, e{self.sew}, {LMUL_NAMES[self.lmul]}, {self.policy}"]
         if label:
             lines.append(f"{label}:")
         mask = ", v0.t" if self.masked else ""
-        lines.append(f"vle{self.eew}.v v{self.vd}, ({base}){mask}")
+        if self.strided:
+            lines.append(f"vlse{self.eew}.v v{self.vd}, ({base}), x0{mask}")
+        elif self.fields > 1:
+            lines.append(f"vlseg{self.fields}e{self.eew}.v v{self.vd}, ({base}){mask}")
+        else:
+            lines.append(f"vle{self.eew}.v v{self.vd}, ({base}){mask}")
         return lines
 
 
@@ -159,8 +168,9 @@ POLICIES = ["ta, ma"] * 5 + ["ta, mu", "tu, ma", "tu, mu"]
 VTYPES = [(8, 0.25), (8, 0.5), (16, 0.5), (8, 1), (16, 1), (32, 1), (8, 2), (16, 2), (32, 2), (16, 4), (32, 4), (32, 8)]
 
 
-def random_load(rng, offset_limit, late=False):
-    """A unit-stride load into v24 to v31 with EMUL of at most 2, mostly one that can drain out of order."""
+def random_load(rng, offset_limit, late=False, forms=False):
+    """A load into v24 to v31 with EMUL of at most 2, mostly a unit-stride one that can drain out of
+    order. With forms, more than half are segment or strided loads."""
     while True:
         sew, lmul = rng.choice(VTYPES)
         eew = rng.choice([8, 16, 32])
@@ -174,7 +184,15 @@ def random_load(rng, offset_limit, late=False):
     masked = rng.random() < 0.15
     size = int(emul * 128)
     offset = 0 if late else rng.randrange(0, offset_limit - size + 1, eew // 8)
-    return Load(eew, sew, lmul, vd, offset, policy, avl, masked)
+    load = Load(eew, sew, lmul, vd, offset, policy, avl, masked)
+    if forms and rng.random() < 0.6:
+        if rng.random() < 0.3:
+            load.strided = True
+        else:
+            load.fields = rng.randint(2, 8 // registers)
+            load.vd = rng.randrange(24, 33 - load.fields * registers, registers)
+            load.offset = rng.randrange(0, offset_limit - load.fields * size + 1, eew // 8)
+    return load
 
 
 def random_middle(rng, number):
@@ -186,7 +204,7 @@ def random_middle(rng, number):
     return load
 
 
-def random_episode(rng, middle=False):
+def random_episode(rng, middle=False, forms=False):
     kind = rng.choices(["dot", "rq", "load", "strided"], weights=[6, 2, 1, 1])[0]
     lmul = rng.choice({"dot": [1, 2, 4, 8], "rq": [1, 2], "load": [1, 2, 4, 8], "strided": [1, 2]}[kind])
     vlmax = 32 * lmul
@@ -208,7 +226,7 @@ def random_episode(rng, middle=False):
     ]
     for _ in range(rng.choice([0, 0, 1, 2, 4])):
         episode.fillers += rng.choice(fillers)
-    episode.young = [random_load(rng, 4096) for _ in range(rng.randint(1, 4))]
+    episode.young = [random_load(rng, 4096, forms=forms) for _ in range(rng.randint(1, 4))]
     for _ in range(rng.choice([0, 0, 1, 2])):
         source = rng.choice(episode.young).vd
         if rng.random() < 0.6:

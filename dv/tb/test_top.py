@@ -49,6 +49,8 @@ KNOWN_ISSUES = {
     "response_bound_indexed_store_idle": "undecided: an indexed store in an idle unit answers 20 cycles after acceptance "
     "(32 with 16 index EGs), and the bound counts from its last source read, which no probe shows and which may come as "
     "late as its last W beat",
+    "kill_ahead_random_forms": "seed 0x5cde0014: in the third episode a dot-product trap kills a masked vlseg5e16.v and a "
+    "vlseg2e32.v among the younger loads, and the assertion a_write_owner of scp_seq fails two cycles after the trap",
     "kill_narrow_reissue": "a segment load killed with its 16 element reads in flight and sent again by the handler after "
     "the reads have returned fails the assertion eg_responses_bounded of scp_lsu_elem: the responses of a killed narrow "
     "access are not dropped with it",

@@ -384,11 +384,15 @@ RANDOM_SEEDS = {name: [base + number for number in range(6)] for name, base in (
     ("kill_ahead_random_d", 0x4B1D_0001),
     ("kill_ahead_reuse_random", 0x4B1E_0001),
 )}
+# younger segment and strided loads among the killed ones: KILL_NARROW_OWNER is a program in which a
+# killed narrow load writes a register it no longer owns
+KILL_NARROW_OWNER = 0x5CDE_0014
+RANDOM_SEEDS["kill_ahead_random_forms"] = [KILL_NARROW_OWNER]
 RANDOM_EPISODES = 5
 RANDOM_LATENCIES = [0, 4, 8, 12, 20, 40]
 
 
-async def kill_random(dut, name, handler="late", middle=False):
+async def kill_random(dut, name, handler="late", middle=False, forms=False):
     env = await start(dut, name)
     runner = KillRunner(env, seed=sum(name.encode()))
     episodes = trapped = drained_killed = 0
@@ -396,7 +400,7 @@ async def kill_random(dut, name, handler="late", middle=False):
     outcomes_trapped = []
     for seed in RANDOM_SEEDS[name]:
         rng = random.Random(seed)
-        points = [kill_programs.random_episode(rng, middle) for _ in range(RANDOM_EPISODES)]
+        points = [kill_programs.random_episode(rng, middle, forms) for _ in range(RANDOM_EPISODES)]
         latency = rng.choice(RANDOM_LATENCIES)
         runner.reads.random.seed(seed)
         runner.reads.chance, runner.reads.spread = rng.choice([(0.0, 0), (0.2, 30), (0.4, 80)])
@@ -445,6 +449,11 @@ async def kill_ahead_random_d(dut):
 async def kill_ahead_reuse_random(dut):
     # random episodes with loads between the late load and the trap, and the reuse handler
     await kill_random(dut, "kill_ahead_reuse_random", handler="reuse", middle=True)
+
+
+@cocotb.test()
+async def kill_ahead_random_forms(dut):
+    await kill_random(dut, "kill_ahead_random_forms", handler="early", forms=True)
 
 
 @cocotb.test()
