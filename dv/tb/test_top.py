@@ -56,8 +56,9 @@ KNOWN_ISSUES = {
     "access are not dropped with it",
     "kill_narrow_outside": "a segment load outside every region, killed by an older illegal word behind a requantize and "
     "dot-product chain, fails the assertion a_write_owner of scp_seq in the kill cycle",
-    "decode_sweep_kill_segment": "seed 0xea390012: vlseg4e32.v killed with 10 element reads in flight is sent again after "
-    "the handler and writes its first EG 35 cycles before its first own read returns, with the data of the killed reads",
+    "decode_sweep_kill_segment": "seed 0xea390012: v28 to v31 of a vlseg4e32.v killed behind an illegal custom word and sent "
+    "again after the handler differ from the model, and so does v5, which reads v31; shrunk to six words, the load writes its "
+    "first EG 35 cycles before its first own read returns, with the data of the killed reads",
     "lsu_element_rate": "0.960 elements per cycle for strided and 0.955 for indexed loads at latency 0 against one, because "
     "the element engine takes the next access only after the last EG of the one before is written, 16 and 18 idle cycles",
 }
