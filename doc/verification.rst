@@ -2361,10 +2361,10 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        four are expected failures.
      - Not fixed. In ``decode_sweep_kill_segment`` v28 to v31 of the load differ from the model, and so
        does v5, which a later ``vmax.vv`` computes from v31. In the program shrunk from it to six words
-       (two ``scp.vrq``, ``scp.vqdot.vx``, the illegal word, the load) the load is sent again after
-       the handler and writes its first EG 35 cycles before the first of its own reads returns, with
-       the data of the reads of the killed instance (elements 0 and 1 of v28 hold elements 8 and 9 of
-       the field). The killed
+       (a scalar ``fld``, two ``scp.vrq``, ``scp.vqdot.vx``, the illegal word and the load) the load is
+       sent again after the handler and writes its first EG 35 cycles before the first of its own reads
+       returns, with the data of the reads of the killed instance (elements 0 and 1 of v28 hold
+       elements 8 and 9 of the field). The killed
        unit-stride loads of the ``kill_ahead_*`` tests are not affected. This is data corruption, so it
        blocks a release.
    * - Three back-to-back strided or indexed loads of 256 elements miss one element per cycle at
