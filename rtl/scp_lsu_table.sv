@@ -429,7 +429,11 @@ module scp_lsu_table
 
   assign o_disp_ready = count != ptr_t'(DEPTH) && i_rst_n;
   assign disp_take = i_disp_valid && o_disp_ready;
-  assign disp_idx = idx_t'(head_r + keep);
+
+  // Dispatch writes at the tail register rather than at head plus kept entries, to keep the kill
+  // off o_disp_idx. Nothing is dispatched in a kill cycle, since every load and store up to the
+  // trapping instruction can trap and has responded, which it does only after its dispatch.
+  assign disp_idx = idx_t'(tail_r);
 
   always_comb begin
     disp_entry = '0;
@@ -707,6 +711,13 @@ module scp_lsu_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ar_r - head_r <= chk_r - head_r && fe_r - head_r <= chk_r - head_r &&
       dr_r - head_r <= chk_r - head_r && st_r - head_r <= chk_r - head_r);
+
+  no_dispatch_on_kill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_kill.valid |-> !disp_take);
+
+  dispatch_after_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    disp_take |-> disp_idx == idx_t'(head_r + keep));
 
   check_copy_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
