@@ -1123,7 +1123,7 @@ have been sent.
 
 The table is split so that it can be laid out. Synthesized whole
 (``make synth UNIT=scp_lsu_table FLOW_VARIANT=whole``), it had 86,676 cells as one module and has
-97,718 cells with its banks, of which 18,732 are its own and 19,667 to 19,898 are in each bank. The
+97,587 cells with its banks, of which 18,601 are its own and 19,667 to 19,898 are in each bank. The
 four banks are identical, so one layout run serves all of them.
 
 .. list-table:: Table parts synthesized alone (``make synth`` and ``make sta`` with ``UNIT`` set)
@@ -1138,14 +1138,23 @@ four banks are identical, so one layout run serves all of them.
      - 567.1 ps
      - ``i_st_lo`` to ``o_meets_st``, 432.9 ps
    * - ``scp_lsu_table`` (``FLOW_VARIANT=whole``)
-     - 18,732 of its own
-     - -169.0 ps
-     - ``i_kill`` to ``o_disp_idx``, 1,169.0 ps
+     - 18,601 of its own
+     - 193.5 ps
+     - ``i_res_idx`` to ``o_res_early``, 565.8 ps
 
-The path from ``i_kill`` to ``o_disp_idx`` counts the entries that a kill keeps and adds the count to
-the head. It missed by 172.7 ps before the split as well and has not been shortened. The run of
+A sub-module run leaves 1,000 ps between an input port and an output port. The worst such path of
+``scp_lsu_table`` reads the early flag of a checked entry from its bank. The run of
 ``scp_lsu_table`` with the bank abstract as a macro needs the layout of the bank first and has not
 been run.
+
+A load or store is written at the tail pointer. A kill sets the tail to the head plus the entries it
+keeps at the end of the kill cycle, so the count of kept entries reaches only registers. Nothing is
+dispatched to the unit while ``kill`` is valid. In that cycle the window holds only the trapping
+instruction and older ones, and all of them have responded. Every load and store can trap, so it
+responds only after its address check, which follows its dispatch. Two assertions check that no
+dispatch comes while ``kill`` is valid and that every dispatch goes to the head plus the kept
+entries. When the index was formed as the head plus the kept count in the same cycle, its path from
+``i_kill`` to ``o_disp_idx`` took 1,169.0 ps.
 
 Address check
   At dispatch the unit computes the byte range of the body elements (vstart to evl). The checker works

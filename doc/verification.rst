@@ -2414,9 +2414,9 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        ``scp_mask_elem`` works out classes for 256 elements where ``scp_rq`` needs 32. Every piece of
        ``scp_seq``, ``scp_vrf``, the split operand queues and the split crossbar is under 30,000 cells,
        but most have not been laid out. ``scp_lsu_table`` is split into four banks of four entries
-       (``scp_lsu_table_bank``, 20,081 cells alone) and 18,732 cells of its own, and its own path from
-       ``i_kill`` to ``o_disp_idx`` needs 1,169 ps between ports against 1,000 ps
-       (``make synth UNIT=scp_lsu_table FLOW_VARIANT=whole``, then ``make sta``).
+       (``scp_lsu_table_bank``, 20,081 cells alone) and 18,601 cells of its own, and meets the
+       clock whole by 193.5 ps (``make synth UNIT=scp_lsu_table FLOW_VARIANT=whole``, then
+       ``make sta``), but neither has been laid out.
        A layout of about 5,000 cells with macros took over two hours on this machine beside the other
        work, and no unit top has been laid out with its sub-modules as macros.
    * - Of the core ownership invariants of ``scp_shadow`` with ``scp_seq``, only ``pick_free`` is

@@ -171,7 +171,7 @@ unit. `scp_lsu_fetch_entry` sets `MARK_W` of `scp_lsu_fetch` for the four operan
 | scp_rq | 129,784 | one of the four `scp_rq_store` (`scp_unit_store` with `DEPTH` 3, 5,720 cells) and one each of the eight `scp_rq_mul` (6,840), `scp_rq_sum` (1,095) and `scp_rq_clip` (989) alone, `scp_rq_queue` (9,670 cells of its own) with the stores, then `scp_rq` | `scp_rq_store`, `scp_rq_mul`, `scp_rq_clip` and `scp_rq_sum` pass |
 | scp_mac | 147,808 | `scp_mac_mul` (43,695 cells, with the multiply-stage register and the running total), `scp_mac_sum` (3,573) and one of the four `scp_mac_store` (`scp_unit_store` with `DEPTH` 4, 7,456 cells) alone, `scp_mac_queue` (6,098 cells of its own) with the stores, then `scp_mac` | not yet laid out |
 | scp_alu | 182,380 | one of the four `scp_alu_slot` (about 26,000 cells each), `scp_alu_exec` (its four lanes and the execute register in front of them, 32,146 cells) and `scp_alu_div` (11,859) alone, `scp_alu_pipe` (17,822 cells of its own) with `scp_alu_exec`, then `scp_alu` (18,882 cells of its own) | not yet laid out |
-| scp_lsu | 233,961 | one of the four `scp_lsu_fetch_entry` (4,738 to 6,017 cells), `scp_lsu_table_bank` (20,081 cells, four instances), `scp_lsu_check` (27,427), `scp_lsu_rob` (12,804 and four macros), `scp_lsu_drain` (19,197) and `scp_lsu_st` (18,933) alone, one of the three `scp_lsu_fetch_elem` (4,816 to 5,892), `scp_lsu_elem_addr` (13,292) and `scp_lsu_elem_bus` (14,791) alone, `scp_lsu_elem` (10,672 cells of its own) with them, `scp_lsu_table` (18,732 cells of its own) with the banks, then `scp_lsu` (about 12,900 cells of its own) | not yet laid out |
+| scp_lsu | 233,961 | one of the four `scp_lsu_fetch_entry` (4,738 to 6,017 cells), `scp_lsu_table_bank` (20,081 cells, four instances), `scp_lsu_check` (27,427), `scp_lsu_rob` (12,804 and four macros), `scp_lsu_drain` (19,197) and `scp_lsu_st` (18,933) alone, one of the three `scp_lsu_fetch_elem` (4,816 to 5,892), `scp_lsu_elem_addr` (13,292) and `scp_lsu_elem_bus` (14,791) alone, `scp_lsu_elem` (10,672 cells of its own) with them, `scp_lsu_table` (18,601 cells of its own) with the banks, then `scp_lsu` (about 12,900 cells of its own) | not yet laid out |
 | scp_seq | 111,914 | `scp_seq_window` (29,959 cells), `scp_seq_entry` (12,246 cells, two instances), `scp_seq_disp_alu` to `scp_seq_disp_lsu` (7,398 to 11,176 cells) and `scp_seq_board` (1,916) alone, then `scp_seq` (2,646 cells of its own) | not yet laid out |
 | scp_vrf | 112,943 | `scp_vrf_bank` (4,998 cells and 8 macros in its layout run, four instances) and `scp_vrf_return` (12,644 cells, six instances) alone, then `scp_vrf` (19,411 cells of its own) | `scp_vrf_bank` routed, fails hold at the fast corner by 0.3 ps |
 
@@ -179,8 +179,9 @@ The cell counts of the `scp_alu` and `scp_lsu` pieces are those of their modules
 whole-block synthesis, except `scp_lsu_table_bank` and `scp_lsu_table`, which come from
 `make synth UNIT=scp_lsu_table_bank` and `make synth UNIT=scp_lsu_table FLOW_VARIANT=whole`. The table
 had 66,838 cells as one module and is now four banks of four entries and the ordering logic around
-them. Its own path from `i_kill` to `o_disp_idx` needs 1,169 ps between ports against the 1,000 ps of a
-sub-module run (a known issue).
+them. Its worst path between ports, from `i_res_idx` to `o_res_early`, takes 565.8 ps of the 1,000 ps
+of a sub-module run (`make sta UNIT=scp_lsu_table FLOW_VARIANT=whole`), and its worst setup slack is
+193.5 ps.
 
 The runs that have finished give these figures in `make pnr` (cells as synthesized, slack in ps).
 
