@@ -1194,7 +1194,8 @@ unless ``syn/config.mk`` gives it a floorplan of its own (``<run>_UTILIZATION``,
      - 25%
      - 0.45
      - none
-     - At 40% the first detailed-routing iteration left 12,722 violations.
+     - At 40% the first detailed-routing iteration left 12,722 violations. Detailed placement also
+       pads every cell by one site on each side (``CELL_PAD_IN_SITES_DETAIL_PLACEMENT``).
 
 A sub-module run has ports of its own, and they are constrained like those of the block. A path from an
 input to a flop therefore has 1,750 ps, and so has a path from a flop to an output, while a path from
@@ -1404,8 +1405,31 @@ minutes and 6.3 GB beside other layout runs.
 ``scp_shadow`` has no layout yet. A run at the shared 40% was stopped in detailed routing with 12,722
 violations after the first iteration. A second run (``make pnr-run UNIT=scp_shadow``, 31,747 cells at
 25% and a density of 0.45) passed global routing with a worst setup slack of 100.0 ps and a worst hold
-slack of 29.0 ps over both corners. Its global route took 46 minutes. It was stopped 31 minutes into
-detailed routing, in the first iteration, to free memory for the whole-block synthesis.
+slack of 29.0 ps over both corners. Its global route took 46 minutes. The first detailed-routing
+iteration took 85 minutes and left 15,704 violations, and the second was stopped after 48 minutes at
+13 GB, with 90% of it done and 6,601 violations left.
+
+Global routing of that run saw no congestion. No layer overflowed, M2 and M3 were a third used, M4 and
+M5 about a tenth, and M6 and M7 hardly at all. The 1,405 ports lie on all four edges of the 119 um die,
+at least 96 nm apart. Cells fill the 6 um squares of the placed area evenly, to 41% of their area in
+the median and 59% at most. Of the violations, 13,048 were on M2, and 8,598 of those were end-of-line
+keep-outs, which arise where the router reaches cell pins through short M2 stubs. Wire length and vias
+per unit area are about the same as in ``scp_rq_store``, which routed. The difference is in the cells.
+Those of ``scp_shadow`` are small AND-OR gates of the map, bound and preselection multiplexers, with
+0.50 signal pins per site of cell width against 0.38 in ``scp_rq_store``. The long nets come from the
+eight-port lookups of the tables. The 240 bound flops and the 186 flops of the speculative map drive
+nets of 54 um and 46 um on average, and the bound table with its flags accounts for about 11,000 of
+the 29,600 logic cells.
+
+Detailed placement of this run therefore pads every cell by one site on each side, so that neighboring
+cells are at least two sites apart and the pins come down to 0.40 per site of cell width and padding.
+The padding was applied to the placed design of the second run, followed by global routing and timing
+with global-route parasitics and no repair. Cells moved by 0.1 um on average and 4.2 um at most, and
+the estimated wire length grew by 0.3%. Global routing still had no overflow, with 264,230 um of wire
+against 261,874 um. The worst setup slack at the slow corner was 108.9 ps against 108.4 ps, and the
+worst hold slack at the fast corner 26.0 ps against 27.8 ps. A padding of two sites in global placement
+made the wires 24% longer in a global placement without timing, so global placement takes none. The
+padded run has not been laid out, and whether it routes is not known.
 
 The worst setup path of ``scp_perm_wbuf`` ends at the output ``o_done_valid`` and its worst hold path
 at the entry register ``entry_r``. Its layout took 41 minutes with the whole-block synthesis running
