@@ -1330,13 +1330,13 @@ a macro inside a macro (``scp_mac`` takes ``scp_mac_queue``, which takes the sto
      - BC setup
      - BC hold
    * - ``scp_issue``
-     - 10,375
-     - 11,534 of 11,534
+     - 11,085
+     - 11,883 of 11,883
      - 0
-     - 87.5 ps
-     - 25.0 ps
-     - 890.3 ps
-     - 21.7 ps
+     - 590.6 ps
+     - 26.6 ps
+     - 867.3 ps
+     - 22.1 ps
    * - ``scp_perm_wbuf``
      - 2,156
      - 3,118 of 3,118
@@ -1394,9 +1394,13 @@ a macro inside a macro (``scp_mac`` takes ``scp_mac_queue``, which takes the sto
      - 570.7 ps
      - -0.3 ps
 
-The worst setup path of ``scp_issue`` runs from the issue-queue head pointer ``iq_head_r`` to the
-region registers of ``scp_issue_csr``, and the worst hold path from ``i_issue_insn`` into the issue
-queue. Its detailed route took 63 minutes and 4.5 GB on a loaded machine.
+The figures of ``scp_issue`` are those of the version that decodes from a registered issue-queue head
+(``make pnr-run UNIT=scp_issue`` and ``scripts/pnr_report.py`` on that run). Its worst setup path runs
+from the vtype register ``vtype_r`` to the head class register ``head_class_r``, and its worst hold
+path from ``i_issue_opb`` into the issue queue. Before the head was registered, the worst setup path
+ran from the head pointer ``iq_head_r`` to the region registers of ``scp_issue_csr`` with 87.5 ps of
+slack. The detailed route left 2,942 violations after the first iteration and none after the seventh.
+It took 58 minutes and 5.9 GB on a loaded machine, of which 7 minutes went to pin access.
 
 ``scp_rq_store`` (``make pnr-run UNIT=scp_rq_store``, ``scp_unit_store`` with ``DEPTH`` 3) passes. Its
 detailed route left 1,233 violations after the first iteration and none after the sixth, in 54

@@ -164,7 +164,7 @@ unit. `scp_lsu_fetch_entry` sets `MARK_W` of `scp_lsu_fetch` for the four operan
 
 | unit | cells, synthesized | method | layout |
 |---|---|---|---|
-| scp_issue | 10,375 | whole | passes |
+| scp_issue | 11,091 | whole | passes |
 | scp_shadow | 31,747 | whole | not yet laid out |
 | scp_mask | 46,793 | `scp_mask_fetch` (`scp_perm_fetch` with `INFO_W` 49, 23,196 cells) alone, then `scp_mask` (23,636 cells of its own) | not yet laid out |
 | scp_perm | about 112,900 | `scp_perm_plan` (1,487 cells), `scp_perm_fetch` (25,792), `scp_perm_reduce` (25,486), `scp_perm_gather` (27,263) and `scp_perm_wbuf` (2,156) alone, `scp_perm_exec` (16,282 cells of its own) with the gather, then `scp_perm` | `scp_perm_plan` and `scp_perm_wbuf` pass |
@@ -186,7 +186,7 @@ The runs that have finished give these figures in `make pnr` (cells as synthesiz
 
 | run | cells | nets routed | DRC | WC setup | WC hold | BC setup | BC hold | result |
 |---|---|---|---|---|---|---|---|---|
-| scp_issue | 10,375 | 11,534 of 11,534 | 0 | 87.5 | 25.0 | 890.3 | 21.7 | pass |
+| scp_issue | 11,085 | 11,883 of 11,883 | 0 | 590.6 | 26.6 | 867.3 | 22.1 | pass |
 | scp_perm_wbuf | 2,156 | 3,118 of 3,118 | 0 | 688.2 | 6.3 | 855.4 | 23.5 | pass |
 | scp_rq_clip | 989 | 1,333 of 1,333 | 0 | 26.6 | 94.5 | 539.4 | 63.1 | pass |
 | scp_rq_sum | 1,095 | 1,366 of 1,366 | 0 | 31.9 | 147.4 | 553.5 | 88.1 | pass |
