@@ -424,6 +424,17 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        against the model and QEMU), ``mac_vsmul_most_negative`` (at every SEW, masked and unmasked),
        ``random_stream_mac``
      - pass
+   * - Multiply-adds chained on one accumulator
+     - ``random_stream_mac_chained``: four programs of 50 steps, seeds 0x3ac00201 and 0x3ac00202 of
+       standard instructions (also against QEMU) and 0x3ac00203 and 0x3ac00204 with dot products,
+       requantizes and trap enables. Runs of two to five multiply-adds go into one group (widening
+       ones up to LMUL 4), sources are often the group written just before or one register read as
+       both operands, and vstart falls inside a group. The programs have no scalar instruction between
+       vector instructions, and the registers start from random data with corner values. The test fails
+       unless at least 20 multiply-adds are accepted while the multiply before them is still writing
+       their accumulator. The four programs had 86, 120, 63 and 60 of them, against 2 in each program of
+       ``random_stream_mac``. Memory latency 40, 20% of the responses held back.
+     - pass
    * - Multiply rate
      - ``mac_rate``: each of ``vmul.vv``, ``vmulh.vx``, ``vmulhsu.vv``, ``vmacc.vv``, ``vnmsub.vx`` and
        ``vsmul.vv`` at SEW 8, 16 and 32 and LMUL 2 and 8, the six widening multiplies and multiply-adds

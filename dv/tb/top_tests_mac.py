@@ -9,8 +9,12 @@ import streams
 from axi_memory import PROFILES
 from core import CheckFailure
 from program import CASES, run_qemu
-from top_tests import cover_run, expect_traps, read_words, start
+from env import WHOLE_MEMORY
+from top_tests import cover_run, expect_traps, guarded, read_words, start
+from top_tests_mixed import DOTS, MULTIPLY, MixedStreamWriter
 from top_tests_release import entry_at, first_write
+
+from scpmodel import asm
 
 DUMP_REGISTERS = 32 * 128
 
@@ -69,6 +73,202 @@ async def random_stream_mac(dut):
         env.log.info("stream mac seed %#x", seed)
         await env.run_program(program.build(str(streams.mac_stream(seed))), qemu=True)
         await env.reset()
+
+
+# multiply-adds chained on one accumulator group
+
+ACCUMULATE = [entry for entry in MULTIPLY if entry.mnemonic.startswith(("vmacc", "vnmsac", "vmadd", "vnmsub", "vwmacc"))]
+ACCUMULATE_FUNCT6 = {0x29, 0x2B, 0x2D, 0x2F, 0x3C, 0x3D, 0x3E, 0x3F}
+CORNER_VALUES = {8: [0x80, 0x7F, 0xFF, 0x01, 0x00], 16: [0x8000, 0x7FFF, 0xFFFF, 0x0001, 0x0000],
+                 32: [0x80000000, 0x7FFFFFFF, 0xFFFFFFFF, 1, 0]}
+AVL_REGISTERS = ["s7", "s8", "s9", "s10", "s11"]
+HOT_ACCUMULATORS = {"t5": ("vor.vx", 0x7FFF0000), "t6": ("vand.vx", 0x8000FFFF)}
+MAC_LMULS = {"mf2": 0.5, "m1": 1, "m2": 2, "m4": 4, "m8": 8}
+MAC_CHAIN_SEEDS = [0x3AC0_0201, 0x3AC0_0202]
+MAC_CHAIN_CUSTOM_SEEDS = [0x3AC0_0203, 0x3AC0_0204]
+
+
+class ChainedMacWriter(MixedStreamWriter):
+    """Runs of multiply-adds into one group, widening ones up to LMUL 4, dot products and requantizes,
+    with ALU instructions between, over registers loaded from random data with corner values.
+
+    No scalar instruction stands between vector instructions, because the core holds each scalar
+    instruction until every older vector instruction has answered, and that would let each
+    multiply-add finish before the next one reads its accumulator. AVLs and accumulator edges are set
+    in scalar registers at the start, and vstart is written with csrwi.
+    """
+
+    def __init__(self, seed, name, custom=True):
+        super().__init__(seed, name, custom=custom, traps=custom)
+        rng = self.random
+        width = rng.choice([8, 16, 32])
+        data = bytearray()
+        while len(data) < 4096:
+            value = rng.choice(CORNER_VALUES[width]) if rng.random() < 0.3 else rng.getrandbits(width)
+            data += value.to_bytes(width // 8, "little")
+        self.data = bytes(data)
+
+    def scalars(self):
+        super().scalars()
+        self.avls = {}
+        for register in AVL_REGISTERS:
+            self.avls[register] = self.random.choice([0, 1, 3, 17, 31, 40, 64, 100, 127, 200, 255, 256, 300, 1000])
+            self.emit(f"li {register}, {self.avls[register]}")
+        for register, (_, value) in HOT_ACCUMULATORS.items():
+            self.emit(f"li {register}, {value:#x}")
+
+    def vsetvli(self, lmuls=tuple(MAC_LMULS), sew=None):
+        rng = self.random
+        while True:
+            lmul = rng.choice(lmuls)
+            chosen = sew or rng.choice([8, 16, 32])
+            if MAC_LMULS[lmul] * 32 >= chosen:
+                break
+        self.lmul, self.sew = MAC_LMULS[lmul], chosen
+        vlmax = int(1024 * self.lmul // chosen)
+        source = rng.choice(["x0", "x0"] + AVL_REGISTERS)
+        self.vl = min(vlmax, vlmax if source == "x0" else self.avls[source])
+        tail, mask = rng.choice(["ta", "tu"]), rng.choice(["ma", "mu"])
+        self.tail_agnostic = tail == "ta"
+        self.vtype_text = f"e{chosen}, {lmul}, {tail}, {mask}"
+        self.emit(f"vsetvli t0, {source}, {self.vtype_text}")
+
+    def mid_group_vstart(self):
+        if self.vl > 1 and self.random.random() < 0.12:
+            self.emit(f"csrwi vstart, {self.random.randint(1, min(31, self.vl - 1))}")
+
+    def operands(self, entry, vd, first, second):
+        named = {"vd": vd, "vs2": first, "vs1": second, "rs1": self.random.choice(streams.SCALAR_SOURCES)}
+        return [named[name] for name in entry.syntax]
+
+    def multiply(self, entry=None, vd=None):
+        rng = self.random
+        widening = self.sew < 32 and self.lmul <= 4
+        entry = entry or rng.choice([e for e in MULTIPLY if widening or e.form == "arith"])
+        single = max(1, int(self.lmul))
+        wide = max(1, int(2 * self.lmul))
+        if entry.form == "arith":
+            vd = vd if vd is not None else self.register(single)
+            avoid = []
+        else:
+            vd = vd if vd is not None else self.register(wide)
+            avoid = [(vd, wide)]
+
+        # a source read twice takes one read port for both operands
+        first = self.register(single, avoid=avoid)
+        second = first if rng.random() < 0.2 else self.register(single, avoid=avoid)
+        self.mid_group_vstart()
+        self.emit(asm.text(entry.mnemonic, *self.operands(entry, vd, first, second), vm=0 if rng.random() < 0.3 else 1))
+        return vd
+
+    def accumulate_run(self):
+        rng = self.random
+        widening = self.sew < 32 and self.lmul <= 4
+        choices = [e for e in ACCUMULATE if widening or e.form == "arith"]
+        entry = rng.choice(choices)
+        vd = None
+        for _ in range(rng.randint(2, 5)):
+            if rng.random() < 0.3:
+                entry = rng.choice([e for e in choices if e.form == entry.form])
+            vd = self.multiply(entry, vd)
+
+    def dot_run(self):
+        rng = self.random
+        self.wide_sew32()
+        single = int(self.lmul)
+        vd = self.register(single)
+        if rng.random() < 0.4:
+            register = rng.choice(list(HOT_ACCUMULATORS))
+            self.emit(f"{HOT_ACCUMULATORS[register][0]} v{vd}, v{vd}, {register}")
+        for _ in range(rng.randint(1, 4)):
+            first = self.register(single)
+            second = first if rng.random() < 0.2 else self.register(single)
+            entry = rng.choice(DOTS)
+            self.mid_group_vstart()
+            self.emit(asm.text(entry.mnemonic, *self.operands(entry, vd, first, second), vm=0 if rng.random() < 0.3 else 1))
+        if rng.random() < 0.5:
+            self.requantize()
+
+    def control(self):
+        rng = self.random
+        if rng.random() < 0.7:
+            self.emit(f"csrwi SCP_CSR_SCPTRAP, {rng.choice([1, 2, 3, 3])}")
+        else:
+            self.emit(f"csrwi vxrm, {rng.randrange(4)}")
+
+    def new_mask(self):
+        rng = self.random
+        if rng.random() < 0.6:
+            source = self.register(max(1, int(self.lmul)))
+            self.emit(f"{rng.choice(['vmslt.vx', 'vmsgtu.vx', 'vmsne.vx'])} v0, v{source}, x{rng.choice(streams.SCALAR_SOURCES)}")
+        else:
+            self.emit(f"{rng.choice(['vmand.mm', 'vmxor.mm', 'vmornot.mm'])} v0, v{self.register(1)}, v0")
+
+    def step(self, guarded=False):
+        rng = self.random
+        if rng.random() < 0.08:
+            return self.vsetvli()
+        steps = [(0.15, self.alu), (0.25, self.multiply), (0.2, self.accumulate_run), (0.04, self.new_mask)]
+        if self.custom:
+            steps += [(0.16, self.dot_run), (0.08, self.requantize), (0.06, self.control)]
+        else:
+            steps += [(0.05, lambda: self.emit(f"csrwi vxrm, {rng.randrange(4)}"))]
+        roll = rng.random() * sum(weight for weight, _ in steps)
+        for weight, action in steps:
+            if roll < weight:
+                return action()
+            roll -= weight
+        return steps[-1][1]()
+
+    def source(self, handler):
+        text = super().source(handler)
+        load = ["  vsetvli t0, x0, e8, m8, ta, ma", "  la a0, mac_data"]
+        for group in range(0, 32, 8):
+            load += [f"  vl8re8.v v{group}, (a0)", "  addi a0, a0, 1024"]
+        text = text.replace("  init_vregs\n", "\n".join(load) + "\n", 1)
+        data = ["  .data", "  .balign 64", "mac_data:"]
+        data += [f"  .byte {', '.join(f'{b:#04x}' for b in self.data[i : i + 32])}" for i in range(0, len(self.data), 32)]
+        return text + "\n".join(data) + "\n"
+
+
+def mac_chain_stream(seed, length=50, custom=True):
+    writer = ChainedMacWriter(seed, f"mac_chain_{seed:08x}", custom)
+    writer.scalars()
+    writer.vsetvli()
+    for _ in range(length):
+        writer.step()
+    return writer.write(handler=custom)
+
+
+def chained_accumulates(history):
+    """Multiply-adds accepted while the multiply before them into the same group was still writing it."""
+    count = 0
+    for index, entry in enumerate(history):
+        if not entry.writes or entry.decoded.opcode != 0x57 or entry.decoded.funct3 not in (2, 6):
+            continue
+        last = max(write[0] for write in entry.writes)
+        vd = entry.decoded.insn >> 7 & 0x1F
+        for later in history[index + 1 : index + 6]:
+            word = later.decoded.insn
+            if later.decoded.opcode == 0x57 and word >> 7 & 0x1F == vd and word >> 26 in ACCUMULATE_FUNCT6 and later.accepted < last:
+                count += 1
+    return count
+
+
+@cocotb.test()
+async def random_stream_mac_chained(dut):
+    env = await start(dut, "random_stream_mac_chained", profile="lat40", resp_ready_pause=0.2)
+    chained = 0
+    for seed in MAC_CHAIN_SEEDS + MAC_CHAIN_CUSTOM_SEEDS:
+        custom = seed in MAC_CHAIN_CUSTOM_SEEDS
+        elf = program.build(str(mac_chain_stream(seed, custom=custom)))
+        core = await env.run_program(elf, regions=guarded(elf) if custom else WHOLE_MEMORY, qemu=not custom)
+        count = chained_accumulates(core.history)
+        env.log.info("stream mac chain seed %#x: %d multiply-adds accepted while their accumulator was being written", seed, count)
+        chained += count
+        await env.reset()
+    if chained < 20:
+        raise CheckFailure(f"only {chained} multiply-adds met an accumulator still being written, so the chains were not reached")
 
 
 # dot products
