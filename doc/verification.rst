@@ -432,7 +432,7 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        both operands, and vstart falls inside a group. The programs have no scalar instruction between
        vector instructions, and the registers start from random data with corner values. The test fails
        unless at least 20 multiply-adds are accepted while the multiply before them is still writing
-       their accumulator. The four programs had 86, 120, 63 and 60 of them, against 2 in each program of
+       their accumulator. The four programs had 83, 113, 63 and 60 of them, against 2 in each program of
        ``random_stream_mac``. Memory latency 40, 20% of the responses held back.
      - pass
    * - Multiply rate

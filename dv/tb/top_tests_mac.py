@@ -79,6 +79,7 @@ async def random_stream_mac(dut):
 
 ACCUMULATE = [entry for entry in MULTIPLY if entry.mnemonic.startswith(("vmacc", "vnmsac", "vmadd", "vnmsub", "vwmacc"))]
 ACCUMULATE_FUNCT6 = {0x29, 0x2B, 0x2D, 0x2F, 0x3C, 0x3D, 0x3E, 0x3F}
+MULTIPLY_FUNCT6 = set(range(0x24, 0x30)) | set(range(0x38, 0x40))
 CORNER_VALUES = {8: [0x80, 0x7F, 0xFF, 0x01, 0x00], 16: [0x8000, 0x7FFF, 0xFFFF, 0x0001, 0x0000],
                  32: [0x80000000, 0x7FFFFFFF, 0xFFFFFFFF, 1, 0]}
 AVL_REGISTERS = ["s7", "s8", "s9", "s10", "s11"]
@@ -245,6 +246,8 @@ def chained_accumulates(history):
     count = 0
     for index, entry in enumerate(history):
         if not entry.writes or entry.decoded.opcode != 0x57 or entry.decoded.funct3 not in (2, 6):
+            continue
+        if entry.decoded.insn >> 26 not in MULTIPLY_FUNCT6:
             continue
         last = max(write[0] for write in entry.writes)
         vd = entry.decoded.insn >> 7 & 0x1F
