@@ -312,8 +312,10 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - pass
    * - Kill of loads drained out of order, random programs with narrow younger loads
      - ``kill_ahead_random_forms``: as ``kill_ahead_random_c`` on seed 0x5cde0014
-       (``KILL_NARROW_OWNER``), with more than half of the younger loads unit-stride segment loads of
-       two to eight fields or strided loads with stride x0, which move one element per transfer.
+       (``KILL_NARROW_OWNER``) and then 0x5cde0001 to 0x5cde0005, with more than half of the younger
+       loads unit-stride segment loads of two to eight fields or strided loads with stride x0, which move
+       one element per transfer. The last five programs pass when run alone (19 of 25 episodes trapped,
+       2 younger loads killed after their first write).
      - fail, known issue
    * - Kill of strided and segment loads with element reads in flight
      - ``kill_narrow_reissue``: ``vlseg4e32.v`` (vl 17) behind an illegal custom word, which waits for

@@ -387,7 +387,7 @@ RANDOM_SEEDS = {name: [base + number for number in range(6)] for name, base in (
 # younger segment and strided loads among the killed ones: KILL_NARROW_OWNER is a program in which a
 # killed narrow load writes a register it no longer owns
 KILL_NARROW_OWNER = 0x5CDE_0014
-RANDOM_SEEDS["kill_ahead_random_forms"] = [KILL_NARROW_OWNER]
+RANDOM_SEEDS["kill_ahead_random_forms"] = [KILL_NARROW_OWNER] + [0x5CDE_0001 + number for number in range(5)]
 RANDOM_EPISODES = 5
 RANDOM_LATENCIES = [0, 4, 8, 12, 20, 40]
 
