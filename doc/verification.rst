@@ -319,8 +319,10 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - pass
    * - Kill of loads drained out of order, random programs with narrow younger loads
      - ``kill_ahead_random_forms``: as ``kill_ahead_random_c`` on seed 0x5cde0014
-       (``KILL_NARROW_OWNER``), with more than half of the younger loads unit-stride segment loads of
-       two to eight fields or strided loads with stride x0, which move one element per transfer.
+       (``KILL_NARROW_OWNER``) and then 0x5cde0001 to 0x5cde0005, with more than half of the younger
+       loads unit-stride segment loads of two to eight fields or strided loads with stride x0, which move
+       one element per transfer. The last five programs pass when run alone (19 of 25 episodes trapped,
+       2 younger loads killed after their first write).
      - fail, known issue
    * - Kill of strided and segment loads with element reads in flight
      - ``kill_narrow_reissue``: ``vlseg4e32.v`` (vl 17) behind an illegal custom word, which waits for
@@ -430,6 +432,17 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        and .vx, LMUL 1 to 8, masked and unmasked, all policies and vxrm modes, vstart inside a group,
        against the model and QEMU), ``mac_vsmul_most_negative`` (at every SEW, masked and unmasked),
        ``random_stream_mac``
+     - pass
+   * - Multiply-adds chained on one accumulator
+     - ``random_stream_mac_chained``: four programs of 50 steps, seeds 0x3ac00201 and 0x3ac00202 of
+       standard instructions (also against QEMU) and 0x3ac00203 and 0x3ac00204 with dot products,
+       requantizes and trap enables. Runs of two to five multiply-adds go into one group (widening
+       ones up to LMUL 4), sources are often the group written just before or one register read as
+       both operands, and vstart falls inside a group. The programs have no scalar instruction between
+       vector instructions, and the registers start from random data with corner values. The test fails
+       unless at least 20 multiply-adds are accepted while the multiply before them is still writing
+       their accumulator. The four programs had 83, 113, 63 and 60 of them, against 2 in each program of
+       ``random_stream_mac``. Memory latency 40, 20% of the responses held back.
      - pass
    * - Multiply rate
      - ``mac_rate``: each of ``vmul.vv``, ``vmulh.vx``, ``vmulhsu.vv``, ``vmacc.vv``, ``vnmsub.vx`` and
