@@ -604,6 +604,59 @@ The known failing tests stay in the suite, marked as expected failures with thei
        rows with a narrow last slice), with same-address read and write in one cycle and held read data.
      - pass
 
+Seed soak
+---------
+
+The random tests above run fixed seeds. Their generators were also run with 2,334 fresh seeds by a
+runner kept outside the repository, one program per seed, in the top-level testbench with assertions
+on and random initial state, each checked against the reference model as the tests are and against
+QEMU where the program holds standard instructions only. The runner also drew programs from three
+generators of its own: the chained multiply-add stream now run by ``random_stream_mac_chained``, the
+same stream with back-to-back loads and stores of every form from base registers (not in the
+repository), and the random kill programs with narrow younger loads now run by
+``kill_ahead_random_forms``. A failing program was shrunk by deleting lines while the failure stayed.
+
+.. list-table:: Seeds of the soak
+   :header-rows: 1
+   :widths: 36 12 36 16
+
+   * - Generators
+     - Seeds
+     - Memory profiles
+     - Failing seeds
+   * - ``mac_stream``, ``mac_cover_stream``, ``dot_stream`` with and without requantize,
+       ``custom_sweep``, chained multiply-adds with and without custom instructions, the same with a
+       scalar instruction between steps
+     - 952
+     - fast, lat40, busy0, busy40, fixed40
+     - none
+   * - ``mixed_stream`` (plain, B holds, bus errors, standard only)
+     - 240
+     - lat40, steady40, busy, busy40
+     - none
+   * - ``memory_stream``, ``memory_forms_stream``, ``memory_forms_full_stream``, ``trap_stream``,
+       region sweeps and races, back-to-back loads and stores
+     - 510
+     - fast, lat40, lat100, busy, busy0, busy40, busy100, ordered, bounded40, aw_after_w_some
+     - none
+   * - ``decode_sweep``, ``config_sweep``
+     - 293
+     - fast, lat40, busy0, busy40
+     - 0xea390012
+   * - Random kill programs, unit-stride younger loads and with narrow ones
+     - 189
+     - the programs' own (latency 0 to 40, held bursts)
+     - 0x7fa60003, 0x7fa6002f, 0x5cde0014
+   * - ``alu_stream``, ``alu_cover_stream``, ``alu_mixed_stream``, ``chain_stream``, ``perm_stream``,
+       ``mask_stream``, ``perm_trap_stream``
+     - 150
+     - fast, lat40, busy40
+     - none
+
+The response backpressure was 0 to 50%. The four failing seeds fail in the way of the known issue of
+strided and segment loads killed with element reads in flight, and every other seed passed. The soak
+ran no convolution loop, rate, timing or kill-offset sweep and no unit testbench.
+
 Targets
 -------
 
