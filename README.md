@@ -229,7 +229,8 @@ branches, `make formal` passed its seven tasks and the simulation of its propert
 `make mutants` killed 25 of the 30 deliberate faults, found 3 equivalent by eqy and kept the 2 waived
 rows. The four tests of strided and segment loads killed with element reads in flight
 (`kill_ahead_random_forms`, `kill_narrow_reissue`, `kill_narrow_outside`, `decode_sweep_kill_segment`)
-were added after that run. They fail as expected, and `.ci/run` has not been run with them.
+and `random_stream_mac_chained` were added after that run. Run alone, the four fail as expected and
+`random_stream_mac_chained` passes, but `.ci/run` has not been run with them.
 
 `make formal` proves the commit order and the reads-done pointer of scp_shadow with scp_seq by
 induction at reduced sizes, proves the ownership steps (scoreboard, release once, allocation, rollback
