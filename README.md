@@ -201,7 +201,7 @@ unit. `scp_lsu_fetch_entry` sets `MARK_W` of `scp_lsu_fetch` for the four operan
 The cell counts of the `scp_alu` and `scp_lsu` pieces are those of their modules in the last
 whole-block synthesis, except `scp_lsu_table_bank` and `scp_lsu_table`, which come from
 `make synth UNIT=scp_lsu_table_bank` and `make synth UNIT=scp_lsu_table FLOW_VARIANT=whole`. The table
-had 66,838 cells as one module and is now four banks of four entries and the ordering logic around
+had 66,838 cells as one module in that whole-block synthesis and is now four banks of four entries and the ordering logic around
 them. Its worst path between ports, from `i_res_idx` to `o_res_early`, takes 565.8 ps of the 1,000 ps
 of a sub-module run (`make sta UNIT=scp_lsu_table FLOW_VARIANT=whole`), and its worst setup slack is
 193.5 ps.
