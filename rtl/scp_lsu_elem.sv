@@ -419,8 +419,11 @@ module scp_lsu_elem
   assign g = gq_r[gq_head_r];
   assign eg_complete = gq_count_r != '0 && resp_count_r == g.count;
 
+  // the counts of a killed access are dropped with it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      eg_count_r <= '0;
+    end else if (state_r == EL_ABORT) begin
       eg_count_r <= '0;
     end else if (gq_push) begin
       eg_count_r <= '0;
@@ -448,6 +451,8 @@ module scp_lsu_elem
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       resp_count_r <= '0;
+    end else if (state_r == EL_ABORT) begin
+      resp_count_r <= '0;
     end else if (gq_pop) begin
       resp_count_r <= 6'(r_take);
     end else if (r_take) begin
@@ -463,6 +468,7 @@ module scp_lsu_elem
   logic [EG_W-1:0] v0_eg;
   vrf_wr_t wreq_r;
   logic write_free;
+  logic write_killed;
 
   always_comb begin
     case (i_dshift)
@@ -489,6 +495,8 @@ module scp_lsu_elem
       .o_active   (active_unused)
   );
 
+  // a valid write always carries tag_r, so the kill is compared with tag_r alone
+  assign write_killed = i_kill.valid && tag_older(i_kill.tag, tag_r);
   assign merged = (acc & take_new) | take_ones | (old_data & ~(take_new | take_ones));
   assign write_free = !wreq_r.valid || i_wgnt;
   assign gq_pop = eg_complete && old_valid && write_free && state_r != EL_ABORT;
@@ -501,12 +509,18 @@ module scp_lsu_elem
       gq_head_r <= '0;
       gq_count_r <= '0;
     end else begin
-      if (i_wgnt || (i_kill.valid && tag_older(i_kill.tag, wreq_r.tag))) begin
+      if (i_wgnt) begin
         wreq_r.valid <= 1'b0;
       end
       if (gq_pop) begin
         wreq_r <= '{valid: 1'b1, preg: g.preg, eg: g.eg, tag: tag_r, data: merged};
         gq_head_r <= gq_head_r + 1'b1;
+      end
+
+      // An EG completed in the kill cycle is dropped too. The buffer behind refuses killed writes
+      // only while the kill is valid, and this one would reach it a cycle later.
+      if (write_killed) begin
+        wreq_r.valid <= 1'b0;
       end
       if (state_r == EL_ABORT) begin
         gq_count_r <= '0;
@@ -658,6 +672,12 @@ module scp_lsu_elem
         pass_load <= 1'b0;
         flush_r <= 1'b0;
       end
+
+      // no element leaves after the kill cycle
+      if (killed) begin
+        pass_check <= 1'b0;
+        pass_load  <= 1'b0;
+      end
     end
   end
 
@@ -702,6 +722,55 @@ module scp_lsu_elem
   eg_responses_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     gq_count_r != '0 |-> resp_count_r <= g.count);
+
+  // Each read in flight is marked with the run of the engine that sent it, in issue order, which is
+  // the order responses are taken in. Outside an abort every response taken must be of the running
+  // access, and every EG written must hold exactly its own responses.
+  localparam int unsigned READ_W = $clog2(AXI_MAX_RD);
+
+  logic [7:0] run_r;
+  logic [7:0] read_run_r[AXI_MAX_RD];
+  logic [READ_W-1:0] read_head_r;
+  logic [READ_W-1:0] read_tail_r;
+  logic [5:0] own_taken_r;
+  logic own_take;
+
+  assign own_take = r_take && state_r != EL_ABORT && read_run_r[read_head_r] == run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= '0;
+      read_head_r <= '0;
+      read_tail_r <= '0;
+      own_taken_r <= '0;
+    end else begin
+      if (state_r == EL_IDLE && state_nxt != EL_IDLE) begin
+        run_r <= run_r + 1'b1;
+        own_taken_r <= '0;
+      end else if (gq_pop) begin
+        own_taken_r <= 6'(own_take);
+      end else if (own_take) begin
+        own_taken_r <= own_taken_r + 1'b1;
+      end
+      if (d_ar) begin
+        read_run_r[read_tail_r] <= run_r;
+        read_tail_r <= read_tail_r + 1'b1;
+      end
+      if (r_take) begin
+        read_head_r <= read_head_r + 1'b1;
+      end
+    end
+  end
+
+  response_of_running_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r_take && state_r != EL_ABORT |-> read_run_r[read_head_r] == run_r);
+
+  eg_of_own_responses :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gq_pop |-> own_taken_r == g.count);
+
+  no_write_after_kill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_killed |=> !wreq_r.valid);
 `endif
 
 endmodule
