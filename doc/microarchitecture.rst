@@ -1415,6 +1415,15 @@ data EGs, from the address stage, which waits for them. Each read in flight take
 turn, and its data is parked under its ID, so responses can return in any order and are taken into the
 EG in issue order. The engine holds at most 16 reads and 8 writes outstanding.
 
+A kill of the running access stops the walk in the kill cycle, and no element read or check leaves after
+it. An EG completed in the kill cycle is not written either, because the write buffer refuses a killed
+write only while the kill is valid. The engine then waits in an abort state until every read it has sent
+has returned and the AR channel is idle. The responses taken in that state are discarded, and the count
+of reads sent for the open EG and the count of responses taken into it are cleared, so that no response
+of the killed access is merged into an EG of the next one. The engine becomes idle, and gives up the
+channels, only after the abort state, so an ARID is never used again while a response for it can still
+come.
+
 Reports
 ~~~~~~~
 
@@ -1427,8 +1436,8 @@ has read its last data EG. Reports are picked oldest first, one of each kind per
 
 On a kill, younger entries leave the table in the same cycle. A burst of a killed load that is still
 outstanding keeps its ID and its slot until the last beat arrives, so the ID is never reused while a
-response for it can still come. The element engine stops at once for a killed access and takes the
-responses of its reads in flight before it lets go of the channels. The AR channel completes a
-handshake that is already offered. An entry whose instruction has responded ignores kills from then on.
-This matters because a store or a finished load can stay in the table, behind an older store's B
-response, after the window has handed its tag to a new instruction.
+response for it can still come. The element engine stops at once for a killed access and drops the
+responses of its reads in flight before it lets go of the channels (see Element accesses). The AR
+channel completes a handshake that is already offered. An entry whose instruction has responded ignores
+kills from then on. This matters because a store or a finished load can stay in the table, behind an
+older store's B response, after the window has handed its tag to a new instruction.

@@ -321,7 +321,7 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
      - ``kill_ahead_random_forms``: as ``kill_ahead_random_c`` on seed 0x5cde0014
        (``KILL_NARROW_OWNER``), with more than half of the younger loads unit-stride segment loads of
        two to eight fields or strided loads with stride x0, which move one element per transfer.
-     - fail, known issue
+     - pass
    * - Kill of strided and segment loads with element reads in flight
      - ``kill_narrow_reissue``: ``vlseg4e32.v`` (vl 17) behind an illegal custom word, which waits for
        a ``scp.vqdot.vx`` at e32 m8 with its trap enabled, so that the load has sent its 16 element
@@ -331,8 +331,12 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        entered right after a scalar trap so that the vector words arrive back to back. The load faults
        when it is sent again. ``decode_sweep_kill_segment``: the program of ``decode_sweep`` with seed
        0xea390012 (``DECODE_KILL_SEGMENT``), in which a ``vlseg4e32.v`` is killed in this way.
-       Memory latency 40, 20% of the responses held back.
-     - fail, known issue
+       Memory latency 40, 20% of the responses held back. In every test the assertions
+       ``response_of_running_access`` and ``eg_of_own_responses`` of ``scp_lsu_elem`` check that every
+       response taken outside the abort state belongs to the running access and that every EG written
+       holds exactly its own responses, and ``no_write_after_kill`` checks that no EG is written after
+       the kill cycle.
+     - pass
    * - Shadow slots and release
      - ``slots_full_widening``, ``slots_full_load``, ``release_after_readers``,
        ``release_store_backpressure``, ``release_trap_kills_reader``, ``release_writer_late``, and the
@@ -2370,18 +2374,6 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
      - The late weight bursts of the issue above stretch the dot products that wait for them. Of the
        2,434 cycles, 207 are lost inside dot products and 68 between them, 54 of those put down to the
        weights and none to the scalar core. See Convolution loop cycles.
-   * - A strided or segment load that is killed while its element reads are in flight corrupts the
-       next access of the element engine (``decode_sweep_kill_segment``), or fails an assertion (``eg_responses_bounded`` of ``scp_lsu_elem`` in ``kill_narrow_reissue``,
-       ``a_write_owner`` of ``scp_seq`` in ``kill_narrow_outside`` and ``kill_ahead_random_forms``). All
-       four are expected failures.
-     - Not fixed. In ``decode_sweep_kill_segment`` v28 to v31 of the load differ from the model, and so
-       does v5, which a later ``vmax.vv`` computes from v31. In the program shrunk from it to six words
-       (a scalar ``fld``, two ``scp.vrq``, ``scp.vqdot.vx``, the illegal word and the load) the load is
-       sent again after the handler and writes its first EG 35 cycles before the first of its own reads
-       returns, with the data of the reads of the killed instance (elements 0 and 1 of v28 hold
-       elements 8 and 9 of the field). The killed
-       unit-stride loads of the ``kill_ahead_*`` tests are not affected. This is data corruption, so it
-       blocks a release.
    * - Three back-to-back strided or indexed loads of 256 elements miss one element per cycle at
        latency 0 (``lsu_element_rate``: 0.960 strided, 0.955 indexed). Each load moves one element per
        cycle, with 16 (strided) or 18 (indexed) idle cycles between loads.

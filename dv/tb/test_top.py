@@ -49,16 +49,6 @@ KNOWN_ISSUES = {
     "response_bound_indexed_store_idle": "undecided: an indexed store in an idle unit answers 20 cycles after acceptance "
     "(32 with 16 index EGs), and the bound counts from its last source read, which no probe shows and which may come as "
     "late as its last W beat",
-    "kill_ahead_random_forms": "seed 0x5cde0014: in the third episode a dot-product trap kills a masked vlseg5e16.v and a "
-    "vlseg2e32.v among the younger loads, and the assertion a_write_owner of scp_seq fails two cycles after the trap",
-    "kill_narrow_reissue": "a segment load killed with its 16 element reads in flight and sent again by the handler after "
-    "the reads have returned fails the assertion eg_responses_bounded of scp_lsu_elem: the responses of a killed narrow "
-    "access are not dropped with it",
-    "kill_narrow_outside": "a segment load outside every region, killed by an older illegal word behind a requantize and "
-    "dot-product chain, fails the assertion a_write_owner of scp_seq in the kill cycle",
-    "decode_sweep_kill_segment": "seed 0xea390012: v28 to v31 of a vlseg4e32.v killed behind an illegal custom word and sent "
-    "again after the handler differ from the model, and so does v5, which reads v31; shrunk to six words, the load writes its "
-    "first EG 35 cycles before its first own read returns, with the data of the killed reads",
     "lsu_element_rate": "0.960 elements per cycle for strided and 0.955 for indexed loads at latency 0 against one, because "
     "the element engine takes the next access only after the last EG of the one before is written, 16 and 18 idle cycles",
 }

@@ -252,7 +252,8 @@ branches, `make formal` passed its seven tasks and the simulation of its propert
 `make mutants` killed 25 of the 30 deliberate faults, found 3 equivalent by eqy and kept the 2 waived
 rows. The four tests of strided and segment loads killed with element reads in flight
 (`kill_ahead_random_forms`, `kill_narrow_reissue`, `kill_narrow_outside`, `decode_sweep_kill_segment`)
-were added after that run. They fail as expected, and `.ci/run` has not been run with them.
+were added after that run. They pass since the element engine drops the responses and writes of a
+killed access, and `.ci/run` has not been run with them.
 
 `make formal` proves the commit order and the reads-done pointer of scp_shadow with scp_seq by
 induction at reduced sizes, proves the ownership steps (scoreboard, release once, allocation, rollback
