@@ -128,5 +128,11 @@ scp_seq_board_UTILIZATION = 12
 scp_shadow_UTILIZATION = 25
 scp_shadow_DENSITY = 0.45
 
+# the operand fetch of the mask unit starts from the floorplan that took scp_shadow through global
+# routing, and keeps a hold margin after global routing because a rerun costs more than an hour
+scp_mask_fetch_UTILIZATION = 25
+scp_mask_fetch_DENSITY = 0.45
+scp_mask_fetch_ROUTE_HOLD_MARGIN = 5
+
 # slack per corner and the routed-net count, read by scripts/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(SCP_ROOT)/syn/corner_report.tcl
