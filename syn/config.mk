@@ -133,6 +133,9 @@ scp_shadow_DENSITY = 0.45
 scp_mask_fetch_UTILIZATION = 25
 scp_mask_fetch_DENSITY = 0.45
 scp_mask_fetch_ROUTE_HOLD_MARGIN = 5
+# the cells of the mask top gather at the pins of the fetch macro, so they get the same density
+scp_mask_DENSITY = 0.45
+scp_mask_ROUTE_HOLD_MARGIN = 5
 
 # slack per corner and the routed-net count, read by scripts/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(SCP_ROOT)/syn/corner_report.tcl
