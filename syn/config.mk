@@ -115,6 +115,7 @@ scp_rq_store_MAX_ROUTING_LAYER = M6
 scp_rq_mul_MAX_ROUTING_LAYER = M6
 scp_rq_sum_MAX_ROUTING_LAYER = M6
 scp_rq_clip_MAX_ROUTING_LAYER = M6
+scp_mask_fetch_MAX_ROUTING_LAYER = M6
 
 # the 208 pins of a register-file macro sit on its left edge at the M4 pitch, and a 2 um halo left
 # global routing congested at the shared utilization, so the bank gets a wide channel on each side
