@@ -1195,6 +1195,20 @@ unless ``syn/config.mk`` gives it a floorplan of its own (``<run>_UTILIZATION``,
      - 0.45
      - none
      - At 40% the first detailed-routing iteration left 12,722 violations.
+   * - ``scp_mask_fetch``
+     - 25%
+     - 0.45
+     - none
+     - The floorplan that took ``scp_shadow`` through global routing, chosen from the start for a
+       run of 23,196 cells. It is routed on M2 to M6 only, because it is a macro of ``scp_mask``.
+       Both runs of the mask unit keep a hold margin of 5 ps in the repair after global routing,
+       because a second run would take more than an hour. Not yet run.
+   * - ``scp_mask``
+     - 40%
+     - 0.45
+     - 2 um
+     - Its own cells gather at the pins of the fetch macro, so they get the lower density. Not yet
+       run.
 
 A sub-module run has ports of its own, and they are constrained like those of the block. A path from an
 input to a flop therefore has 1,750 ps, and so has a path from a flop to an output, while a path from
