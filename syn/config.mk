@@ -104,9 +104,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(RAM_LIBS) $(addsuffix _BC.lib,$(BLO
 export HOLD_SLACK_MARGIN = $(if $(filter do-5_1_grt,$(MAKECMDGOALS)),$(or $($(DESIGN_NICKNAME)_ROUTE_HOLD_MARGIN),0),0)
 
 # floorplan
-# a run may set its own utilization, placement density and macro halo
+# a run may set its own utilization, placement density, macro halo and top routing layer
 export CORE_UTILIZATION = $(or $($(DESIGN_NICKNAME)_UTILIZATION),40)
 export PLACE_DENSITY = $(or $($(DESIGN_NICKNAME)_DENSITY),0.60)
+export MAX_ROUTING_LAYER = $(or $($(DESIGN_NICKNAME)_MAX_ROUTING_LAYER),M7)
 
 # the 208 pins of a register-file macro sit on its left edge at the M4 pitch, and a 2 um halo left
 # global routing congested at the shared utilization, so the bank gets a wide channel on each side
@@ -120,6 +121,11 @@ scp_vrf_bank_ROUTE_HOLD_MARGIN = 5
 # 3,100 ports need a longer edge than 40% gives the cells of this mux
 scp_vrf_return_UTILIZATION = 15
 scp_vrf_return_DENSITY = 0.30
+
+# scp_vrf reaches the M6 power pins of its bank and read-return macros from M7 stripes, and the
+# abstract of a run blocks every layer that the run uses, so these two runs route no higher than M6
+scp_vrf_bank_MAX_ROUTING_LAYER = M6
+scp_vrf_return_MAX_ROUTING_LAYER = M6
 
 # 1,791 ports need a die perimeter of at least 172 um, where 40% gives this board 110 um
 scp_seq_board_UTILIZATION = 12
