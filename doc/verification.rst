@@ -1166,9 +1166,10 @@ set has a module of its own that only sets the parameters and is laid out as a r
 These modules change no logic. The top-level tests, the unit testbenches of ``scp_seq`` and of the
 ``scp_shadow`` and ``scp_seq`` pair and the proofs read them like any other file.
 
-Every run takes a core utilization of 40%, a placement density of 0.60 and a macro halo of 2 um,
-unless ``syn/config.mk`` gives it a floorplan of its own (``<run>_UTILIZATION``, ``<run>_DENSITY`` and
-``<run>_HALO``). Only the floorplan is set per run, never a constraint or a check.
+Every run takes a core utilization of 40%, a placement density of 0.60, a macro halo of 2 um and
+routing up to M7, unless ``syn/config.mk`` gives it a floorplan of its own (``<run>_UTILIZATION``,
+``<run>_DENSITY``, ``<run>_HALO`` and ``<run>_MAX_ROUTING_LAYER``). Only the floorplan is set per run,
+never a constraint or a check.
 
 .. list-table:: Floorplans of their own
    :header-rows: 1
@@ -1183,13 +1184,14 @@ unless ``syn/config.mk`` gives it a floorplan of its own (``<run>_UTILIZATION``,
      - 0.45
      - 6 um by 4 um
      - Global routing congested at 40% with a 2 um halo. The 208 pins of a register-file macro lie
-       on its left edge at the M4 pitch and need a channel to escape.
+       on its left edge at the M4 pitch and need a channel to escape. Routes up to M6 as a macro of
+       ``scp_vrf``.
    * - ``scp_vrf_return``
      - 15%
      - 0.30
      - none
      - Its 3,100 ports need about 3,100 pin slots, and the edge that 40% gives its 1,243 um2 of cells
-       has about 2,300. Not yet run.
+       has about 2,300. Routes up to M6 as a macro of ``scp_vrf``.
    * - ``scp_shadow``
      - 25%
      - 0.45
@@ -1317,6 +1319,15 @@ with 72 to 81 vias from M7 down to the M6 pins of each macro for each of VDD and
 routing and the GDS merge of a run that takes macros have not been run, and neither has the M8 grid of
 a macro inside a macro (``scp_mac`` takes ``scp_mac_queue``, which takes the stores).
 
+The abstract blocks the whole of every layer that its run uses, and a run routes up to M7 unless
+``syn/config.mk`` says otherwise. The M7 stripes of the run that takes such an abstract then cannot
+reach its M6 pins, and the power grid stops with PDN-0006 (``VDD on M6 is blocked by obstructions on
+M7``). A small test abstract with M6 power pins gave this error in OpenROAD, and the same abstract
+without the M7 blockage got its vias.
+``scp_vrf_bank`` used M7 for 4.6% of its global routing, so ``scp_vrf_bank`` and ``scp_vrf_return``
+now route up to M6 (``<run>_MAX_ROUTING_LAYER``), which leaves M7 over them to ``scp_vrf``. The other
+macro runs still route up to M7.
+
 .. list-table:: Layout runs (``make pnr``)
    :header-rows: 1
 
@@ -1392,6 +1403,14 @@ a macro inside a macro (``scp_mac`` takes ``scp_mac_queue``, which takes the sto
      - 55.9 ps
      - 570.7 ps
      - -0.3 ps
+   * - ``scp_vrf_return``
+     - 12,644
+     - 16,838 of 16,838
+     - 0
+     - 307.5 ps
+     - 140.8 ps
+     - 636.3 ps
+     - 82.1 ps
 
 The worst setup path of ``scp_issue`` runs from the issue-queue head pointer ``iq_head_r`` to the
 region registers of ``scp_issue_csr``, and the worst hold path from ``i_issue_insn`` into the issue
@@ -1431,15 +1450,34 @@ placement it had been -293.5 ps, on the path from the input ``i_first`` to the o
 multiply-stage register sits in ``scp_mac_mul``.
 
 
-``scp_vrf_bank`` is routed but fails hold at the fast corner by 0.3 ps. A run at the shared 40% and
+``scp_vrf_bank`` was routed and failed hold at the fast corner by 0.3 ps, in a run before its hold
+margin and its M6 limit. A run at the shared 40% and
 2 um halo stopped in global routing with congestion, and the macro placer found no arrangement with a
 10 um halo at 20%. With the floorplan in the table above (``make pnr-run UNIT=scp_vrf_bank``, 4,998
 cells and eight macros) the detailed router left 2,659 violations after the first iteration and none
 after the fourth, in 108 minutes and 8.6 GB. The failing hold path runs from the bank write-data
 register ``write_data_r[0]`` straight into the write data of a register-file macro, whose hold time is
 50 ps, the same path that has the worst hold slack of the whole-block synthesis. The hold repair of
-the flow left it unfixed at the fast corner. ``scp_vrf_return`` and the ``scp_vrf`` top have not been
-laid out.
+the flow left it unfixed at the fast corner.
+
+The bank was run again with the 5 ps margin of the repair after global routing and routing up to M7
+(``make pnr-run UNIT=scp_vrf_bank``). The repair after clock-tree synthesis inserted 2,028 hold
+buffers for 332 endpoints, and the repair after global routing found 18 endpoints within the margin and
+inserted 20 buffers. The run was stopped in the first detailed-routing iteration, with 1,043
+violations at 70% of it, once M7 was found to block the power grid of ``scp_vrf``. The run with
+routing up to M6 waited 80 minutes for a layout slot and was withdrawn unstarted, so the bank has no
+layout in its present configuration.
+
+``scp_vrf_return`` (``make pnr-run UNIT=scp_vrf_return``, routed up to M6) passes, with a die 93.0 um
+square. The repair after clock-tree synthesis and after global routing found no setup or hold
+violation, and global routing used 0.5% of M6. The detailed router left 2,828 violations after the
+first iteration, then 283, 103 and none after the fourth, in 58 minutes and 3.6 GB on a machine that
+ran three other layout runs beside it. The worst setup path runs from ``i_bank[4]`` to
+``o_data[529]`` and the worst hold path from ``i_bank_data[908]`` to ``o_data[140]``, both between
+ports. Its abstract blocks M1 to M6 and has its power pins on M6. Placed alone in a test die with the
+grid of ``syn/pdn_macros.tcl``, it takes 289 vias from M7 to its pins for each of VDD and VSS. The
+``scp_vrf`` top has not been synthesized or laid out with its macro runs, because the bank it takes
+has no abstract in its present configuration.
 ``scp_mask_fetch``, ``scp_perm_reduce``, ``scp_perm_fetch`` and ``scp_mac_mul`` have not been laid
 out.
 
@@ -2408,7 +2446,8 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        (46,793) are each above 40,000 cells and have no layout of the whole unit, and ``scp_shadow``
        (31,747) has none either, so ``make pnr`` fails. Of their sub-modules, ``scp_perm_plan``,
        ``scp_perm_wbuf``, ``scp_rq_mul``, ``scp_rq_sum`` and ``scp_rq_clip`` pass layout alone
-       (``make pnr``), and ``scp_vrf_bank`` is routed but fails hold at the fast corner by 0.3 ps.
+       (``make pnr``), as does ``scp_vrf_return``, and ``scp_vrf_bank`` failed hold at the fast corner by
+       0.3 ps before its hold margin and has no layout in its present configuration.
      - They must be laid out by sub-module, since no unit has a size parameter at its top. Each ALU
        slot still holds two entries of three 256-bit operands, about 26,000 cells per slot.
        ``scp_mask_elem`` works out classes for 256 elements where ``scp_rq`` needs 32. Every piece of

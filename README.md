@@ -137,8 +137,8 @@ those of `scp_lsu` and `scp_alu` with the new read-port select and read requests
 `make pnr` lays out each run in `PNR_RUNS` with the stock OpenROAD flow for ASAP7 (`FLOW_HOME` must
 point to the flow), one after another and each in its own folder under `build/syn`, then prints every
 run's figures with `scripts/pnr_report.py`. Every run takes `syn/config.mk` and `syn/constraint.sdc`.
-A run may have a floorplan of its own in `syn/config.mk` (utilization, placement density and macro
-halo), but no constraint of its own.
+A run may have a floorplan of its own in `syn/config.mk` (utilization, placement density, macro
+halo and top routing layer), but no constraint of its own.
 A run passes when every signal net is routed, the detailed router leaves no DRC violation, and the worst
 setup and hold slack are not negative at the slow (WC) and the fast (BC) corner. The report fails on a
 missing report or section, and `make pnr` fails while the top of a unit has not passed layout
@@ -173,7 +173,7 @@ unit. `scp_lsu_fetch_entry` sets `MARK_W` of `scp_lsu_fetch` for the four operan
 | scp_alu | 182,380 | one of the four `scp_alu_slot` (about 26,000 cells each), `scp_alu_exec` (its four lanes and the execute register in front of them, 32,146 cells) and `scp_alu_div` (11,859) alone, `scp_alu_pipe` (17,822 cells of its own) with `scp_alu_exec`, then `scp_alu` (18,882 cells of its own) | not yet laid out |
 | scp_lsu | 233,961 | one of the four `scp_lsu_fetch_entry` (4,738 to 6,017 cells), `scp_lsu_table_bank` (20,081 cells, four instances), `scp_lsu_check` (27,427), `scp_lsu_rob` (12,804 and four macros), `scp_lsu_drain` (19,197) and `scp_lsu_st` (18,933) alone, one of the three `scp_lsu_fetch_elem` (4,816 to 5,892), `scp_lsu_elem_addr` (13,292) and `scp_lsu_elem_bus` (14,791) alone, `scp_lsu_elem` (10,672 cells of its own) with them, `scp_lsu_table` (18,732 cells of its own) with the banks, then `scp_lsu` (about 12,900 cells of its own) | not yet laid out |
 | scp_seq | 111,914 | `scp_seq_window` (29,959 cells), `scp_seq_entry` (12,246 cells, two instances), `scp_seq_disp_alu` to `scp_seq_disp_lsu` (7,398 to 11,176 cells) and `scp_seq_board` (1,916) alone, then `scp_seq` (2,646 cells of its own) | not yet laid out |
-| scp_vrf | 112,943 | `scp_vrf_bank` (4,998 cells and 8 macros in its layout run, four instances) and `scp_vrf_return` (12,644 cells, six instances) alone, then `scp_vrf` (19,411 cells of its own) | `scp_vrf_bank` routed, fails hold at the fast corner by 0.3 ps |
+| scp_vrf | 112,943 | `scp_vrf_bank` (4,998 cells and 8 macros in its layout run, four instances) and `scp_vrf_return` (12,644 cells, six instances) alone, then `scp_vrf` (19,411 cells of its own) | `scp_vrf_return` passes, `scp_vrf_bank` and the top not yet laid out as now configured |
 
 The cell counts of the `scp_alu` and `scp_lsu` pieces are those of their modules in the last
 whole-block synthesis, except `scp_lsu_table_bank` and `scp_lsu_table`, which come from
@@ -194,9 +194,12 @@ The runs that have finished give these figures in `make pnr` (cells as synthesiz
 | scp_rq_mul | 6,840 | 6,869 of 6,869 | 0 | 411.6 | 30.0 | 1,145.8 | 28.4 | pass |
 | scp_rq_store | 5,720 | 7,355 of 7,355 | 0 | 1,322.7 | 13.4 | 1,566.3 | 17.7 | pass |
 | scp_vrf_bank | 4,998 and 8 macros | 11,904 of 11,904 | 0 | 70.7 | 55.9 | 570.7 | -0.3 | fail (BC hold) |
+| scp_vrf_return | 12,644 | 16,838 of 16,838 | 0 | 307.5 | 140.8 | 636.3 | 82.1 | pass |
 
-The figures of `scp_rq_store` come from `make pnr-run UNIT=scp_rq_store` and `scripts/pnr_report.py`
-on that run alone.
+The figures of `scp_rq_store` and `scp_vrf_return` come from `make pnr-run UNIT=<run>` and
+`scripts/pnr_report.py` on that run alone. Those of `scp_vrf_bank` are from a run before its hold
+margin after global routing and before it was limited to M6, the top routing layer that leaves M7 over
+the macros of `scp_vrf` to its power grid.
 
 A sub-module run is constrained like the block, so a path from port to port has 1,000 ps and a path
 that starts or ends at a flop has 1,750 ps. The datapath sub-modules `scp_rq_mul`, `scp_rq_sum` and
@@ -234,8 +237,9 @@ induction at reduced sizes, proves the ownership steps (scoreboard, release once
 and the pool steps) by induction on the condition that the core ownership invariants hold, checks those
 core invariants by a bounded search of 4 cycles only, reaches a kill with a reader of a reused register
 in a cover of 11 cycles, and runs every property at full size in a Verilator simulation. `make model`
-runs the Murphi models outside CI. `make pnr` has laid out `scp_issue` and six sub-modules of the large
-units, of which `scp_vrf_bank` fails hold by 0.3 ps, so it fails until every unit has a layout.
+runs the Murphi models outside CI. `make pnr` has laid out `scp_issue`, six sub-modules of the large
+units and `scp_vrf_return`. `scp_vrf_bank` failed hold by 0.3 ps in its configuration before this one,
+and `make pnr` fails until every unit has a layout.
 `make netlist-test` and `make netlist-reset` run the top-level cases `netlist_smoke` and
 `netlist_reset` on the synthesized netlist in Icarus. Both pass on the whole-block netlist of the
 previous version (10.5 GB in Icarus), and neither has been run on a netlist of this version, which has
