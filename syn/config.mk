@@ -130,6 +130,11 @@ scp_vrf_bank_ROUTE_HOLD_MARGIN = 5
 scp_vrf_return_UTILIZATION = 15
 scp_vrf_return_DENSITY = 0.30
 
+# scp_vrf reaches the M6 power pins of its bank and read-return macros from M7 stripes, and the
+# abstract of a run blocks every layer that the run uses, so these two runs route no higher than M6
+scp_vrf_bank_MAX_ROUTING_LAYER = M6
+scp_vrf_return_MAX_ROUTING_LAYER = M6
+
 # 1,791 ports need a die perimeter of at least 172 um, where 40% gives this board 110 um
 scp_seq_board_UTILIZATION = 12
 
