@@ -1194,8 +1194,7 @@ unless ``syn/config.mk`` gives it a floorplan of its own (``<run>_UTILIZATION``,
      - 25%
      - 0.45
      - none
-     - At 40% the first detailed-routing iteration left 12,722 violations. Detailed placement also
-       pads every cell by one site on each side (``CELL_PAD_IN_SITES_DETAIL_PLACEMENT``).
+     - At 40% the first detailed-routing iteration left 12,722 violations.
 
 A sub-module run has ports of its own, and they are constrained like those of the block. A path from an
 input to a flop therefore has 1,750 ps, and so has a path from a flop to an output, while a path from
@@ -1406,34 +1405,48 @@ It took 58 minutes and 5.9 GB on a loaded machine, of which 7 minutes went to pi
 detailed route left 1,233 violations after the first iteration and none after the sixth, in 54
 minutes and 6.3 GB beside other layout runs.
 
-``scp_shadow`` has no layout yet. A run at the shared 40% was stopped in detailed routing with 12,722
-violations after the first iteration. A second run (``make pnr-run UNIT=scp_shadow``, 31,747 cells at
-25% and a density of 0.45) passed global routing with a worst setup slack of 100.0 ps and a worst hold
+``scp_shadow`` has no layout yet (a known issue). A run at the shared 40% was stopped in detailed
+routing with 12,722 violations after the first iteration. A second run (``make pnr-run
+UNIT=scp_shadow``, 31,747 cells at 25% and a density of 0.45) passed global routing with a worst setup slack of 100.0 ps and a worst hold
 slack of 29.0 ps over both corners. Its global route took 46 minutes. The first detailed-routing
 iteration took 85 minutes and left 15,704 violations, and the second was stopped after 48 minutes at
 13 GB, with 90% of it done and 6,601 violations left.
 
 Global routing of that run saw no congestion. No layer overflowed, M2 and M3 were a third used, M4 and
-M5 about a tenth, and M6 and M7 hardly at all. The 1,405 ports lie on all four edges of the 119 um die,
-at least 96 nm apart. Cells fill the 6 um squares of the placed area evenly, to 41% of their area in
-the median and 59% at most. Of the violations, 13,048 were on M2, and 8,598 of those were end-of-line
-keep-outs, which arise where the router reaches cell pins through short M2 stubs. Wire length and vias
-per unit area are about the same as in ``scp_rq_store``, which routed. The difference is in the cells.
-Those of ``scp_shadow`` are small AND-OR gates of the map, bound and preselection multiplexers, with
-0.50 signal pins per site of cell width against 0.38 in ``scp_rq_store``. The long nets come from the
-eight-port lookups of the tables. The 240 bound flops and the 186 flops of the speculative map drive
-nets of 54 um and 46 um on average, and the bound table with its flags accounts for about 11,000 of
-the 29,600 logic cells.
+M5 about a tenth, and M6 and M7 hardly at all. Of the violations after the first iteration, 13,048 were
+on M2, and 8,598 of those were end-of-line keep-outs, which arise where the router reaches cell pins
+through short M2 stubs. The cells of ``scp_shadow`` are small AND-OR gates of the map, bound and
+preselection multiplexers. The long nets come from the eight-port lookups of the tables. The 240 bound
+flops and the 186 flops of the speculative map drive nets of 54 um and 46 um on average, and the bound
+table with its flags accounts for about 11,000 of the 29,600 logic cells.
 
-Detailed placement of this run therefore pads every cell by one site on each side, so that neighboring
-cells are at least two sites apart and the pins come down to 0.40 per site of cell width and padding.
-The padding was applied to the placed design of the second run, followed by global routing and timing
-with global-route parasitics and no repair. Cells moved by 0.1 um on average and 4.2 um at most, and
-the estimated wire length grew by 0.3%. Global routing still had no overflow, with 264,230 um of wire
-against 261,874 um. The worst setup slack at the slow corner was 108.9 ps against 108.4 ps, and the
-worst hold slack at the fast corner 26.0 ps against 27.8 ps. A padding of two sites in global placement
-made the wires 24% longer in a global placement without timing, so global placement takes none. The
-padded run has not been laid out, and whether it routes is not known.
+A third run padded every cell by one site on each side in detailed placement and was taken as far as
+global routing (the flow's ``grt`` target with the settings of ``make pnr-run UNIT=scp_shadow``). It
+placed 29,693 cells, after the flow had removed the buffers of synthesis, in a core of 117 um by 117 um.
+Global routing again had no overflow, with 265,942 um of wire, and used 33.0% of M2, 31.2% of M3, 12.7%
+of M4 and 9.3% of M5. After global routing the worst setup slack was 128.8 ps and the worst hold slack
+26.9 ps over both corners. The cells have 0.51 signal pins per site of cell width against 0.38 in
+``scp_issue``, but per unit area the pins are no denser. In squares of 5.4 um there are 14.1 signal
+pins per um2 in the median and 18.4 at most, against 11.8 and 20.2 in ``scp_issue``, whose first
+detailed-routing iteration left 2,942 violations for 11,085 cells.
+
+The padding was checked on a square of 25 um from the middle of that placement (2,319 cells and the
+2,610 nets between them), legalized once with the padding and once without, and routed alone with the
+detailed router of the flow. The first iteration left 1,177 violations with the padding and 1,114
+without, of which 732 and 735 were M2 end-of-line keep-outs. The padding therefore does not remove these
+violations and has been taken out of the run again. Of the 735 keep-outs without padding, 555 lie
+between two pins of the one cell under them, and 429 lie on ``AO221x1`` cells, 1.8 for each of the 239
+in the square. ``AO32x1`` has 0.8 for each cell, and every other gate with more than 50 cells in the
+square 0.4 or less. Synthesis maps 2,139 of the 31,747 cells of ``scp_shadow`` to ``AO221x1``, against
+38 of 11,091 in ``scp_issue``, so these violations come from the pin access of that cell and not
+from congestion. A synthesis of this run that keeps off ``AO221x1`` has not been tried.
+
+Without the padding, a layer adjustment of 0.5 on M2 and 0.4 on M3 in global routing (0.25 on every
+layer in the platform) left 956 violations in the same square, 684 of them keep-outs. On the whole
+placement that adjustment moves a quarter of the M2 demand to M4 and M5 for 0.7% more wire, without
+overflow. In the second iteration the padded square was down to 486 violations with 80% of it done, much
+as the whole run without padding came down from 15,704 to 6,601 at 90%. The router therefore reduces the
+violations of this design, but more slowly than in ``scp_issue``, which went from 2,942 to 306.
 
 The worst setup path of ``scp_perm_wbuf`` ends at the output ``o_done_valid`` and its worst hold path
 at the entry register ``entry_r``. Its layout took 41 minutes with the whole-block synthesis running
@@ -2446,7 +2459,9 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        ``i_kill`` to ``o_disp_idx`` needs 1,169 ps between ports against 1,000 ps
        (``make synth UNIT=scp_lsu_table FLOW_VARIANT=whole``, then ``make sta``).
        A layout of about 5,000 cells with macros took over two hours on this machine beside the other
-       work, and no unit top has been laid out with its sub-modules as macros.
+       work, and no unit top has been laid out with its sub-modules as macros. The detailed route of
+       ``scp_shadow`` needs more than 8 GB and several hours, and both attempts were stopped with
+       violations left, most of them M2 end-of-line keep-outs at cell pins (Layout).
    * - Of the core ownership invariants of ``scp_shadow`` with ``scp_seq``, only ``pick_free`` is
        proved by induction from reset (``owner_core``), and ``writer_known``, ``owner_cover`` and
        ``pick_ordered`` by induction on the condition that some of the others hold (``owner_known``,

@@ -127,12 +127,6 @@ scp_seq_board_UTILIZATION = 12
 # the shared utilization left 12,722 violations after the first detailed-routing iteration
 scp_shadow_UTILIZATION = 25
 scp_shadow_DENSITY = 0.45
-# most detailed-routing violations of this run were M2 end-of-line keep-outs at pin access, and its
-# cells have a third more pins per site than those of scp_rq_store, so detailed placement pads each
-# cell by one site on each side. A padding of two sites in global placement made the wires 24% longer.
-ifeq ($(DESIGN_NICKNAME),scp_shadow)
-export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
-endif
 
 # slack per corner and the routed-net count, read by scripts/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(SCP_ROOT)/syn/corner_report.tcl
