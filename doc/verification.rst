@@ -1406,8 +1406,8 @@ detailed route left 1,233 violations after the first iteration and none after th
 minutes and 6.3 GB beside other layout runs.
 
 ``scp_shadow`` has no layout yet (a known issue). A run at the shared 40% was stopped in detailed
-routing with 12,722 violations after the first iteration. A second run (``make pnr-run
-UNIT=scp_shadow``, 31,747 cells at 25% and a density of 0.45) passed global routing with a worst setup slack of 100.0 ps and a worst hold
+routing with 12,722 violations after the first iteration. A second run
+(``make pnr-run UNIT=scp_shadow``, 31,747 cells at 25% and a density of 0.45) passed global routing with a worst setup slack of 100.0 ps and a worst hold
 slack of 29.0 ps over both corners. Its global route took 46 minutes. The first detailed-routing
 iteration took 85 minutes and left 15,704 violations, and the second was stopped after 48 minutes at
 13 GB, with 90% of it done and 6,601 violations left.
