@@ -1194,7 +1194,8 @@ unless ``syn/config.mk`` gives it a floorplan of its own (``<run>_UTILIZATION``,
      - 25%
      - 0.45
      - none
-     - At 40% the first detailed-routing iteration left 12,722 violations.
+     - At 40% the first detailed-routing iteration left 12,722 violations. Synthesis of this run
+       also keeps off ``AO221`` cells (``DONT_USE_CELLS``), which caused most of the rest.
 
 A sub-module run has ports of its own, and they are constrained like those of the block. A path from an
 input to a flop therefore has 1,750 ps, and so has a path from a flop to an output, while a path from
@@ -1438,8 +1439,13 @@ violations and has been taken out of the run again. Of the 735 keep-outs without
 between two pins of the one cell under them, and 429 lie on ``AO221x1`` cells, 1.8 for each of the 239
 in the square. ``AO32x1`` has 0.8 for each cell, and every other gate with more than 50 cells in the
 square 0.4 or less. Synthesis maps 2,139 of the 31,747 cells of ``scp_shadow`` to ``AO221x1``, against
-38 of 11,091 in ``scp_issue``, so these violations come from the pin access of that cell and not
-from congestion. A synthesis of this run that keeps off ``AO221x1`` has not been tried.
+38 of 11,091 in ``scp_issue``, so these violations come from the pin access of that cell and not from
+congestion. With every ``AO221x1`` of the square split into an ``AO22x1`` and an ``OR2x2`` in place,
+legalized and routed alone again, the first iteration left 620 violations against 1,114, and 297 M2
+keep-outs against 735. The run therefore keeps synthesis off ``AO221`` cells (``DONT_USE_CELLS`` in
+``syn/config.mk``, which has to override the whole list of the platform). That synthesis and its layout
+have not been run, so the 31,747 cells and the synthesis slack of 141.3 ps of ``make synth`` and
+``make sta`` with ``UNIT=scp_shadow`` are those of the mapping with ``AO221x1``.
 
 Without the padding, a layer adjustment of 0.5 on M2 and 0.4 on M3 in global routing (0.25 on every
 layer in the platform) left 956 violations in the same square, 684 of them keep-outs. On the whole
@@ -2461,7 +2467,8 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        A layout of about 5,000 cells with macros took over two hours on this machine beside the other
        work, and no unit top has been laid out with its sub-modules as macros. The detailed route of
        ``scp_shadow`` needs more than 8 GB and several hours, and both attempts were stopped with
-       violations left, most of them M2 end-of-line keep-outs at cell pins (Layout).
+       violations left, most of them M2 end-of-line keep-outs inside ``AO221x1`` cells, which the run
+       now keeps out of synthesis without a layout yet (Layout).
    * - Of the core ownership invariants of ``scp_shadow`` with ``scp_seq``, only ``pick_free`` is
        proved by induction from reset (``owner_core``), and ``writer_known``, ``owner_cover`` and
        ``pick_ordered`` by induction on the condition that some of the others hold (``owner_known``,

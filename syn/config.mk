@@ -127,6 +127,12 @@ scp_seq_board_UTILIZATION = 12
 # the shared utilization left 12,722 violations after the first detailed-routing iteration
 scp_shadow_UTILIZATION = 25
 scp_shadow_DENSITY = 0.45
+# most detailed-routing violations of this run were M2 end-of-line keep-outs between two pins of one
+# AO221x1, so synthesis keeps off AO221. The platform sets its dont-use list after this file is read,
+# so the run overrides the whole list.
+ifeq ($(DESIGN_NICKNAME),scp_shadow)
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* AO221*
+endif
 
 # slack per corner and the routed-net count, read by scripts/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(SCP_ROOT)/syn/corner_report.tcl
