@@ -818,9 +818,9 @@ The control units were synthesized alone (``make synth UNIT=...``) and timed at 
      - 1,015.5 ps
      - ``o_disp_uop`` (output)
    * - ``scp_shadow``
-     - 31,747
-     - 141.3 ps
-     - ``o_ren_uop`` (the ``trappable`` bit, from ``i_dec_uop``)
+     - 33,365
+     - 127.4 ps
+     - ``o_ren_uop`` (from ``i_dec_uop``)
    * - ``scp_issue``
      - 11,091
      - 1,131.1 ps
@@ -829,6 +829,9 @@ The control units were synthesized alone (``make synth UNIT=...``) and timed at 
 ``scp_seq`` is mapped sub-module by sub-module (``scp_seq_window``, two ``scp_seq_entry``, six
 ``scp_seq_disp`` and ``scp_seq_board``), which gives 111,914 cells where the same logic in one module
 gave 86,091.
+
+The figures of ``scp_shadow`` in the table are those of its mapping without ``AO221`` cells, which its
+layout run needs (Layout). With them it had 31,747 cells and 141.3 ps, on the path described below.
 
 The same two targets on the version of ``scp_shadow`` that looked the bounds up through the
 speculative map at rename gave 31,901 cells and -271.4 ps. Its hold slack at the fast corner is 23.6 ps,
@@ -1408,8 +1411,8 @@ minutes and 6.3 GB beside other layout runs.
 
 ``scp_shadow`` has no layout yet (a known issue). A run at the shared 40% was stopped in detailed
 routing with 12,722 violations after the first iteration. A second run
-(``make pnr-run UNIT=scp_shadow``, 31,747 cells at 25% and a density of 0.45) passed global routing with a worst setup slack of 100.0 ps and a worst hold
-slack of 29.0 ps over both corners. Its global route took 46 minutes. The first detailed-routing
+(``make pnr-run UNIT=scp_shadow``, 31,747 cells at 25% and a density of 0.45) passed global routing
+with a worst setup slack of 100.0 ps and a worst hold slack of 29.0 ps over both corners. Its global route took 46 minutes. The first detailed-routing
 iteration took 85 minutes and left 15,704 violations, and the second was stopped after 48 minutes at
 13 GB, with 90% of it done and 6,601 violations left.
 
@@ -1443,9 +1446,9 @@ square 0.4 or less. Synthesis maps 2,139 of the 31,747 cells of ``scp_shadow`` t
 congestion. With every ``AO221x1`` of the square split into an ``AO22x1`` and an ``OR2x2`` in place,
 legalized and routed alone again, the first iteration left 620 violations against 1,114, and 297 M2
 keep-outs against 735. The run therefore keeps synthesis off ``AO221`` cells (``DONT_USE_CELLS`` in
-``syn/config.mk``, which has to override the whole list of the platform). That synthesis and its layout
-have not been run, so the 31,747 cells and the synthesis slack of 141.3 ps of ``make synth`` and
-``make sta`` with ``UNIT=scp_shadow`` are those of the mapping with ``AO221x1``.
+``syn/config.mk``, which has to override the whole list of the platform). Without ``AO221`` cells,
+``make synth UNIT=scp_shadow`` gives 33,365 cells against 31,747, and ``make sta UNIT=scp_shadow`` a
+worst setup slack of 127.4 ps against 141.3 ps. This version has not been laid out.
 
 Without the padding, a layer adjustment of 0.5 on M2 and 0.4 on M3 in global routing (0.25 on every
 layer in the platform) left 956 violations in the same square, 684 of them keep-outs. On the whole
@@ -2445,7 +2448,7 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        select from registers and works out the ALU's next read request for both outcomes of the grant.
        This was the fourth whole-block run (-716.9 ps, -507.0 ps, -82.0 ps, then -1.6 ps), and each
        takes two to three hours.
-   * - ``scp_shadow`` alone meets the clock by 141.3 ps (``make synth UNIT=scp_shadow``, then
+   * - ``scp_shadow`` alone meets the clock by 127.4 ps (``make synth UNIT=scp_shadow``, then
        ``make sta UNIT=scp_shadow``), less than a tenth of the period.
      - The rename decision reads only the registered bound flags, but the decoded vd drives the
        lookup of the superseded registers as well, and before placement its load is buffered as a
@@ -2453,7 +2456,7 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
    * - ``scp_lsu`` (234,433 cells), ``scp_alu`` (187,211), ``scp_mac`` (117,213), ``scp_rq``
        (114,541), ``scp_perm`` (113,925), ``scp_vrf`` (112,943), ``scp_seq`` (111,914) and ``scp_mask``
        (46,793) are each above 40,000 cells and have no layout of the whole unit, and ``scp_shadow``
-       (31,747) has none either, so ``make pnr`` fails. Of their sub-modules, ``scp_perm_plan``,
+       (33,365) has none either, so ``make pnr`` fails. Of their sub-modules, ``scp_perm_plan``,
        ``scp_perm_wbuf``, ``scp_rq_mul``, ``scp_rq_sum`` and ``scp_rq_clip`` pass layout alone
        (``make pnr``), and ``scp_vrf_bank`` is routed but fails hold at the fast corner by 0.3 ps.
      - They must be laid out by sub-module, since no unit has a size parameter at its top. Each ALU

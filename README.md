@@ -129,7 +129,7 @@ those of `scp_lsu` and `scp_alu` with the new read-port select and read requests
 | scp_seq | 111,914 | +1,015.5 ps |
 | scp_mask | 46,793 | +430.7 ps |
 | scp_lsu | 234,433 | +295.7 ps |
-| scp_shadow | 31,747 | +141.3 ps |
+| scp_shadow | 33,365 | +127.4 ps |
 | scp_issue | 11,091 | +1,131.1 ps |
 
 ## Layout
@@ -165,7 +165,7 @@ unit. `scp_lsu_fetch_entry` sets `MARK_W` of `scp_lsu_fetch` for the four operan
 | unit | cells, synthesized | method | layout |
 |---|---|---|---|
 | scp_issue | 11,091 | whole | passes |
-| scp_shadow | 31,747 | whole | not yet laid out |
+| scp_shadow | 33,365 | whole | not yet laid out |
 | scp_mask | 46,793 | `scp_mask_fetch` (`scp_perm_fetch` with `INFO_W` 49, 23,196 cells) alone, then `scp_mask` (23,636 cells of its own) | not yet laid out |
 | scp_perm | about 112,900 | `scp_perm_plan` (1,487 cells), `scp_perm_fetch` (25,792), `scp_perm_reduce` (25,486), `scp_perm_gather` (27,263) and `scp_perm_wbuf` (2,156) alone, `scp_perm_exec` (16,282 cells of its own) with the gather, then `scp_perm` | `scp_perm_plan` and `scp_perm_wbuf` pass |
 | scp_rq | 129,784 | one of the four `scp_rq_store` (`scp_unit_store` with `DEPTH` 3, 5,720 cells) and one each of the eight `scp_rq_mul` (6,840), `scp_rq_sum` (1,095) and `scp_rq_clip` (989) alone, `scp_rq_queue` (9,670 cells of its own) with the stores, then `scp_rq` | `scp_rq_store`, `scp_rq_mul`, `scp_rq_clip` and `scp_rq_sum` pass |
