@@ -141,11 +141,11 @@ scp_seq_board_UTILIZATION = 12
 # the shared utilization left 12,722 violations after the first detailed-routing iteration
 scp_shadow_UTILIZATION = 25
 scp_shadow_DENSITY = 0.45
-# most detailed-routing violations of this run were M2 end-of-line keep-outs at pin access, and its
-# cells have a third more pins per site than those of scp_rq_store, so detailed placement pads each
-# cell by one site on each side. A padding of two sites in global placement made the wires 24% longer.
+# most detailed-routing violations of this run were M2 end-of-line keep-outs between two pins of one
+# AO221x1, so synthesis keeps off AO221. The platform sets its dont-use list after this file is read,
+# so the run overrides the whole list.
 ifeq ($(DESIGN_NICKNAME),scp_shadow)
-export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* AO221*
 endif
 
 # the operand fetch of the mask unit starts from the floorplan that took scp_shadow through global
