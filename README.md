@@ -136,11 +136,14 @@ registers of `scp_rq` and `scp_mac` into their datapath modules. It has not been
 whole.
 
 Each unit was synthesized alone with `make synth UNIT=scp_<unit>` and timed with
-`make sta UNIT=scp_<unit>`, with 750 ps of external delay on its ports. The figures of `scp_mac`,
-`scp_rq` and `scp_perm` were taken after the split of their queues and crossbar but before the stage
-registers moved into the datapath modules and `scp_perm` and `scp_mask` shared their report logic,
-those of `scp_lsu` and `scp_alu` with the new read-port select and read requests, and those of
-`scp_mask`, `scp_vrf`, `scp_seq`, `scp_shadow` and `scp_issue` on earlier trees.
+`make sta UNIT=scp_<unit>`, with 750 ps of external delay on its ports. The figures of `scp_rq` and
+`scp_perm` were taken after the split of their queues and crossbar but before the stage registers moved
+into the datapath modules and `scp_perm` and `scp_mask` shared their report logic. Those of `scp_lsu`
+and `scp_alu` come from the trees with the new read-port select and read requests, before the
+load-store table was split and before the ALU execute register moved into `scp_alu_exec`, and that of
+`scp_mac` from the tree with the running total in the multiply stage, before the multiplicand reuse of
+the widening forms. `scp_issue` and `scp_shadow` were synthesized on this tree, `scp_shadow` without
+`AO221` cells as its layout run needs, and `scp_mask`, `scp_vrf` and `scp_seq` on earlier trees.
 
 | unit | cells | worst setup slack alone |
 |---|---|---|
