@@ -104,9 +104,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(RAM_LIBS) $(addsuffix _BC.lib,$(BLO
 export HOLD_SLACK_MARGIN = $(if $(filter do-5_1_grt,$(MAKECMDGOALS)),$(or $($(DESIGN_NICKNAME)_ROUTE_HOLD_MARGIN),0),0)
 
 # floorplan
-# a run may set its own utilization, placement density and macro halo
+# a run may set its own utilization, placement density, macro halo and top routing layer
 export CORE_UTILIZATION = $(or $($(DESIGN_NICKNAME)_UTILIZATION),40)
 export PLACE_DENSITY = $(or $($(DESIGN_NICKNAME)_DENSITY),0.60)
+export MAX_ROUTING_LAYER = $(or $($(DESIGN_NICKNAME)_MAX_ROUTING_LAYER),M7)
+
+# The abstract of a run blocks every layer that the run uses, and the run that takes it reaches its
+# M6 power pins from M7 stripes, so a run taken as a macro routes no higher than its own stripes.
+scp_rq_store_MAX_ROUTING_LAYER = M6
+scp_rq_mul_MAX_ROUTING_LAYER = M6
+scp_rq_sum_MAX_ROUTING_LAYER = M6
+scp_rq_clip_MAX_ROUTING_LAYER = M6
 
 # the 208 pins of a register-file macro sit on its left edge at the M4 pitch, and a 2 um halo left
 # global routing congested at the shared utilization, so the bank gets a wide channel on each side
