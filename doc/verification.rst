@@ -1195,6 +1195,12 @@ unless ``syn/config.mk`` gives it a floorplan of its own (``<run>_UTILIZATION``,
      - 0.45
      - none
      - At 40% the first detailed-routing iteration left 12,722 violations.
+   * - ``scp_rq_queue``
+     - 40%
+     - 0.60
+     - 8 um by 8 um
+     - Each of its four lane stores has about 1,340 pins around a die of 47 um, and two stores that
+       face each other need a channel for the wires that leave them.
 
 A sub-module run has ports of its own, and they are constrained like those of the block. A path from an
 input to a flop therefore has 1,750 ps, and so has a path from a flop to an output, while a path from
@@ -1317,6 +1323,14 @@ with 72 to 81 vias from M7 down to the M6 pins of each macro for each of VDD and
 routing and the GDS merge of a run that takes macros have not been run, and neither has the M8 grid of
 a macro inside a macro (``scp_mac`` takes ``scp_mac_queue``, which takes the stores).
 
+A run that is taken as a macro routes no higher than M6, the top layer of its own grid
+(``<run>_MAX_ROUTING_LAYER`` in ``syn/config.mk``, set for ``scp_rq_store``, ``scp_rq_mul``,
+``scp_rq_sum`` and ``scp_rq_clip``). The abstract blocks every layer that holds a shape of the run
+across the whole macro, so one signal wire on M7 would block M7 over the macro, where the run that
+takes it places the stripes that reach the macro's M6 power pins. The same limit keeps M7 free over
+the macro for the signal wires of that run. The macro runs of the other units still route up to M7
+and must be laid out again with the limit before a unit top takes them.
+
 .. list-table:: Layout runs (``make pnr``)
    :header-rows: 1
 
@@ -1378,12 +1392,12 @@ a macro inside a macro (``scp_mac`` takes ``scp_mac_queue``, which takes the sto
      - 28.4 ps
    * - ``scp_rq_store``
      - 5,720
-     - 7,355 of 7,355
+     - 7,360 of 7,360
      - 0
-     - 1,322.7 ps
-     - 13.4 ps
-     - 1,566.3 ps
-     - 17.7 ps
+     - 1,309.5 ps
+     - 13.8 ps
+     - 1,536.2 ps
+     - 18.0 ps
    * - ``scp_vrf_bank``
      - 4,998 and 8 macros
      - 11,904 of 11,904
@@ -1397,9 +1411,13 @@ The worst setup path of ``scp_issue`` runs from the issue-queue head pointer ``i
 region registers of ``scp_issue_csr``, and the worst hold path from ``i_issue_insn`` into the issue
 queue. Its detailed route took 63 minutes and 4.5 GB on a loaded machine.
 
-``scp_rq_store`` (``make pnr-run UNIT=scp_rq_store``, ``scp_unit_store`` with ``DEPTH`` 3) passes. Its
-detailed route left 1,233 violations after the first iteration and none after the sixth, in 54
-minutes and 6.3 GB beside other layout runs.
+``scp_rq_store`` (``make pnr-run UNIT=scp_rq_store``, ``scp_unit_store`` with ``DEPTH`` 3) passes with
+its routing held to M6. Its detailed route left 1,259 violations after the first iteration and none
+after the fifth, in 67 minutes and 4.5 GB on a machine loaded about four times over. Global routing
+used 45% of M2, 38% of M3, 11% of M4, 5% of M5 and almost none of M6. Its worst setup paths run from
+the take inputs (``i_take_bus`` at WC, ``i_take_read`` at BC) and its worst hold paths from
+``i_read_data``, all to the data flops. The abstract blocks M1 to M6
+and has its power pins on M6.
 
 ``scp_shadow`` has no layout yet. A run at the shared 40% was stopped in detailed routing with 12,722
 violations after the first iteration. A second run (``make pnr-run UNIT=scp_shadow``, 31,747 cells at

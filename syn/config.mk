@@ -116,6 +116,10 @@ scp_rq_mul_MAX_ROUTING_LAYER = M6
 scp_rq_sum_MAX_ROUTING_LAYER = M6
 scp_rq_clip_MAX_ROUTING_LAYER = M6
 
+# each lane store has about 1,340 pins around a 47 um die, so two stores that face each other need
+# a wide channel for the wires that leave their pins
+scp_rq_queue_HALO = 8 8
+
 # the 208 pins of a register-file macro sit on its left edge at the M4 pitch, and a 2 um halo left
 # global routing congested at the shared utilization, so the bank gets a wide channel on each side
 scp_vrf_bank_UTILIZATION = 20

@@ -192,11 +192,11 @@ The runs that have finished give these figures in `make pnr` (cells as synthesiz
 | scp_rq_sum | 1,095 | 1,366 of 1,366 | 0 | 31.9 | 147.4 | 553.5 | 88.1 | pass |
 | scp_perm_plan | 1,487 | 2,036 of 2,036 | 0 | 274.8 | 30.0 | 661.3 | 30.0 | pass |
 | scp_rq_mul | 6,840 | 6,869 of 6,869 | 0 | 411.6 | 30.0 | 1,145.8 | 28.4 | pass |
-| scp_rq_store | 5,720 | 7,355 of 7,355 | 0 | 1,322.7 | 13.4 | 1,566.3 | 17.7 | pass |
+| scp_rq_store | 5,720 | 7,360 of 7,360 | 0 | 1,309.5 | 13.8 | 1,536.2 | 18.0 | pass |
 | scp_vrf_bank | 4,998 and 8 macros | 11,904 of 11,904 | 0 | 70.7 | 55.9 | 570.7 | -0.3 | fail (BC hold) |
 
 The figures of `scp_rq_store` come from `make pnr-run UNIT=scp_rq_store` and `scripts/pnr_report.py`
-on that run alone.
+on that run alone, routed up to M6 as a run taken as a macro must be (doc/verification.rst).
 
 A sub-module run is constrained like the block, so a path from port to port has 1,000 ps and a path
 that starts or ends at a flop has 1,750 ps. The datapath sub-modules `scp_rq_mul`, `scp_rq_sum` and
