@@ -1367,13 +1367,13 @@ and must be laid out again with the limit before a unit top takes them.
      - 539.4 ps
      - 63.1 ps
    * - ``scp_rq_sum``
-     - 1,095
-     - 1,366 of 1,366
+     - 1,130
+     - 1,402 of 1,402
      - 0
-     - 31.9 ps
-     - 147.4 ps
-     - 553.5 ps
-     - 88.1 ps
+     - 772.1 ps
+     - 11.9 ps
+     - 1,315.0 ps
+     - 29.1 ps
    * - ``scp_perm_plan``
      - 1,487
      - 2,036 of 2,036
@@ -1435,9 +1435,13 @@ afterwards, up to placement, so its figures come from the finished run's route l
 ``i_mul[22]`` to the partial-product flops, and its worst hold path from ``i_enable`` to them. The run
 took 65 minutes beside the whole-block synthesis and other layout runs, with a peak of about 3.9 GB in
 detailed routing. As a combinational module it had missed the 1,000 ps between its ports by 260.6 ps
-at the slow corner, on the path from ``i_acc[5]`` to ``o_partial[29]``. The figures of ``scp_rq_sum``
-are those of its combinational version, which had 1,000 ps for the same logic, and the version that
-holds the stage B register has not been laid out.
+at the slow corner, on the path from ``i_acc[5]`` to ``o_partial[29]``.
+
+``scp_rq_sum`` holds the stage B register and passes (``make pnr-run UNIT=scp_rq_sum``, routed up to
+M6). Its worst setup path runs from ``i_partial[33]`` to the product flops at both corners, and its
+worst hold path from ``i_both_min``. The detailed route left 201 violations after the first iteration
+and none after the fourth, and the whole run took about 10 minutes. Its combinational version had
+passed with 31.9 ps of setup slack against 1,000 ps between its ports.
 
 The run of the combinational ``scp_mac_sum`` (16,276 cells) was stopped in the timing repair after
 global routing, where its worst setup slack at the slow corner stood at -262.1 ps, at the output

@@ -168,7 +168,7 @@ unit. `scp_lsu_fetch_entry` sets `MARK_W` of `scp_lsu_fetch` for the four operan
 | scp_shadow | 31,747 | whole | not yet laid out |
 | scp_mask | 46,793 | `scp_mask_fetch` (`scp_perm_fetch` with `INFO_W` 49, 23,196 cells) alone, then `scp_mask` (23,636 cells of its own) | not yet laid out |
 | scp_perm | about 112,900 | `scp_perm_plan` (1,487 cells), `scp_perm_fetch` (25,792), `scp_perm_reduce` (25,486), `scp_perm_gather` (27,263) and `scp_perm_wbuf` (2,156) alone, `scp_perm_exec` (16,282 cells of its own) with the gather, then `scp_perm` | `scp_perm_plan` and `scp_perm_wbuf` pass |
-| scp_rq | 129,784 | one of the four `scp_rq_store` (`scp_unit_store` with `DEPTH` 3, 5,720 cells) and one each of the eight `scp_rq_mul` (6,840), `scp_rq_sum` (1,095) and `scp_rq_clip` (989) alone, `scp_rq_queue` (9,670 cells of its own) with the stores, then `scp_rq` | `scp_rq_store`, `scp_rq_mul`, `scp_rq_clip` and `scp_rq_sum` pass |
+| scp_rq | 129,784 | one of the four `scp_rq_store` (`scp_unit_store` with `DEPTH` 3, 5,720 cells) and one each of the eight `scp_rq_mul` (6,840), `scp_rq_sum` (1,130) and `scp_rq_clip` (989) alone, `scp_rq_queue` (9,670 cells of its own) with the stores, then `scp_rq` | `scp_rq_store`, `scp_rq_mul`, `scp_rq_clip` and `scp_rq_sum` pass |
 | scp_mac | 147,808 | `scp_mac_mul` (43,695 cells, with the multiply-stage register and the running total), `scp_mac_sum` (3,573) and one of the four `scp_mac_store` (`scp_unit_store` with `DEPTH` 4, 7,456 cells) alone, `scp_mac_queue` (6,098 cells of its own) with the stores, then `scp_mac` | not yet laid out |
 | scp_alu | 182,380 | one of the four `scp_alu_slot` (about 26,000 cells each), `scp_alu_exec` (its four lanes and the execute register in front of them, 32,146 cells) and `scp_alu_div` (11,859) alone, `scp_alu_pipe` (17,822 cells of its own) with `scp_alu_exec`, then `scp_alu` (18,882 cells of its own) | not yet laid out |
 | scp_lsu | 233,961 | one of the four `scp_lsu_fetch_entry` (4,738 to 6,017 cells), `scp_lsu_table_bank` (20,081 cells, four instances), `scp_lsu_check` (27,427), `scp_lsu_rob` (12,804 and four macros), `scp_lsu_drain` (19,197) and `scp_lsu_st` (18,933) alone, one of the three `scp_lsu_fetch_elem` (4,816 to 5,892), `scp_lsu_elem_addr` (13,292) and `scp_lsu_elem_bus` (14,791) alone, `scp_lsu_elem` (10,672 cells of its own) with them, `scp_lsu_table` (18,732 cells of its own) with the banks, then `scp_lsu` (about 12,900 cells of its own) | not yet laid out |
@@ -189,21 +189,21 @@ The runs that have finished give these figures in `make pnr` (cells as synthesiz
 | scp_issue | 10,375 | 11,534 of 11,534 | 0 | 87.5 | 25.0 | 890.3 | 21.7 | pass |
 | scp_perm_wbuf | 2,156 | 3,118 of 3,118 | 0 | 688.2 | 6.3 | 855.4 | 23.5 | pass |
 | scp_rq_clip | 989 | 1,333 of 1,333 | 0 | 26.6 | 94.5 | 539.4 | 63.1 | pass |
-| scp_rq_sum | 1,095 | 1,366 of 1,366 | 0 | 31.9 | 147.4 | 553.5 | 88.1 | pass |
+| scp_rq_sum | 1,130 | 1,402 of 1,402 | 0 | 772.1 | 11.9 | 1,315.0 | 29.1 | pass |
 | scp_perm_plan | 1,487 | 2,036 of 2,036 | 0 | 274.8 | 30.0 | 661.3 | 30.0 | pass |
 | scp_rq_mul | 6,840 | 6,869 of 6,869 | 0 | 411.6 | 30.0 | 1,145.8 | 28.4 | pass |
 | scp_rq_store | 5,720 | 7,360 of 7,360 | 0 | 1,309.5 | 13.8 | 1,536.2 | 18.0 | pass |
 | scp_vrf_bank | 4,998 and 8 macros | 11,904 of 11,904 | 0 | 70.7 | 55.9 | 570.7 | -0.3 | fail (BC hold) |
 
-The figures of `scp_rq_store` come from `make pnr-run UNIT=scp_rq_store` and `scripts/pnr_report.py`
-on that run alone, routed up to M6 as a run taken as a macro must be (doc/verification.rst).
+The figures of `scp_rq_store` and `scp_rq_sum` come from `make pnr-run UNIT=<run>` and
+`scripts/pnr_report.py` on each run alone, routed up to M6 as a run taken as a macro must be (doc/verification.rst).
 
 A sub-module run is constrained like the block, so a path from port to port has 1,000 ps and a path
 that starts or ends at a flop has 1,750 ps. The datapath sub-modules `scp_rq_mul`, `scp_rq_sum` and
 `scp_mac_mul` therefore hold the pipeline register that follows them in their unit, and `scp_alu_exec`
 holds the execute register in front of its lanes.
-`scp_rq_mul` passes with the stage A register inside and missed by 260.6 ps without it. The figures of
-`scp_rq_sum` are of its version without the stage B register. `scp_mac_mul` now also carries the
+`scp_rq_mul` passes with the stage A register inside and missed by 260.6 ps without it, and
+`scp_rq_sum` passes with the stage B register inside. `scp_mac_mul` now also carries the
 running total in the sum and carry rows of its stage register and ends in the final adder, so
 `scp_mac_sum` keeps only the result pick and the flags, with one path of 364.2 ps between ports.
 `scp_mac_queue` and `scp_rq_queue` hold their operand data in four lane
