@@ -1331,6 +1331,24 @@ takes it places the stripes that reach the macro's M6 power pins. The same limit
 the macro for the signal wires of that run. The macro runs of the other units still route up to M7
 and must be laid out again with the limit before a unit top takes them.
 
+``make pnr-run UNIT=scp_rq_queue`` was run with the routed abstract of ``scp_rq_store``. Its 9,686
+cells and four macros got a die of 158.7 um square. The macro placer put the stores two by two in the
+lower left of the core, 16 um apart and 8 um from the core edges, and the grid reached each store with 72 vias from M7
+down to its M6 pins for each of VDD and VSS. After detailed placement, with ideal clocks, the worst
+setup slack was 219.7 ps and the worst hold slack 35.3 ps. The run then stopped in the hold repair
+after clock-tree synthesis, at the repair's buffer limit (RSZ-0060), with 3,236 hold buffers inserted
+and the worst hold slack at -14.3 ps, from -130.8 ps on 1,731 endpoints before the repair.
+
+The timing model of a store carries the insertion delay of its own clock tree (63 to 77 ps at the
+fast corner) and a hold requirement of 19 to 32 ps at its data pins. Clock-tree synthesis of the
+queue balances the queue's own flops against that insertion delay. An input of the queue arrives
+50 ps after the ideal clock edge, so every path from an input to a flop of the queue, and to the
+2,048 data pins of the stores that ``i_rdata`` and ``i_wbus`` drive with no logic between, needs
+about the clock latency of the queue as added delay. The need comes from timing each run against the
+block's port constraints with its own clock propagated, and it grows with every level of macros. It
+has not been solved, so ``scp_rq_queue`` and ``scp_rq`` have no layout. ``scp_rq_mul`` was not laid
+out again in this round, and its figures below are those of its earlier run.
+
 .. list-table:: Layout runs (``make pnr``)
    :header-rows: 1
 
@@ -1360,11 +1378,11 @@ and must be laid out again with the limit before a unit top takes them.
      - 23.5 ps
    * - ``scp_rq_clip``
      - 989
-     - 1,333 of 1,333
+     - 1,326 of 1,326
      - 0
-     - 26.6 ps
-     - 94.5 ps
-     - 539.4 ps
+     - 25.5 ps
+     - 94.6 ps
+     - 537.5 ps
      - 63.1 ps
    * - ``scp_rq_sum``
      - 1,130
@@ -1442,6 +1460,11 @@ M6). Its worst setup path runs from ``i_partial[33]`` to the product flops at bo
 worst hold path from ``i_both_min``. The detailed route left 201 violations after the first iteration
 and none after the fourth, and the whole run took about 10 minutes. Its combinational version had
 passed with 31.9 ps of setup slack against 1,000 ps between its ports.
+
+``scp_rq_clip`` (``make pnr-run UNIT=scp_rq_clip``, routed up to M6) passes with its worst setup path
+from ``i_shift[0]`` to ``o_result`` and its worst hold path from ``i_mul_sat`` to ``o_sat``, both
+from port to port against the 1,000 ps between ports. Its detailed route left 260 violations after
+the first iteration and none after the fourth.
 
 The run of the combinational ``scp_mac_sum`` (16,276 cells) was stopped in the timing repair after
 global routing, where its worst setup slack at the slow corner stood at -262.1 ps, at the output

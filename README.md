@@ -188,15 +188,20 @@ The runs that have finished give these figures in `make pnr` (cells as synthesiz
 |---|---|---|---|---|---|---|---|---|
 | scp_issue | 10,375 | 11,534 of 11,534 | 0 | 87.5 | 25.0 | 890.3 | 21.7 | pass |
 | scp_perm_wbuf | 2,156 | 3,118 of 3,118 | 0 | 688.2 | 6.3 | 855.4 | 23.5 | pass |
-| scp_rq_clip | 989 | 1,333 of 1,333 | 0 | 26.6 | 94.5 | 539.4 | 63.1 | pass |
+| scp_rq_clip | 989 | 1,326 of 1,326 | 0 | 25.5 | 94.6 | 537.5 | 63.1 | pass |
 | scp_rq_sum | 1,130 | 1,402 of 1,402 | 0 | 772.1 | 11.9 | 1,315.0 | 29.1 | pass |
 | scp_perm_plan | 1,487 | 2,036 of 2,036 | 0 | 274.8 | 30.0 | 661.3 | 30.0 | pass |
 | scp_rq_mul | 6,840 | 6,869 of 6,869 | 0 | 411.6 | 30.0 | 1,145.8 | 28.4 | pass |
 | scp_rq_store | 5,720 | 7,360 of 7,360 | 0 | 1,309.5 | 13.8 | 1,536.2 | 18.0 | pass |
 | scp_vrf_bank | 4,998 and 8 macros | 11,904 of 11,904 | 0 | 70.7 | 55.9 | 570.7 | -0.3 | fail (BC hold) |
 
-The figures of `scp_rq_store` and `scp_rq_sum` come from `make pnr-run UNIT=<run>` and
-`scripts/pnr_report.py` on each run alone, routed up to M6 as a run taken as a macro must be (doc/verification.rst).
+The figures of `scp_rq_store`, `scp_rq_sum` and `scp_rq_clip` come from `make pnr-run UNIT=<run>` and
+`scripts/pnr_report.py` on each run alone, routed up to M6 as a run taken as a macro must be. Those of
+`scp_rq_mul` come from an earlier run that routed up to M7, so it must be laid out again before
+`scp_rq` takes it. `scp_rq_queue` was placed with its four stores as macros and stopped in the hold
+repair after clock-tree synthesis, at the repair's buffer limit with a worst hold slack of -14.3 ps,
+because its inputs reach the data pins of the stores with no logic between and the stores' timing
+models add their own clock insertion delay (doc/verification.rst).
 
 A sub-module run is constrained like the block, so a path from port to port has 1,000 ps and a path
 that starts or ends at a flop has 1,750 ps. The datapath sub-modules `scp_rq_mul`, `scp_rq_sum` and
@@ -213,7 +218,8 @@ and the module around them takes them as macros (`scp_mac_queue_MACROS` and the 
 macros and is listed in `PNR_RUNS`, but none has been laid out. The black box of a macro run was
 checked on `scp_rq_queue` with an abstract of `scp_rq_store` through synthesis, timing and the
 floorplan, which needed a power grid of its own for runs that take macros (`syn/pdn_macros.tcl`).
-Placement and routing of a run with macros have not been tried.
+`scp_rq_queue` is the first run with macros to reach macro placement and clock-tree synthesis, and
+no run with macros has been routed.
 
 ## What was run
 
