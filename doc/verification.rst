@@ -1345,9 +1345,16 @@ queue balances the queue's own flops against that insertion delay. An input of t
 50 ps after the ideal clock edge, so every path from an input to a flop of the queue, and to the
 2,048 data pins of the stores that ``i_rdata`` and ``i_wbus`` drive with no logic between, needs
 about the clock latency of the queue as added delay. The need comes from timing each run against the
-block's port constraints with its own clock propagated, and it grows with every level of macros. It
-has not been solved, so ``scp_rq_queue`` and ``scp_rq`` have no layout. ``scp_rq_mul`` was not laid
-out again in this round, and its figures below are those of its earlier run.
+block's port constraints with its own clock propagated, and it grows with every level of macros.
+
+A run may therefore let that repair add more buffers (``<run>_HOLD_BUFFER_PERCENT`` in
+``syn/config.mk``, which ``syn/cts_buffers.tcl`` passes to the repair in place of the flow's 20% of
+the cells). With 80% for ``scp_rq_queue``, the same run taken up again from clock-tree synthesis
+closed hold with 3,826 hold buffers and 2.7% more cell area, with a worst setup slack of 167.0 ps and
+a worst hold slack of 0.0 ps after the repair. Its global and detailed routing had not finished when
+these figures were taken, so ``scp_rq_queue`` has no figures of a routed layout yet, and ``scp_rq``
+has not been started. ``scp_rq_mul`` was not laid out again in this round, and its figures below are
+those of its earlier run, which routed up to M7.
 
 .. list-table:: Layout runs (``make pnr``)
    :header-rows: 1

@@ -103,6 +103,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(RAM_LIBS) $(addsuffix _BC.lib,$(BLO
 # buffer to nearly every macro data pin and runs into the repair's buffer limit.
 export HOLD_SLACK_MARGIN = $(if $(filter do-5_1_grt,$(MAKECMDGOALS)),$(or $($(DESIGN_NICKNAME)_ROUTE_HOLD_MARGIN),0),0)
 
+# a run may raise the share of cells that the repair after clock-tree synthesis adds as buffers
+export SCP_HOLD_BUFFER_PERCENT = $($(DESIGN_NICKNAME)_HOLD_BUFFER_PERCENT)
+export PRE_CTS_TCL = $(if $(SCP_HOLD_BUFFER_PERCENT),$(SCP_ROOT)/syn/cts_buffers.tcl)
+
 # floorplan
 # a run may set its own utilization, placement density, macro halo and top routing layer
 export CORE_UTILIZATION = $(or $($(DESIGN_NICKNAME)_UTILIZATION),40)
@@ -119,6 +123,9 @@ scp_rq_clip_MAX_ROUTING_LAYER = M6
 # each lane store has about 1,340 pins around a 47 um die, so two stores that face each other need
 # a wide channel for the wires that leave their pins
 scp_rq_queue_HALO = 8 8
+# i_rdata and i_wbus reach 2,048 data pins of the stores with no logic between, and each pin needs
+# about the clock latency of the queue as added delay to meet hold
+scp_rq_queue_HOLD_BUFFER_PERCENT = 80
 
 # the 208 pins of a register-file macro sit on its left edge at the M4 pitch, and a 2 um halo left
 # global routing congested at the shared utilization, so the bank gets a wide channel on each side

@@ -198,10 +198,12 @@ The runs that have finished give these figures in `make pnr` (cells as synthesiz
 The figures of `scp_rq_store`, `scp_rq_sum` and `scp_rq_clip` come from `make pnr-run UNIT=<run>` and
 `scripts/pnr_report.py` on each run alone, routed up to M6 as a run taken as a macro must be. Those of
 `scp_rq_mul` come from an earlier run that routed up to M7, so it must be laid out again before
-`scp_rq` takes it. `scp_rq_queue` was placed with its four stores as macros and stopped in the hold
-repair after clock-tree synthesis, at the repair's buffer limit with a worst hold slack of -14.3 ps,
-because its inputs reach the data pins of the stores with no logic between and the stores' timing
-models add their own clock insertion delay (doc/verification.rst).
+`scp_rq` takes it. `scp_rq_queue` was placed with its four stores as macros and first stopped in the
+hold repair after clock-tree synthesis, at the repair's buffer limit with a worst hold slack of
+-14.3 ps, because its inputs reach the data pins of the stores with no logic between and the stores'
+timing models add their own clock insertion delay. With a higher buffer limit for the run
+(`scp_rq_queue_HOLD_BUFFER_PERCENT`) it closed hold after clock-tree synthesis with 3,826 buffers,
+and its routing had not finished when these figures were taken (doc/verification.rst).
 
 A sub-module run is constrained like the block, so a path from port to port has 1,000 ps and a path
 that starts or ends at a flop has 1,750 ps. The datapath sub-modules `scp_rq_mul`, `scp_rq_sum` and
