@@ -1351,8 +1351,10 @@ A run may therefore let that repair add more buffers (``<run>_HOLD_BUFFER_PERCEN
 ``syn/config.mk``, which ``syn/cts_buffers.tcl`` passes to the repair in place of the flow's 20% of
 the cells). With 80% for ``scp_rq_queue``, the same run taken up again from clock-tree synthesis
 closed hold with 3,826 hold buffers and 2.7% more cell area, with a worst setup slack of 167.0 ps and
-a worst hold slack of 0.0 ps after the repair. Its global and detailed routing had not finished when
-these figures were taken, so ``scp_rq_queue`` has no figures of a routed layout yet, and ``scp_rq``
+a worst hold slack of 0.0 ps after the repair. Global routing was still removing overflow after seven
+extra iterations when these figures were taken. The overflow lies in gcells over the stores, where
+M2, M4 and M6 are blocked and no horizontal layer is left, so nets that cross a store horizontally
+have no track there. Routing had not finished, so ``scp_rq_queue`` has no figures of a routed layout yet, and ``scp_rq``
 has not been started. ``scp_rq_mul`` was not laid out again in this round, and its figures below are
 those of its earlier run, which routed up to M7.
 
