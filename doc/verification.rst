@@ -1316,6 +1316,12 @@ never a constraint or a check.
      - 2 um
      - Its own cells gather at the pins of the fetch macro, so they get the lower density. Not yet
        run.
+   * - ``scp_rq_queue``
+     - 40%
+     - 0.60
+     - 8 um by 8 um
+     - Each of its four lane stores has about 1,340 pins around a die of 47 um, and two stores that
+       face each other need a channel for the wires that leave them.
 
 A sub-module run has ports of its own, and they are constrained like those of the block. A path from an
 input to a flop therefore has 1,750 ps, and so has a path from a flop to an output, while a path from
@@ -1438,14 +1444,42 @@ with 72 to 81 vias from M7 down to the M6 pins of each macro for each of VDD and
 routing and the GDS merge of a run that takes macros have not been run, and neither has the M8 grid of
 a macro inside a macro (``scp_mac`` takes ``scp_mac_queue``, which takes the stores).
 
-The abstract blocks the whole of every layer that its run uses, and a run routes up to M7 unless
-``syn/config.mk`` says otherwise. The M7 stripes of the run that takes such an abstract then cannot
-reach its M6 pins, and the power grid stops with PDN-0006 (``VDD on M6 is blocked by obstructions on
-M7``). A small test abstract with M6 power pins gave this error in OpenROAD, and the same abstract
-without the M7 blockage got its vias.
-``scp_vrf_bank`` used M7 for 4.6% of its global routing, so ``scp_vrf_bank`` and ``scp_vrf_return``
-now route up to M6 (``<run>_MAX_ROUTING_LAYER``), which leaves M7 over them to ``scp_vrf``. The other
-macro runs still route up to M7.
+A run that is taken as a macro routes no higher than M6, the top layer of its own grid
+(``<run>_MAX_ROUTING_LAYER`` in ``syn/config.mk``, set for ``scp_rq_store``, ``scp_rq_mul``,
+``scp_rq_sum``, ``scp_rq_clip``, ``scp_vrf_bank``, ``scp_vrf_return`` and ``scp_mask_fetch``). The abstract blocks every layer that holds a shape of the run
+across the whole macro, so one signal wire on M7 would block M7 over the macro, where the run that
+takes it places the stripes that reach the macro's M6 power pins, and its power grid then stops with
+PDN-0006 (``VDD on M6 is blocked by obstructions on M7``). A small test abstract with M6 power pins
+gave this error in OpenROAD, and the same abstract without the M7 blockage got its vias. The same limit keeps M7 free over
+the macro for the signal wires of that run. The macro runs of the other units still route up to M7
+and must be laid out again with the limit before a unit top takes them.
+
+``make pnr-run UNIT=scp_rq_queue`` was run with the routed abstract of ``scp_rq_store``. Its 9,686
+cells and four macros got a die of 158.7 um square. The macro placer put the stores two by two in the
+lower left of the core, 16 um apart and 8 um from the core edges, and the grid reached each store with 72 vias from M7
+down to its M6 pins for each of VDD and VSS. After detailed placement, with ideal clocks, the worst
+setup slack was 219.7 ps and the worst hold slack 35.3 ps. The run then stopped in the hold repair
+after clock-tree synthesis, at the repair's buffer limit (RSZ-0060), with 3,236 hold buffers inserted
+and the worst hold slack at -14.3 ps, from -130.8 ps on 1,731 endpoints before the repair.
+
+The timing model of a store carries the insertion delay of its own clock tree (63 to 77 ps at the
+fast corner) and a hold requirement of 19 to 32 ps at its data pins. Clock-tree synthesis of the
+queue balances the queue's own flops against that insertion delay. An input of the queue arrives
+50 ps after the ideal clock edge, so every path from an input to a flop of the queue, and to the
+2,048 data pins of the stores that ``i_rdata`` and ``i_wbus`` drive with no logic between, needs
+about the clock latency of the queue as added delay. The need comes from timing each run against the
+block's port constraints with its own clock propagated, and it grows with every level of macros.
+
+A run may therefore let that repair add more buffers (``<run>_HOLD_BUFFER_PERCENT`` in
+``syn/config.mk``, which ``syn/cts_buffers.tcl`` passes to the repair in place of the flow's 20% of
+the cells). With 80% for ``scp_rq_queue``, the same run taken up again from clock-tree synthesis
+closed hold with 3,826 hold buffers and 2.7% more cell area, with a worst setup slack of 167.0 ps and
+a worst hold slack of 0.0 ps after the repair. Global routing was still removing overflow after seven
+extra iterations when these figures were taken. The overflow lies in gcells over the stores, where
+M2, M4 and M6 are blocked and no horizontal layer is left, so nets that cross a store horizontally
+have no track there. Routing had not finished, so ``scp_rq_queue`` has no figures of a routed layout yet, and ``scp_rq``
+has not been started. ``scp_rq_mul`` was not laid out again in this round, and its figures below are
+those of its earlier run, which routed up to M7.
 
 .. list-table:: Layout runs (``make pnr``)
    :header-rows: 1
@@ -1476,20 +1510,20 @@ macro runs still route up to M7.
      - 23.5 ps
    * - ``scp_rq_clip``
      - 989
-     - 1,333 of 1,333
+     - 1,326 of 1,326
      - 0
-     - 26.6 ps
-     - 94.5 ps
-     - 539.4 ps
+     - 25.5 ps
+     - 94.6 ps
+     - 537.5 ps
      - 63.1 ps
    * - ``scp_rq_sum``
-     - 1,095
-     - 1,366 of 1,366
+     - 1,130
+     - 1,402 of 1,402
      - 0
-     - 31.9 ps
-     - 147.4 ps
-     - 553.5 ps
-     - 88.1 ps
+     - 772.1 ps
+     - 11.9 ps
+     - 1,315.0 ps
+     - 29.1 ps
    * - ``scp_perm_plan``
      - 1,487
      - 2,036 of 2,036
@@ -1508,12 +1542,12 @@ macro runs still route up to M7.
      - 28.4 ps
    * - ``scp_rq_store``
      - 5,720
-     - 7,355 of 7,355
+     - 7,360 of 7,360
      - 0
-     - 1,322.7 ps
-     - 13.4 ps
-     - 1,566.3 ps
-     - 17.7 ps
+     - 1,309.5 ps
+     - 13.8 ps
+     - 1,536.2 ps
+     - 18.0 ps
    * - ``scp_vrf_bank``
      - 4,998 and 8 macros
      - 11,904 of 11,904
@@ -1539,9 +1573,13 @@ ran from the head pointer ``iq_head_r`` to the region registers of ``scp_issue_c
 slack. The detailed route left 2,942 violations after the first iteration and none after the seventh.
 It took 58 minutes and 5.9 GB on a loaded machine, of which 7 minutes went to pin access.
 
-``scp_rq_store`` (``make pnr-run UNIT=scp_rq_store``, ``scp_unit_store`` with ``DEPTH`` 3) passes. Its
-detailed route left 1,233 violations after the first iteration and none after the sixth, in 54
-minutes and 6.3 GB beside other layout runs.
+``scp_rq_store`` (``make pnr-run UNIT=scp_rq_store``, ``scp_unit_store`` with ``DEPTH`` 3) passes with
+its routing held to M6. Its detailed route left 1,259 violations after the first iteration and none
+after the fifth, in 67 minutes and 4.5 GB on a machine loaded about four times over. Global routing
+used 45% of M2, 38% of M3, 11% of M4, 5% of M5 and almost none of M6. Its worst setup paths run from
+the take inputs (``i_take_bus`` at WC, ``i_take_read`` at BC) and its worst hold paths from
+``i_read_data``, all to the data flops. The abstract blocks M1 to M6
+and has its power pins on M6.
 
 ``scp_shadow`` has no layout yet (a known issue). A run at the shared 40% was stopped in detailed
 routing with 12,722 violations after the first iteration. A second run
@@ -1601,9 +1639,18 @@ afterwards, up to placement, so its figures come from the finished run's route l
 ``i_mul[22]`` to the partial-product flops, and its worst hold path from ``i_enable`` to them. The run
 took 65 minutes beside the whole-block synthesis and other layout runs, with a peak of about 3.9 GB in
 detailed routing. As a combinational module it had missed the 1,000 ps between its ports by 260.6 ps
-at the slow corner, on the path from ``i_acc[5]`` to ``o_partial[29]``. The figures of ``scp_rq_sum``
-are those of its combinational version, which had 1,000 ps for the same logic, and the version that
-holds the stage B register has not been laid out.
+at the slow corner, on the path from ``i_acc[5]`` to ``o_partial[29]``.
+
+``scp_rq_sum`` holds the stage B register and passes (``make pnr-run UNIT=scp_rq_sum``, routed up to
+M6). Its worst setup path runs from ``i_partial[33]`` to the product flops at both corners, and its
+worst hold path from ``i_both_min``. The detailed route left 201 violations after the first iteration
+and none after the fourth, and the whole run took about 10 minutes. Its combinational version had
+passed with 31.9 ps of setup slack against 1,000 ps between its ports.
+
+``scp_rq_clip`` (``make pnr-run UNIT=scp_rq_clip``, routed up to M6) passes with its worst setup path
+from ``i_shift[0]`` to ``o_result`` and its worst hold path from ``i_mul_sat`` to ``o_sat``, both
+from port to port against the 1,000 ps between ports. Its detailed route left 260 violations after
+the first iteration and none after the fourth.
 
 The run of the combinational ``scp_mac_sum`` (16,276 cells) was stopped in the timing repair after
 global routing, where its worst setup slack at the slow corner stood at -262.1 ps, at the output
