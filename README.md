@@ -262,24 +262,28 @@ self-tests against QEMU and NumPy, the unit testbenches of scp_issue decode, scp
 the scp_shadow and scp_seq pair and the RAM wrapper, and the top-level tests, with assertions on and
 random initial state. Failing tests stay in the suite as expected failures, each listed in the
 known-issues list. On the code of this version `.ci/run` passed on a clean clone with an empty HOME in
-36 minutes on 8 cores, beside a whole-block synthesis and a layout run: 527 tests passed and 6 failed as
-expected, 24 of 24 cover points were hit, `make coverage` reported 97.1% of lines and 99.1% of
-branches, `make formal` passed its seven tasks and the simulation of its properties, and
-`make mutants` killed 25 of the 30 deliberate faults, found 3 equivalent by eqy and kept the 2 waived
-rows. The four tests of strided and segment loads killed with element reads in flight
-(`kill_ahead_random_forms`, `kill_narrow_reissue`, `kill_narrow_outside`, `decode_sweep_kill_segment`)
-and `random_stream_mac_chained` were added after that run. The four pass since the element engine
-drops the responses and writes of a killed access, and `random_stream_mac_chained` passes.
+37 minutes on 8 cores, beside a whole-block synthesis and three layout runs at lower priority: 550
+tests passed and 7 failed as expected, 24 of 24 cover points were hit, `make coverage` reported 97.3%
+of lines and 99.4% of branches, `make formal` passed its eleven tasks and the simulation of its
+properties, and `make mutants` killed 25 of the 30 deliberate faults, found 3 equivalent by eqy and kept the
+2 waived rows. The suite includes the four tests of strided and segment loads killed with element reads
+in flight (`kill_ahead_random_forms`, `kill_narrow_reissue`, `kill_narrow_outside`,
+`decode_sweep_kill_segment`), which found the element engine taking the responses of a killed access
+as data of the next one, and which pass since that was fixed.
 
 `make formal` proves the commit order and the reads-done pointer of scp_shadow with scp_seq by
 induction at reduced sizes, proves the ownership steps (scoreboard, release once, allocation, rollback
-and the pool steps) by induction on the condition that the core ownership invariants hold, checks those
-core invariants by a bounded search of 4 cycles only, reaches a kill with a reader of a reused register
-in a cover of 11 cycles, and runs every property at full size in a Verilator simulation. `make model`
-runs the Murphi models outside CI. `make pnr` has laid out `scp_issue`, six sub-modules of the large
-units and `scp_vrf_return`. `scp_vrf_bank` failed hold by 0.3 ps in its configuration before this one,
-and `make pnr` fails until every unit has a layout.
-`make netlist-test` and `make netlist-reset` run the top-level cases `netlist_smoke` and
-`netlist_reset` on the synthesized netlist in Icarus. Both pass on the whole-block netlist of the
-previous version (10.5 GB in Icarus), and neither has been run on a netlist of this version, which has
-not been synthesized as a whole.
+and the pool steps) by induction on the condition that the core ownership invariants hold, proves
+`pick_free` by induction and `writer_known`, `owner_cover` and `pick_ordered` by induction on the
+condition that some of the others hold, checks the other core invariants by a bounded search of 4
+cycles only, reaches a kill with a reader of a reused register in a cover of 11 cycles, and runs every
+property at full size in a Verilator simulation. `make model` runs the Murphi models outside CI.
+
+`make pnr` fails until every unit has a layout. Of the runs laid out in their present configuration,
+`scp_issue`, `scp_vrf_return`, `scp_rq_store`, `scp_rq_sum` and `scp_rq_clip` pass. `scp_perm_plan`,
+`scp_perm_wbuf` and `scp_rq_mul` passed in the configuration before the M6 limit of macro runs, and
+`scp_vrf_bank` failed hold by 0.3 ps there. No unit top and no run that takes macros has a routed
+layout, and `scp_shadow` has none. `make netlist-test` and `make netlist-reset` run the top-level cases
+`netlist_smoke` and `netlist_reset` on the synthesized netlist in Icarus. Both pass on the whole-block
+netlist of the previous version (10.5 GB in Icarus), and neither has been run on a netlist of this
+version.
