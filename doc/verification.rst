@@ -2656,10 +2656,12 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
    * - ``scp_lsu`` (234,433 cells), ``scp_alu`` (187,211), ``scp_mac`` (117,213), ``scp_rq``
        (114,541), ``scp_perm`` (113,925), ``scp_vrf`` (112,943), ``scp_seq`` (111,914) and ``scp_mask``
        (46,793) are each above 40,000 cells and have no layout of the whole unit, and ``scp_shadow``
-       (33,365) has none either, so ``make pnr`` fails. Of their sub-modules, ``scp_perm_plan``,
-       ``scp_perm_wbuf``, ``scp_rq_mul``, ``scp_rq_sum`` and ``scp_rq_clip`` pass layout alone
-       (``make pnr``), as does ``scp_vrf_return``, and ``scp_vrf_bank`` failed hold at the fast corner by
-       0.3 ps before its hold margin and has no layout in its present configuration.
+       (33,365) has none either, so ``make pnr`` fails. Of their sub-modules, ``scp_rq_store``,
+       ``scp_rq_sum``, ``scp_rq_clip`` and ``scp_vrf_return`` pass layout alone in their present
+       configuration (``make pnr-run``). ``scp_perm_plan``, ``scp_perm_wbuf`` and ``scp_rq_mul``
+       passed before the M6 limit of macro runs, and ``scp_vrf_bank`` failed hold at the fast corner
+       by 0.3 ps there. ``scp_rq_queue``, the first run that takes macros, closed hold after clock-tree
+       synthesis only with a higher buffer limit, and its global route still overflowed over its stores.
      - They must be laid out by sub-module, since no unit has a size parameter at its top. Each ALU
        slot still holds two entries of three 256-bit operands, about 26,000 cells per slot.
        ``scp_mask_elem`` works out classes for 256 elements where ``scp_rq`` needs 32. Every piece of
@@ -2667,12 +2669,18 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        but most have not been laid out. ``scp_lsu_table`` is split into four banks of four entries
        (``scp_lsu_table_bank``, 20,081 cells alone) and 18,601 cells of its own, and meets the
        clock whole by 193.5 ps (``make synth UNIT=scp_lsu_table FLOW_VARIANT=whole``, then
-       ``make sta``), but neither has been laid out.
-       A layout of about 5,000 cells with macros took over two hours on this machine beside the other
-       work, and no unit top has been laid out with its sub-modules as macros. The detailed route of
-       ``scp_shadow`` needs more than 8 GB and several hours, and both attempts were stopped with
-       violations left, most of them M2 end-of-line keep-outs inside ``AO221x1`` cells, which the run
-       now keeps out of synthesis without a layout yet (Layout).
+       ``make sta``), but neither has been laid out. A unit top needs the results of its sub-module
+       runs in the same build folder, and a run of 5,000 to 12,000 cells took about an hour on this
+       machine beside the other work.
+
+       Over ``scp_rq_queue``'s stores M2, M4 and M6 are blocked and no horizontal layer is left, so
+       nets that cross a store horizontally have no track there. A horizontal layer above the stores,
+       pin sides set in the store runs or another arrangement of the stores are the open choices. An
+       input that drives macro data pins with no logic between needs hold buffers of about the clock
+       latency of the run that takes the macro, and this grows with every level of macros. The detailed
+       route of ``scp_shadow`` needs more than 8 GB and several hours, and both attempts were stopped
+       with violations left, most of them M2 end-of-line keep-outs inside ``AO221x1`` cells, which the
+       run now keeps out of synthesis without a layout yet (Layout).
    * - Of the core ownership invariants of ``scp_shadow`` with ``scp_seq``, only ``pick_free`` is
        proved by induction from reset (``owner_core``), and ``writer_known``, ``owner_cover`` and
        ``pick_ordered`` by induction on the condition that some of the others hold (``owner_known``,
