@@ -2638,16 +2638,15 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        that step two cycles after the write instead of in its cycle.
      - The old value carries only tail, prestart, inactive and masked-off elements, and its capture
        path cost about a third of each slot.
-   * - The whole block of the previous version misses 400 MHz by 1.6 ps at the slow corner
-       (``make synth``, then ``make sta``: 1,087,484 cells, 1.7 ps hold slack at the fast corner), on
-       a path inside ``scp_issue`` from the issue-queue head through decode and the legality checks
-       into ``vstart_r``. The tree of this version has not been synthesized as a whole.
-     - The same path had 103.5 ps in the run before, and ``scp_issue`` alone meets the clock by 94 ps,
-       so the miss comes from the mapping of the decode in the whole-block run. The LSU to ALU path
-       that missed by 82.0 ps in the run before has 44.4 ps, and this version takes the LSU read-port
-       select from registers and works out the ALU's next read request for both outcomes of the grant.
-       This was the fourth whole-block run (-716.9 ps, -507.0 ps, -82.0 ps, then -1.6 ps), and each
-       takes two to three hours.
+   * - The whole block meets 400 MHz before layout by 42.7 ps of setup slack at the slow corner and
+       1.7 ps of hold slack (``make synth``, then ``make sta``: 1,047,559 cells), less than a fiftieth
+       of the period, and that netlist predates the dispatch from the tail register in
+       ``scp_lsu_table`` and the kill handling of ``scp_lsu_elem``.
+     - The worst path runs inside the load-store table from its store pointer through a chain of
+       buffers that drive its fan-out. ``scp_lsu_table`` alone meets the clock by 193.5 ps with the
+       newer dispatch, but the block has not been synthesized again with both changes. This was the
+       fifth whole-block run (-716.9 ps, -507.0 ps, -82.0 ps, -1.6 ps, then +42.7 ps), and each takes
+       two and a half to three and a half hours.
    * - ``scp_shadow`` alone meets the clock by 127.4 ps (``make synth UNIT=scp_shadow``, then
        ``make sta UNIT=scp_shadow``), less than a tenth of the period.
      - The rename decision reads only the registered bound flags, but the decoded vd drives the

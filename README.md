@@ -123,17 +123,15 @@ Strided and indexed loads move 1.0 element per cycle within one access at memory
 (strided) and 0.955 (indexed) over three back-to-back loads; at 40-cycle latency the 16 read IDs limit
 them to 0.338 and 0.336 (`lsu_element_rate`).
 
-The whole block was last synthesized with `make synth` on the tree of the previous version (1,087,484
-cells, each unit mapped on its own, 156 minutes on a shared 8-core machine) and timed with `make sta`.
-It misses the 2,500 ps clock by 1.6 ps at the slow corner, on a path inside `scp_issue` from the
-issue-queue head through decode and the legality checks into `vstart_r` (a known issue). The path from
-the `scp_lsu` element-engine state through the register-file read arbitration into the ALU read-request
-register, which missed by 82.0 ps in the synthesis before, has +44.4 ps there. Every other unit pair has
-at least 210.1 ps, and the worst hold slack at the fast corner is 1.7 ps. This version drives the LSU
-read-port select from registers set a cycle ahead and works out the ALU's next read requests for both
-outcomes of the grant, splits the operand queues and the permutation crossbar, and moves the stage
-registers of `scp_rq` and `scp_mac` into their datapath modules. It has not been synthesized as a
-whole.
+The whole block was synthesized with `make synth` on this version's tree before the two last RTL
+changes, the dispatch from the tail register in `scp_lsu_table` and the kill handling of
+`scp_lsu_elem` (1,047,559 cells, each unit mapped on its own, 3 hours 25 minutes on a shared 8-core
+machine), and timed with `make sta`. It meets the 2,500 ps clock with 42.7 ps of setup slack at the
+slow corner and 1.7 ps of hold slack, and has no failing endpoint. The worst path runs inside the
+load-store table from its store pointer `st_r` through its own increment, and the next unit pairs have
+132.2 ps (`scp_mask` to the ALU read requests), 205.3 ps (`scp_mac` to the ALU read requests) and
+211.1 ps (inside `scp_mac`). The `scp_issue` path that missed by 1.6 ps in the synthesis of the
+previous version is no longer among the worst. `make netlist-reset` passes on this netlist.
 
 Each unit was synthesized alone with `make synth UNIT=scp_<unit>` and timed with
 `make sta UNIT=scp_<unit>`, with 750 ps of external delay on its ports. The figures of `scp_rq` and
