@@ -2712,15 +2712,16 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        window entry without a register.
      - With stores it has 2.6 million states and runs past the five-minute limit on a loaded machine.
        The store reads it leaves out are covered by ``release_store_backpressure``.
-   * - ``make netlist-test`` and ``make netlist-reset`` have not been run on the netlist of this
-       version, which has not been synthesized as a whole. On the whole-block netlist of an older
+   * - ``make netlist-test`` and ``make netlist-reset`` pass on the whole-block netlist of this
+       version's tree before the dispatch change of ``scp_lsu_table`` and the kill handling of
+       ``scp_lsu_elem``, and have not been run with those two changes. On the netlist of an older
        version (1,052,105 cells) ``netlist_smoke`` stopped at 280 ns because the write-bus probe
        ``u_vrf.o_wbus`` carried X in its valid bits, and the source of that X was never found.
      - That netlist was not kept and could not be traced. Idle write and read requests carry X in their
        register number, EG and tag in several units, which the valid-qualified bank decode of
-       ``scp_vrf`` covers. Both targets pass on the netlists of the two versions since, the second of
-       them with that decode, so no X reaches the checked outputs there. It is not shown that the
-       decode would have cured the older netlist.
+       ``scp_vrf`` covers. Both targets pass on the netlists of the three versions since, so no X
+       reaches the checked outputs there. It is not shown that the decode would have cured the older
+       netlist.
    * - QEMU stands in for Spike and departs from the specification in four places.
      - Masked instructions that also read v0 as data are legal in RVV 1.0 but rejected by QEMU,
        ``vmv.s.x`` with 0 < vstart < vl writes element 0 in QEMU, ``vmv.s.x`` under ta does not write

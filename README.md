@@ -131,7 +131,8 @@ slow corner and 1.7 ps of hold slack, and has no failing endpoint. The worst pat
 load-store table from its store pointer `st_r` through its own increment, and the next unit pairs have
 132.2 ps (`scp_mask` to the ALU read requests), 205.3 ps (`scp_mac` to the ALU read requests) and
 211.1 ps (inside `scp_mac`). The `scp_issue` path that missed by 1.6 ps in the synthesis of the
-previous version is no longer among the worst. `make netlist-reset` passes on this netlist.
+previous version is no longer among the worst. `make netlist-test` (`netlist_smoke`, 457 s in Icarus)
+and `make netlist-reset` pass on this netlist.
 
 Each unit was synthesized alone with `make synth UNIT=scp_<unit>` and timed with
 `make sta UNIT=scp_<unit>`, with 750 ps of external delay on its ports. The figures of `scp_rq` and
@@ -282,6 +283,5 @@ property at full size in a Verilator simulation. `make model` runs the Murphi mo
 `scp_perm_wbuf` and `scp_rq_mul` passed in the configuration before the M6 limit of macro runs, and
 `scp_vrf_bank` failed hold by 0.3 ps there. No unit top and no run that takes macros has a routed
 layout, and `scp_shadow` has none. `make netlist-test` and `make netlist-reset` run the top-level cases
-`netlist_smoke` and `netlist_reset` on the synthesized netlist in Icarus. Both pass on the whole-block
-netlist of the previous version (10.5 GB in Icarus), and neither has been run on a netlist of this
-version.
+`netlist_smoke` and `netlist_reset` on the synthesized netlist in Icarus, and both pass on the
+whole-block netlist of this version's tree before the last two RTL changes (10.2 GB in Icarus).
