@@ -9,8 +9,8 @@ dot product accumulating into int32 (`scp.vqdot`, `scp.vqdotus`, `scp.vqdotu`) a
 (`scp.vrq`). A scalar core sends committed instructions over an issue port and gets one response per
 instruction, in program order. Memory is reached through one 256-bit AXI4 master.
 
-This is version 0.9 of the block. Release 1.0 waits for a layout of every unit and for a
-whole-block synthesis that meets the clock, both listed in the known issues of doc/verification.rst.
+This is version 0.9 of the block. Release 1.0 waits for a layout of every unit, listed in the known
+issues of doc/verification.rst, and for a whole-block synthesis of the final tree.
 
 ## Block diagram
 
