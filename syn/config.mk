@@ -111,15 +111,11 @@ export PRE_CTS_TCL = $(if $(SCP_HOLD_BUFFER_PERCENT),$(SCP_ROOT)/syn/cts_buffers
 # a run may set its own utilization, placement density, macro halo and top routing layer
 export CORE_UTILIZATION = $(or $($(DESIGN_NICKNAME)_UTILIZATION),40)
 export PLACE_DENSITY = $(or $($(DESIGN_NICKNAME)_DENSITY),0.60)
-export MAX_ROUTING_LAYER = $(or $($(DESIGN_NICKNAME)_MAX_ROUTING_LAYER),M7)
-
 # The abstract of a run blocks every layer that the run uses, and the run that takes it reaches its
-# M6 power pins from M7 stripes, so a run taken as a macro routes no higher than its own stripes.
-scp_rq_store_MAX_ROUTING_LAYER = M6
-scp_rq_mul_MAX_ROUTING_LAYER = M6
-scp_rq_sum_MAX_ROUTING_LAYER = M6
-scp_rq_clip_MAX_ROUTING_LAYER = M6
-scp_mask_fetch_MAX_ROUTING_LAYER = M6
+# M6 power pins from M7 stripes, so every run taken as a macro routes no higher than its own stripes.
+TAKEN_RUNS = $(sort $(foreach var,$(filter %_MACROS,$(.VARIABLES)),$($(var))))
+export MAX_ROUTING_LAYER = $(or $($(DESIGN_NICKNAME)_MAX_ROUTING_LAYER),\
+  $(if $(filter $(DESIGN_NICKNAME),$(TAKEN_RUNS)),M6,M7))
 
 # each lane store has about 1,340 pins around a 47 um die, so two stores that face each other need
 # a wide channel for the wires that leave their pins
@@ -141,10 +137,6 @@ scp_vrf_bank_ROUTE_HOLD_MARGIN = 5
 scp_vrf_return_UTILIZATION = 15
 scp_vrf_return_DENSITY = 0.30
 
-# scp_vrf reaches the M6 power pins of its bank and read-return macros from M7 stripes, and the
-# abstract of a run blocks every layer that the run uses, so these two runs route no higher than M6
-scp_vrf_bank_MAX_ROUTING_LAYER = M6
-scp_vrf_return_MAX_ROUTING_LAYER = M6
 
 # 1,791 ports need a die perimeter of at least 172 um, where 40% gives this board 110 um
 scp_seq_board_UTILIZATION = 12
