@@ -112,13 +112,13 @@ module scp_lsu_elem
   el_state_e state_nxt;
   tag_t tag_r;
   logic killed;
-  logic pass_check;
-  logic pass_store;
-  logic pass_load;
+  logic pass_check_r;
+  logic pass_store_r;
+  logic pass_load_r;
   sew_e eew;
 
   // a store that has started writing is never killed
-  assign killed = i_kill.valid && tag_older(i_kill.tag, tag_r) && !pass_store;
+  assign killed = i_kill.valid && tag_older(i_kill.tag, tag_r) && !pass_store_r;
 
   always_comb begin
     case (i_dshift)
@@ -283,9 +283,9 @@ module scp_lsu_elem
       .i_walk           (state_r == EL_CHECK || state_r == EL_ACCESS),
       .i_mask_phase     (state_r == EL_MASK),
       .i_abort          (state_r == EL_ABORT),
-      .i_pass_check     (pass_check),
-      .i_pass_store     (pass_store),
-      .i_pass_load      (pass_load),
+      .i_pass_check     (pass_check_r),
+      .i_pass_store     (pass_store_r),
+      .i_pass_load      (pass_load_r),
       .i_flush          (flush_r),
       .i_trap           (trap_r),
       .i_cut            (cut_r),
@@ -415,7 +415,7 @@ module scp_lsu_elem
   logic eg_complete;
   logic next_reads;
 
-  assign gq_push = d_go && !flush_r && pass_load && d_eg_last;
+  assign gq_push = d_go && !flush_r && pass_load_r && d_eg_last;
   assign g = gq_r[gq_head_r];
   assign eg_complete = gq_count_r != '0 && resp_count_r == g.count;
 
@@ -566,8 +566,8 @@ module scp_lsu_elem
         if (walk_finished) state_nxt = EL_FINISH;
       end
       EL_FINISH: begin
-        if (pass_load && gq_count_r == '0 && !wreq_r.valid && reads_idle) state_nxt = EL_IDLE;
-        if (pass_store && writes_idle) state_nxt = EL_IDLE;
+        if (pass_load_r && gq_count_r == '0 && !wreq_r.valid && reads_idle) state_nxt = EL_IDLE;
+        if (pass_store_r && writes_idle) state_nxt = EL_IDLE;
       end
       default: begin
         if (reads_idle && queues_empty && !d_valid && ar_idle) state_nxt = EL_IDLE;
@@ -582,9 +582,9 @@ module scp_lsu_elem
       port_old_r <= 1'b0;
       port_data_r <= 1'b0;
       tag_r <= '0;
-      pass_check <= 1'b0;
-      pass_store <= 1'b0;
-      pass_load <= 1'b0;
+      pass_check_r <= 1'b0;
+      pass_store_r <= 1'b0;
+      pass_load_r <= 1'b0;
       v0_req_r <= '0;
       v0_got_r <= '0;
       flush_r <= 1'b0;
@@ -620,9 +620,9 @@ module scp_lsu_elem
           end
           if (v0_got_r == v0_need) begin
             if (i_defer) begin
-              pass_check <= 1'b1;
+              pass_check_r <= 1'b1;
             end else if (!i_store) begin
-              pass_load <= 1'b1;
+              pass_load_r <= 1'b1;
             end
           end
         end
@@ -637,29 +637,29 @@ module scp_lsu_elem
             fault_addr_r <= seen_addr;
           end
           if ((walk_finished || (flush_r && !d_valid)) && !check_go && !hit) begin
-            pass_check <= 1'b0;
+            pass_check_r <= 1'b0;
             flush_r <= 1'b0;
           end
         end
         EL_REPORT: begin
           if (i_chk_ready) begin
-            pass_load <= !i_store;
+            pass_load_r <= !i_store;
           end
         end
         EL_COMMIT: begin
           if (i_commit_ok) begin
-            pass_store <= 1'b1;
+            pass_store_r <= 1'b1;
           end
         end
         EL_FINISH: begin
           if (queues_empty && !rd_done_sent_r) begin
             rd_done_sent_r <= 1'b1;
           end
-          if (pass_load && gq_count_r == '0 && !wreq_r.valid && reads_idle) begin
-            pass_load <= 1'b0;
+          if (pass_load_r && gq_count_r == '0 && !wreq_r.valid && reads_idle) begin
+            pass_load_r <= 1'b0;
           end
-          if (pass_store && writes_idle) begin
-            pass_store <= 1'b0;
+          if (pass_store_r && writes_idle) begin
+            pass_store_r <= 1'b0;
           end
         end
         default: ;
@@ -667,16 +667,16 @@ module scp_lsu_elem
 
       // the mask eg counters also run in the cycle the walk starts
       if (state_r == EL_ABORT) begin
-        pass_check <= 1'b0;
-        pass_store <= 1'b0;
-        pass_load <= 1'b0;
+        pass_check_r <= 1'b0;
+        pass_store_r <= 1'b0;
+        pass_load_r <= 1'b0;
         flush_r <= 1'b0;
       end
 
       // no element leaves after the kill cycle
       if (killed) begin
-        pass_check <= 1'b0;
-        pass_load  <= 1'b0;
+        pass_check_r <= 1'b0;
+        pass_load_r  <= 1'b0;
       end
     end
   end
@@ -700,10 +700,10 @@ module scp_lsu_elem
   assign o_chk_data = trap_r ? fault_addr_r : '0;
   assign o_go = state_r == EL_COMMIT && i_commit_ok;
   assign o_rd_done = state_r == EL_FINISH && queues_empty && !rd_done_sent_r;
-  assign o_issued = state_r == EL_ACCESS && walk_finished && pass_store;
-  assign o_ld_done = state_r == EL_FINISH && pass_load && gq_count_r == '0 && !wreq_r.valid &&
+  assign o_issued = state_r == EL_ACCESS && walk_finished && pass_store_r;
+  assign o_ld_done = state_r == EL_FINISH && pass_load_r && gq_count_r == '0 && !wreq_r.valid &&
       reads_idle;
-  assign o_bdone = state_r == EL_FINISH && pass_store && writes_idle;
+  assign o_bdone = state_r == EL_FINISH && pass_store_r && writes_idle;
 
 `ifndef SYNTHESIS
   logic unused_ok;
