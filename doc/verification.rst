@@ -672,9 +672,12 @@ repository), and the random kill programs with narrow younger loads now run by
      - fast, lat40, busy40
      - none
 
-The response backpressure was 0 to 50%. The four failing seeds fail in the way of the known issue of
-strided and segment loads killed with element reads in flight, and every other seed passed. The soak
-ran no convolution loop, rate, timing or kill-offset sweep and no unit testbench.
+The response backpressure was 0 to 50%. The four failing seeds failed as strided and segment loads
+killed with element reads in flight did before the kill handling of ``scp_lsu_elem`` was changed, and
+every other seed passed. Two of the four are now the tests ``decode_sweep_kill_segment`` and
+``kill_ahead_random_forms``, which pass. The other two (0x7fa60003 and 0x7fa6002f) are not in the
+suite, and no result of them on this version is recorded. The soak ran no convolution loop, rate,
+timing or kill-offset sweep and no unit testbench.
 
 Targets
 -------
@@ -2495,9 +2498,12 @@ in its results file).
      - 99.1%
 
 The exclusions remove 51 line and 62 branch points. All 24 cover points are hit in the 146 top-level
-cases, so ``make coverage`` passes. The whole-design rows include the RAM wrapper (1 line point and 2
-branch points), which has no row of its own. ``dv/coverage_known`` lists misses accepted as known issues, each
-with its reason; it is empty, and a listed miss that is met again fails the report.
+cases, so ``make coverage`` passes. The table was taken with those 146 cases, before the later changes
+of the RTL and the suite. In the CI run of this version, with 170 top-level cases, ``make coverage``
+reported 97.3% of the line points and 99.4% of the branch points of the whole design and hit all 24
+cover points. The whole-design rows include the RAM wrapper (1 line point and 2 branch points), which
+has no row of its own. ``dv/coverage_known`` lists misses accepted as known issues, each with its
+reason. It is empty, and a listed miss that is met again fails the report.
 
 Known issues
 ------------
