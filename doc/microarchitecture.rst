@@ -1425,9 +1425,10 @@ turn, and its data is parked under its ID, so responses can return in any order 
 EG in issue order. The engine holds at most 16 reads and 8 writes outstanding.
 
 A kill of the running access stops the walk in the kill cycle, and no element read or check leaves after
-it. An EG completed in the kill cycle is not written either, because the write buffer refuses a killed
-write only while the kill is valid. The engine then waits in an abort state until every read it has sent
-has returned and the AR channel is idle. The responses taken in that state are discarded, and the count
+it. An EG completed in the kill cycle is dropped from the engine's write register, because the write
+buffer behind it refuses a killed write only while the kill is valid and would see this one a cycle
+later. The engine then waits in an abort state until every read it has sent has returned, its read
+queues are empty and the AR channel is idle. The responses taken in that state are discarded, and the count
 of reads sent for the open EG and the count of responses taken into it are cleared, so that no response
 of the killed access is merged into an EG of the next one. The engine becomes idle, and gives up the
 channels, only after the abort state, so an ARID is never used again while a response for it can still
