@@ -287,7 +287,9 @@ older instruction.
 
 ``vset{i}vl{i}``, CSR accesses and instructions that update no element are answered without waiting for
 room in the instruction window, so their bound holds behind a full window. The EG writes are observed
-on the register-file write bus (``vrf_wbus``), which the top-level testbench probes. Outside a trap, ``o_issue_ready`` may be low for any number of cycles while the issue queue or the
+on the register-file write bus (``vrf_wbus``), which the top-level testbench probes.
+
+Outside a trap, ``o_issue_ready`` may be low for any number of cycles while the issue queue or the
 instruction window is full. Every accepted instruction receives its response, or is discarded by a trap,
 provided that the core takes responses and the AXI slave answers every transaction.
 
