@@ -56,7 +56,7 @@ issues of doc/verification.rst, and for a whole-block synthesis of the final tre
 |---|---|
 | whole block | 32 vector registers of 1,024 bits, a 256-bit datapath in four 64-bit lanes, the integer instructions of RVV 1.0 at SEW 8, 16 and 32 with LMUL 1/4 to 8 where SEW <= LMUL x 32 (no 64-bit elements, no floating point), SEW, LMUL, vl, mask and tail policies, vxrm and both trap enables set at run time, chaining by element group, precise traps that undo every younger instruction through the rename map without copying data back, one clear-or-trap response per instruction in program order, one clock and one synchronous active-low reset |
 | scp_issue | four-entry issue queue, decode and legality checks of the whole integer subset and both custom instructions, vtype, vl and vstart, vset{i}vl{i}, the CSRs with the trap enables of `scptrap`, the eight regions and the bus-error status, in-order responses that carry the scalar results (new vl, CSR reads, vmv.x.s, vcpop.m, vfirst.m), with vset{i}vl{i}, CSR accesses and instructions that update no element answered from decode |
-| scp_shadow, scp_seq | rename into 16 shadow slots, 16-entry window, element-group scoreboard, per-unit dispatch, in-order commit, release of superseded registers at the reads-done pointer through a 48-bit pending bitmap, an 8-register destination (a widening instruction at LMUL 8) that always proceeds when every slot is held, single-cycle rollback with a registered kill, accumulator bounds that answer a dot product at commit when it cannot overflow |
+| scp_shadow, scp_seq | rename into 16 shadow slots, 16-entry window, element-group scoreboard, per-unit dispatch, in-order commit, release of superseded registers at the reads-done pointer through a 48-bit pending bitmap, an 8-register destination (a widening instruction at LMUL 4, or any destination at LMUL 8) that always proceeds when every slot is held, single-cycle rollback with a registered kill, accumulator bounds that answer a dot product at commit when it cannot overflow |
 | scp_vrf | 48 physical registers in four banks, each two fakeregfile_64x64 macros per 64-bit lane (two read ports, one write port), oldest-first arbitration of bank conflicts, a write bus per bank that operand queues capture from |
 | scp_alu | every integer ALU instruction at SEW 8, 16 and 32 on one SIMD-split datapath per lane, fixed point with all vxrm modes, widening and narrowing, four instruction slots with write-bus capture, iterative divider |
 | scp_mac | 32 int8 multiply-accumulates per cycle on 32 signed 9x9 multipliers with a carry-save tree: multiplies, multiply-high, multiply-adds, widening forms, vsmul, the three dot products with the accumulator overflow trap at the first offending element (cause 25) |
