@@ -162,8 +162,9 @@ Reset
 The unit is reset by holding ``i_rst_n`` low at one or more rising edges of ``i_clk``. While ``i_rst_n``
 is low, ``o_issue_ready``, ``o_resp_valid``, ``o_axi_arvalid``, ``o_axi_awvalid``, ``o_axi_wvalid``,
 ``o_axi_rready`` and ``o_axi_bready`` are held low combinationally, so no transfer completes on any port
-at an edge where reset is sampled. After the first such edge, ``o_idle`` is high and ``o_irq_buserr`` is
-low.
+at an edge where reset is sampled. After the first such edge, ``o_idle`` is high, ``o_irq_buserr`` is
+low and ``o_resp_trap``, ``o_resp_cause`` and ``o_resp_data`` are 0. The AXI ID, address, control, data
+and strobe outputs are not reset and are unspecified while their valid is low.
 
 Reset abandons every accepted instruction without a response and every AXI transaction in any state.
 The AXI interconnect and slave must therefore be reset together with the unit, and no response to a
