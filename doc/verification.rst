@@ -42,16 +42,17 @@ responses. Simulations start from random initial state with assertions enabled.
        ``make test`` leaves, against 90%.
      - CI, after ``test``
    * - ``formal``
-     - SymbiYosys induction proof and reachability covers of the harness in ``dv/formal`` at reduced
-       sizes, then a Verilator run of the harness with its concurrent assertions at full size.
+     - SymbiYosys induction proofs, a bounded search and reachability covers of the harness in
+       ``dv/formal`` at reduced sizes, then a Verilator run of the harness with its concurrent
+       assertions at full size.
      - CI
    * - ``model``
      - The Murphi models in ``dv/murphi`` with Rumur, each stopped after five minutes. At a load
        average of about 30 the whole target took 242 s, of which ``scp_lsu_order`` ran 21 s.
      - outside CI
    * - ``mutants``
-     - Every row of ``dv/mutants.tsv`` applied to its own copy of the RTL and run against its test,
-       or proved equivalent with eqy.
+     - Every row of ``dv/mutants.tsv`` that is not waived, applied to its own copy of the RTL and run
+       against its test, or proved equivalent with eqy.
      - CI
    * - ``synth``, ``sta``
      - The OpenROAD flow for ASAP7 from ``syn/config.mk`` and ``syn/constraint.sdc``, synthesized unit by
