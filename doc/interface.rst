@@ -162,8 +162,9 @@ Reset
 The unit is reset by holding ``i_rst_n`` low at one or more rising edges of ``i_clk``. While ``i_rst_n``
 is low, ``o_issue_ready``, ``o_resp_valid``, ``o_axi_arvalid``, ``o_axi_awvalid``, ``o_axi_wvalid``,
 ``o_axi_rready`` and ``o_axi_bready`` are held low combinationally, so no transfer completes on any port
-at an edge where reset is sampled. After the first such edge, ``o_idle`` is high and ``o_irq_buserr`` is
-low.
+at an edge where reset is sampled. After the first such edge, ``o_idle`` is high, ``o_irq_buserr`` is
+low and ``o_resp_trap``, ``o_resp_cause`` and ``o_resp_data`` are 0. The AXI ID, address, control, data
+and strobe outputs are not reset and are unspecified while their valid is low.
 
 Reset abandons every accepted instruction without a response and every AXI transaction in any state.
 The AXI interconnect and slave must therefore be reset together with the unit, and no response to a
@@ -287,7 +288,9 @@ older instruction.
 
 ``vset{i}vl{i}``, CSR accesses and instructions that update no element are answered without waiting for
 room in the instruction window, so their bound holds behind a full window. The EG writes are observed
-on the register-file write bus (``vrf_wbus``), which the top-level testbench probes. Outside a trap, ``o_issue_ready`` may be low for any number of cycles while the issue queue or the
+on the register-file write bus (``vrf_wbus``), which the top-level testbench probes.
+
+Outside a trap, ``o_issue_ready`` may be low for any number of cycles while the issue queue or the
 instruction window is full. Every accepted instruction receives its response, or is discarded by a trap,
 provided that the core takes responses and the AXI slave answers every transaction.
 
