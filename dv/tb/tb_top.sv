@@ -87,6 +87,7 @@ module tb_top
   logic [NBANK-1:0][ TAG_W-1:0] probe_write_tag;
   logic [NBANK-1:0][  EG_W-1:0] probe_write_eg;
   logic [NBANK-1:0][PREG_W-1:0] probe_write_preg;
+  logic [NBANK-1:0][  DLEN-1:0] probe_write_data;
   logic                         probe_kill_valid;
   logic [TAG_W-1:0]             probe_kill_tag;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -96,6 +97,7 @@ module tb_top
     assign probe_write_tag[bank]   = u_vpu.vrf_wbus[bank].tag;
     assign probe_write_eg[bank]    = u_vpu.vrf_wbus[bank].eg;
     assign probe_write_preg[bank]  = u_vpu.vrf_wbus[bank].preg;
+    assign probe_write_data[bank]  = u_vpu.vrf_wbus[bank].data;
   end
   assign probe_kill_valid = u_vpu.seq_kill.valid;
   assign probe_kill_tag   = u_vpu.seq_kill.tag;

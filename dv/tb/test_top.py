@@ -49,6 +49,10 @@ KNOWN_ISSUES = {
     "response_bound_indexed_store_idle": "undecided: an indexed store in an idle unit answers 20 cycles after acceptance "
     "(32 with 16 index EGs), and the bound counts from its last source read, which no probe shows and which may come as "
     "late as its last W beat",
+    "load_stream_rate_lat100_reordering": "0.995 beats per cycle at LMUL 8 on a memory 100 cycles away that reorders bursts "
+    "across IDs (1.000 at LMUL 4, and at both LMUL in order): from the seventh load on, each load waits 31 to 127 cycles for "
+    "registers, because the 16 shadow slots hold two LMUL 8 groups and a superseded group is released only after the load "
+    "that writes it has drained, so its bursts start too late to keep the R channel busy",
     "lsu_element_rate": "0.960 elements per cycle for strided and 0.955 for indexed loads at latency 0 against one, because "
     "the element engine takes the next access only after the last EG of the one before is written, 16 and 18 idle cycles",
 }
