@@ -81,6 +81,125 @@ four EGs exactly once, discarded instructions are checked to write nothing after
 response bound and the handler-acceptance bound are measured and enforced. Each test is a case of
 ``dv/tb/test_top.py::test_case`` with a fixed seed derived from its name.
 
+Each feature of the customer's requirements is checked at the top level by the tests below. The checks
+that every test makes (responses, final state, port rules, response and handler bounds, whole groups,
+no write after a kill) are not repeated in the table.
+
+.. list-table:: Requirements map
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Requirement
+     - Tests
+   * - Integer instructions of RVV 1.0 at SEW 8, 16 and 32 in every operand form, against the model
+       and QEMU
+     - ``alu_cover_e8``, ``alu_cover_e16``, ``alu_cover_e32``, ``alu_cover_mixed``, ``alu_logic``,
+       ``mac_cover_e8``, ``mac_cover_e16``, ``mac_cover_e32``, ``perm_cover_e8``, ``perm_cover_e16``,
+       ``perm_cover_e32``, ``mask_cover``, ``lsu_cover_latency_0``, ``lsu_cover_latency_40``,
+       ``lsu_cover_latency_100``
+   * - Every vector register write matches the model, as Spike's log of vector writes would be
+       compared
+     - ``write_log_alu``, ``write_log_mac_perm``, ``write_log_memory``, ``write_log_custom_mixed``
+   * - No 64-bit elements and no floating point
+     - ``decode_sweep`` (OPFVV, OPFVF, EEW 64, mew), ``config_sweep`` (SEW 64 sets vill),
+       ``lsu_legality``
+   * - SEW, LMUL, vl and the vtype rules set at run time
+     - ``config_sweep``, ``alu_cover_*`` (LMUL mf4 to m8, vl 0 and above VLMAX)
+   * - vstart: prestart elements kept, resume inside a group, legality rule 7, unchanged by an
+       illegal instruction
+     - ``alu_cover_*``, ``mac_cover_*``, ``trap_resume_mid_group``, ``dot_trap_resume_mid_group``,
+       ``rq_trap_resume_mid_group``, ``perm_legality``, ``mask_legality``, ``vill_whole_register``
+   * - Mask and tail policies, mask destinations, vl = 0
+     - ``alu_cover_*``, ``mac_cover_*``, ``perm_cover_*``, ``mask_cover``, ``reduction_and_vl_zero``,
+       ``custom_sweep``
+   * - Whole-register loads, stores and moves under vill
+     - ``vill_whole_register``, ``config_sweep``
+   * - Fixed-point rounding modes and vxsat
+     - ``alu_cover_*`` (every vxrm), ``mac_cover_*`` (``vsmul``), ``vxsat_order``, ``csr_order``,
+       ``response_bound_vxsat_busy``
+   * - ``vsmul`` of the most negative value by itself
+     - ``mac_vsmul_most_negative``
+   * - Dot product in three forms, ``.vv`` and ``.vx``, against NumPy
+     - ``dot_numpy``, ``random_stream_dot``, ``custom_sweep``, ``mac_rate``
+   * - Dot-product overflow: wraps with DOTOVF clear, traps with cause 25 at the first offending element
+       with it set
+     - ``dot_overflow_trap``, ``dot_trap_first_element``, ``dot_trap_last_element``,
+       ``dot_trap_masked_inactive``, ``dot_bounded_response``, ``custom_sweep``
+   * - Fused requantize equal to the unfused sequence under every vxrm, most negative operands included
+     - ``rq_unfused_qemu``, ``rq_in_place_saturate``, ``random_stream_rq``, ``custom_sweep``
+   * - Requantize saturation: vxsat with RQSAT clear, cause 24 at the first offending element with it set
+     - ``requantize_saturation_trap``, ``rq_trap_first_element``, ``rq_trap_last_element``,
+       ``rq_in_place_trap_m2``, ``rq_in_place_trap_m4``, ``rq_in_place_trap_m8``, ``custom_sweep``
+   * - Encodings and register rules of the custom instructions
+     - ``custom_legality``, ``rq_legality``, ``rq_in_place_legality``, ``decode_sweep``
+   * - Precise traps: elements below the offender written, vstart at it, every younger instruction
+       undone, resume from vstart
+     - ``trap_first_element``, ``trap_last_element``, ``trap_resume_mid_group``,
+       ``trap_store_mid_group``, ``trap_misaligned_masked``, ``random_stream_traps``, ``kill_ahead_*``
+   * - Trap causes and tval (2, 4 to 7, 24, 25)
+     - ``custom_legality``, ``lsu_legality``, ``decode_sweep``, ``trap_misaligned_masked``,
+       ``lsu_fault_forms``, ``region_sweep_fast``, and the dot-product and requantize trap tests
+   * - A trapping instruction whose consumer has written shadow copies
+     - ``trap_consumer_shadowed``, ``rq_trap_consumer_shadowed``, ``release_trap_kills_reader``
+   * - 16 shadow slots, a widening LMUL 8 instruction with every slot held
+     - ``slots_full_widening``, ``slots_full_load``, ``slots_full_divide_load100``
+   * - The three invariants
+     - the assertions of the RTL in every test, ``make formal``, ``release_*``,
+       ``kill_reallocate_earliest``
+   * - One response per instruction in order, scalar results
+     - every test, ``response_bound_scalar_results``, ``mask_cover``, ``perm_cover_*``
+   * - Response within 12 cycles of the reference event
+     - every test, ``trap_timing_older_load``, ``response_bound_window_full``,
+       ``response_bound_scalar_results``, ``response_bound_vxsat_busy``,
+       ``response_bound_indexed_store_idle``
+   * - First handler instruction accepted by t+8, and nothing accepted during a trap response
+     - every trap test, ``trap_timing_older_load``, ``dot_response_full_window``, ``port_rules_traps``
+   * - Dependent ALU instruction within 3 cycles
+     - ``alu_chain_timing``, ``alu_chain_timing_three_groups``, ``chain_random``
+   * - Fused requantize within 9 cycles of the dot product
+     - ``rq_chain_timing``
+   * - 85% of 32 MACs in the 1x1 convolution loop
+     - ``conv_throughput*``, ``conv_pipelined*``
+   * - Requantize within one LSB of onnxruntime on 99.9% of outputs
+     - ``rq_accuracy_onnx``
+   * - Multiply, permutation and mask rates
+     - ``mac_rate``, ``perm_rate``, ``mask_rate``
+   * - Unit-stride, strided, indexed, segment, fault-only-first, whole-register and mask accesses
+     - ``lsu_cover_*``, ``lsu_strided``, ``lsu_indexed``, ``lsu_segment``, ``lsu_fault_only_first``,
+       ``random_stream_memory_forms``, ``random_stream_memory_forms_full``
+   * - Eight regions with precise access faults and vstart
+     - ``region_sweep_fast``, ``region_sweep_lat40``, ``region_race_lat40``, ``load_fault_reads_lat0``,
+       ``load_fault_reads_lat40``, ``lsu_fault_forms``, ``lsu_address_range_load``,
+       ``lsu_address_range_store``
+   * - Ordering of accesses to one address, of scalar and vector accesses, of CSR writes and of stores
+       behind instructions that may trap
+     - ``memory_same_bytes``, ``memory_order_scalar``, ``csr_order``, ``region_race_lat40``,
+       ``store_waits_for_older``, ``release_store_backpressure``, ``store_b_delay_tag_wrap``,
+       ``lsu_fault_only_first``
+   * - AXI bursts, IDs, strobes and the limits of 16 reads and 8 writes outstanding
+     - the port checker in every test, ``region_sweep_*`` (strobes), ``lsu_reads_outstanding``,
+       ``lsu_reads_outstanding_split``, ``axi_aw_after_w``, the cover points
+   * - 16 reads of 8 beats cover 100 cycles of latency at one beat per cycle
+     - ``load_stream_rate_lat100``, ``load_stream_rate_lat100_reordering``
+   * - AXI outputs from registers, no output valid that depends on its ready
+     - ``port_rules_traps``
+   * - Imprecise bus errors, the status and the interrupt
+     - ``bus_error``, ``bus_error_data``, ``bus_error_clear_read``, ``bus_error_clear_write``,
+       ``bus_error_read_write_close``, ``random_stream_mixed_buserr``, ``lsu_bus_error_strided``,
+       ``release_bus_error_pending``, ``bus_status_write_forms``, ``bus_error_discarded_load``
+   * - CSR numbers, reset values, access forms and side effects
+     - ``config_sweep``, ``csr_order``, ``vxsat_order``, ``bus_status_write_forms``,
+       ``reset_with_bus_error_set``
+   * - Reset in mid-traffic, outputs held in reset, an access in the first cycle after it
+     - ``reset_mid_traffic``, ``reset_then_load``, ``reset_release_pending``, ``lsu_reset_strided``,
+       ``lsu_reset_indexed``, ``lsu_reset_segment``, ``reset_with_bus_error_set``, ``netlist_reset``
+   * - ``o_idle``
+     - the port checker and the core in every test, ``port_rules_traps``
+
+The features that the requirements leave to later work (packed int4 dot products, fp16 and bf16
+arithmetic, virtual memory, tensor loads and fast save and restore) are not part of this version and
+have no tests.
+
 .. list-table:: Top-level tests
    :header-rows: 1
    :widths: 24 52 24
@@ -95,6 +214,33 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        ``alu_logic`` (``vand``, ``vor`` and ``vxor`` in every operand form at SEW 8, 16 and 32, masked
        and unmasked, under both policies, against the model and QEMU), ``random_stream_alu``,
        ``vxsat_order``
+     - pass
+   * - Whole-register instructions under vill
+     - ``vill_whole_register``: ``vmv2r.v``, ``vmv4r.v`` and ``vmv8r.v`` with vstart counted in bytes,
+       and whole-register loads and stores from a vstart above zero, all with vill set, then an add and
+       a load that must trap as illegal and leave vstart at the value written before them
+     - pass
+   * - Register writes against the model
+     - ``write_log_alu`` (the programs of ``alu_cover_mixed``), ``write_log_mac_perm`` (the programs of
+       ``mac_cover_e8`` to ``mac_cover_e32``, ``perm_cover_e8`` to ``perm_cover_e32`` and the SEW 8
+       program of ``mask_cover``), ``write_log_memory`` (the programs of ``lsu_cover_latency_40``,
+       ``random_stream_memory_forms_full`` and ``random_stream_traps``), ``write_log_custom_mixed`` (the
+       programs of ``custom_sweep`` and ``random_stream_mixed_busy40``). The data of every register-file
+       write is taken from the write bus as well. An instruction that is not discarded and writes G
+       registers writes vd to vd + G - 1, and each physical register it writes must equal, in every EG
+       it wrote, a different one of those registers of the model after the instruction, on every byte
+       that the model knows. This stands in for the comparison with Spike's log of vector writes, which
+       the other tests make only through the final register dump. The four tests compared the writes of
+       1,707 instructions to 4,879 registers.
+     - pass
+   * - Port rules
+     - ``port_rules_traps``: the programs of ``random_stream_traps`` and ``lsu_fault_forms``, the first
+       program of ``custom_sweep`` and ``mem_basic``, with AXI pauses and half of the responses held
+       back. In the middle of every cycle the four ready inputs are inverted for 1 ns and restored, and
+       no AXI output and no ``o_resp_valid`` may change. The test also fails on a register-file write in
+       a cycle with ``o_idle`` high, on ``o_issue_ready`` high in any cycle of a trap response, and
+       unless some trap response was held back. The run had 35 traps, 39 cycles of a held trap response
+       and 13,199 cycles with the inputs inverted.
      - pass
    * - Chaining
      - ``alu_chain_timing``, ``alu_chain_timing_three_groups``, ``chain_random`` (ALU and load
@@ -196,6 +342,18 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        that reorders bursts across IDs, each with the memory seed of its own name),
        ``load_stream_rate_bounded_m4``, ``load_stream_rate_bounded_m8`` (the same streams on a memory
        that also reorders but takes a burst due for 16 cycles ahead of any other, the oldest first)
+     - pass
+   * - Unit-stride load stream at 100-cycle latency
+     - ``load_stream_rate_lat100``, ``load_stream_rate_lat100_reordering``: the streams of
+       ``load_stream_rate`` (24 loads at LMUL 4, then 12 at LMUL 8) on a memory that answers each burst
+       100 cycles after its AR, in order and reordering bursts across IDs. Each fails below one R beat
+       per cycle from the first beat to the last.
+     - ``load_stream_rate_lat100`` passes, ``load_stream_rate_lat100_reordering`` fails (known issue)
+   * - Element order of single-transfer stores
+     - ``store_element_order``: the programs of ``lsu_strided``, ``lsu_indexed``, ``lsu_segment``,
+       ``random_stream_memory_forms_full`` and ``lsu_fault_forms``. The address and size of every
+       single-transfer AW must be those of the elements that the model stores for strided, indexed and
+       segment stores, in the model's order, element by element and field by field.
      - pass
    * - Permutation instructions
      - ``perm_cover_e8``, ``perm_cover_e16``, ``perm_cover_e32`` (every instruction of ``scp_perm`` at
@@ -411,12 +569,31 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        changed between 37 and 38 cycles in both tests. R and B errors in one cycle are the run of
        ``bus_error_read_write_close`` with both handshakes in one cycle.
      - pass
+   * - Writes of the bus-error status, errors of discarded loads
+     - ``bus_status_write_forms``: SLVERR and DECERR read beats set ERR, and every CSR form then writes
+       ``scpbuserr``. ``csrrc`` and ``csrrci`` of bit 0, ``csrrw`` and ``csrrwi`` with bit 0 clear and
+       the forms that do not write must leave it, while ``csrrs`` and ``csrrsi`` of other bits, and
+       ``csrrc`` and ``csrrci`` of other bits, write a value whose bit 0 is the set ERR and must clear
+       it. A second error must not replace the first. Every access is compared with the model, the test
+       fails unless the model holds ERR at each step where the program expects it, and
+       ``o_irq_buserr`` must go through the levels of ERR that the model holds.
+       ``bus_error_discarded_load``: a load behind a ``scp.vqdot.vx`` at LMUL 8 that traps at element
+       255, whose first beat returns SLVERR before the trap. The handler's read of ``scpbuserr`` must
+       show the error of the discarded load, and the test fails unless that beat came 8 or more cycles
+       before the read.
+     - pass
    * - Reset
      - ``reset_mid_traffic``, ``reset_then_load`` (a load in the first cycle after reset),
        ``reset_release_pending`` (reset four cycles after the writer that supersedes an m8 load has
        answered and written its group, while the load's registers wait for its data at 100-cycle
        latency, then a faulting load in the first cycle after reset and a program that gives every
        register out again)
+     - pass
+   * - Reset with the bus-error status set
+     - ``reset_with_bus_error_set``: a reset while loads run with ERR, ``scptrap``, vxrm and vxsat set
+       and two reads outstanding, then 13 CSR reads from the first cycle after reset, the first accepted
+       at once, each against the reset values of a new model. ``o_irq_buserr`` must be low after the
+       reset.
      - pass
    * - Custom instructions
      - ``custom_legality`` (including unassigned custom-2 operand forms), ``dot_overflow_trap``,
@@ -733,6 +910,11 @@ The figures below were measured by ``make test`` (the test named in the last col
        the program's 52 read bursts answered ahead of an older one.
      - ``load_stream_rate_target``, ``load_stream_rate``, ``load_stream_rate_bounded_m4``,
        ``load_stream_rate_bounded_m8``
+   * - Unit-stride load stream at 100-cycle memory latency
+     - 1 beat per cycle
+     - 1.000 beats per cycle at LMUL 4 and 8 on a memory that answers in order. On a memory that
+       reorders bursts across IDs 1.000 at LMUL 4 and 0.995 at LMUL 8, missed.
+     - ``load_stream_rate_lat100``, ``load_stream_rate_lat100_reordering``
    * - Strided and indexed loads at memory latency 0 (16 reads outstanding)
      - 1 element per cycle
      - 0.960 (strided) and 0.955 (indexed) elements per cycle over three loads, 1.0 within each load, and
@@ -2609,6 +2791,14 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        (``lsu_element_rate``).
      - Each element is a single narrow transfer with its own read ID, and 16 IDs cover about 45 cycles
        of round trip, two of them in the registers of the AXI ports.
+   * - The unit-stride load stream at LMUL 8 misses one beat per cycle on a memory 100 cycles away
+       that reorders bursts across IDs: 0.995 (``load_stream_rate_lat100_reordering``, expected
+       failure).
+     - From the seventh load on, each load waits 31 to 127 cycles after its acceptance for registers.
+       The 16 shadow slots hold two LMUL 8 groups, and a superseded group is released only after the
+       load that writes it has drained, which the reordering delays, so the bursts of the next load
+       start too late to keep the R channel busy. The 16 read IDs are not the limit. At LMUL 4, and at
+       both LMUL on a memory that answers in order, the stream reaches 1.000.
    * - Strided accesses that fail the bounding-range check and indexed accesses that fail the range
        check of an index EG respond only once they reach the head of the load-store table.
      - The element check runs in the element engine, which takes one access at a time from the head.

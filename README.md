@@ -118,6 +118,7 @@ The targets are the customer's; misses are in the known-issues list of doc/verif
 | first handler instruction accepted after a trap response | 8 cycles | 2 cycles (every trap test) |
 | fused requantize within one LSB of onnxruntime's QLinearMatMul | 99.9% of outputs | 100% of 1,024 outputs, 1,023 exact (`rq_accuracy_onnx`) |
 | unit-stride load stream at 40-cycle memory latency | 1 beat per cycle | 1.000 beats per cycle at LMUL 4 and at LMUL 8 on a memory that reorders bursts across IDs, with the memory seeds of `load_stream_rate_target` and `load_stream_rate`, and on a reordering memory that takes a burst due for 16 cycles first (`load_stream_rate_bounded_m4`, `load_stream_rate_bounded_m8`) |
+| unit-stride load stream at 100-cycle memory latency, 16 reads of 8 beats outstanding | 1 beat per cycle | 1.000 beats per cycle at LMUL 4 and at LMUL 8 on a memory that answers in order (`load_stream_rate_lat100`); on a memory that reorders bursts across IDs 1.000 at LMUL 4 and missed at LMUL 8, 0.995 (`load_stream_rate_lat100_reordering`) |
 
 Strided and indexed loads move 1.0 element per cycle within one access at memory latency 0, and 0.960
 (strided) and 0.955 (indexed) over three back-to-back loads; at 40-cycle latency the 16 read IDs limit
