@@ -99,7 +99,8 @@ no write after a kill) are not repeated in the table.
        ``lsu_cover_latency_100``
    * - Every vector register write matches the model, as Spike's log of vector writes would be
        compared
-     - ``write_log_alu``, ``write_log_mac_perm``, ``write_log_memory``, ``write_log_custom_mixed``
+     - ``write_log_alu``, ``write_log_mac_perm``, ``write_log_memory``, ``write_log_custom_mixed``,
+       ``write_log_kill``
    * - No 64-bit elements and no floating point
      - ``decode_sweep`` (OPFVV, OPFVF, EEW 64, mew), ``config_sweep`` (SEW 64 sets vill),
        ``lsu_legality``
@@ -146,8 +147,10 @@ no write after a kill) are not repeated in the table.
    * - The three invariants
      - the assertions of the RTL in every test, ``make formal``, ``release_*``,
        ``kill_reallocate_earliest``
-   * - One response per instruction in order, scalar results
-     - every test, ``response_bound_scalar_results``, ``mask_cover``, ``perm_cover_*``
+   * - One response per instruction in order, scalar results, and the instructions answered without
+       waiting for execution or memory
+     - every test, ``response_bound_scalar_results``, ``mask_cover``, ``perm_cover_*``,
+       ``response_without_execution``, ``dot_bounded_response``
    * - Response within 12 cycles of the reference event
      - every test, ``trap_timing_older_load``, ``response_bound_window_full``,
        ``response_bound_scalar_results``, ``response_bound_vxsat_busy``,
@@ -230,8 +233,10 @@ have no tests.
        registers writes vd to vd + G - 1, and each physical register it writes must equal, in every EG
        it wrote, a different one of those registers of the model after the instruction, on every byte
        that the model knows. This stands in for the comparison with Spike's log of vector writes, which
-       the other tests make only through the final register dump. The four tests compared the writes of
-       1,707 instructions to 4,879 registers.
+       the other tests make only through the final register dump. ``write_log_kill`` does the same for
+       the first two programs of ``kill_ahead_random_a``, ``kill_ahead_reuse_random`` and
+       ``kill_ahead_random_forms``, in which loads drain out of order across kills. The five tests
+       compared the writes of 2,061 instructions to 5,935 registers.
      - pass
    * - Port rules
      - ``port_rules_traps``: the programs of ``random_stream_traps`` and ``lsu_fault_forms``, the first
@@ -558,6 +563,13 @@ have no tests.
        of the add's last EG, since these accesses wait for every older instruction to complete.
      - ``response_bound_scalar_results`` and ``response_bound_vxsat_busy`` pass,
        ``response_bound_indexed_store_idle`` fails (known issue)
+   * - Responses that do not wait for execution
+     - ``response_without_execution``: on a memory 100 cycles away, a unit-stride, a strided and an
+       indexed load inside one region must answer before their first R beat and a store before its B
+       response, and ``vdivu.vv``, ``scp.vqdot.vx`` with DOTOVF clear and ``scp.vrq`` with RQSAT clear
+       before their last EG, while ``scp.vrq`` with RQSAT set must answer after it. Each runs alone in
+       the unit. The loads and the store answered 8 to 18 cycles after acceptance.
+     - pass
    * - Bus error and a clear of the status in one cycle
      - ``bus_error_clear_read``, ``bus_error_clear_write``: an SLVERR read beat or a DECERR write
        response, and a ``csrrw`` that clears ``scpbuserr`` behind a ``scp.vqdot.vx`` at LMUL 8 with its

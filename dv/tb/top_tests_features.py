@@ -1,7 +1,10 @@
+import random
+
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 import cover_streams
+import kill_programs
 import program
 import streams
 import sweep_streams
@@ -10,6 +13,7 @@ from bus_status import SETTLE
 from core import CheckFailure
 from env import PERM_R, PERM_W, WHOLE_MEMORY
 from top_tests import LSU_COVER_SEEDS, STREAM_SEEDS, expect_traps, guarded, hold_reset, start, stop_mid_run, watch_read_beats
+from top_tests_kill import RANDOM_EPISODES, RANDOM_LATENCIES, RANDOM_SEEDS, KillRunner
 from top_tests_mixed import MIXED_STREAM_SEEDS, run_mixed
 
 CSR_SCPBUSERR = 0x801
@@ -553,3 +557,72 @@ async def store_element_order(dut):
     regions = [(0, symbols["_start"] & ~0xFFF, symbols["guard"] - 32, RW), (1, symbols["after_guard"], 0xFFFFFFE0, RW)]
     await env.run_program(elf, regions=regions)
     order.check("lsu_fault_forms")
+
+
+@cocotb.test()
+async def write_log_kill(dut):
+    env = await start(dut, "write_log_kill")
+    log = WriteLog(env)
+    runner = KillRunner(env, seed=sum(b"write_log_kill"))
+    groups = [("kill_ahead_random_a", "late", False, False), ("kill_ahead_reuse_random", "reuse", True, False),
+              ("kill_ahead_random_forms", "early", False, True)]
+    trapped = 0
+    for name, handler, middle, forms in groups:
+        for seed in RANDOM_SEEDS[name][:2]:
+            rng = random.Random(seed)
+            points = [kill_programs.random_episode(rng, middle, forms) for _ in range(RANDOM_EPISODES)]
+            latency = rng.choice(RANDOM_LATENCIES)
+            runner.reads.random.seed(seed)
+            runner.reads.chance, runner.reads.spread = rng.choice([(0.0, 0), (0.2, 30), (0.4, 80)])
+            outcomes = await runner.run(f"kill_{seed:08x}", points, latency, handler=handler)
+            trapped += sum(outcome.trapped for outcome in outcomes)
+            before = log.instructions
+            log.check(env.core)
+            env.log.info("write log kill_%08x: %d instructions compared", seed, log.instructions - before)
+    if not trapped:
+        raise CheckFailure("no episode trapped, so no kill was reached")
+    env.log.info("write log: %d instructions, %d registers compared, %d episodes trapped", log.instructions, log.groups, trapped)
+
+
+@cocotb.test()
+async def response_without_execution(dut):
+    env = await start(dut, "response_without_execution")
+    env.axi.apply_profile(MemoryProfile(latency=100))
+    beats = watch_read_beats(env)
+    responses_b = []
+
+    async def watch_b():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.axi_bvalid.value) and int(dut.axi_bready.value):
+                responses_b.append(env.cycle)
+
+    cocotb.start_soon(watch_b())
+    elf = program.build("response_early")
+    core = await env.run_program(elf)
+    failures = []
+
+    # accesses inside one region answer once their address check has passed
+    for label in ("early_load", "early_strided", "early_indexed"):
+        entry = entry_at(core.history, elf, label)
+        first_beat = min(cycle for cycle in beats if cycle > entry.accepted)
+        env.log.info("%s: accepted at %d, response rose at %d, first R beat at %d", label, entry.accepted, entry.rose, first_beat)
+        if entry.rose >= first_beat:
+            failures.append(f"{label} answered at cycle {entry.rose}, after its first R beat at {first_beat}")
+    store = entry_at(core.history, elf, "early_store")
+    first_b = min(cycle for cycle in responses_b if cycle > store.accepted)
+    env.log.info("early_store: accepted at %d, response rose at %d, B at %d", store.accepted, store.rose, first_b)
+    if store.rose >= first_b:
+        failures.append(f"early_store answered at cycle {store.rose}, after its B response at {first_b}")
+
+    # instructions that cannot trap answer before they finish, a requantize with its trap enabled after
+    for label, early in (("early_divide", True), ("early_dot", True), ("early_requantize", True), ("late_requantize", False)):
+        entry = entry_at(core.history, elf, label)
+        last = max(write[0] for write in entry.writes)
+        env.log.info("%s: accepted at %d, response rose at %d, last EG written at %d", label, entry.accepted, entry.rose, last)
+        if early and entry.rose >= last:
+            failures.append(f"{label} answered at cycle {entry.rose}, not before its last EG at {last}")
+        if not early and entry.rose <= last:
+            failures.append(f"{label} answered at cycle {entry.rose}, not after its last EG at {last}")
+    if failures:
+        raise CheckFailure("; ".join(failures))
