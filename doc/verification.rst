@@ -143,7 +143,8 @@ no write after a kill) are not repeated in the table.
    * - A trapping instruction whose consumer has written shadow copies
      - ``trap_consumer_shadowed``, ``rq_trap_consumer_shadowed``, ``release_trap_kills_reader``
    * - 16 shadow slots, a widening LMUL 8 instruction with every slot held
-     - ``slots_full_widening``, ``slots_full_load``, ``slots_full_divide_load100``
+     - ``slots_full_widening``, ``slots_full_widening_waits``, ``slots_full_load``,
+       ``slots_full_divide_load100``
    * - The three invariants
      - the assertions of the RTL in every test, ``make formal``, ``release_*``,
        ``kill_reallocate_earliest``
@@ -503,7 +504,9 @@ have no tests.
        the kill cycle.
      - pass
    * - Shadow slots and release
-     - ``slots_full_widening``, ``slots_full_load``, ``release_after_readers``,
+     - ``slots_full_widening``, ``slots_full_widening_waits`` (the same program, failing unless the
+       widening add writes only after the divide's last reads, so that every slot was held when it
+       arrived), ``slots_full_load``, ``release_after_readers``,
        ``release_store_backpressure``, ``release_trap_kills_reader``, ``release_writer_late``, and the
        cases of the review of the release rule: ``release_ff_tail`` (a fault-only-first load trimmed at
        element 16 under tu, then an allocation and a read of its tail), ``release_resume_prestart`` (a

@@ -626,3 +626,26 @@ async def response_without_execution(dut):
             failures.append(f"{label} answered at cycle {entry.rose}, not after its last EG at {last}")
     if failures:
         raise CheckFailure("; ".join(failures))
+
+
+@cocotb.test()
+async def slots_full_widening_waits(dut):
+    # two divides at LMUL 8 hold all 16 slots, so the widening add that needs 8 can only take the
+    # registers the divide supersedes, once the divide has read its last sources
+    env = await start(dut, "slots_full_widening_waits")
+    elf = program.build("slots_full")
+    core = await env.run_program(elf, qemu=True)
+    divide = entry_at(core.history, elf, "divide")
+    remainder = entry_at(core.history, elf, "remainder")
+    widening = entry_at(core.history, elf, "widening")
+    divide_writes = sorted(write[0] for write in divide.writes)
+    first = min(write[0] for write in widening.writes)
+    env.log.info(
+        "divide writes %d to %d, remainder writes %d to %d, widening accepted at %d and writes from %d",
+        divide_writes[0], divide_writes[-1], min(w[0] for w in remainder.writes), max(w[0] for w in remainder.writes),
+        widening.accepted, first,
+    )
+    if len({preg for _, _, preg in widening.writes}) != 8:
+        raise CheckFailure(f"the widening add wrote {len(widening.writes)} EGs, expected 32")
+    if first <= divide_writes[-2]:
+        raise CheckFailure(f"the widening add wrote at cycle {first}, before the divide's last reads, so the slots were not all held")

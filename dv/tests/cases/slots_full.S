@@ -7,7 +7,9 @@ _start:
 
   # two divides at m8 hold all 16 slots when the widening add arrives
   vsetvli t0, x0, e8, m8, ta, ma
+divide:
   vdivu.vv v8, v16, v24
+remainder:
   vremu.vv v16, v24, v8
   vsetvli t0, x0, e8, m4, ta, ma
 widening:
