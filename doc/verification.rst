@@ -100,7 +100,7 @@ no write after a kill) are not repeated in the table.
    * - Every vector register write matches the model, as Spike's log of vector writes would be
        compared
      - ``write_log_alu``, ``write_log_mac_perm``, ``write_log_memory``, ``write_log_custom_mixed``,
-       ``write_log_kill``
+       ``write_log_kill``, ``write_log_sweeps``
    * - No 64-bit elements and no floating point
      - ``decode_sweep`` (OPFVV, OPFVF, EEW 64, mew), ``config_sweep`` (SEW 64 sets vill),
        ``lsu_legality``
@@ -236,8 +236,10 @@ have no tests.
        that the model knows. This stands in for the comparison with Spike's log of vector writes, which
        the other tests make only through the final register dump. ``write_log_kill`` does the same for
        the first two programs of ``kill_ahead_random_a``, ``kill_ahead_reuse_random`` and
-       ``kill_ahead_random_forms``, in which loads drain out of order across kills. The five tests
-       compared the writes of 2,061 instructions to 5,935 registers.
+       ``kill_ahead_random_forms``, in which loads drain out of order across kills, and
+       ``write_log_sweeps`` for the programs of ``decode_sweep`` and ``decode_sweep_kill_segment``, the
+       first of ``config_sweep`` and that of ``region_sweep_fast``. The six tests compared the writes of
+       2,350 instructions to 6,524 registers.
      - pass
    * - Port rules
      - ``port_rules_traps``: the programs of ``random_stream_traps`` and ``lsu_fault_forms``, the first

@@ -15,6 +15,7 @@ from env import PERM_R, PERM_W, WHOLE_MEMORY
 from top_tests import LSU_COVER_SEEDS, STREAM_SEEDS, expect_traps, guarded, hold_reset, start, stop_mid_run, watch_read_beats
 from top_tests_kill import RANDOM_EPISODES, RANDOM_LATENCIES, RANDOM_SEEDS, KillRunner
 from top_tests_mixed import MIXED_STREAM_SEEDS, run_mixed
+from top_tests_sweep import DECODE_KILL_SEGMENT
 
 CSR_SCPBUSERR = 0x801
 STATUS_ERR = 1
@@ -649,3 +650,17 @@ async def slots_full_widening_waits(dut):
         raise CheckFailure(f"the widening add wrote {len(widening.writes)} EGs, expected 32")
     if first <= divide_writes[-2]:
         raise CheckFailure(f"the widening add wrote at cycle {first}, before the divide's last reads, so the slots were not all held")
+
+
+@cocotb.test()
+async def write_log_sweeps(dut):
+    env = await start(dut, "write_log_sweeps", profile="lat40", resp_ready_pause=0.2)
+    log = WriteLog(env)
+    for seed in sweep_streams.DECODE_SWEEP_SEEDS + [DECODE_KILL_SEGMENT]:
+        await write_log_run(env, log, program.build(str(sweep_streams.decode_sweep(seed))))
+        await env.reset()
+    await write_log_run(env, log, program.build(str(sweep_streams.config_sweep(sweep_streams.CONFIG_SWEEP_SEEDS[0]))), regions=[])
+    await env.reset()
+    path, _ = sweep_streams.region_sweep(sweep_streams.REGION_SWEEP_SEEDS["region_sweep_fast"][0])
+    await write_log_run(env, log, program.build(str(path)))
+    env.log.info("write log: %d instructions, %d registers compared", log.instructions, log.groups)
