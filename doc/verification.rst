@@ -185,7 +185,7 @@ no write after a kill) are not repeated in the table.
        ``lsu_reads_outstanding_split``, ``axi_aw_after_w``, the cover points
    * - 16 reads of 8 beats cover 100 cycles of latency at one beat per cycle
      - ``load_stream_rate_lat100``, ``load_stream_rate_lat100_reordering``
-   * - AXI outputs from registers, no output valid that depends on its ready
+   * - AXI outputs and inputs registered, no output valid that depends on its ready
      - ``port_rules_traps``
    * - Imprecise bus errors, the status and the interrupt
      - ``bus_error``, ``bus_error_data``, ``bus_error_clear_read``, ``bus_error_clear_write``,
@@ -245,7 +245,9 @@ have no tests.
      - ``port_rules_traps``: the programs of ``random_stream_traps`` and ``lsu_fault_forms``, the first
        program of ``custom_sweep`` and ``mem_basic``, with AXI pauses and half of the responses held
        back. In the middle of every cycle the four ready inputs are inverted for 1 ns and restored, and
-       no AXI output and no ``o_resp_valid`` may change. The test also fails on a register-file write in
+       no AXI output and no ``o_resp_valid`` may change. Every AXI input is then inverted the same way,
+       and no output may change, since the unit registers those inputs before it acts on them. The
+       test also fails on a register-file write in
        a cycle with ``o_idle`` high, on ``o_issue_ready`` high in any cycle of a trap response, and
        unless some trap response was held back. The run had 35 traps, 39 cycles of a held trap response
        and 13,199 cycles with the inputs inverted.

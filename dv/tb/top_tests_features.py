@@ -35,6 +35,11 @@ REGISTERED_OUTPUTS = (
     "axi_wvalid", "axi_wdata", "axi_wstrb", "axi_wlast",
     "axi_bready",
 )
+AXI_INPUTS = (
+    "axi_arready", "axi_rvalid", "axi_rid", "axi_rdata", "axi_rresp", "axi_rlast",
+    "axi_awready", "axi_wready", "axi_bvalid", "axi_bid", "axi_bresp",
+)
+EVERY_OUTPUT = REGISTERED_OUTPUTS + ("issue_ready", "resp_trap", "resp_cause", "resp_data", "irq_buserr", "idle")
 
 
 def entry_at(history, elf, label):
@@ -223,25 +228,33 @@ async def port_rules_traps(dut):
     counts = {"held_trap": 0, "idle": 0}
     failures = []
 
-    # flip every ready input in the middle of a cycle, and put it back before the edge
-    async def flip_ready():
-        watched = [(name, getattr(dut, name)) for name in REGISTERED_OUTPUTS]
+    # invert inputs in the middle of a cycle and put them back before the edge: first the ready
+    # inputs, then every AXI input, which the unit registers before it acts on it
+    async def flip(signals, watched):
+        before = [str(signal.value) for _, signal in watched]
+        levels = [signal.value for signal in signals]
+        for signal, level in zip(signals, levels):
+            width = len(signal)
+            signal.value = int(level) ^ ((1 << width) - 1) if level.is_resolvable else 0
+        await Timer(1, unit="ns")
+        after = [str(signal.value) for _, signal in watched]
+        for signal, level in zip(signals, levels):
+            signal.value = level
+        await Timer(1, unit="ns")
+        return [name for (name, _), old, new in zip(watched, before, after) if old != new]
+
+    async def flip_inputs():
+        registered = [(name, getattr(dut, name)) for name in REGISTERED_OUTPUTS]
+        every_output = [(name, getattr(dut, name)) for name in EVERY_OUTPUT]
         readies = [getattr(dut, name) for name in READY_INPUTS]
+        axi_inputs = [getattr(dut, name) for name in AXI_INPUTS]
         while True:
             await FallingEdge(dut.clk)
             if not int(dut.rst_n.value) or env.core is None:
                 continue
-            before = [str(signal.value) for _, signal in watched]
-            levels = [int(signal.value) for signal in readies]
-            for signal, level in zip(readies, levels):
-                signal.value = 1 - level
-            await Timer(1, unit="ns")
-            after = [str(signal.value) for _, signal in watched]
-            for signal, level in zip(readies, levels):
-                signal.value = level
-            await Timer(1, unit="ns")
+            changed = await flip(readies, registered)
+            changed += await flip(axi_inputs, every_output)
             flips["cycles"] += 1
-            changed = [name for (name, _), old, new in zip(watched, before, after) if old != new]
             if changed:
                 flips["changed"].append((env.cycle, changed))
 
@@ -260,7 +273,7 @@ async def port_rules_traps(dut):
                 if not int(dut.resp_ready.value):
                     counts["held_trap"] += 1
 
-    cocotb.start_soon(flip_ready())
+    cocotb.start_soon(flip_inputs())
     cocotb.start_soon(watch_edges())
     traps = 0
     for seed in STREAM_SEEDS["traps"]:
@@ -282,12 +295,12 @@ async def port_rules_traps(dut):
     await env.run_program(program.build("mem_basic"), qemu=True)
 
     env.log.info(
-        "%d cycles with the ready inputs flipped, %d traps, %d cycles of a held trap response, %d idle cycles",
+        "%d cycles with the inputs inverted, %d traps, %d cycles of a held trap response, %d idle cycles",
         flips["cycles"], traps, counts["held_trap"], counts["idle"],
     )
     if flips["changed"]:
         cycle, names = flips["changed"][0]
-        failures.append(f"{len(flips['changed'])} cycles in which outputs followed a ready input, first at cycle {cycle}: {', '.join(names)}")
+        failures.append(f"{len(flips['changed'])} cycles in which outputs followed an input, first at cycle {cycle}: {', '.join(names)}")
     if not traps or not counts["held_trap"]:
         failures.append(f"{traps} traps and {counts['held_trap']} cycles of a held trap response, so the rule was not reached")
     if failures:
