@@ -12,7 +12,7 @@ from axi_memory import RESP_DECERR, RESP_SLVERR, MemoryProfile
 from bus_status import SETTLE
 from core import CheckFailure
 from env import PERM_R, PERM_W, WHOLE_MEMORY
-from top_tests import LSU_COVER_SEEDS, STREAM_SEEDS, expect_traps, guarded, hold_reset, start, stop_mid_run, watch_read_beats
+from top_tests import LSU_COVER_SEEDS, STREAM_SEEDS, chain_distance, expect_traps, guarded, hold_reset, start, stop_mid_run, watch_read_beats
 from top_tests_kill import RANDOM_EPISODES, RANDOM_LATENCIES, RANDOM_SEEDS, KillRunner
 from top_tests_mixed import MIXED_STREAM_SEEDS, run_mixed
 from top_tests_sweep import DECODE_KILL_SEGMENT
@@ -677,3 +677,24 @@ async def write_log_sweeps(dut):
     path, _ = sweep_streams.region_sweep(sweep_streams.REGION_SWEEP_SEEDS["region_sweep_fast"][0])
     await write_log_run(env, log, program.build(str(path)))
     env.log.info("write log: %d instructions, %d registers compared", log.instructions, log.groups)
+
+
+CHAIN_UNIT_PAIRS = ("mul", "dot", "rq", "slide", "gather", "id", "iota", "mask")
+
+
+@cocotb.test()
+async def alu_chain_timing_units(dut):
+    # a dependent ALU instruction behind a producer on each other unit, each pair alone in the unit
+    env = await start(dut, "alu_chain_timing_units")
+    elf = program.build("chain_units")
+    core = await env.run_program(elf)
+    by_pc = {entry.pc: entry for entry in core.history}
+    failures = []
+    for pair in CHAIN_UNIT_PAIRS:
+        distance = chain_distance(by_pc, elf, f"{pair}_producer", f"{pair}_consumer")
+        try:
+            env.measure(f"chain {pair}", distance, bound=3)
+        except CheckFailure as error:
+            failures.append(str(error))
+    if failures:
+        raise CheckFailure("; ".join(failures))
