@@ -159,7 +159,8 @@ no write after a kill) are not repeated in the table.
    * - First handler instruction accepted by t+8, and nothing accepted during a trap response
      - every trap test, ``trap_timing_older_load``, ``dot_response_full_window``, ``port_rules_traps``
    * - Dependent ALU instruction within 3 cycles
-     - ``alu_chain_timing``, ``alu_chain_timing_three_groups``, ``chain_random``
+     - ``alu_chain_timing``, ``alu_chain_timing_units``, ``alu_chain_timing_three_groups``,
+       ``chain_random``
    * - Fused requantize within 9 cycles of the dot product
      - ``rq_chain_timing``
    * - 85% of 32 MACs in the 1x1 convolution loop
@@ -259,8 +260,10 @@ have no tests.
        40). Every pair starts after a ``vxsat`` read, so its consumer waits for no source but its
        producer, and the tests fail a pair whose consumer reads another source written after the
        producer's first EG. A pair behind a head load also fails when that load has written its last EG
-       before the producer's first write.
-     - ``alu_chain_timing`` passes, the other two fail (known issue)
+       before the producer's first write. ``alu_chain_timing_units``: an ALU consumer behind
+       ``vmul.vv``, ``scp.vqdot.vv``, ``scp.vrq``, ``vslidedown.vi``, ``vrgather.vi``, ``vid.v``,
+       ``viota.m`` and ``vmand.mm``, each pair behind a ``vxsat`` read.
+     - ``alu_chain_timing`` and ``alu_chain_timing_units`` pass, the other two fail (known issue)
    * - Memory and AXI
      - ``memory_latency_0``, ``memory_latency_40``, ``memory_latency_100``, ``memory_backpressure``,
        ``lsu_cover_latency_0``, ``lsu_cover_latency_40``, ``lsu_cover_latency_100`` (every access
@@ -892,8 +895,10 @@ The figures below were measured by ``make test`` (the test named in the last col
        narrowing consumer and for a load producer (``alu_chain_timing``). Missed where three LMUL 8
        groups are in flight: 6 cycles behind a head load, 64 with an instruction between
        (``alu_chain_timing_three_groups``), 6 to 67 in ``chain_random``. Load producers in
-       ``chain_random`` take 3 to 5 cycles at memory latency 0 and 40.
-     - ``alu_chain_timing``, ``alu_chain_timing_three_groups``, ``chain_random``
+       ``chain_random`` take 3 to 5 cycles at memory latency 0 and 40. 3 cycles behind producers on
+       the multiply, requantize, permutation and mask units (``alu_chain_timing_units``).
+     - ``alu_chain_timing``, ``alu_chain_timing_units``, ``alu_chain_timing_three_groups``,
+       ``chain_random``
    * - Fused requantize, first EG written after the dot product that feeds it
      - 9 cycles
      - 8 cycles

@@ -111,7 +111,7 @@ The targets are the customer's; misses are in the known-issues list of doc/verif
 
 | target | required | measured |
 |---|---|---|
-| dependent ALU instruction writes its first EG after the producer's first EG | 3 cycles | 2 cycles for ALU producers at LMUL 1 to 8 with and without an instruction between and behind a 40-cycle load at the window head up to LMUL 4, 3 for a narrowing consumer and for a load producer (`alu_chain_timing`); missed with three LMUL 8 groups in flight, which need 24 registers against 16 shadow slots: 6 cycles behind a head load and 64 with an instruction between (`alu_chain_timing_three_groups`), 6 to 67 in `chain_random`; load producers take 3 to 5 cycles in `chain_random` |
+| dependent ALU instruction writes its first EG after the producer's first EG | 3 cycles | 2 cycles for ALU producers at LMUL 1 to 8 with and without an instruction between and behind a 40-cycle load at the window head up to LMUL 4, 3 for a narrowing consumer and for a load producer (`alu_chain_timing`); missed with three LMUL 8 groups in flight, which need 24 registers against 16 shadow slots: 6 cycles behind a head load and 64 with an instruction between (`alu_chain_timing_three_groups`), 6 to 67 in `chain_random`; load producers take 3 to 5 cycles in `chain_random`; 3 cycles behind producers on the multiply, requantize, permutation and mask units (`alu_chain_timing_units`) |
 | fused requantize writes its first EG after the dot product's first EG | 9 cycles | 8 cycles (`rq_chain_timing`) |
 | MAC use in the 1x1 convolution loop, 64 channels, LMUL 4, 40-cycle memory latency | 85% | memory answering in order: 89.9% with both trap enables clear (`conv_throughput`), 85.6% with them set (`conv_throughput_traps`); memory reordering bursts across IDs: missed, 82.2% with them clear (`conv_throughput_reordering`), 77.3% with them set (`conv_throughput_traps_reordering`); loop with each pixel's requantize and store issued inside the next pixel, in order: 94.0% with them clear (`conv_pipelined`), 93.8% with them set (`conv_pipelined_traps`); the same loop on a reordering memory that takes a burst due for 16 cycles first: 91.1% with them clear (`conv_pipelined_bounded`), 92.5% with them set (`conv_pipelined_traps_bounded`); the same loop on the reordering memory without that bound: missed, 84.1% with them clear (`conv_pipelined_reordering`), 85.9% with them set (`conv_pipelined_traps_reordering`) |
 | clear-or-trap response after the instruction's last EG | 12 cycles | at most 4 cycles in every top-level test |
