@@ -92,6 +92,28 @@ def watch_read_beats(env):
     return beats
 
 
+async def load_stream_beats(env, beats, count, lmul):
+    """Run COUNT unit-stride vle32 at LMUL and return the cycles of their R beats."""
+    elf = program.build(str(cover_streams.load_stream(count, lmul)))
+    beats.clear()
+    core = await env.run_program(elf, qemu=True)
+
+    # the register loads of the prologue have completed before the stream starts
+    first_load = next(entry for entry in core.history if entry.pc == elf.symbols["stream_start"]).accepted
+    stream = [cycle for cycle in beats if cycle > first_load]
+    if len(stream) != count * 4 * lmul:
+        raise CheckFailure(f"{len(stream)} R beats for {count} loads of {4 * lmul} beats")
+    return stream
+
+
+async def run_streams(env, what, seeds, make, **options):
+    """Run the program that make writes for each seed, with a reset after each."""
+    for seed in seeds:
+        env.log.info("%s seed %#x", what, seed)
+        await env.run_program(program.build(str(make(seed))), **options)
+        await env.reset()
+
+
 async def load_after_reset(env, elf, guard):
     """Release reset, offer the program from the first cycle with every region disabled, and expect its
     first load to be taken at once and to fault at element 0."""
@@ -708,15 +730,7 @@ async def load_stream_rate(dut):
     beats = watch_read_beats(env)
     failures = []
     for lmul, count in ((8, 8), (4, 16)):
-        elf = program.build(str(cover_streams.load_stream(count, lmul)))
-        beats.clear()
-        core = await env.run_program(elf, qemu=True)
-
-        # the register loads of the prologue have completed before the stream starts
-        first_load = next(entry for entry in core.history if entry.pc == elf.symbols["stream_start"]).accepted
-        stream = [cycle for cycle in beats if cycle > first_load]
-        if len(stream) != count * 4 * lmul:
-            raise CheckFailure(f"{len(stream)} R beats for {count} loads of {4 * lmul} beats")
+        stream = await load_stream_beats(env, beats, count, lmul)
         span = stream[-1] - stream[0] + 1
         rate = len(stream) / span
         gaps = sorted(((later - earlier, earlier) for earlier, later in zip(stream, stream[1:])), reverse=True)

@@ -1,4 +1,5 @@
 import re
+from functools import partial
 
 import cocotb
 import numpy as np
@@ -10,8 +11,8 @@ from axi_memory import PROFILES
 from core import CheckFailure
 from program import CASES, run_qemu
 from env import WHOLE_MEMORY
-from top_tests import cover_run, expect_traps, guarded, read_words, start
-from top_tests_mixed import DOTS, MULTIPLY, MixedStreamWriter
+from top_tests import cover_run, expect_traps, guarded, read_words, run_streams, start
+from top_tests_mixed import DOTS, MIXED_LMULS, MULTIPLY, MixedStreamWriter
 from top_tests_release import entry_at, first_write
 
 from scpmodel import asm
@@ -69,10 +70,7 @@ async def mac_vsmul_most_negative(dut):
 @cocotb.test()
 async def random_stream_mac(dut):
     env = await start(dut, "random_stream_mac", profile="lat40", resp_ready_pause=0.2)
-    for seed in streams.MAC_STREAM_SEEDS:
-        env.log.info("stream mac seed %#x", seed)
-        await env.run_program(program.build(str(streams.mac_stream(seed))), qemu=True)
-        await env.reset()
+    await run_streams(env, "stream mac", streams.MAC_STREAM_SEEDS, streams.mac_stream, qemu=True)
 
 
 # multiply-adds chained on one accumulator group
@@ -84,7 +82,6 @@ CORNER_VALUES = {8: [0x80, 0x7F, 0xFF, 0x01, 0x00], 16: [0x8000, 0x7FFF, 0xFFFF,
                  32: [0x80000000, 0x7FFFFFFF, 0xFFFFFFFF, 1, 0]}
 AVL_REGISTERS = ["s7", "s8", "s9", "s10", "s11"]
 HOT_ACCUMULATORS = {"t5": ("vor.vx", 0x7FFF0000), "t6": ("vand.vx", 0x8000FFFF)}
-MAC_LMULS = {"mf2": 0.5, "m1": 1, "m2": 2, "m4": 4, "m8": 8}
 MAC_CHAIN_SEEDS = [0x3AC0_0201, 0x3AC0_0202]
 MAC_CHAIN_CUSTOM_SEEDS = [0x3AC0_0203, 0x3AC0_0204]
 
@@ -118,20 +115,14 @@ class ChainedMacWriter(MixedStreamWriter):
         for register, (_, value) in HOT_ACCUMULATORS.items():
             self.emit(f"li {register}, {value:#x}")
 
-    def vsetvli(self, lmuls=tuple(MAC_LMULS), sew=None):
+    def vsetvli(self, lmuls=tuple(MIXED_LMULS), sew=None):
         rng = self.random
-        while True:
-            lmul = rng.choice(lmuls)
-            chosen = sew or rng.choice([8, 16, 32])
-            if MAC_LMULS[lmul] * 32 >= chosen:
-                break
-        self.lmul, self.sew = MAC_LMULS[lmul], chosen
-        vlmax = int(1024 * self.lmul // chosen)
+        lmul, vlmax = self.pick_vtype(lmuls, sew)
         source = rng.choice(["x0", "x0"] + AVL_REGISTERS)
         self.vl = min(vlmax, vlmax if source == "x0" else self.avls[source])
         tail, mask = rng.choice(["ta", "tu"]), rng.choice(["ma", "mu"])
         self.tail_agnostic = tail == "ta"
-        self.vtype_text = f"e{chosen}, {lmul}, {tail}, {mask}"
+        self.vtype_text = f"e{self.sew}, {lmul}, {tail}, {mask}"
         self.emit(f"vsetvli t0, {source}, {self.vtype_text}")
 
     def mid_group_vstart(self):
@@ -214,12 +205,7 @@ class ChainedMacWriter(MixedStreamWriter):
             steps += [(0.16, self.dot_run), (0.08, self.requantize), (0.06, self.control)]
         else:
             steps += [(0.05, lambda: self.emit(f"csrwi vxrm, {rng.randrange(4)}"))]
-        roll = rng.random() * sum(weight for weight, _ in steps)
-        for weight, action in steps:
-            if roll < weight:
-                return action()
-            roll -= weight
-        return steps[-1][1]()
+        return self.take_step(steps)
 
     def source(self, handler):
         text = super().source(handler)
@@ -345,19 +331,13 @@ async def dot_numpy(dut):
 @cocotb.test()
 async def random_stream_dot(dut):
     env = await start(dut, "random_stream_dot", profile="lat40", resp_ready_pause=0.2)
-    for seed in streams.DOT_STREAM_SEEDS:
-        env.log.info("stream dot seed %#x", seed)
-        await env.run_program(program.build(str(streams.dot_stream(seed))))
-        await env.reset()
+    await run_streams(env, "stream dot", streams.DOT_STREAM_SEEDS, streams.dot_stream)
 
 
 @cocotb.test()
 async def random_stream_rq(dut):
     env = await start(dut, "random_stream_rq", profile="lat40", resp_ready_pause=0.2)
-    for seed in streams.RQ_STREAM_SEEDS:
-        env.log.info("stream requantize seed %#x", seed)
-        await env.run_program(program.build(str(streams.dot_stream(seed, requantize=True))))
-        await env.reset()
+    await run_streams(env, "stream requantize", streams.RQ_STREAM_SEEDS, partial(streams.dot_stream, requantize=True))
 
 
 @cocotb.test()

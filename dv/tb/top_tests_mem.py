@@ -7,7 +7,8 @@ import streams
 from axi_memory import PROFILES, RESP_DECERR, RESP_SLVERR
 from core import CheckFailure
 from env import PERM_R, PERM_W, WHOLE_MEMORY
-from top_tests import expect_traps, expect_words, hold_reset, start, stop_mid_run, watch_read_beats
+from top_tests import (expect_traps, expect_words, hold_reset, load_stream_beats, run_streams, start, stop_mid_run,
+                       watch_read_beats)
 
 RW = PERM_R | PERM_W
 
@@ -248,24 +249,22 @@ async def lsu_reset_segment(dut):
     expect_traps(env, elf, [("first_access", 5, elf.symbols["guard"], 0)])
 
 
-@cocotb.test()
-async def lsu_reads_outstanding(dut):
-    env = await start(dut, "lsu_reads_outstanding", profile="steady40")
-    elf = program.build(str(cover_streams.strided_load_stream()))
-    await env.run_program(elf, qemu=True)
+async def reads_outstanding(dut, name, stream, what):
+    env = await start(dut, name, profile="steady40")
+    await env.run_program(program.build(str(stream())), qemu=True)
     env.log.info("outstanding at most %d reads", env.checker.max_reads)
     if env.checker.max_reads != 16:
-        raise CheckFailure(f"at most {env.checker.max_reads} reads were outstanding during strided loads at latency 40, expected 16")
+        raise CheckFailure(f"at most {env.checker.max_reads} reads were outstanding during {what} at latency 40, expected 16")
+
+
+@cocotb.test()
+async def lsu_reads_outstanding(dut):
+    await reads_outstanding(dut, "lsu_reads_outstanding", cover_streams.strided_load_stream, "strided loads")
 
 
 @cocotb.test()
 async def lsu_reads_outstanding_split(dut):
-    env = await start(dut, "lsu_reads_outstanding_split", profile="steady40")
-    elf = program.build(str(cover_streams.split_load_stream()))
-    await env.run_program(elf, qemu=True)
-    env.log.info("outstanding at most %d reads", env.checker.max_reads)
-    if env.checker.max_reads != 16:
-        raise CheckFailure(f"at most {env.checker.max_reads} reads were outstanding during loads split at 4 KB at latency 40, expected 16")
+    await reads_outstanding(dut, "lsu_reads_outstanding_split", cover_streams.split_load_stream, "loads split at 4 KB")
 
 
 @cocotb.test()
@@ -274,13 +273,7 @@ async def load_stream_rate_target(dut):
     beats = watch_read_beats(env)
     failures = []
     for lmul, count in ((4, 16), (8, 8)):
-        elf = program.build(str(cover_streams.load_stream(count, lmul)))
-        beats.clear()
-        core = await env.run_program(elf, qemu=True)
-        first_load = next(entry for entry in core.history if entry.pc == elf.symbols["stream_start"]).accepted
-        stream = [cycle for cycle in beats if cycle > first_load]
-        if len(stream) != count * 4 * lmul:
-            raise CheckFailure(f"{len(stream)} R beats for {count} loads of {4 * lmul} beats")
+        stream = await load_stream_beats(env, beats, count, lmul)
         rate = len(stream) / (stream[-1] - stream[0] + 1)
         env.log.info("measure unit-stride vle32 m%d stream at latency 40: %.3f beats per cycle (target 1.0)", lmul, rate)
         if rate < 1.0:
@@ -375,16 +368,12 @@ async def lsu_element_rate(dut):
 @cocotb.test()
 async def random_stream_memory_forms(dut):
     env = await start(dut, "random_stream_memory_forms", profile="busy40", resp_ready_pause=0.3)
-    for seed in streams.FORMS_STREAM_SEEDS:
-        env.log.info("stream memory forms seed %#x", seed)
-        await env.run_program(program.build(str(streams.memory_forms_stream(seed))), regions=WHOLE_MEMORY, qemu=True)
-        await env.reset()
+    await run_streams(env, "stream memory forms", streams.FORMS_STREAM_SEEDS, streams.memory_forms_stream,
+                      regions=WHOLE_MEMORY, qemu=True)
 
 
 @cocotb.test()
 async def random_stream_memory_forms_full(dut):
     env = await start(dut, "random_stream_memory_forms_full", profile="busy40", resp_ready_pause=0.3)
-    for seed in streams.FORMS_FULL_STREAM_SEEDS:
-        env.log.info("stream memory forms seed %#x", seed)
-        await env.run_program(program.build(str(streams.memory_forms_full_stream(seed))), regions=WHOLE_MEMORY, qemu=True)
-        await env.reset()
+    await run_streams(env, "stream memory forms", streams.FORMS_FULL_STREAM_SEEDS, streams.memory_forms_full_stream,
+                      regions=WHOLE_MEMORY, qemu=True)

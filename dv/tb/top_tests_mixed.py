@@ -45,7 +45,8 @@ class MixedStreamWriter(streams.FormsStreamWriter):
         self.status = status
         self.recent = []
 
-    def vsetvli(self, lmuls=tuple(MIXED_LMULS), sew=None):
+    def pick_vtype(self, lmuls, sew):
+        """Draw a legal LMUL and SEW into self.lmul and self.sew, and return the LMUL name and VLMAX."""
         rng = self.random
         while True:
             lmul = rng.choice(lmuls)
@@ -53,12 +54,16 @@ class MixedStreamWriter(streams.FormsStreamWriter):
             if MIXED_LMULS[lmul] * 32 >= chosen:
                 break
         self.lmul, self.sew = MIXED_LMULS[lmul], chosen
-        vlmax = int(1024 * self.lmul // chosen)
+        return lmul, int(1024 * self.lmul // chosen)
+
+    def vsetvli(self, lmuls=tuple(MIXED_LMULS), sew=None):
+        rng = self.random
+        lmul, vlmax = self.pick_vtype(lmuls, sew)
         avl = rng.choice([vlmax, vlmax, rng.randint(1, vlmax), rng.randint(vlmax, 2 * vlmax), 0])
         tail, mask = rng.choice(["ta", "tu"]), rng.choice(["ma", "mu"])
         self.vl = min(avl, vlmax)
         self.tail_agnostic = tail == "ta"
-        self.vtype_text = f"e{chosen}, {lmul}, {tail}, {mask}"
+        self.vtype_text = f"e{self.sew}, {lmul}, {tail}, {mask}"
         self.emit(f"li t1, {avl}")
         self.emit(f"vsetvli t0, t1, {self.vtype_text}")
 
@@ -195,8 +200,11 @@ class MixedStreamWriter(streams.FormsStreamWriter):
             steps += [(0.08, self.guarded)]
         if self.status:
             steps += [(0.15, self.bus_status)]
-        total = sum(weight for weight, _ in steps)
-        roll = rng.random() * total
+        return self.take_step(steps)
+
+    def take_step(self, steps):
+        """Run one of the (weight, action) pairs, drawn by weight."""
+        roll = self.random.random() * sum(weight for weight, _ in steps)
         for weight, action in steps:
             if roll < weight:
                 return action()

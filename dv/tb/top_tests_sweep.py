@@ -7,7 +7,7 @@ import program
 import sweep_streams
 from core import CheckFailure
 from scalar_iss import MASK32
-from top_tests import start
+from top_tests import run_streams, start
 
 BUS_BYTES = 32
 CSR_VXSAT = 0x009
@@ -193,19 +193,13 @@ async def region_race_lat40(dut):
 async def config_sweep(dut):
     # no region preamble, so that the program reads every CSR at its reset value
     env = await start(dut, "config_sweep", resp_ready_pause=0.3)
-    for seed in sweep_streams.CONFIG_SWEEP_SEEDS:
-        env.log.info("config sweep seed %#x", seed)
-        await env.run_program(program.build(str(sweep_streams.config_sweep(seed))), regions=[])
-        await env.reset()
+    await run_streams(env, "config sweep", sweep_streams.CONFIG_SWEEP_SEEDS, sweep_streams.config_sweep, regions=[])
 
 
 @cocotb.test()
 async def custom_sweep(dut):
     env = await start(dut, "custom_sweep", profile="lat40", resp_ready_pause=0.1)
-    for seed in sweep_streams.CUSTOM_SWEEP_SEEDS:
-        env.log.info("custom sweep seed %#x", seed)
-        await env.run_program(program.build(str(sweep_streams.custom_sweep(seed))))
-        await env.reset()
+    await run_streams(env, "custom sweep", sweep_streams.CUSTOM_SWEEP_SEEDS, sweep_streams.custom_sweep)
 
 
 def mac_cycles_per_group(form, sew):
@@ -249,10 +243,7 @@ async def mac_rate(dut):
 @cocotb.test()
 async def decode_sweep(dut):
     env = await start(dut, "decode_sweep", profile="lat40", resp_ready_pause=0.2)
-    for seed in sweep_streams.DECODE_SWEEP_SEEDS:
-        env.log.info("decode sweep seed %#x", seed)
-        await env.run_program(program.build(str(sweep_streams.decode_sweep(seed))))
-        await env.reset()
+    await run_streams(env, "decode sweep", sweep_streams.DECODE_SWEEP_SEEDS, sweep_streams.decode_sweep)
 
 
 # a segment load killed behind a trapping custom word takes stale element data when it is sent again
