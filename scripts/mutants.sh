@@ -256,7 +256,7 @@ run_one() {
   rm -rf "$copy"
   copy_tree "$copy"
 
-  local how at result status=0 lint
+  local how at result status=0 lint timing=
   IFS=$'\t' read -r _ _ _ how at _ < <(place apply "$copy" "$table" "$id")
   [[ $at != 0 ]] || at=$line
 
@@ -280,33 +280,49 @@ run_one() {
         > "$copy/proof.log" 2>&1 && result="equivalent" || result="not proved"
     fi
   else
-    # only a failed check, assertion or cycle watchdog kills, a wall-clock time-out does not
-    run_tests "$copy" "${MUTANT_BUILD_JOBS:-2}" "${MUTANT_TIMEOUT:-900}" -x "$test" > "$copy/test.log" 2>&1 ||
+    # The simulator or bench is built first, with no wall-clock limit, and a build that fails is no
+    # build. The limit then bounds the test alone, so a slow build on a busy machine is never a time-out.
+    local built=$SECONDS
+    SCP_BUILD_ONLY=1 run_tests "$copy" "${MUTANT_BUILD_JOBS:-1}" 0 -x "$test" > "$copy/build.log" 2>&1 ||
       status=$?
-    case $status in
-      0) result="survived" ;;
-      1)
-        # an error outside the test body, such as a testbench that does not build, is no kill
-        result="killed"
-        tail -n 1 "$copy/test.log" | grep -q ' error' && result="error 1"
-        ;;
-      124) result="time-out" ;;
-      *) result="error $status" ;;
-    esac
+    timing="build $((SECONDS - built)) s"
+    if ((status == 1)); then
+      result="no build"
+    elif ((status != 0)); then
+      result="error $status"
+    else
+      # only a failed check, assertion or cycle watchdog kills, a wall-clock time-out does not
+      local tested=$SECONDS
+      run_tests "$copy" "${MUTANT_BUILD_JOBS:-1}" "${MUTANT_TIMEOUT:-900}" -x "$test" > "$copy/test.log" 2>&1 ||
+        status=$?
+      timing+=", test $((SECONDS - tested)) s"
+      case $status in
+        0) result="survived" ;;
+        1)
+          # an error outside the test body is no kill, nor is the unit bench's own limit on its run
+          result="killed"
+          tail -n 1 "$copy/test.log" | grep -q ' error' && result="error 1"
+          grep -q 'TimeoutExpired' "$copy/test.log" && result="time-out"
+          ;;
+        124) result="time-out" ;;
+        *) result="error $status" ;;
+      esac
+    fi
     wait "$lint"
     [[ $(cat "$copy/lint.status") == 0 ]] || result="no build"
   fi
 
   echo "$result" > "$copy/result"
-  echo "$id $file:$at $result ($((SECONDS - started)) s)"
+  echo "$id $file:$at $result ($((SECONDS - started)) s${timing:+, $timing})"
 }
 
 # every row not waived, MUTANT_JOBS at a time, then the results go back into the table
 run() {
   local ids
-  # proofs take longest, so they start first
-  ids=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ && $NF !~ /^waived/ { print ($7 ~ /^eqy /) ? 0 : 1, $1 }' "$table" |
-    sort -s -k 1,1 | cut -d ' ' -f 2)
+  # Top-level rows come first, because each compiles the whole simulator, then the unit benches. The
+  # proofs come last, so that their jobs do not slow the simulations that run under the limit.
+  ids=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ && $NF !~ /^waived/ { print ($7 ~ /^eqy /) ? 2 : ($7 ~ /^dv\/tb\//) ? 0 : 1, $1 }' \
+    "$table" | sort -s -k 1,1 | cut -d ' ' -f 2)
   if [[ $# -gt 0 ]]; then
     ids=$(printf '%s\n' "$@")
   fi
@@ -343,7 +359,12 @@ run() {
     fi
   fi
 
-  echo "$ids" | xargs -P "${MUTANT_JOBS:-${SCP_JOBS:-2}}" -I{} "$script" one {}
+  # one row per core, each compiling on its share of the cores, so that the single-threaded steps
+  # (Verilator, the lint and the simulation) of one row overlap the compiles of the others
+  local jobs=${SCP_JOBS:-2}
+  export MUTANT_JOBS=${MUTANT_JOBS:-$jobs}
+  export MUTANT_BUILD_JOBS=${MUTANT_BUILD_JOBS:-$((jobs > MUTANT_JOBS ? jobs / MUTANT_JOBS : 1))}
+  echo "$ids" | xargs -P "$MUTANT_JOBS" -I{} "$script" one {}
   wait
   if command -v ccache > /dev/null; then
     ccache --show-stats | grep -E '^ *(Hits|Misses):' | head -n 2 || true

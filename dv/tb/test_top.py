@@ -108,6 +108,9 @@ def simulator():
 def test_case(simulator, module, case):
     from cocotb_tools.runner import get_results
 
+    # the mutant run builds each simulator on its own first, so that a build failure never reads as a kill
+    if os.environ.get("SCP_BUILD_ONLY"):
+        pytest.skip("simulator built, test not run")
     seed = zlib.crc32(case.encode()) & 0x7FFFFFFF
     results = RUNS / "results" / f"{case}.xml"
     results.parent.mkdir(parents=True, exist_ok=True)

@@ -3,6 +3,8 @@ import os
 import subprocess
 from pathlib import Path
 
+import pytest
+
 ROOT = Path(__file__).resolve().parents[2]
 
 
@@ -21,6 +23,8 @@ def build_and_run(top, sources, plusargs, build_flags=()):
              "-Mdir", str(build_dir), f"-I{ROOT / 'dv' / 'unit'}", "--top-module", top, *sources],
             cwd=ROOT, capture_output=True, text=True)
         assert build.returncode == 0, build.stderr[-4000:]
+        if os.environ.get("SCP_BUILD_ONLY"):
+            pytest.skip("bench built, test not run")
         fcntl.flock(lock, fcntl.LOCK_SH)
         run = subprocess.run([str(build_dir / f"V{top}"), *plusargs], cwd=ROOT, capture_output=True, text=True,
                              timeout=300)
