@@ -1717,8 +1717,9 @@ and picks one fault per line from a fixed list of operators. ``scripts/mutants.s
 of ``dv/mutants.tsv`` to a copy of the tree under ``build/mutants`` and runs its test. A mutant that does
 not build counts as no build, not as killed. A failing test (assertion, check or watchdog) kills it, and
 the same test must pass on the unchanged tree. A test stopped by the wall-clock limit (900 s,
-``MUTANT_TIMEOUT``) counts as a time-out, not as a kill. A row whose test is ``eqy`` is run as an
-equivalence proof of the named module with the other modules as black boxes.
+``MUTANT_TIMEOUT``), or a unit testbench run stopped by the 300 s limit of ``dv/unit/bench.py``, counts
+as a time-out, not as a kill. A row whose test is ``eqy`` is run as an equivalence proof of the named
+module with the other modules as black boxes.
 
 A row is placed by its old text, because later edits move the drawn lines. The recorded line is used
 while it still holds the text, then the only line of the file that does, then the nearest of several
@@ -1731,13 +1732,22 @@ The tests of the rows run once more on the working tree itself, which holds the 
 They share the top-level simulator that ``make test`` leaves in ``build/tb``, which is built again only
 when its stamp (a digest of the sources and build arguments) no longer matches, and their results go to
 ``build/mutants/clean``. Every simulator is compiled through ccache (``OBJCACHE=ccache``), and the
-mutants start once that simulator matches the sources, so that a mutant recompiles only the Verilator
-output files that its line changes. An operator swap leaves nearly every output file unchanged, but a
-row that changes which signals Verilator schedules, such as m014, rewrites most of them and gains
-little. The rows run ``JOBS`` at a time (``MUTANT_JOBS``) with two compile jobs each
-(``MUTANT_BUILD_JOBS``), and the lint that decides whether a mutant builds runs beside its test. An
-equivalence proof has thousands of partitions, one for each matched bit, so it runs them on ``JOBS``
-jobs (``MUTANT_PROOF_JOBS``) and starts first.
+mutants start once that simulator matches the sources, so that a mutant takes the Verilator output
+files that its line leaves unchanged from the cache. The model is flattened into one root class, and
+every output file includes its header through the precompiled header. A row that changes the set of
+variables Verilator keeps therefore changes that header and recompiles all 74 files. Of the 14
+top-level rows, m010, m014, m023 and m024 do so, and the other ten recompile 1 to 10 files.
+
+Each row first builds its simulator or unit testbench on its own (``SCP_BUILD_ONLY=1`` stops the test
+after the build), with no wall-clock limit, and a build that fails counts as no build. The test then
+runs under the limit. Only a simulation can hang, while the build is the part of a row that grows with
+the load and the number of cores, so the limit bounds the test alone. The lint that decides whether a
+mutant builds runs beside the build. The rows run ``JOBS`` at a time (``MUTANT_JOBS``), and each
+compiles on ``JOBS / MUTANT_JOBS`` jobs, at least one (``MUTANT_BUILD_JOBS``), so that the
+single-threaded steps of one row (Verilator, the lint and the simulation) overlap the compiles of the
+others. Top-level rows start first, then the unit testbench rows. An equivalence proof has thousands
+of partitions, one for each matched bit, so it runs them on ``JOBS`` jobs (``MUTANT_PROOF_JOBS``). The
+proofs start last, so that their jobs do not slow the simulations that run under the limit.
 
 A row runs against a unit testbench where one compiles the mutated file and catches the fault, because
 that builds one unit instead of the whole top level. The ``scp_mask_elem`` rows m019 and m021 run
