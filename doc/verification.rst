@@ -1815,6 +1815,43 @@ its time in one single-threaded tool. ``make test``, ``make coverage`` and ``mak
 after another as before. ``formal`` is kept apart from the simulations because its longest tasks already need most of
 their ten-minute limit on a shared machine.
 
+The runs below compare one row in the flow before and after the separate build step. Each row started
+from a copy of a cache that held only the unchanged top level, which took 471 s to build with two
+compile jobs at a load average of about 25. The top-level simulator has 83 compiles (74 Verilator
+output files, the two precompiled headers and the Verilator runtime).
+
+.. list-table:: Mutant row times before and after the separate build step, on the shared 8-core machine
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Row
+     - Run
+     - Time
+   * - m014 (``alu_smoke``, 76 of 83 compiles miss the cache)
+     - ``scripts/mutants.sh one`` with two compile jobs, old and new flow side by side, at load
+       averages of 29 to 36
+     - 419 s before, 425 s after (build 419 s, test 5 s), 368 CPU seconds in each flow
+   * - m011 (``alu_smoke``, 3 of 83 compiles miss the cache)
+     - The same, at load averages of 34 to 40
+     - 190 s before, 193 s after (build 188 s, test 4 s), 76 CPU seconds in each flow
+   * - m025 (``dv/unit/rq``, 16 of 16 compiles miss the cache)
+     - The same
+     - 178 s before, 177 s after (build 170 s, test 6 s), 83 CPU seconds in each flow
+   * - m010, m024 and m023 before
+     - ``scripts/mutants.sh one`` in the old flow with two compile jobs, each beside other runs, at load
+       averages of about 20, 32 and 22
+     - 336 s, 555 s (449 CPU seconds) and 295 s (439 CPU seconds)
+   * - m010, m014, m023 and m024 after
+     - ``SCP_JOBS=2 scripts/mutants.sh run m010 m014 m023 m024``, two rows at a time with one compile
+       job each, as ``make mutants`` runs on a 2-core machine, at load averages of 21 to 34
+     - 735 s (build 730 s), 749 s (build 741 s), 384 s (build 379 s) and 382 s (build 376 s), each test
+       3 to 5 s, all killed. The run took 1,132 s and 1,592 CPU seconds with its unchanged tests.
+
+A row takes as long as before, because the split only starts pytest twice. The four rows that reached
+the limit under load (m010, m014, m023 and m024) are the four that recompile the whole model, and
+their tests take 3 to 5 s, so the compile was nearly all of the time that reached the limit. With the
+build outside the limit, a slow or busy machine can no longer turn such a row into a time-out.
+
 The table holds three rows for each of the ten units: ``scp_issue``, ``scp_shadow``, ``scp_seq``,
 ``scp_vrf``, ``scp_alu``, ``scp_mac``, ``scp_rq``, ``scp_perm``, ``scp_lsu`` and ``scp_mask`` (its
 element-policy file). The rows are deliberate test bugs, never part of the design. Of the 30, 15 are in
