@@ -282,8 +282,8 @@ run_one() {
   else
     # The simulator or bench is built first, with no wall-clock limit, and a build that fails is no
     # build. The limit then bounds the test alone, so a slow build on a busy machine is never a time-out.
-    local built=$SECONDS
-    SCP_BUILD_ONLY=1 run_tests "$copy" "${MUTANT_BUILD_JOBS:-1}" 0 -x "$test" > "$copy/build.log" 2>&1 ||
+    local built=$SECONDS jobs=${MUTANT_BUILD_JOBS:-${SCP_JOBS:-2}}
+    SCP_BUILD_ONLY=1 run_tests "$copy" "$jobs" 0 -x "$test" > "$copy/build.log" 2>&1 ||
       status=$?
     timing="build $((SECONDS - built)) s"
     if ((status == 1)); then
@@ -293,7 +293,7 @@ run_one() {
     else
       # only a failed check, assertion or cycle watchdog kills, a wall-clock time-out does not
       local tested=$SECONDS
-      run_tests "$copy" "${MUTANT_BUILD_JOBS:-1}" "${MUTANT_TIMEOUT:-900}" -x "$test" > "$copy/test.log" 2>&1 ||
+      run_tests "$copy" "$jobs" "${MUTANT_TIMEOUT:-900}" -x "$test" > "$copy/test.log" 2>&1 ||
         status=$?
       timing+=", test $((SECONDS - tested)) s"
       case $status in
