@@ -1846,6 +1846,9 @@ output files, the two precompiled headers and the Verilator runtime).
        job each, as ``make mutants`` runs on a 2-core machine, at load averages of 21 to 34
      - 735 s (build 730 s), 749 s (build 741 s), 384 s (build 379 s) and 382 s (build 376 s), each test
        3 to 5 s, all killed. The run took 1,132 s and 1,592 CPU seconds with its unchanged tests.
+   * - m031 (eqy, 8,501 partitions)
+     - ``scripts/mutants.sh one`` with two proof jobs, at a load average of about 22
+     - 1,242 s and 1,503 CPU seconds, equivalent
 
 A row takes as long as before, because the split only starts pytest twice. The four rows that reached
 the limit under load (m010, m014, m023 and m024) are the four that recompile the whole model, and
@@ -2774,3 +2777,11 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        ``vmv.s.x`` with 0 < vstart < vl writes element 0 in QEMU, ``vmv.s.x`` under ta does not write
        the tail as ones in QEMU 10, and a source register used at two element widths is rejected by
        QEMU. The programs compared with QEMU avoid these cases.
+   * - ``.ci/run`` and ``make mutants`` have not been timed on a 2-core machine. From the CPU times
+       of the rows in Mutants, and the earlier times of the proofs of m017 and m020 taken as two busy
+       jobs each, ``make mutants`` needs about 6,500 CPU seconds, close to an hour on 2 cores, which
+       may leave too little of the 120-minute CI limit for ``make test``.
+     - Each of the four rows that change the root class header of the model (m010, m014, m023 and
+       m024) compiles the whole simulator, 370 to 450 CPU seconds, and the proof of m031 takes about
+       1,500 CPU seconds for its 8,501 partitions. Another top-level row or a unit testbench row takes
+       about 80 CPU seconds (m011, m025). See Mutants.
