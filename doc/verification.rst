@@ -1927,8 +1927,9 @@ and picks one fault per line from a fixed list of operators. ``scripts/mutants.s
 of ``dv/mutants.tsv`` to a copy of the tree under ``build/mutants`` and runs its test. A mutant that does
 not build counts as no build, not as killed. A failing test (assertion, check or watchdog) kills it, and
 the same test must pass on the unchanged tree. A test stopped by the wall-clock limit (900 s,
-``MUTANT_TIMEOUT``) counts as a time-out, not as a kill. A row whose test is ``eqy`` is run as an
-equivalence proof of the named module with the other modules as black boxes.
+``MUTANT_TIMEOUT``), or a unit testbench run stopped by the 300 s limit of ``dv/unit/bench.py``, counts
+as a time-out, not as a kill. A row whose test is ``eqy`` is run as an equivalence proof of the named
+module with the other modules as black boxes.
 
 A row is placed by its old text, because later edits move the drawn lines. The recorded line is used
 while it still holds the text, then the only line of the file that does, then the nearest of several
@@ -1941,13 +1942,22 @@ The tests of the rows run once more on the working tree itself, which holds the 
 They share the top-level simulator that ``make test`` leaves in ``build/tb``, which is built again only
 when its stamp (a digest of the sources and build arguments) no longer matches, and their results go to
 ``build/mutants/clean``. Every simulator is compiled through ccache (``OBJCACHE=ccache``), and the
-mutants start once that simulator matches the sources, so that a mutant recompiles only the Verilator
-output files that its line changes. An operator swap leaves nearly every output file unchanged, but a
-row that changes which signals Verilator schedules, such as m014, rewrites most of them and gains
-little. The rows run ``JOBS`` at a time (``MUTANT_JOBS``) with two compile jobs each
-(``MUTANT_BUILD_JOBS``), and the lint that decides whether a mutant builds runs beside its test. An
-equivalence proof has thousands of partitions, one for each matched bit, so it runs them on ``JOBS``
-jobs (``MUTANT_PROOF_JOBS``) and starts first.
+mutants start once that simulator matches the sources, so that a mutant takes the Verilator output
+files that its line leaves unchanged from the cache. The model is flattened into one root class, and
+every output file includes its header through the precompiled header. A row that changes the set of
+variables Verilator keeps therefore changes that header and recompiles all 74 files. Of the 14
+top-level rows, m010, m014, m023 and m024 do so, and the other ten recompile 1 to 10 files.
+
+Each row first builds its simulator or unit testbench on its own (``SCP_BUILD_ONLY=1`` stops the test
+after the build), with no wall-clock limit, and a build that fails counts as no build. The test then
+runs under the limit. Only a simulation can hang, while the build is the part of a row that grows with
+the load and the number of cores, so the limit bounds the test alone. The lint that decides whether a
+mutant builds runs beside the build. The rows run ``JOBS`` at a time (``MUTANT_JOBS``), and each
+compiles on ``JOBS / MUTANT_JOBS`` jobs, at least one (``MUTANT_BUILD_JOBS``), so that the
+single-threaded steps of one row (Verilator, the lint and the simulation) overlap the compiles of the
+others. Top-level rows start first, then the unit testbench rows. An equivalence proof has thousands
+of partitions, one for each matched bit, so it runs them on ``JOBS`` jobs (``MUTANT_PROOF_JOBS``). The
+proofs start last, so that their jobs do not slow the simulations that run under the limit.
 
 A row runs against a unit testbench where one compiles the mutated file and catches the fault, because
 that builds one unit instead of the whole top level. The ``scp_mask_elem`` rows m019 and m021 run
@@ -2014,6 +2024,46 @@ have not been timed. In ``.ci/run`` the targets
 its time in one single-threaded tool. ``make test``, ``make coverage`` and ``make mutants`` follow one
 after another as before. ``formal`` is kept apart from the simulations because its longest tasks already need most of
 their ten-minute limit on a shared machine.
+
+The runs below compare one row in the flow before and after the separate build step. Each row started
+from a copy of a cache that held only the unchanged top level, which took 471 s to build with two
+compile jobs at a load average of about 25. The top-level simulator has 83 compiles (74 Verilator
+output files, the two precompiled headers and the Verilator runtime).
+
+.. list-table:: Mutant row times before and after the separate build step, on the shared 8-core machine
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Row
+     - Run
+     - Time
+   * - m014 (``alu_smoke``, 76 of 83 compiles miss the cache)
+     - ``scripts/mutants.sh one`` with two compile jobs, old and new flow side by side, at load
+       averages of 29 to 36
+     - 419 s before, 425 s after (build 419 s, test 5 s), 368 CPU seconds in each flow
+   * - m011 (``alu_smoke``, 3 of 83 compiles miss the cache)
+     - The same, at load averages of 34 to 40
+     - 190 s before, 193 s after (build 188 s, test 4 s), 76 CPU seconds in each flow
+   * - m025 (``dv/unit/rq``, 16 of 16 compiles miss the cache)
+     - The same
+     - 178 s before, 177 s after (build 170 s, test 6 s), 83 CPU seconds in each flow
+   * - m010, m024 and m023 before
+     - ``scripts/mutants.sh one`` in the old flow with two compile jobs, each beside other runs, at load
+       averages of about 20, 32 and 22
+     - 336 s, 555 s (449 CPU seconds) and 295 s (439 CPU seconds)
+   * - m010, m014, m023 and m024 after
+     - ``SCP_JOBS=2 scripts/mutants.sh run m010 m014 m023 m024``, two rows at a time with one compile
+       job each, as ``make mutants`` runs on a 2-core machine, at load averages of 21 to 34
+     - 735 s (build 730 s), 749 s (build 741 s), 384 s (build 379 s) and 382 s (build 376 s), each test
+       3 to 5 s, all killed. The run took 1,132 s and 1,592 CPU seconds with its unchanged tests.
+   * - m031 (eqy, 8,501 partitions)
+     - ``scripts/mutants.sh one`` with two proof jobs, at a load average of about 22
+     - 1,242 s and 1,503 CPU seconds, equivalent
+
+A row takes as long as before, because the split only starts pytest twice. The four rows that reached
+the limit under load (m010, m014, m023 and m024) are the four that recompile the whole model, and
+their tests take 3 to 5 s, so the compile was nearly all of the time that reached the limit. With the
+build outside the limit, a slow or busy machine can no longer turn such a row into a time-out.
 
 The table holds three rows for each of the ten units: ``scp_issue``, ``scp_shadow``, ``scp_seq``,
 ``scp_vrf``, ``scp_alu``, ``scp_mac``, ``scp_rq``, ``scp_perm``, ``scp_lsu`` and ``scp_mask`` (its
@@ -2948,3 +2998,11 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        ``vmv.s.x`` with 0 < vstart < vl writes element 0 in QEMU, ``vmv.s.x`` under ta does not write
        the tail as ones in QEMU 10, and a source register used at two element widths is rejected by
        QEMU. The programs compared with QEMU avoid these cases.
+   * - ``.ci/run`` and ``make mutants`` have not been timed on a 2-core machine. From the CPU times
+       of the rows in Mutants, and the earlier times of the proofs of m017 and m020 taken as two busy
+       jobs each, ``make mutants`` needs about 6,500 CPU seconds, close to an hour on 2 cores, which
+       may leave too little of the 120-minute CI limit for ``make test``.
+     - Each of the four rows that change the root class header of the model (m010, m014, m023 and
+       m024) compiles the whole simulator, 370 to 450 CPU seconds, and the proof of m031 takes about
+       1,500 CPU seconds for its 8,501 partitions. Another top-level row or a unit testbench row takes
+       about 80 CPU seconds (m011, m025). See Mutants.
