@@ -1955,9 +1955,9 @@ the load and the number of cores, so the limit bounds the test alone. The lint t
 mutant builds runs beside the build. The rows run ``JOBS`` at a time (``MUTANT_JOBS``), and each
 compiles on ``JOBS / MUTANT_JOBS`` jobs, at least one (``MUTANT_BUILD_JOBS``), so that the
 single-threaded steps of one row (Verilator, the lint and the simulation) overlap the compiles of the
-others. Top-level rows start first, then the unit testbench rows. An equivalence proof has thousands
-of partitions, one for each matched bit, so it runs them on ``JOBS`` jobs (``MUTANT_PROOF_JOBS``). The
-proofs start last, so that their jobs do not slow the simulations that run under the limit.
+others. An equivalence proof has thousands of partitions, one for each matched bit, so it runs them on
+``JOBS`` jobs (``MUTANT_PROOF_JOBS``). The proofs take longest and start first, then the top-level
+rows, then the unit testbench rows.
 
 A row runs against a unit testbench where one compiles the mutated file and catches the fault, because
 that builds one unit instead of the whole top level. The ``scp_mask_elem`` rows m019 and m021 run

@@ -319,9 +319,9 @@ run_one() {
 # every row not waived, MUTANT_JOBS at a time, then the results go back into the table
 run() {
   local ids
-  # Top-level rows come first, because each compiles the whole simulator, then the unit benches. The
-  # proofs come last, so that their jobs do not slow the simulations that run under the limit.
-  ids=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ && $NF !~ /^waived/ { print ($7 ~ /^eqy /) ? 2 : ($7 ~ /^dv\/tb\//) ? 0 : 1, $1 }' \
+  # The proofs take longest, so they start first, then the top-level rows, which each compile the whole
+  # simulator, then the unit benches. Only the test of a row runs under the limit.
+  ids=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ && $NF !~ /^waived/ { print ($7 ~ /^eqy /) ? 0 : ($7 ~ /^dv\/tb\//) ? 1 : 2, $1 }' \
     "$table" | sort -s -k 1,1 | cut -d ' ' -f 2)
   if [[ $# -gt 0 ]]; then
     ids=$(printf '%s\n' "$@")
