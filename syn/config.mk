@@ -129,9 +129,10 @@ scp_rq_queue_HOLD_BUFFER_PERCENT = 80
 scp_vrf_bank_UTILIZATION = 20
 scp_vrf_bank_DENSITY = 0.45
 scp_vrf_bank_HALO = 6 4
-# the routed bank missed hold at the fast corner by 0.3 ps with no margin, on a path from the write
-# data flops to a macro data pin, which needs 50 ps of hold
-scp_vrf_bank_ROUTE_HOLD_MARGIN = 5
+# The routed bank missed hold at the fast corner on a path from the write data flops to a macro data
+# pin, which needs 50 ps of hold, by 0.3 ps with no margin and by 0.5 ps with 5 ps, because detailed
+# routing shortens that wire against the global route.
+scp_vrf_bank_ROUTE_HOLD_MARGIN = 15
 
 # 3,100 ports need a longer edge than 40% gives the cells of this mux
 scp_vrf_return_UTILIZATION = 15
