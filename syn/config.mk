@@ -111,15 +111,27 @@ export PRE_CTS_TCL = $(if $(SCP_HOLD_BUFFER_PERCENT),$(SCP_ROOT)/syn/cts_buffers
 # a run may set its own utilization, placement density, macro halo and top routing layer
 export CORE_UTILIZATION = $(or $($(DESIGN_NICKNAME)_UTILIZATION),40)
 export PLACE_DENSITY = $(or $($(DESIGN_NICKNAME)_DENSITY),0.60)
+# and its own core aspect ratio, pin sides and macro arrangement
+export CORE_ASPECT_RATIO = $(or $($(DESIGN_NICKNAME)_ASPECT_RATIO),1)
+export PRE_IO_PLACEMENT_TCL = $($(DESIGN_NICKNAME)_PINS_TCL)
+export MACRO_PLACEMENT_TCL = $($(DESIGN_NICKNAME)_MACRO_TCL)
 # The abstract of a run blocks every layer that the run uses, and the run that takes it reaches its
 # M6 power pins from M7 stripes, so every run taken as a macro routes no higher than its own stripes.
 TAKEN_RUNS = $(sort $(foreach var,$(filter %_MACROS,$(.VARIABLES)),$($(var))))
 export MAX_ROUTING_LAYER = $(or $($(DESIGN_NICKNAME)_MAX_ROUTING_LAYER),\
   $(if $(filter $(DESIGN_NICKNAME),$(TAKEN_RUNS)),M6,M7))
 
-# each lane store has about 1,340 pins around a 47 um die, so two stores that face each other need
-# a wide channel for the wires that leave their pins
-scp_rq_queue_HALO = 8 8
+# Nothing of the queue can cross a lane store, because the abstract of the store blocks M1 to M6 and
+# the queue stops at M6. Each store is therefore tall and narrow, with its inputs on the left edge
+# and its outputs on the right, and the queue sets the four in one row with a channel beside each
+# edge.
+scp_rq_store_ASPECT_RATIO = 4
+scp_rq_store_PINS_TCL = $(SCP_ROOT)/syn/store_pins.tcl
+scp_rq_queue_MACRO_TCL = $(SCP_ROOT)/syn/store_row.tcl
+# a wide and low core gives channels of about 28 um, which carry the wires between the pins of the
+# queue and the store edges
+scp_rq_queue_UTILIZATION = 30
+scp_rq_queue_ASPECT_RATIO = 0.6
 # i_rdata and i_wbus reach 2,048 data pins of the stores with no logic between, and each pin needs
 # about the clock latency of the queue as added delay to meet hold
 scp_rq_queue_HOLD_BUFFER_PERCENT = 80
