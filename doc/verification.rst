@@ -1542,12 +1542,12 @@ those of its earlier run, which routed up to M7.
      - 28.4 ps
    * - ``scp_rq_store``
      - 5,720
-     - 7,360 of 7,360
+     - 7,386 of 7,386
      - 0
-     - 1,309.5 ps
-     - 13.8 ps
-     - 1,536.2 ps
-     - 18.0 ps
+     - 1,302.0 ps
+     - 20.3 ps
+     - 1,553.4 ps
+     - 17.3 ps
    * - ``scp_vrf_bank``
      - 4,998 and 8 macros
      - 11,904 of 11,904
@@ -1574,12 +1574,15 @@ slack. The detailed route left 2,942 violations after the first iteration and no
 It took 58 minutes and 5.9 GB on a loaded machine, of which 7 minutes went to pin access.
 
 ``scp_rq_store`` (``make pnr-run UNIT=scp_rq_store``, ``scp_unit_store`` with ``DEPTH`` 3) passes with
-its routing held to M6. Its detailed route left 1,259 violations after the first iteration and none
-after the fifth, in 67 minutes and 4.5 GB on a machine loaded about four times over. Global routing
-used 45% of M2, 38% of M3, 11% of M4, 5% of M5 and almost none of M6. Its worst setup paths run from
-the take inputs (``i_take_bus`` at WC, ``i_take_read`` at BC) and its worst hold paths from
-``i_read_data``, all to the data flops. The abstract blocks M1 to M6
-and has its power pins on M6.
+its routing held to M6. The run has a core aspect ratio of 4 and puts its 573 inputs on the left edge
+and its 768 outputs on the right (``syn/store_pins.tcl``, which the flow sources before it places the
+pins), all on M4, so the die is 24.5 um wide and 91.8 um high. The reason lies in the queue that takes
+it, described below. Global routing used 50% of M2, 31% of M3, 22% of M4, 2% of M5 and almost none of
+M6. The detailed route left 1,173 violations after the first iteration, 220, 108 and 2 after the next
+three and none after the fifth, in 34 minutes and 4.8 GB on a machine loaded about three times over.
+Its worst setup and hold paths all end at the data flops. The abstract blocks M1 to M6 and has its
+power pins on M6. An earlier run with a square die and pins on all four edges passed as well, with a
+detailed route of 67 minutes.
 
 ``scp_shadow`` has no layout yet (a known issue). A run at the shared 40% was stopped in detailed
 routing with 12,722 violations after the first iteration. A second run

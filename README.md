@@ -218,7 +218,7 @@ The runs that have finished give these figures in `make pnr` (cells as synthesiz
 | scp_rq_sum | 1,130 | 1,402 of 1,402 | 0 | 772.1 | 11.9 | 1,315.0 | 29.1 | pass |
 | scp_perm_plan | 1,487 | 2,036 of 2,036 | 0 | 274.8 | 30.0 | 661.3 | 30.0 | pass |
 | scp_rq_mul | 6,840 | 6,869 of 6,869 | 0 | 411.6 | 30.0 | 1,145.8 | 28.4 | pass |
-| scp_rq_store | 5,720 | 7,360 of 7,360 | 0 | 1,309.5 | 13.8 | 1,536.2 | 18.0 | pass |
+| scp_rq_store | 5,720 | 7,386 of 7,386 | 0 | 1,302.0 | 20.3 | 1,553.4 | 17.3 | pass |
 | scp_vrf_bank | 4,998 and 8 macros | 11,904 of 11,904 | 0 | 70.7 | 55.9 | 570.7 | -0.3 | fail (BC hold) |
 | scp_vrf_return | 12,644 | 16,838 of 16,838 | 0 | 307.5 | 140.8 | 636.3 | 82.1 | pass |
 
