@@ -135,6 +135,10 @@ scp_rq_queue_ASPECT_RATIO = 0.6
 # i_rdata and i_wbus reach 2,048 data pins of the stores with no logic between, and each pin needs
 # about the clock latency of the queue as added delay to meet hold
 scp_rq_queue_HOLD_BUFFER_PERCENT = 80
+# The clock pin sits in the middle of the top edge, nearest the clock pins of the stores. Left to the
+# pin placer it went to the left edge, and the root buffer of the clock tree drove a wire across the
+# row, which made the latency at the stores and with it the hold buffers far larger.
+scp_rq_queue_PINS_TCL = $(SCP_ROOT)/syn/clock_pin.tcl
 
 # the 208 pins of a register-file macro sit on its left edge at the M4 pitch, and a 2 um halo left
 # global routing congested at the shared utilization, so the bank gets a wide channel on each side
