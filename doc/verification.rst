@@ -1472,14 +1472,39 @@ block's port constraints with its own clock propagated, and it grows with every 
 
 A run may therefore let that repair add more buffers (``<run>_HOLD_BUFFER_PERCENT`` in
 ``syn/config.mk``, which ``syn/cts_buffers.tcl`` passes to the repair in place of the flow's 20% of
-the cells). With 80% for ``scp_rq_queue``, the same run taken up again from clock-tree synthesis
-closed hold with 3,826 hold buffers and 2.7% more cell area, with a worst setup slack of 167.0 ps and
-a worst hold slack of 0.0 ps after the repair. Global routing was still removing overflow after seven
-extra iterations when these figures were taken. The overflow lies in gcells over the stores, where
-M2, M4 and M6 are blocked and no horizontal layer is left, so nets that cross a store horizontally
-have no track there. Routing had not finished, so ``scp_rq_queue`` has no figures of a routed layout yet, and ``scp_rq``
-has not been started. ``scp_rq_mul`` was not laid out again in this round, and its figures below are
-those of its earlier run, which routed up to M7.
+the cells, at most 100%). With 80% for ``scp_rq_queue``, that run taken up again from clock-tree
+synthesis closed hold with 3,826 hold buffers, and its global route then overflowed in the gcells over
+the stores, where M2, M4 and M6 are blocked and no horizontal layer is left. Since every run taken as a
+macro stops at M6, the queue now has no layer at all over a store, and every wire of the queue must
+pass between the stores.
+
+The stores are therefore laid out tall and narrow, with their inputs on the left edge and their
+outputs on the right (``scp_rq_store`` below), and ``syn/store_row.tcl`` places the four in one row
+across the middle of the core of the queue, lane 0 on the left, with equal channels between them and
+at both ends. A placement blockage 2 um wide beside each pin edge keeps cells off the M4 pins. The
+channel to the left of a store carries the write-bus and read data of its lane and the take signals,
+and the channel to its right the head multiplexer of the lane, which also needs the read data of the
+lane for its bypass. A core utilization of 30% at an aspect ratio of 0.6
+(``scp_rq_queue_UTILIZATION`` and ``scp_rq_queue_ASPECT_RATIO``) gives a die of 237.7 um by 143.4 um,
+channels of about 28 um and 26 um above and below the row for the control logic.
+
+``make pnr-run UNIT=scp_rq_queue`` with this floorplan placed the stores as planned, and the grid
+reached each through its M6 pins. The pin placer put 3,464 pins on all four edges and the clock pin on
+the left edge, 98 um up. The 232 flops of the queue lie below the row in the middle. Before its repair
+clock-tree synthesis left 2,290 endpoints with a worst hold slack of -246.5 ps and a total of
+-240,723 ps, against -130.8 ps in the earlier floorplan. The flops of the queue were worst, and most
+store data pins had -120 ps to -145 ps. The repair stopped at the buffer limit with 13,756 buffers and
+-35.7 ps. The root buffer of the clock tree sat at the pin and drove a wire across the row to the
+second level of the tree, and the latency at the store clock pins grew with that wire. A second run
+from clock-tree synthesis with 100% and without the insertion delay of the stores in the tree
+(``-no_insertion_delay`` of ``clock_tree_synthesis``) started from -258.6 ps and a total of
+-453,171 ps, because the store clock pins then wait for the flops of the queue, and it was stopped in
+the repair.
+
+The clock pin of the queue is now set in the middle of the top edge (``syn/clock_pin.tcl``, sourced
+before the pins are placed), next to the clock pins of the stores, which lie near the top of their
+left edges. The buffer limit is back at 80%. This floorplan has not been laid out, so
+``scp_rq_queue`` has no routed layout, and ``scp_rq`` has not been started.
 
 .. list-table:: Layout runs (``make pnr``)
    :header-rows: 1
@@ -2662,8 +2687,9 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        ``scp_rq_sum``, ``scp_rq_clip`` and ``scp_vrf_return`` pass layout alone in their present
        configuration (``make pnr-run``). ``scp_perm_plan``, ``scp_perm_wbuf`` and ``scp_rq_mul``
        passed before the M6 limit of macro runs, and ``scp_vrf_bank`` failed hold at the fast corner
-       by 0.3 ps there. ``scp_rq_queue``, the first run that takes macros, closed hold after clock-tree
-       synthesis only with a higher buffer limit, and its global route still overflowed over its stores.
+       by 0.3 ps there. ``scp_rq_queue``, the first run that takes macros, has no routed layout. With
+       its stores in one row it stopped in the hold repair after clock-tree synthesis at the buffer
+       limit, and its clock pin has since been moved to the middle of the top edge.
      - They must be laid out by sub-module, since no unit has a size parameter at its top. Each ALU
        slot still holds two entries of three 256-bit operands, about 26,000 cells per slot.
        ``scp_mask_elem`` works out classes for 256 elements where ``scp_rq`` needs 32. Every piece of
@@ -2675,11 +2701,11 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        runs in the same build folder, and a run of 5,000 to 12,000 cells took about an hour on this
        machine beside the other work.
 
-       Over ``scp_rq_queue``'s stores M2, M4 and M6 are blocked and no horizontal layer is left, so
-       nets that cross a store horizontally have no track there. A horizontal layer above the stores,
-       pin sides set in the store runs or another arrangement of the stores are the open choices. An
-       input that drives macro data pins with no logic between needs hold buffers of about the clock
-       latency of the run that takes the macro, and this grows with every level of macros. The detailed
+       No wire of ``scp_rq_queue`` can cross a store, because the store blocks M1 to M6 and the queue
+       stops at M6, so the stores are tall, with pins on two facing edges, and stand in one row with
+       channels between them. An input that drives macro data pins with no logic between needs hold
+       buffers of about the clock latency of the run that takes the macro, and this grows with the
+       clock wire to the macros and with every level of macros. The detailed
        route of ``scp_shadow`` needs more than 8 GB and several hours, and both attempts were stopped
        with violations left, most of them M2 end-of-line keep-outs inside ``AO221x1`` cells, which the
        run now keeps out of synthesis without a layout yet (Layout).

@@ -193,7 +193,7 @@ unit. `scp_lsu_fetch_entry` sets `MARK_W` of `scp_lsu_fetch` for the four operan
 | scp_shadow | 33,365 | whole | not yet laid out |
 | scp_mask | 46,793 | `scp_mask_fetch` (`scp_perm_fetch` with `INFO_W` 49, 23,196 cells) alone, then `scp_mask` (23,636 cells of its own) | not yet laid out |
 | scp_perm | about 112,900 | `scp_perm_plan` (1,487 cells), `scp_perm_fetch` (25,792), `scp_perm_reduce` (25,486), `scp_perm_gather` (27,263) and `scp_perm_wbuf` (2,156) alone, `scp_perm_exec` (16,282 cells of its own) with the gather, then `scp_perm` | `scp_perm_plan` and `scp_perm_wbuf` pass |
-| scp_rq | 129,784 | one of the four `scp_rq_store` (`scp_unit_store` with `DEPTH` 3, 5,720 cells) and one each of the eight `scp_rq_mul` (6,840), `scp_rq_sum` (1,130) and `scp_rq_clip` (989) alone, `scp_rq_queue` (9,670 cells of its own) with the stores, then `scp_rq` | `scp_rq_store`, `scp_rq_mul`, `scp_rq_clip` and `scp_rq_sum` pass |
+| scp_rq | 129,784 | one of the four `scp_rq_store` (`scp_unit_store` with `DEPTH` 3, 5,720 cells) and one each of the eight `scp_rq_mul` (6,840), `scp_rq_sum` (1,130) and `scp_rq_clip` (989) alone, `scp_rq_queue` (9,670 cells of its own) with the stores, then `scp_rq` | `scp_rq_store`, `scp_rq_clip` and `scp_rq_sum` pass, `scp_rq_queue` not yet routed |
 | scp_mac | 147,808 | `scp_mac_mul` (43,695 cells, with the multiply-stage register and the running total), `scp_mac_sum` (3,573) and one of the four `scp_mac_store` (`scp_unit_store` with `DEPTH` 4, 7,456 cells) alone, `scp_mac_queue` (6,098 cells of its own) with the stores, then `scp_mac` | not yet laid out |
 | scp_alu | 182,380 | one of the four `scp_alu_slot` (about 26,000 cells each), `scp_alu_exec` (its four lanes and the execute register in front of them, 32,146 cells) and `scp_alu_div` (11,859) alone, `scp_alu_pipe` (17,822 cells of its own) with `scp_alu_exec`, then `scp_alu` (18,882 cells of its own) | not yet laid out |
 | scp_lsu | 233,961 | one of the four `scp_lsu_fetch_entry` (4,738 to 6,017 cells), `scp_lsu_table_bank` (20,081 cells, four instances), `scp_lsu_check` (27,427), `scp_lsu_rob` (12,804 and eight macros), `scp_lsu_drain` (19,197) and `scp_lsu_st` (18,933) alone, one of the three `scp_lsu_fetch_elem` (4,816 to 5,892), `scp_lsu_elem_addr` (13,292) and `scp_lsu_elem_bus` (14,791) alone, `scp_lsu_elem` (10,672 cells of its own) with them, `scp_lsu_table` (18,601 cells of its own) with the banks, then `scp_lsu` (about 12,900 cells of its own) | not yet laid out |
@@ -227,13 +227,17 @@ The figures of `scp_rq_store`, `scp_rq_sum`, `scp_rq_clip` and `scp_vrf_return` 
 as a macro must be, because its abstract blocks every layer it uses and the run that takes it reaches
 the macro's M6 power pins from M7 stripes. Those of `scp_rq_mul` come from an earlier run that routed
 up to M7, so it must be laid out again before `scp_rq` takes it, and those of `scp_vrf_bank` from a run
-before its hold margin after global routing and before the M6 limit. `scp_rq_queue` was placed with
-its four stores as macros and first stopped in the hold repair after clock-tree synthesis, at the
-repair's buffer limit with a worst hold slack of -14.3 ps, because its inputs reach the data pins of
-the stores with no logic between and the stores' timing models add their own clock insertion delay.
-With a higher buffer limit for the run (`scp_rq_queue_HOLD_BUFFER_PERCENT`) it closed hold after
-clock-tree synthesis with 3,826 buffers, and its global route still overflowed over the stores when
-these figures were taken (doc/verification.rst).
+before its hold margin after global routing and before the M6 limit.
+
+`scp_rq_queue` has no routed layout. The abstract of a store blocks M1 to M6 and the queue stops at
+M6, so no wire of the queue can cross a store. Each store is therefore laid out 24.5 um wide and
+91.8 um high, with its inputs on the left edge and its outputs on the right, and the queue places the
+four in one row with channels of about 28 um beside every pin edge (`syn/store_row.tcl`). Its inputs
+reach the data pins of the stores with no logic between, so hold after clock-tree synthesis needs a
+buffer chain on nearly every such pin. The first run with the row stopped at the repair's buffer
+limit, because the clock pin was on the left edge and the clock reached the stores over a long wire.
+The clock pin is now set in the middle of the top edge (`syn/clock_pin.tcl`), and this has not been
+laid out (doc/verification.rst).
 
 A sub-module run is constrained like the block, so a path from port to port has 1,000 ps and a path
 that starts or ends at a flop has 1,750 ps. The datapath sub-modules `scp_rq_mul`, `scp_rq_sum` and
