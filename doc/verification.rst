@@ -1492,10 +1492,10 @@ channels of about 28 um and 26 um above and below the row for the control logic.
 reached each through its M6 pins. The pin placer put 3,464 pins on all four edges and the clock pin on
 the left edge, 98 um up. The 232 flops of the queue lie below the row in the middle. Before its repair
 clock-tree synthesis left 2,290 endpoints with a worst hold slack of -246.5 ps and a total of
--240,723 ps, against -130.8 ps in the earlier floorplan. The flops of the queue were worst, and most
-store data pins had -120 ps to -145 ps. The repair stopped at the buffer limit with 13,756 buffers and
--35.7 ps. The root buffer of the clock tree sat at the pin and drove a wire across the row to the
-second level of the tree, and the latency at the store clock pins grew with that wire. A second run
+-240,723 ps, against -130.8 ps in the earlier floorplan. The flops of the queue were worst, and the
+worst store data pin had -140.7 ps. The repair stopped at the buffer limit with 13,756 buffers and
+-35.7 ps. The clock tree reached the four store clock pins from the left edge with 187 um of wire on
+average, and the latency at the store clock pins grew with that wire. A second run
 from clock-tree synthesis with 100% and without the insertion delay of the stores in the tree
 (``-no_insertion_delay`` of ``clock_tree_synthesis``) started from -258.6 ps and a total of
 -453,171 ps, because the store clock pins then wait for the flops of the queue, and it was stopped in
