@@ -1559,12 +1559,12 @@ left edges. The buffer limit is back at 80%. This floorplan has not been laid ou
      - 30.0 ps
    * - ``scp_rq_mul``
      - 6,840
-     - 6,869 of 6,869
+     - 6,868 of 6,868
      - 0
-     - 411.6 ps
-     - 30.0 ps
-     - 1,145.8 ps
-     - 28.4 ps
+     - 408.2 ps
+     - 34.7 ps
+     - 1,144.2 ps
+     - 30.7 ps
    * - ``scp_rq_store``
      - 5,720
      - 7,386 of 7,386
@@ -1663,10 +1663,13 @@ beside it. It ran before the constraints gained the virtual clock of the combina
 leaves a module with an ``i_clk`` port constrained exactly as before. Its folder was partly made again
 afterwards, up to placement, so its figures come from the finished run's route log and corner report.
 
-``scp_rq_mul`` holds the stage A register and passes. Its worst setup path runs from the input
-``i_mul[22]`` to the partial-product flops, and its worst hold path from ``i_enable`` to them. The run
-took 65 minutes beside the whole-block synthesis and other layout runs, with a peak of about 3.9 GB in
-detailed routing. As a combinational module it had missed the 1,000 ps between its ports by 260.6 ps
+``scp_rq_mul`` holds the stage A register and passes (``make pnr-run UNIT=scp_rq_mul``, routed up to
+M6). Its worst setup path runs from the input ``i_mul[22]`` to the partial-product flops, and its
+worst hold path from ``i_enable`` to them. Global routing used 26% of M2, 22% of M3, 3% of M4, 1% of
+M5 and none of M6. The detailed route left 904 violations after the first iteration, 64 and 29 after
+the next two and none after the fourth, in 9 minutes and 4.4 GB, and the whole run took 17 minutes
+on a loaded machine. An earlier run that routed up to M7 passed with nearly the same
+figures. As a combinational module it had missed the 1,000 ps between its ports by 260.6 ps
 at the slow corner, on the path from ``i_acc[5]`` to ``o_partial[29]``.
 
 ``scp_rq_sum`` holds the stage B register and passes (``make pnr-run UNIT=scp_rq_sum``, routed up to
@@ -2684,10 +2687,10 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        (114,541), ``scp_perm`` (113,925), ``scp_vrf`` (112,943), ``scp_seq`` (111,914) and ``scp_mask``
        (46,793) are each above 40,000 cells and have no layout of the whole unit, and ``scp_shadow``
        (33,365) has none either, so ``make pnr`` fails. Of their sub-modules, ``scp_rq_store``,
-       ``scp_rq_sum``, ``scp_rq_clip`` and ``scp_vrf_return`` pass layout alone in their present
-       configuration (``make pnr-run``). ``scp_perm_plan``, ``scp_perm_wbuf`` and ``scp_rq_mul``
-       passed before the M6 limit of macro runs, and ``scp_vrf_bank`` failed hold at the fast corner
-       by 0.3 ps there. ``scp_rq_queue``, the first run that takes macros, has no routed layout. With
+       ``scp_rq_mul``, ``scp_rq_sum``, ``scp_rq_clip`` and ``scp_vrf_return`` pass layout alone in
+       their present configuration (``make pnr-run``). ``scp_perm_plan`` and ``scp_perm_wbuf`` passed
+       before the M6 limit of macro runs, and ``scp_vrf_bank`` failed hold at the fast corner by 0.3 ps
+       there. ``scp_rq_queue``, the first run that takes macros, has no routed layout. With
        its stores in one row it stopped in the hold repair after clock-tree synthesis at the buffer
        limit, and its clock pin has since been moved to the middle of the top edge.
      - They must be laid out by sub-module, since no unit has a size parameter at its top. Each ALU
