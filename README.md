@@ -162,8 +162,9 @@ the widening forms. `scp_issue` and `scp_shadow` were synthesized on this tree, 
 `make pnr` lays out each run in `PNR_RUNS` with the stock OpenROAD flow for ASAP7 (`FLOW_HOME` must
 point to the flow), one after another and each in its own folder under `build/syn`, then prints every
 run's figures with `scripts/pnr_report.py`. Every run takes `syn/config.mk` and `syn/constraint.sdc`.
-A run may have a floorplan of its own in `syn/config.mk` (utilization, placement density, macro
-halo and top routing layer), but no constraint of its own.
+A run may have a floorplan of its own in `syn/config.mk` (utilization, aspect ratio, placement
+density, macro halo or a fixed macro arrangement, pin sides and top routing layer), but no constraint
+of its own.
 A run passes when every signal net is routed, the detailed router leaves no DRC violation, and the worst
 setup and hold slack are not negative at the slow (WC) and the fast (BC) corner. The report fails on a
 missing report or section, and `make pnr` fails while the top of a unit has not passed layout
