@@ -1270,10 +1270,13 @@ set has a module of its own that only sets the parameters and is laid out as a r
 These modules change no logic. The top-level tests, the unit testbenches of ``scp_seq`` and of the
 ``scp_shadow`` and ``scp_seq`` pair and the proofs read them like any other file.
 
-Every run takes a core utilization of 40%, a placement density of 0.60, a macro halo of 2 um and
-routing up to M7, unless ``syn/config.mk`` gives it a floorplan of its own (``<run>_UTILIZATION``,
-``<run>_DENSITY``, ``<run>_HALO`` and ``<run>_MAX_ROUTING_LAYER``). Only the floorplan is set per run,
-never a constraint or a check.
+Every run takes a core utilization of 40%, a square core, a placement density of 0.60, a macro halo
+of 2 um, pins and macros placed by the flow and routing up to M7, unless ``syn/config.mk`` gives it a
+floorplan of its own (``<run>_UTILIZATION``, ``<run>_ASPECT_RATIO``, ``<run>_DENSITY``,
+``<run>_HALO``, ``<run>_PINS_TCL``, ``<run>_MACRO_TCL`` and ``<run>_MAX_ROUTING_LAYER``). A pin file
+is sourced just before the pins are placed, and a macro file places every macro before the macro
+placer of the flow, which then has nothing left to place. Only the floorplan is set per run, never a
+constraint or a check.
 
 .. list-table:: Floorplans of their own
    :header-rows: 1
@@ -1316,12 +1319,21 @@ never a constraint or a check.
      - 2 um
      - Its own cells gather at the pins of the fetch macro, so they get the lower density. Not yet
        run.
-   * - ``scp_rq_queue``
+   * - ``scp_rq_store``
      - 40%
      - 0.60
-     - 8 um by 8 um
-     - Each of its four lane stores has about 1,340 pins around a die of 47 um, and two stores that
-       face each other need a channel for the wires that leave them.
+     - none
+     - Core aspect ratio 4, inputs on the left edge and outputs on the right
+       (``syn/store_pins.tcl``), so that the queue can reach every pin from a channel beside the
+       store. Routes up to M6 as a macro of ``scp_rq_queue``.
+   * - ``scp_rq_queue``
+     - 30%
+     - 0.60
+     - none
+     - Core aspect ratio 0.6, the four stores in one row with channels of about 28 um
+       (``syn/store_row.tcl``) and the clock pin in the middle of the top edge
+       (``syn/clock_pin.tcl``). No wire of the queue can cross a store. Routes up to M6 as a macro
+       of ``scp_rq``.
 
 A sub-module run has ports of its own, and they are constrained like those of the block. A path from an
 input to a flop therefore has 1,750 ps, and so has a path from a flop to an output, while a path from
