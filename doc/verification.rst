@@ -1480,10 +1480,13 @@ set has a module of its own that only sets the parameters and is laid out as a r
 These modules change no logic. The top-level tests, the unit testbenches of ``scp_seq`` and of the
 ``scp_shadow`` and ``scp_seq`` pair and the proofs read them like any other file.
 
-Every run takes a core utilization of 40%, a placement density of 0.60, a macro halo of 2 um and
-routing up to M7, unless ``syn/config.mk`` gives it a floorplan of its own (``<run>_UTILIZATION``,
-``<run>_DENSITY``, ``<run>_HALO`` and ``<run>_MAX_ROUTING_LAYER``). Only the floorplan is set per run,
-never a constraint or a check.
+Every run takes a core utilization of 40%, a square core, a placement density of 0.60, a macro halo
+of 2 um, pins and macros placed by the flow and routing up to M7, unless ``syn/config.mk`` gives it a
+floorplan of its own (``<run>_UTILIZATION``, ``<run>_ASPECT_RATIO``, ``<run>_DENSITY``,
+``<run>_HALO``, ``<run>_PINS_TCL``, ``<run>_MACRO_TCL`` and ``<run>_MAX_ROUTING_LAYER``). A pin file
+is sourced just before the pins are placed, and a macro file places every macro before the macro
+placer of the flow, which then has nothing left to place. Only the floorplan is set per run, never a
+constraint or a check.
 
 .. list-table:: Floorplans of their own
    :header-rows: 1
@@ -1526,12 +1529,21 @@ never a constraint or a check.
      - 2 um
      - Its own cells gather at the pins of the fetch macro, so they get the lower density. Not yet
        run.
-   * - ``scp_rq_queue``
+   * - ``scp_rq_store``
      - 40%
      - 0.60
-     - 8 um by 8 um
-     - Each of its four lane stores has about 1,340 pins around a die of 47 um, and two stores that
-       face each other need a channel for the wires that leave them.
+     - none
+     - Core aspect ratio 4, inputs on the left edge and outputs on the right
+       (``syn/store_pins.tcl``), so that the queue can reach every pin from a channel beside the
+       store. Routes up to M6 as a macro of ``scp_rq_queue``.
+   * - ``scp_rq_queue``
+     - 30%
+     - 0.60
+     - none
+     - Core aspect ratio 0.6, the four stores in one row with channels of about 28 um
+       (``syn/store_row.tcl``) and the clock pin in the middle of the top edge
+       (``syn/clock_pin.tcl``). No wire of the queue can cross a store. Routes up to M6 as a macro
+       of ``scp_rq``.
 
 A sub-module run has ports of its own, and they are constrained like those of the block. A path from an
 input to a flop therefore has 1,750 ps, and so has a path from a flop to an output, while a path from
@@ -1682,14 +1694,39 @@ block's port constraints with its own clock propagated, and it grows with every 
 
 A run may therefore let that repair add more buffers (``<run>_HOLD_BUFFER_PERCENT`` in
 ``syn/config.mk``, which ``syn/cts_buffers.tcl`` passes to the repair in place of the flow's 20% of
-the cells). With 80% for ``scp_rq_queue``, the same run taken up again from clock-tree synthesis
-closed hold with 3,826 hold buffers and 2.7% more cell area, with a worst setup slack of 167.0 ps and
-a worst hold slack of 0.0 ps after the repair. Global routing was still removing overflow after seven
-extra iterations when these figures were taken. The overflow lies in gcells over the stores, where
-M2, M4 and M6 are blocked and no horizontal layer is left, so nets that cross a store horizontally
-have no track there. Routing had not finished, so ``scp_rq_queue`` has no figures of a routed layout yet, and ``scp_rq``
-has not been started. ``scp_rq_mul`` was not laid out again in this round, and its figures below are
-those of its earlier run, which routed up to M7.
+the cells, at most 100%). With 80% for ``scp_rq_queue``, that run taken up again from clock-tree
+synthesis closed hold with 3,826 hold buffers, and its global route then overflowed in the gcells over
+the stores, where M2, M4 and M6 are blocked and no horizontal layer is left. Since every run taken as a
+macro stops at M6, the queue now has no layer at all over a store, and every wire of the queue must
+pass between the stores.
+
+The stores are therefore laid out tall and narrow, with their inputs on the left edge and their
+outputs on the right (``scp_rq_store`` below), and ``syn/store_row.tcl`` places the four in one row
+across the middle of the core of the queue, lane 0 on the left, with equal channels between them and
+at both ends. A placement blockage 2 um wide beside each pin edge keeps cells off the M4 pins. The
+channel to the left of a store carries the write-bus and read data of its lane and the take signals,
+and the channel to its right the head multiplexer of the lane, which also needs the read data of the
+lane for its bypass. A core utilization of 30% at an aspect ratio of 0.6
+(``scp_rq_queue_UTILIZATION`` and ``scp_rq_queue_ASPECT_RATIO``) gives a die of 237.7 um by 143.4 um,
+channels of about 28 um and 26 um above and below the row for the control logic.
+
+``make pnr-run UNIT=scp_rq_queue`` with this floorplan placed the stores as planned, and the grid
+reached each through its M6 pins. The pin placer put 3,464 pins on all four edges and the clock pin on
+the left edge, 98 um up. The 232 flops of the queue lie below the row in the middle. Before its repair
+clock-tree synthesis left 2,290 endpoints with a worst hold slack of -246.5 ps and a total of
+-240,723 ps, against -130.8 ps in the earlier floorplan. The flops of the queue were worst, and the
+worst store data pin had -140.7 ps. The repair stopped at the buffer limit with 13,756 buffers and
+-35.7 ps. The clock tree reached the four store clock pins from the left edge with 187 um of wire on
+average, and the latency at the store clock pins grew with that wire. A second run
+from clock-tree synthesis with 100% and without the insertion delay of the stores in the tree
+(``-no_insertion_delay`` of ``clock_tree_synthesis``) started from -258.6 ps and a total of
+-453,171 ps, because the store clock pins then wait for the flops of the queue, and it was stopped in
+the repair.
+
+The clock pin of the queue is now set in the middle of the top edge (``syn/clock_pin.tcl``, sourced
+before the pins are placed), next to the clock pins of the stores, which lie near the top of their
+left edges. The buffer limit is back at 80%. This floorplan has not been laid out, so
+``scp_rq_queue`` has no routed layout, and ``scp_rq`` has not been started.
 
 .. list-table:: Layout runs (``make pnr``)
    :header-rows: 1
@@ -1744,20 +1781,20 @@ those of its earlier run, which routed up to M7.
      - 30.0 ps
    * - ``scp_rq_mul``
      - 6,840
-     - 6,869 of 6,869
+     - 6,868 of 6,868
      - 0
-     - 411.6 ps
-     - 30.0 ps
-     - 1,145.8 ps
-     - 28.4 ps
+     - 408.2 ps
+     - 34.7 ps
+     - 1,144.2 ps
+     - 30.7 ps
    * - ``scp_rq_store``
      - 5,720
-     - 7,360 of 7,360
+     - 7,386 of 7,386
      - 0
-     - 1,309.5 ps
-     - 13.8 ps
-     - 1,536.2 ps
-     - 18.0 ps
+     - 1,302.0 ps
+     - 20.3 ps
+     - 1,553.4 ps
+     - 17.3 ps
    * - ``scp_vrf_bank``
      - 4,998 and 8 macros
      - 11,904 of 11,904
@@ -1784,12 +1821,15 @@ slack. The detailed route left 2,942 violations after the first iteration and no
 It took 58 minutes and 5.9 GB on a loaded machine, of which 7 minutes went to pin access.
 
 ``scp_rq_store`` (``make pnr-run UNIT=scp_rq_store``, ``scp_unit_store`` with ``DEPTH`` 3) passes with
-its routing held to M6. Its detailed route left 1,259 violations after the first iteration and none
-after the fifth, in 67 minutes and 4.5 GB on a machine loaded about four times over. Global routing
-used 45% of M2, 38% of M3, 11% of M4, 5% of M5 and almost none of M6. Its worst setup paths run from
-the take inputs (``i_take_bus`` at WC, ``i_take_read`` at BC) and its worst hold paths from
-``i_read_data``, all to the data flops. The abstract blocks M1 to M6
-and has its power pins on M6.
+its routing held to M6. The run has a core aspect ratio of 4 and puts its 573 inputs on the left edge
+and its 768 outputs on the right (``syn/store_pins.tcl``, which the flow sources before it places the
+pins), all on M4, so the die is 24.5 um wide and 91.8 um high. The reason lies in the queue that takes
+it, described below. Global routing used 50% of M2, 31% of M3, 22% of M4, 2% of M5 and almost none of
+M6. The detailed route left 1,173 violations after the first iteration, 220, 108 and 2 after the next
+three and none after the fifth, in 34 minutes and 4.8 GB on a machine loaded about three times over.
+Its worst setup and hold paths all end at the data flops. The abstract blocks M1 to M6 and has its
+power pins on M6. An earlier run with a square die and pins on all four edges passed as well, with a
+detailed route of 67 minutes.
 
 ``scp_shadow`` has no layout yet (a known issue). A run at the shared 40% was stopped in detailed
 routing with 12,722 violations after the first iteration. A second run
@@ -1845,10 +1885,13 @@ beside it. It ran before the constraints gained the virtual clock of the combina
 leaves a module with an ``i_clk`` port constrained exactly as before. Its folder was partly made again
 afterwards, up to placement, so its figures come from the finished run's route log and corner report.
 
-``scp_rq_mul`` holds the stage A register and passes. Its worst setup path runs from the input
-``i_mul[22]`` to the partial-product flops, and its worst hold path from ``i_enable`` to them. The run
-took 65 minutes beside the whole-block synthesis and other layout runs, with a peak of about 3.9 GB in
-detailed routing. As a combinational module it had missed the 1,000 ps between its ports by 260.6 ps
+``scp_rq_mul`` holds the stage A register and passes (``make pnr-run UNIT=scp_rq_mul``, routed up to
+M6). Its worst setup path runs from the input ``i_mul[22]`` to the partial-product flops, and its
+worst hold path from ``i_enable`` to them. Global routing used 26% of M2, 22% of M3, 3% of M4, 1% of
+M5 and none of M6. The detailed route left 904 violations after the first iteration, 64 and 29 after
+the next two and none after the fourth, in 9 minutes and 4.4 GB, and the whole run took 17 minutes
+on a loaded machine. An earlier run that routed up to M7 passed with nearly the same
+figures. As a combinational module it had missed the 1,000 ps between its ports by 260.6 ps
 at the slow corner, on the path from ``i_acc[5]`` to ``o_partial[29]``.
 
 ``scp_rq_sum`` holds the stage B register and passes (``make pnr-run UNIT=scp_rq_sum``, routed up to
@@ -2927,11 +2970,12 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        (114,541), ``scp_perm`` (113,925), ``scp_vrf`` (112,943), ``scp_seq`` (111,914) and ``scp_mask``
        (46,793) are each above 40,000 cells and have no layout of the whole unit, and ``scp_shadow``
        (33,365) has none either, so ``make pnr`` fails. Of their sub-modules, ``scp_rq_store``,
-       ``scp_rq_sum``, ``scp_rq_clip`` and ``scp_vrf_return`` pass layout alone in their present
-       configuration (``make pnr-run``). ``scp_perm_plan``, ``scp_perm_wbuf`` and ``scp_rq_mul``
-       passed before the M6 limit of macro runs, and ``scp_vrf_bank`` failed hold at the fast corner
-       by 0.3 ps there. ``scp_rq_queue``, the first run that takes macros, closed hold after clock-tree
-       synthesis only with a higher buffer limit, and its global route still overflowed over its stores.
+       ``scp_rq_mul``, ``scp_rq_sum``, ``scp_rq_clip`` and ``scp_vrf_return`` pass layout alone in
+       their present configuration (``make pnr-run``). ``scp_perm_plan`` and ``scp_perm_wbuf`` passed
+       before the M6 limit of macro runs, and ``scp_vrf_bank`` failed hold at the fast corner by 0.3 ps
+       there. ``scp_rq_queue``, the first run that takes macros, has no routed layout. With
+       its stores in one row it stopped in the hold repair after clock-tree synthesis at the buffer
+       limit, and its clock pin has since been moved to the middle of the top edge.
      - They must be laid out by sub-module, since no unit has a size parameter at its top. Each ALU
        slot still holds two entries of three 256-bit operands, about 26,000 cells per slot.
        ``scp_mask_elem`` works out classes for 256 elements where ``scp_rq`` needs 32. Every piece of
@@ -2943,11 +2987,11 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        runs in the same build folder, and a run of 5,000 to 12,000 cells took about an hour on this
        machine beside the other work.
 
-       Over ``scp_rq_queue``'s stores M2, M4 and M6 are blocked and no horizontal layer is left, so
-       nets that cross a store horizontally have no track there. A horizontal layer above the stores,
-       pin sides set in the store runs or another arrangement of the stores are the open choices. An
-       input that drives macro data pins with no logic between needs hold buffers of about the clock
-       latency of the run that takes the macro, and this grows with every level of macros. The detailed
+       No wire of ``scp_rq_queue`` can cross a store, because the store blocks M1 to M6 and the queue
+       stops at M6, so the stores are tall, with pins on two facing edges, and stand in one row with
+       channels between them. An input that drives macro data pins with no logic between needs hold
+       buffers of about the clock latency of the run that takes the macro, and this grows with the
+       clock wire to the macros and with every level of macros. The detailed
        route of ``scp_shadow`` needs more than 8 GB and several hours, and both attempts were stopped
        with violations left, most of them M2 end-of-line keep-outs inside ``AO221x1`` cells, which the
        run now keeps out of synthesis without a layout yet (Layout).
