@@ -1435,6 +1435,18 @@ Layout
 Layout runs the same flow, configuration and constraints to a routed design, unit by unit. The clock
 is 2,500 ps. Every input except ``i_clk`` has an input delay of 750 ps maximum and 50 ps minimum, and
 every output an output delay of 750 ps maximum and -20 ps minimum, the hold time of the receiving flop.
+The delays count from the clock at the first flop of the run by name (``-reference_pin``), which is
+the ideal edge before clock-tree synthesis and the propagated clock after it. The run that takes a
+sub-module as a macro balances its own flops against the insertion delay of the macro, so the flops
+outside that drive and take the ports are clocked about as late as those inside. Counted from the
+ideal edge instead, every input that reaches a flop with no logic between needs hold buffers for the
+whole insertion delay of the run. ``scp_mask_fetch`` stopped that way after clock-tree synthesis, at
+the repair's buffer limit with 5,214 buffers and a worst hold slack of -203.6 ps on its 4,549 data
+flops, from -231.6 ps before the repair, with a clock latency of 191 to 342 ps. On the same placement
+and clock tree, the delays counted from the clock at a flop gave a worst hold slack of 33.2 ps and a
+worst setup slack of 448.1 ps, against -234.4 ps and 386.3 ps from the ideal edge. A run without
+flops (``scp_rq_clip``, ``scp_perm_plan``) still counts from the edge. The runs in the table below
+were laid out with the delays counted from the ideal edge, except where the text says otherwise.
 Setup and hold are checked at the slow (WC) and the fast (BC) corner after detailed routing, with
 parasitics from OpenRCX. The flow's own reports take the worst slack over both corners together, so
 ``syn/corner_report.tcl`` runs after the final report and writes the slack of each corner, the start and
