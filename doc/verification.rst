@@ -1442,8 +1442,9 @@ outside that drive and take the ports are clocked about as late as those inside.
 ideal edge instead, every input that reaches a flop with no logic between needs hold buffers for the
 whole insertion delay of the run. ``scp_mask_fetch`` stopped that way after clock-tree synthesis, at
 the repair's buffer limit with 5,214 buffers and a worst hold slack of -203.6 ps on its 4,549 data
-flops, from -231.6 ps before the repair, with a clock latency of 191 to 342 ps. On the same placement
-and clock tree, the delays counted from the clock at a flop gave a worst hold slack of 33.2 ps and a
+flops, from -231.6 ps before the repair, with a clock latency of 191 to 342 ps. A script run through
+the flow's ``run`` target built a clock tree on the placed run and timed it both ways. Counted from the
+clock at a flop, the delays gave a worst hold slack of 33.2 ps and a
 worst setup slack of 448.1 ps, against -234.4 ps and 386.3 ps from the ideal edge. A run without
 flops (``scp_rq_clip``, ``scp_perm_plan``) still counts from the edge. The runs in the table below
 were laid out with the delays counted from the ideal edge, except where the text says otherwise.
