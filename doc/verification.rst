@@ -1808,14 +1808,22 @@ left edges. The buffer limit is back at 80%. This floorplan has not been laid ou
      - 20.3 ps
      - 1,553.4 ps
      - 17.3 ps
+   * - ``scp_mac_sum``
+     - 3,596
+     - 4,559 of 4,559
+     - 0
+     - 270.4 ps
+     - 104.0 ps
+     - 615.6 ps
+     - 66.8 ps
    * - ``scp_vrf_bank``
      - 4,998 and 8 macros
-     - 11,904 of 11,904
+     - 11,956 of 11,956
      - 0
-     - 70.7 ps
-     - 55.9 ps
-     - 570.7 ps
-     - -0.3 ps
+     - 47.7 ps
+     - 48.9 ps
+     - 552.5 ps
+     - -0.5 ps
    * - ``scp_vrf_return``
      - 12,644
      - 16,838 of 16,838
@@ -1832,6 +1840,14 @@ path from ``i_issue_opb`` into the issue queue. Before the head was registered, 
 ran from the head pointer ``iq_head_r`` to the region registers of ``scp_issue_csr`` with 87.5 ps of
 slack. The detailed route left 2,942 violations after the first iteration and none after the seventh.
 It took 58 minutes and 5.9 GB on a loaded machine, of which 7 minutes went to pin access.
+
+``scp_vrf_bank`` was laid out again at M6 with a hold margin of 5 ps after global routing. Its detailed
+route left 2,729 violations after the first iteration, 625 after the second and none after the fourth,
+in about 100 minutes and 8.2 GB on a machine loaded four to five times over. It missed hold at the fast
+corner by 0.5 ps, on the path from ``write_data_r`` to a data pin of a register-file macro, where the
+first run at M7 with no margin missed by 0.3 ps, so the margin is now 15 ps. ``scp_vrf_return`` gave
+the same figures as before, and ``scp_mac_sum``, which now keeps only the result pick and the flags,
+passes with its routing held to M6.
 
 ``scp_rq_store`` (``make pnr-run UNIT=scp_rq_store``, ``scp_unit_store`` with ``DEPTH`` 3) passes with
 its routing held to M6. The run has a core aspect ratio of 4 and puts its 573 inputs on the left edge
@@ -2983,12 +2999,15 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        (114,541), ``scp_perm`` (113,925), ``scp_vrf`` (112,943), ``scp_seq`` (111,914) and ``scp_mask``
        (46,793) are each above 40,000 cells and have no layout of the whole unit, and ``scp_shadow``
        (33,365) has none either, so ``make pnr`` fails. Of their sub-modules, ``scp_rq_store``,
-       ``scp_rq_mul``, ``scp_rq_sum``, ``scp_rq_clip`` and ``scp_vrf_return`` pass layout alone in
-       their present configuration (``make pnr-run``). ``scp_perm_plan`` and ``scp_perm_wbuf`` passed
-       before the M6 limit of macro runs, and ``scp_vrf_bank`` failed hold at the fast corner by 0.3 ps
-       there. ``scp_rq_queue``, the first run that takes macros, has no routed layout. With
+       ``scp_rq_mul``, ``scp_rq_sum``, ``scp_rq_clip``, ``scp_mac_sum`` and ``scp_vrf_return`` pass
+       layout alone with the port delays counted from the ideal clock edge (``make pnr-run``).
+       ``scp_perm_plan`` and ``scp_perm_wbuf`` passed before the M6 limit of macro runs, and
+       ``scp_vrf_bank`` failed hold at the fast corner by 0.3 ps there and by 0.5 ps at M6 with a hold
+       margin of 5 ps. ``scp_rq_queue``, the first run that takes macros, has no routed layout. With
        its stores in one row it stopped in the hold repair after clock-tree synthesis at the buffer
-       limit, and its clock pin has since been moved to the middle of the top edge.
+       limit, and so did ``scp_mask_fetch``. Both runs counted their port delays from the ideal edge,
+       which ``syn/constraint.sdc`` no longer does (Layout), and none of these runs has been laid out
+       with the new reference.
      - They must be laid out by sub-module, since no unit has a size parameter at its top. Each ALU
        slot still holds two entries of three 256-bit operands, about 26,000 cells per slot.
        ``scp_mask_elem`` works out classes for 256 elements where ``scp_rq`` needs 32. Every piece of
@@ -3005,9 +3024,10 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        channels between them. An input that drives macro data pins with no logic between needs hold
        buffers of about the clock latency of the run that takes the macro, and this grows with the
        clock wire to the macros and with every level of macros. The detailed
-       route of ``scp_shadow`` needs more than 8 GB and several hours, and both attempts were stopped
-       with violations left, most of them M2 end-of-line keep-outs inside ``AO221x1`` cells, which the
-       run now keeps out of synthesis without a layout yet (Layout).
+       route of ``scp_shadow`` needs more than 8 GB and several hours. The first two attempts were
+       stopped with violations left, most of them M2 end-of-line keep-outs inside ``AO221x1`` cells.
+       Without ``AO221`` the third left 11,716 violations after the first iteration, 5,166 of them M2
+       end-of-line keep-outs, at a peak of 12 GB, and was still routing when this list was written.
    * - Of the core ownership invariants of ``scp_shadow`` with ``scp_seq``, only ``pick_free`` is
        proved by induction from reset (``owner_core``), and ``writer_known``, ``owner_cover`` and
        ``pick_ordered`` by induction on the condition that some of the others hold (``owner_known``,

@@ -192,15 +192,15 @@ unit. `scp_lsu_fetch_entry` sets `MARK_W` of `scp_lsu_fetch` for the four operan
 | unit | cells, synthesized | method | layout |
 |---|---|---|---|
 | scp_issue | 11,091 | whole | passes |
-| scp_shadow | 33,365 | whole | not yet laid out |
-| scp_mask | 46,793 | `scp_mask_fetch` (`scp_perm_fetch` with `INFO_W` 49, 23,196 cells) alone, then `scp_mask` (23,636 cells of its own) | not yet laid out |
+| scp_shadow | 33,365 | whole | not yet routed (11,716 violations after the first detailed-routing iteration) |
+| scp_mask | 46,793 | `scp_mask_fetch` (`scp_perm_fetch` with `INFO_W` 49, 23,196 cells) alone, then `scp_mask` (23,636 cells of its own) | `scp_mask_fetch` stopped in the hold repair after clock-tree synthesis with the port delays counted from the ideal edge |
 | scp_perm | about 112,900 | `scp_perm_plan` (1,487 cells), `scp_perm_fetch` (25,792), `scp_perm_reduce` (25,486), `scp_perm_gather` (27,263) and `scp_perm_wbuf` (2,156) alone, `scp_perm_exec` (16,282 cells of its own) with the gather, then `scp_perm` | `scp_perm_plan` and `scp_perm_wbuf` pass |
 | scp_rq | 129,784 | one of the four `scp_rq_store` (`scp_unit_store` with `DEPTH` 3, 5,720 cells) and one each of the eight `scp_rq_mul` (6,840), `scp_rq_sum` (1,130) and `scp_rq_clip` (989) alone, `scp_rq_queue` (9,670 cells of its own) with the stores, then `scp_rq` | `scp_rq_store`, `scp_rq_mul`, `scp_rq_clip` and `scp_rq_sum` pass, `scp_rq_queue` not yet routed |
-| scp_mac | 147,808 | `scp_mac_mul` (43,695 cells, with the multiply-stage register and the running total), `scp_mac_sum` (3,573) and one of the four `scp_mac_store` (`scp_unit_store` with `DEPTH` 4, 7,456 cells) alone, `scp_mac_queue` (6,098 cells of its own) with the stores, then `scp_mac` | not yet laid out |
+| scp_mac | 147,808 | `scp_mac_mul` (43,695 cells, with the multiply-stage register and the running total), `scp_mac_sum` (3,573) and one of the four `scp_mac_store` (`scp_unit_store` with `DEPTH` 4, 7,456 cells) alone, `scp_mac_queue` (6,098 cells of its own) with the stores, then `scp_mac` | `scp_mac_sum` passes |
 | scp_alu | 182,380 | one of the four `scp_alu_slot` (about 26,000 cells each), `scp_alu_exec` (its four lanes and the execute register in front of them, 32,146 cells) and `scp_alu_div` (11,859) alone, `scp_alu_pipe` (17,822 cells of its own) with `scp_alu_exec`, then `scp_alu` (18,882 cells of its own) | not yet laid out |
 | scp_lsu | 233,961 | one of the four `scp_lsu_fetch_entry` (4,738 to 6,017 cells), `scp_lsu_table_bank` (20,081 cells, four instances), `scp_lsu_check` (27,427), `scp_lsu_rob` (12,804 and eight macros), `scp_lsu_drain` (19,197) and `scp_lsu_st` (18,933) alone, one of the three `scp_lsu_fetch_elem` (4,816 to 5,892), `scp_lsu_elem_addr` (13,292) and `scp_lsu_elem_bus` (14,791) alone, `scp_lsu_elem` (10,672 cells of its own) with them, `scp_lsu_table` (18,601 cells of its own) with the banks, then `scp_lsu` (about 12,900 cells of its own) | not yet laid out |
 | scp_seq | 111,914 | `scp_seq_window` (29,959 cells), `scp_seq_entry` (12,246 cells, two instances), `scp_seq_disp_alu` to `scp_seq_disp_lsu` (7,398 to 11,176 cells) and `scp_seq_board` (1,916) alone, then `scp_seq` (2,646 cells of its own) | not yet laid out |
-| scp_vrf | 112,943 | `scp_vrf_bank` (4,998 cells and 8 macros in its layout run, four instances) and `scp_vrf_return` (12,644 cells, six instances) alone, then `scp_vrf` (19,411 cells of its own) | `scp_vrf_return` passes, `scp_vrf_bank` and the top not yet laid out as now configured |
+| scp_vrf | 112,943 | `scp_vrf_bank` (4,998 cells and 8 macros in its layout run, four instances) and `scp_vrf_return` (12,644 cells, six instances) alone, then `scp_vrf` (19,411 cells of its own) | `scp_vrf_return` passes, `scp_vrf_bank` misses hold at the fast corner by 0.5 ps, the top not yet laid out |
 
 The cell counts of the `scp_alu` and `scp_lsu` pieces are those of their modules in the last
 whole-block synthesis, except `scp_lsu_table_bank` and `scp_lsu_table`, which come from
@@ -221,14 +221,26 @@ The runs that have finished give these figures in `make pnr` (cells as synthesiz
 | scp_perm_plan | 1,487 | 2,036 of 2,036 | 0 | 274.8 | 30.0 | 661.3 | 30.0 | pass |
 | scp_rq_mul | 6,840 | 6,868 of 6,868 | 0 | 408.2 | 34.7 | 1,144.2 | 30.7 | pass |
 | scp_rq_store | 5,720 | 7,386 of 7,386 | 0 | 1,302.0 | 20.3 | 1,553.4 | 17.3 | pass |
-| scp_vrf_bank | 4,998 and 8 macros | 11,904 of 11,904 | 0 | 70.7 | 55.9 | 570.7 | -0.3 | fail (BC hold) |
+| scp_mac_sum | 3,596 | 4,559 of 4,559 | 0 | 270.4 | 104.0 | 615.6 | 66.8 | pass |
+| scp_vrf_bank | 4,998 and 8 macros | 11,956 of 11,956 | 0 | 47.7 | 48.9 | 552.5 | -0.5 | fail (BC hold) |
 | scp_vrf_return | 12,644 | 16,838 of 16,838 | 0 | 307.5 | 140.8 | 636.3 | 82.1 | pass |
 
 The figures of `scp_rq_store`, `scp_rq_mul`, `scp_rq_sum`, `scp_rq_clip` and `scp_vrf_return` come
 from `make pnr-run UNIT=<run>` and `scripts/pnr_report.py` on each run alone, routed up to M6 as a run
 taken as a macro must be, because its abstract blocks every layer it uses and the run that takes it
-reaches the macro's M6 power pins from M7 stripes. Those of `scp_vrf_bank` come from a run before its
-hold margin after global routing and before the M6 limit.
+reaches the macro's M6 power pins from M7 stripes. `scp_vrf_bank` and `scp_mac_sum` were laid out the
+same way. The bank missed hold at the fast corner by 0.3 ps with no hold margin after global routing
+and by 0.5 ps with 5 ps, on the path from its write data flops to a macro data pin, so its margin is now
+15 ps and it has not been laid out with it.
+
+Every figure in the table was taken with the port delays counted from the ideal clock edge. With that
+reference, an input that reaches a flop with no logic between needs hold buffers for the whole clock
+latency of the run. `scp_mask_fetch` stopped in the hold repair after clock-tree synthesis at the
+repair's buffer limit, with a worst hold slack of -203.6 ps on its 4,549 data flops and a clock latency
+of 191 to 342 ps, and `scp_rq_queue` stopped there too. The run that takes a macro balances its own flops
+against the macro's insertion delay, so `syn/constraint.sdc` now counts the port delays from the clock
+at one flop of the run. On the placed `scp_mask_fetch` this gave a worst hold slack of 33.2 ps after
+clock-tree synthesis (doc/verification.rst). The runs in the table must be laid out again with it.
 
 `scp_rq_queue` has no routed layout. The abstract of a store blocks M1 to M6 and the queue stops at
 M6, so no wire of the queue can cross a store. Each store is therefore laid out 24.5 um wide and
