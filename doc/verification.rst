@@ -1535,7 +1535,8 @@ constraint or a check.
      - The floorplan that took ``scp_shadow`` through global routing, chosen from the start for a
        run of 23,196 cells. It is routed on M2 to M6 only, because it is a macro of ``scp_mask``.
        Both runs of the mask unit keep a hold margin of 5 ps in the repair after global routing,
-       because a second run would take more than an hour. Not yet run.
+       because a second run would take more than an hour. The first run stopped in the hold repair
+       after clock-tree synthesis, with the port delays counted from the ideal edge (Layout).
    * - ``scp_mask``
      - 40%
      - 0.45
