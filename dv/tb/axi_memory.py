@@ -38,6 +38,9 @@ class MemoryProfile:
     aw_waits_w: float = 0.0
     # a due burst waits at most this long before it is taken ahead of the random pick (0: no bound)
     max_wait: int = 0
+    # chance per R beat of switching to another open burst, and how many bursts may be open at once
+    interleave: float = 0.0
+    open_bursts: int = 4
 
 
 PROFILES = {
@@ -54,6 +57,9 @@ PROFILES = {
     "ordered": MemoryProfile(latency=10, reorder=False),
     "aw_after_w": MemoryProfile(latency=4, aw_waits_w=1.0),
     "aw_after_w_some": MemoryProfile(latency=12, jitter=8, aw_waits_w=0.5, aw_pause=0.2, w_pause=0.3, b_pause=0.2),
+    "interleave40": MemoryProfile(latency=40, jitter=12, interleave=0.5),
+    "interleave_busy": MemoryProfile(latency=6, jitter=10, interleave=0.7, ar_pause=0.2, r_pause=0.2, aw_pause=0.2, w_pause=0.3, b_pause=0.3),
+    "interleave_slow": MemoryProfile(latency=30, jitter=60, interleave=0.3, open_bursts=8, r_pause=0.1, b_pause=0.5),
 }
 
 
@@ -107,6 +113,7 @@ class AxiMemory:
         self.writes = []
         self.read_beats = 0
         self.write_beats = 0
+        self.interleaved_beats = 0
         self.error_responses = []
         self.error_hook = None
         self.irq_changes = []
@@ -305,9 +312,9 @@ class AxiMemory:
                 Burst(int(request.arid), int(request.araddr), int(request.arlen), int(request.arsize), self._due())
             )
 
-    def _pick_read(self):
+    def _pick_read(self, open_ids=()):
         now = self.cycle()
-        ready = [burst for burst in self.reads if burst.due <= now]
+        ready = [burst for burst in self.reads if burst.due <= now and burst.ident not in open_ids]
         if not ready:
             return None
         # keep order within an id, reorder across ids
@@ -336,22 +343,46 @@ class AxiMemory:
         self.reads.remove(choice)
         return choice
 
+    async def _send_beat(self, burst, beat):
+        step = 1 << burst.size
+        address = burst.address if beat == 0 else (burst.address & ~(step - 1)) + beat * step
+        aligned = address & ~(BEAT_BYTES - 1)
+        resp = self._error_for(address, address + step - 1, is_write=False)
+        data = int.from_bytes(self.memory.read(aligned, BEAT_BYTES), "little")
+        self.read_beats += 1
+        await self.r.send(AxiRTransaction(rid=burst.ident, rdata=data, rresp=resp, rlast=int(beat == burst.length)))
+
     async def _read_data(self):
+        opened = []
+        current = None
         while True:
             await RisingEdge(self.dut.clk)
-            burst = self._pick_read()
-            if burst is None:
+            if not self.profile.interleave:
+                burst = self._pick_read()
+                if burst is None:
+                    continue
+                for beat in range(burst.length + 1):
+                    await self._send_beat(burst, beat)
                 continue
-            step = 1 << burst.size
-            for beat in range(burst.length + 1):
-                address = burst.address if beat == 0 else (burst.address & ~(step - 1)) + beat * step
-                aligned = address & ~(BEAT_BYTES - 1)
-                resp = self._error_for(address, address + step - 1, is_write=False)
-                data = int.from_bytes(self.memory.read(aligned, BEAT_BYTES), "little")
-                self.read_beats += 1
-                await self.r.send(
-                    AxiRTransaction(rid=burst.ident, rdata=data, rresp=resp, rlast=int(beat == burst.length))
-                )
+
+            # beats of the open bursts in random turns, each burst's own beats in order
+            while len(opened) < self.profile.open_bursts:
+                burst = self._pick_read({entry[0].ident for entry in opened})
+                if burst is None:
+                    break
+                opened.append([burst, 0])
+            if not opened:
+                continue
+            previous = current
+            if current not in opened or self.random.random() < self.profile.interleave:
+                current = self.random.choice(opened)
+            if previous in opened and previous is not current:
+                self.interleaved_beats += 1
+            burst, beat = current
+            current[1] += 1
+            if beat == burst.length:
+                opened.remove(current)
+            await self._send_beat(burst, beat)
 
     async def _writes(self):
         while True:
