@@ -1,0 +1,353 @@
+import random
+
+import streams
+from cover_streams import data_lines
+from top_tests_mixed import MIXED_LMULS, MixedStreamWriter
+
+from scpmodel import asm, isa
+
+ARENA_BYTES = 16384
+
+# pointers into the arena, a4 and a5 off the element alignment so that wider accesses are misaligned
+POINTERS = ["a0", "a1", "a2", "a3", "a4", "a5"]
+GUARD_POINTERS = ["s0", "s3"]
+STRIDES = ["s4", "s5", "s6", "s7"]
+INDEX_MASK = "s8"
+HOT_OR = "s9"
+HOT_AND = "s10"
+AVL_SHORT = "s11"
+AVL_LONG = "t5"
+VSTART_VALUE = "t6"
+
+# arena ranges that answer reads, writes or both with an error, and the pointers aimed at them
+READ_ERRORS = (5120, 5183)
+WRITE_ERRORS = (6144, 6207)
+BOTH_ERRORS = (7168, 7231)
+ERROR_POINTERS = {"ra": READ_ERRORS[0] - 32, "gp": WRITE_ERRORS[0] - 32}
+
+DENSE_LMULS = dict(MIXED_LMULS, mf4=0.25)
+
+WIDE_FORMS = ("widen", "widen_w", "narrow", "widen_macc")
+WIDE_ENTRIES = [e for e in isa.ENTRIES if e.form in WIDE_FORMS and e.opcode == isa.OPCODE_OPV]
+MOVE_WHOLE = [e for e in isa.ENTRIES if e.form == "move_whole"]
+
+
+class DenseStreamWriter(MixedStreamWriter):
+    """The mixed stream with no scalar instruction between vector instructions.
+
+    Every address, stride, AVL and accumulator pattern sits in a scalar register set up by the
+    prologue, because the scalar core holds a scalar instruction until every older vector instruction
+    has been answered. The window, the shadow slots and the issue queue then fill up, and a trap
+    finds many younger instructions to discard. Loads read random data from the arena.
+    """
+
+    def __init__(self, seed, name, status=False):
+        super().__init__(seed, name, custom=True, traps=True, status=status)
+        self.setup = []
+        rng = self.random
+        self.arena = bytes(rng.getrandbits(8) for _ in range(ARENA_BYTES))
+        self.avl_short = rng.randint(1, 300)
+        self.strides = [0, rng.choice([4, 8, 12]), -rng.choice([4, 8, 16]), rng.choice([36, 68, 132])]
+        self.vstart_value = rng.choice([33, 64, 100, 200, 511])
+
+        # pointers in the middle of the arena, so a negative stride or a long access stays inside it
+        offsets = [rng.randrange(4096, 8192, 4) for _ in POINTERS]
+        offsets[4] += 2
+        offsets[5] += 1
+        self.setup += [f"li s2, {rng.randint(-20, 20)}"]
+        self.setup += [f"li x{register}, {rng.randint(-(1 << 31), (1 << 31) - 1)}" for register in streams.SCALAR_SOURCES]
+        for register, offset in [*zip(POINTERS, offsets), *ERROR_POINTERS.items()]:
+            self.setup += [f"li {register}, {offset}", f"add {register}, s1, {register}"]
+        self.setup += [f"li {register}, {stride}" for register, stride in zip(STRIDES, self.strides)]
+        self.setup += [
+            f"li s3, {-rng.randrange(64, 1024, 4)}",
+            "add s3, s0, s3",
+            f"li {INDEX_MASK}, 0x3fc",
+            f"li {HOT_OR}, {rng.choice([0x7FFF0000, 0x7FF00000]):#x}",
+            f"li {HOT_AND}, {rng.choice([0x8000FFFF, 0x800FFFFF]):#x}",
+            f"li {AVL_SHORT}, {self.avl_short}",
+            f"li {AVL_LONG}, 100000",
+            f"li {VSTART_VALUE}, {self.vstart_value}",
+            "li tp, 0",
+        ]
+
+    def vsetvli(self, lmuls=tuple(DENSE_LMULS), sew=None):
+        rng = self.random
+        while True:
+            lmul = rng.choice(lmuls)
+            chosen = sew or rng.choice([8, 16, 32])
+            if DENSE_LMULS[lmul] * 32 >= chosen:
+                break
+        self.lmul, self.sew = DENSE_LMULS[lmul], chosen
+        vlmax = int(1024 * self.lmul // chosen)
+        tail, mask = rng.choice(["ta", "tu"]), rng.choice(["ma", "mu"])
+        self.tail_agnostic = tail == "ta"
+        self.vtype_text = f"e{chosen}, {lmul}, {tail}, {mask}"
+        roll = rng.random()
+        if roll < 0.45:
+            self.vl = vlmax
+            self.emit(f"vsetvli x0, {AVL_LONG}, {self.vtype_text}")
+        elif roll < 0.8:
+            avl = rng.choice([0, 1, rng.randint(2, 31), 31])
+            self.vl = min(avl, vlmax)
+            self.emit(f"vsetivli x0, {avl}, {self.vtype_text}")
+        else:
+            self.vl = min(self.avl_short, vlmax)
+            self.emit(f"vsetvli x0, {AVL_SHORT}, {self.vtype_text}")
+
+    def pointer(self, guard=False):
+        if guard:
+            return self.random.choice(GUARD_POINTERS)
+        return self.random.choice(POINTERS if self.random.random() < 0.15 else POINTERS[:4])
+
+    def producer(self):
+        rng = self.random
+        if rng.random() < 0.4:
+            vd = self.register(max(1, self.lmul))
+            self.emit(f"vle{self.sew}.v v{vd}, ({self.pointer()})")
+            return vd
+        return super().producer()
+
+    def memory(self, guard=False):
+        rng = self.random
+        eew = rng.choice([8, 16, 32])
+        emul = self.lmul * eew / self.sew
+        if emul > 8 or emul < 0.125:
+            return self.alu()
+        group = max(1, int(emul))
+        base = self.pointer(guard)
+        store = rng.random() < 0.4
+        vm = 0 if rng.random() < 0.25 else 1
+        roll = rng.random()
+        if roll < 0.1 and not store:
+            mnemonic = f"vle{eew}ff.v"
+        elif roll < 0.2:
+            group = rng.choice([1, 2, 4, 8])
+            mnemonic = f"vs{group}r.v" if store else f"vl{group}re{eew}.v"
+            vm = 1
+        elif roll < 0.27:
+            group = 1
+            mnemonic = "vsm.v" if store else "vlm.v"
+            vm = 1
+        else:
+            mnemonic = f"{'vse' if store else 'vle'}{eew}.v"
+        register = self.register(group)
+        self.emit(asm.mem_text(mnemonic, register, 0, vm=vm).replace("(x0)", f"({base})"))
+
+    def memory_form(self, guard=False):
+        rng = self.random
+        sew, lmul = self.sew, self.lmul
+        size = sew // 8
+        single = max(1, int(lmul))
+        suffix = ", v0.t" if rng.random() < 0.25 else ""
+        store = rng.random() < 0.4
+        kind = rng.choice(["strided", "strided_segment", "indexed", "indexed_segment", "segment", "fault_first"])
+        if kind == "fault_first":
+            store = False
+        segmented = "segment" in kind or (kind == "fault_first" and rng.random() < 0.5)
+        nf = rng.randint(2, max(2, min(8, 8 // single))) if segmented else 1
+        if nf * single > 8 or nf * self.vl > 160:
+            return self.memory(guard)
+        while True:
+            vd = self.register(single)
+            if vd + nf * single <= 32:
+                break
+        fields = f"seg{nf}" if nf > 1 else ""
+        base = self.pointer(guard)
+        if kind.startswith("strided"):
+            choices = [register for register, stride in zip(STRIDES, self.strides) if abs(stride) * self.vl <= 3072]
+            stride = rng.choice(choices)
+            self.emit(f"{'vss' if store else 'vls'}{fields}e{sew}.v v{vd}, ({base}), {stride}{suffix}")
+            return
+        if kind == "fault_first":
+            self.emit(f"vl{fields}e{sew}ff.v v{vd}, ({base}){suffix}")
+            return
+        if kind == "segment":
+            self.emit(f"{'vs' if store else 'vl'}{fields}e{sew}.v v{vd}, ({base}){suffix}")
+            return
+
+        # offsets made just ahead of the access, at an index width of their own
+        index_eew = rng.choice([8, 16, 32])
+        index_lmul = index_eew / sew * lmul
+        if index_lmul > 8 or index_lmul < 0.125:
+            index_eew, index_lmul = sew, lmul
+        index_width = max(1, int(index_lmul))
+        index = self.register(index_width, avoid=[(vd, nf * single)])
+        unordered_store = store and nf == 1 and rng.random() < 0.5 and self.vl * size <= 1 << index_eew
+        if index_eew != sew:
+            self.emit(f"vsetvli x0, x0, e{index_eew}, {streams.LMUL_TEXT[index_lmul]}, ta, ma")
+        if unordered_store:
+            # two unordered stores to one address may land in either order, so the offsets are distinct
+            self.emit(f"vid.v v{index}")
+            self.emit(f"vsll.vi v{index}, v{index}, {size.bit_length() - 1}")
+        else:
+            self.emit(f"vand.vx v{index}, v{self.register(index_width)}, {INDEX_MASK}")
+        if index_eew != sew:
+            self.emit(f"vsetvli x0, x0, {self.vtype_text}")
+        if unordered_store:
+            mnemonic = "vsuxei"
+        elif store:
+            mnemonic = f"vsox{fields}ei"
+        else:
+            mnemonic = f"vl{rng.choice('uo')}x{fields}ei"
+        self.emit(f"{mnemonic}{index_eew}.v v{vd}, ({base}), v{index}{suffix}")
+
+    def dot(self):
+        rng = self.random
+        self.wide_sew32()
+        single = int(self.lmul)
+        vd = self.register(single)
+        if rng.random() < 0.4:
+            self.emit(f"{rng.choice(['vor.vx', 'vand.vx'])} v{vd}, v{vd}, {rng.choice([HOT_OR, HOT_AND])}")
+        operands = {"vd": vd, "vs2": self.register(single), "vs1": self.register(single), "rs1": rng.choice(streams.SCALAR_SOURCES)}
+        entry = rng.choice([e for e in isa.ENTRIES if e.form == "qdot"])
+        masked = rng.random() < 0.3
+        self.emit(asm.text(entry.mnemonic, *[operands[name] for name in entry.syntax], vm=0 if masked else 1))
+
+    def new_mask(self):
+        if self.random.random() < 0.3:
+            self.emit(f"vlm.v v0, ({self.pointer()})")
+            return
+        super().new_mask()
+
+    def control(self):
+        rng = self.random
+        if rng.random() < 0.7:
+            self.emit(f"csrwi SCP_CSR_SCPTRAP, {rng.choice([1, 2, 3, 3])}")
+        else:
+            self.emit(f"csrwi vxrm, {rng.randrange(4)}")
+
+    def wide(self):
+        """A widening instruction to eight registers or a narrowing one from eight."""
+        rng = self.random
+        if self.sew == 32 or self.lmul != 4:
+            self.vsetvli(("m4",), sew=rng.choice([8, 16]))
+        entry = rng.choice(WIDE_ENTRIES)
+        wide = rng.choice([8, 16, 24])
+        narrow = self.register(4, avoid=[(wide, 8)])
+        second = self.register(4, avoid=[(wide, 8)])
+        operands = {"rs1": rng.choice(streams.SCALAR_SOURCES), "imm": rng.randint(0, 15), "vs1": second}
+        if entry.form == "narrow":
+            operands.update(vd=narrow, vs2=wide)
+        elif entry.form == "widen_w":
+            operands.update(vd=wide, vs2=wide)
+        else:
+            operands.update(vd=wide, vs2=narrow)
+        masked = entry.vm is None and rng.random() < 0.3
+        self.emit(asm.text(entry.mnemonic, *[operands[name] for name in entry.syntax], vm=0 if masked else 1))
+
+    def whole_move(self):
+        entry = self.random.choice(MOVE_WHOLE)
+        count = int(entry.mnemonic[3])
+        self.emit(f"{entry.mnemonic} v{self.register(count)}, v{self.register(count)}")
+
+    def scalar_result(self):
+        rng = self.random
+        if rng.random() < 0.5:
+            self.emit(f"vmv.x.s t3, v{self.register(max(1, self.lmul))}")
+        else:
+            self.emit(f"{rng.choice(['vcpop.m', 'vfirst.m'])} t3, v{self.register(1)}{rng.choice(['', ', v0.t'])}")
+
+    def bus_status(self):
+        """A read or clear of the bus-error status, often right behind an access to an erroring range."""
+        rng = self.random
+        if rng.random() < 0.6:
+            register = self.register(max(1, int(self.lmul)))
+            self.emit(f"{rng.choice(['vle', 'vse'])}{self.sew}.v v{register}, ({rng.choice(list(ERROR_POINTERS))})")
+        self.emit(rng.choice(["csrr t3, SCP_CSR_SCPBUSERR", "csrr t3, SCP_CSR_SCPBUSADDR", "csrrwi t3, SCP_CSR_SCPBUSERR, 1"]))
+
+    def vstart(self):
+        if self.random.random() < 0.6:
+            self.emit(f"csrwi vstart, {self.random.randint(1, 31)}")
+        else:
+            self.emit(f"csrw vstart, {VSTART_VALUE}")
+
+    def guarded_form(self):
+        self.memory_form(guard=True)
+
+    def step(self, guarded=True):
+        rng = self.random
+        if guarded and rng.random() < 0.08:
+            return self.vsetvli()
+        if rng.random() < 0.06:
+            self.vstart()
+        steps = [
+            (0.17, self.alu),
+            (0.08, self.multiply),
+            (0.10, lambda: self.permutation(self.producer()) if rng.random() < 0.5 else self.permutation()),
+            (0.05, self.new_mask),
+            (0.12, self.memory),
+            (0.12, self.memory_form),
+            (0.09, self.dot),
+            (0.06, self.requantize),
+            (0.04, self.control),
+            (0.04, self.wide),
+            (0.02, self.whole_move),
+            (0.02, self.scalar_result),
+        ]
+        if guarded:
+            steps += [(0.07, self.guarded)]
+        if self.status:
+            steps += [(0.08, self.bus_status)]
+        total = sum(weight for weight, _ in steps)
+        roll = rng.random() * total
+        for weight, action in steps:
+            if roll < weight:
+                return action()
+            roll -= weight
+        return steps[-1][1]()
+
+    def source(self, handler=True):
+        body = "\n".join(self.lines)
+        text = ['#include "case.h"', "", "  .text", "  .globl _start", "_start:", "  install_handler", "  init_vregs"]
+        text += ["  la s1, arena", "  la s0, guard"] + [f"  {line}" for line in self.setup]
+        text += ["  csrwi SCP_CSR_SCPTRAP, 3", body, "", "  lw t3, 0(s1)", "  csrr t3, SCP_CSR_SCPTRAP"]
+        # a scalar load waits for o_idle, so the status is read after the last erroring beat
+        text += ["  csrr t3, SCP_CSR_SCPBUSERR", "  csrr t3, SCP_CSR_SCPBUSADDR", "  dump_and_exit", ""]
+        text += [
+            "handler:",
+            "  csrr a6, mcause",
+            "  li a7, 24",
+            "  bgeu a6, a7, 2f",
+            "  li a7, 5",
+            "  beq a6, a7, 1f",
+            "  li a7, 7",
+            "  beq a6, a7, 1f",
+            # illegal and misaligned accesses are skipped
+            "  csrw vstart, x0",
+            "  csrr a6, mepc",
+            "  addi a6, a6, 4",
+            "  csrw mepc, a6",
+            "  mret",
+            # an access fault opens the guard page and resumes from vstart
+            "1:",
+            "  la a6, guard",
+            "  csrw SCP_CSR_SCPRBASE(2), a6",
+            "  li a7, 4096 - 32",
+            "  add a6, a6, a7",
+            "  csrw SCP_CSR_SCPRLIMIT(2), a6",
+            "  li a6, SCP_SCPRPERM_R | SCP_SCPRPERM_W",
+            "  csrw SCP_CSR_SCPRPERM(2), a6",
+            "  mret",
+            # every other overflow or saturation keeps the enables, so the resumed instruction traps again
+            "2:",
+            "  xori tp, tp, 1",
+            "  bnez tp, 3f",
+            "  csrw SCP_CSR_SCPTRAP, x0",
+            "3:",
+            "  mret",
+            "",
+            "  .data",
+            "  .balign 64",
+        ]
+        text += data_lines("arena", self.arena)
+        text += ["", "  case_data", ""]
+        return "\n".join(text)
+
+
+def dense_stream(seed, length=60, status=False):
+    writer = DenseStreamWriter(seed, f"dense{'_buserr' if status else ''}_{seed:08x}", status)
+    writer.vsetvli()
+    for _ in range(length):
+        writer.step()
+    return writer.write(handler=True), writer.lines

@@ -1,0 +1,141 @@
+import dataclasses
+import os
+import random
+from collections import Counter
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+import program
+import soak_streams
+import top_tests_kill
+from axi_memory import RESP_DECERR, RESP_SLVERR, AxiMemory
+from bus_status import use_status_model
+from core import CheckFailure
+from top_tests import guarded, hold_reset, start
+from top_tests_mixed import run_mixed, stream_mix
+
+# fixed seeds of each test, replaced by SCP_SOAK_COUNT seeds from SCP_SOAK_SEED when that is set
+SOAK_SEEDS = {
+    "soak_dense_interleave": [0x50A1_0001, 0x50A1_0002],
+    "soak_dense_buserr": [0x50A2_0001, 0x50A2_0002],
+    "soak_mixed_interleave": [0x50A3_0001, 0x50A3_0002],
+    "soak_kill_interleave": [0x50A4_0001, 0x50A4_0002],
+}
+
+
+def soak_seeds(name):
+    if "SCP_SOAK_SEED" not in os.environ:
+        return SOAK_SEEDS[name]
+    base = int(os.environ["SCP_SOAK_SEED"], 0)
+    count = int(os.environ.get("SCP_SOAK_COUNT", "1"))
+    return [(base + index) & 0xFFFFFFFF for index in range(count)]
+
+
+async def cut_by_reset(env, elf, seed):
+    """Start the program and reset the unit after a random number of cycles, unless it has ended by then.
+    The program then runs again from the first cycle after the reset."""
+    rng = random.Random(seed)
+    cycles = rng.randint(100, 1500)
+    task = cocotb.start_soon(env.run_program(elf, regions=guarded(elf)))
+    await ClockCycles(env.dut.clk, cycles)
+    env.check()
+    if task.done():
+        task.result()
+        env.log.info("soak seed %#x ended before the reset at %d cycles", seed, cycles)
+        await env.reset()
+        return
+    env.core.stop()
+    task.cancel()
+    outstanding = len(env.core.pending), env.checker.reads_outstanding, env.checker.writes_outstanding
+    env.log.info("soak seed %#x reset after %d cycles with %d instructions, %d reads and %d writes outstanding", seed, cycles,
+                 *outstanding)
+    await hold_reset(env, rng.randint(1, 6))
+    env.dut.rst_n.value = 1
+    env.early_offer = True
+
+
+async def run_dense(env, seed, length=60, status=False, reset=False):
+    path, lines = soak_streams.dense_stream(seed, length, status)
+    elf = program.build(str(path))
+    env.log.info("soak seed %#x mix %s", seed, dict(sorted(stream_mix(lines).items())))
+    if reset:
+        await cut_by_reset(env, elf, seed)
+    if status:
+        arena = elf.symbols["arena"]
+        both = RESP_SLVERR if seed % 2 else RESP_DECERR
+        env.axi.inject_error(arena + soak_streams.READ_ERRORS[0], arena + soak_streams.READ_ERRORS[1], RESP_SLVERR, on_write=False)
+        env.axi.inject_error(arena + soak_streams.WRITE_ERRORS[0], arena + soak_streams.WRITE_ERRORS[1], RESP_DECERR, on_read=False)
+        env.axi.inject_error(arena + soak_streams.BOTH_ERRORS[0], arena + soak_streams.BOTH_ERRORS[1], both)
+    core = await env.run_program(elf, regions=guarded(elf))
+    if status:
+        env.model.check_irq()
+        env.axi.errors.clear()
+    causes = Counter(entry.seen.cause for entry in core.history if entry.seen is not None and entry.seen.trap)
+    env.log.info("soak seed %#x traps %s, %d discarded, %d R beats interleaved", seed, dict(sorted(causes.items())),
+                 len(core.discarded), env.axi.interleaved_beats)
+    await env.reset()
+    return core
+
+
+def check_reached(env, cores):
+    """The streams must have met interleaved R beats and traps that discard younger instructions."""
+    discarded = sum(len(core.discarded) for core in cores)
+    deepest = max((Counter(entry.notes["killed_by"].tag for entry in core.discarded).most_common(1) or [(0, 0)])[0][1]
+                  for core in cores)
+    env.log.info("over the test: %d R beats interleaved, %d instructions discarded, at most %d by one trap",
+                 env.axi.interleaved_beats, discarded, deepest)
+    if not env.axi.interleaved_beats:
+        raise CheckFailure("the memory interleaved no R beats of different bursts")
+    if deepest < 4:
+        raise CheckFailure(f"no trap discarded more than {deepest} younger instructions")
+
+
+async def dense_streams(dut, name, profile, status=False, reset=False):
+    env = await start(dut, name, profile=profile, resp_ready_pause=0.3)
+    if status:
+        use_status_model(env)
+    cores = [await run_dense(env, seed, status=status, reset=reset) for seed in soak_seeds(name)]
+    check_reached(env, cores)
+    if status:
+        kinds = Counter("B" if error.write else "R" for error in env.axi.error_responses)
+        env.log.info("bus errors over the test: %s", dict(sorted(kinds.items())))
+        if not kinds["R"] or not kinds["B"]:
+            raise CheckFailure(f"the streams met errors {dict(kinds)}, expected both R and B errors")
+
+
+@cocotb.test()
+async def soak_dense_interleave(dut):
+    await dense_streams(dut, "soak_dense_interleave", "interleave40", reset=True)
+
+
+@cocotb.test()
+async def soak_dense_buserr(dut):
+    await dense_streams(dut, "soak_dense_buserr", "interleave_busy", status=True)
+
+
+@cocotb.test()
+async def soak_mixed_interleave(dut):
+    env = await start(dut, "soak_mixed_interleave", profile="interleave_slow", resp_ready_pause=0.3)
+    cores = []
+    for seed in soak_seeds("soak_mixed_interleave"):
+        env.log.info("soak seed %#x", seed)
+        cores.append(await run_mixed(env, seed))
+    check_reached(env, cores)
+
+
+@cocotb.test()
+async def soak_kill_interleave(dut):
+    # the kill programs set a memory profile of their own for each program, which gets the interleaving here
+    plain = AxiMemory.apply_profile
+    memories = []
+
+    def interleaved(memory, profile):
+        memories.append(memory)
+        plain(memory, dataclasses.replace(profile, interleave=0.5, open_bursts=6))
+
+    AxiMemory.apply_profile = interleaved
+    top_tests_kill.RANDOM_SEEDS["soak_kill_interleave"] = soak_seeds("soak_kill_interleave")
+    await top_tests_kill.kill_random(dut, "soak_kill_interleave", handler="early", forms=True)
+    if not memories[-1].interleaved_beats:
+        raise CheckFailure("the memory interleaved no R beats of different bursts")
