@@ -41,6 +41,9 @@ class MemoryProfile:
     # chance per R beat of switching to another open burst, and how many bursts may be open at once
     interleave: float = 0.0
     open_bursts: int = 4
+    # read a burst's data at its AR handshake and write a burst's data at its B response, the ends of
+    # the window the interface allows, so that a load sent ahead of an older store's B reads stale bytes
+    stale_reads: bool = False
 
 
 PROFILES = {
@@ -60,6 +63,8 @@ PROFILES = {
     "interleave40": MemoryProfile(latency=40, jitter=12, interleave=0.5),
     "interleave_busy": MemoryProfile(latency=6, jitter=10, interleave=0.7, ar_pause=0.2, r_pause=0.2, aw_pause=0.2, w_pause=0.3, b_pause=0.3),
     "interleave_slow": MemoryProfile(latency=30, jitter=60, interleave=0.3, open_bursts=8, r_pause=0.1, b_pause=0.5),
+    "interleave_stale": MemoryProfile(latency=6, jitter=10, interleave=0.7, stale_reads=True, ar_pause=0.2, r_pause=0.2, aw_pause=0.2,
+                                      w_pause=0.3, b_pause=0.3),
 }
 
 
@@ -99,6 +104,7 @@ class Burst:
     length: int
     size: int
     due: int
+    beats: list = None
 
 
 class AxiMemory:
@@ -308,9 +314,16 @@ class AxiMemory:
     async def _read_requests(self):
         while True:
             request = await self.ar.recv()
-            self.reads.append(
-                Burst(int(request.arid), int(request.araddr), int(request.arlen), int(request.arsize), self._due())
-            )
+            burst = Burst(int(request.arid), int(request.araddr), int(request.arlen), int(request.arsize), self._due())
+            if self.profile.stale_reads:
+                burst.beats = [self.memory.read(self._beat_address(burst, beat) & ~(BEAT_BYTES - 1), BEAT_BYTES)
+                               for beat in range(burst.length + 1)]
+            self.reads.append(burst)
+
+    @staticmethod
+    def _beat_address(burst, beat):
+        step = 1 << burst.size
+        return burst.address if beat == 0 else (burst.address & ~(step - 1)) + beat * step
 
     def _pick_read(self, open_ids=()):
         now = self.cycle()
@@ -345,10 +358,10 @@ class AxiMemory:
 
     async def _send_beat(self, burst, beat):
         step = 1 << burst.size
-        address = burst.address if beat == 0 else (burst.address & ~(step - 1)) + beat * step
+        address = self._beat_address(burst, beat)
         aligned = address & ~(BEAT_BYTES - 1)
         resp = self._error_for(address, address + step - 1, is_write=False)
-        data = int.from_bytes(self.memory.read(aligned, BEAT_BYTES), "little")
+        data = int.from_bytes(burst.beats[beat] if burst.beats else self.memory.read(aligned, BEAT_BYTES), "little")
         self.read_beats += 1
         await self.r.send(AxiRTransaction(rid=burst.ident, rdata=data, rresp=resp, rlast=int(beat == burst.length)))
 
@@ -390,6 +403,7 @@ class AxiMemory:
             address, length, size = int(request.awaddr), int(request.awlen), int(request.awsize)
             step = 1 << size
             resp = RESP_OKAY
+            stores = []
             for beat in range(length + 1):
                 data = await self.w.recv()
                 beat_address = address if beat == 0 else (address & ~(step - 1)) + beat * step
@@ -398,7 +412,11 @@ class AxiMemory:
                 payload = int(data.wdata).to_bytes(BEAT_BYTES, "little")
                 for lane in range(BEAT_BYTES):
                     if strobe >> lane & 1:
-                        self.memory.write(aligned + lane, payload[lane : lane + 1])
+                        stores.append((aligned + lane, payload[lane : lane + 1]))
+                if not self.profile.stale_reads:
+                    for byte_address, byte in stores:
+                        self.memory.write(byte_address, byte)
+                    stores.clear()
                 resp = resp or self._error_for(beat_address, beat_address + step - 1, is_write=True)
                 self.write_beats += 1
                 if int(data.wlast) != int(beat == length):
@@ -409,7 +427,7 @@ class AxiMemory:
                 # later responses queue behind a held one, because every write uses AWID 0
                 due += hold
                 self.held_b.append((address, due))
-            self.pending_b.append((due, int(request.awid), resp))
+            self.pending_b.append((due, int(request.awid), resp, stores))
 
     async def _write_responses(self):
         while True:
@@ -417,5 +435,7 @@ class AxiMemory:
             if self.pending_b and self.pending_b[0][0] <= self.cycle():
                 if self.pending_b[0][2] and not self._pair_ready("B"):
                     continue
-                _, ident, resp = self.pending_b.pop(0)
+                _, ident, resp, stores = self.pending_b.pop(0)
+                for byte_address, byte in stores:
+                    self.memory.write(byte_address, byte)
                 await self.b.send(AxiBTransaction(bid=ident, bresp=resp))

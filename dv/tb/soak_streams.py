@@ -23,6 +23,8 @@ VSTART_VALUE = "t6"
 READ_ERRORS = (5120, 5183)
 WRITE_ERRORS = (6144, 6207)
 BOTH_ERRORS = (7168, 7231)
+# stores to this range get their B response 60 cycles late
+HELD_WRITES = (4096, 6143)
 ERROR_POINTERS = {"ra": READ_ERRORS[0] - 32, "gp": WRITE_ERRORS[0] - 32}
 
 DENSE_LMULS = dict(MIXED_LMULS, mf4=0.25)

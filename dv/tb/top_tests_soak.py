@@ -67,10 +67,12 @@ async def run_dense(env, seed, length=60, status=False, reset=False):
         env.axi.inject_error(arena + soak_streams.READ_ERRORS[0], arena + soak_streams.READ_ERRORS[1], RESP_SLVERR, on_write=False)
         env.axi.inject_error(arena + soak_streams.WRITE_ERRORS[0], arena + soak_streams.WRITE_ERRORS[1], RESP_DECERR, on_read=False)
         env.axi.inject_error(arena + soak_streams.BOTH_ERRORS[0], arena + soak_streams.BOTH_ERRORS[1], both)
+        env.axi.b_holds[:] = [(arena + soak_streams.HELD_WRITES[0], arena + soak_streams.HELD_WRITES[1], 60)]
     core = await env.run_program(elf, regions=guarded(elf))
     if status:
         env.model.check_irq()
         env.axi.errors.clear()
+        env.axi.b_holds.clear()
     causes = Counter(entry.seen.cause for entry in core.history if entry.seen is not None and entry.seen.trap)
     env.log.info("soak seed %#x traps %s, %d discarded, %d R beats interleaved", seed, dict(sorted(causes.items())),
                  len(core.discarded), env.axi.interleaved_beats)
@@ -111,7 +113,7 @@ async def soak_dense_interleave(dut):
 
 @cocotb.test()
 async def soak_dense_buserr(dut):
-    await dense_streams(dut, "soak_dense_buserr", "interleave_busy", status=True)
+    await dense_streams(dut, "soak_dense_buserr", "interleave_stale", status=True)
 
 
 @cocotb.test()
@@ -132,7 +134,7 @@ async def soak_kill_interleave(dut):
 
     def interleaved(memory, profile):
         memories.append(memory)
-        plain(memory, dataclasses.replace(profile, interleave=0.5, open_bursts=6))
+        plain(memory, dataclasses.replace(profile, interleave=0.5, open_bursts=6, stale_reads=True))
 
     AxiMemory.apply_profile = interleaved
     top_tests_kill.RANDOM_SEEDS["soak_kill_interleave"] = soak_seeds("soak_kill_interleave")
