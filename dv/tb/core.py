@@ -131,6 +131,9 @@ class ScalarCore:
         self.done = False
         self.random = random.Random(seed)
         self.resp_ready_pause = resp_ready_pause
+        # (chance per cycle, longest hold) of holding i_resp_ready low for a stretch of cycles
+        self.resp_ready_hold = getattr(env, "resp_ready_hold", None)
+        self.hold_left = 0
         self.responses = []
         self.trap_cycles = []
         self.handler_wait = None
@@ -277,7 +280,14 @@ class ScalarCore:
                 self.offer = self._next_offer(cycle, int(dut.idle.value))
             self._drive_offer()
 
-            resp_ready = int(self.random.random() >= self.resp_ready_pause)
+            if self.hold_left:
+                self.hold_left -= 1
+                resp_ready = 0
+            else:
+                resp_ready = int(self.random.random() >= self.resp_ready_pause)
+                if self.resp_ready_hold and self.random.random() < self.resp_ready_hold[0]:
+                    self.hold_left = self.random.randint(1, self.resp_ready_hold[1])
+                    resp_ready = 0
             dut.resp_ready.value = resp_ready
 
             if cycle > max_cycles:
