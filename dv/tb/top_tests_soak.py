@@ -15,13 +15,18 @@ from core import CheckFailure
 from top_tests import guarded, hold_reset, start
 from top_tests_mixed import run_mixed, stream_mix
 
-# fixed seeds of each test, replaced by SCP_SOAK_COUNT seeds from SCP_SOAK_SEED when that is set
+# fixed seeds of each test, replaced by SCP_SOAK_COUNT seeds from SCP_SOAK_SEED when that is set, and
+# SCP_SOAK_LENGTH sets the steps of each program
 SOAK_SEEDS = {
     "soak_dense_interleave": [0x50A1_0001, 0x50A1_0002],
     "soak_dense_buserr": [0x50A2_0001, 0x50A2_0002],
     "soak_mixed_interleave": [0x50A3_0001, 0x50A3_0002],
     "soak_kill_interleave": [0x50A4_0001, 0x50A4_0002],
 }
+
+
+def soak_length(default):
+    return int(os.environ.get("SCP_SOAK_LENGTH", default))
 
 
 def soak_seeds(name):
@@ -55,8 +60,8 @@ async def cut_by_reset(env, elf, seed):
     env.early_offer = True
 
 
-async def run_dense(env, seed, length=60, status=False, reset=False):
-    path, lines = soak_streams.dense_stream(seed, length, status)
+async def run_dense(env, seed, status=False, reset=False):
+    path, lines = soak_streams.dense_stream(seed, soak_length(60), status)
     elf = program.build(str(path))
     env.log.info("soak seed %#x mix %s", seed, dict(sorted(stream_mix(lines).items())))
     if reset:
@@ -123,7 +128,7 @@ async def soak_mixed_interleave(dut):
     cores = []
     for seed in soak_seeds("soak_mixed_interleave"):
         env.log.info("soak seed %#x", seed)
-        cores.append(await run_mixed(env, seed))
+        cores.append(await run_mixed(env, seed, length=soak_length(40)))
     check_reached(env, cores, depth=1)
 
 
