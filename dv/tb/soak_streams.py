@@ -316,13 +316,22 @@ class DenseStreamWriter(MixedStreamWriter):
             "  li a7, 7",
             "  beq a6, a7, 1f",
             # illegal and misaligned accesses are skipped
+            "4:",
             "  csrw vstart, x0",
             "  csrr a6, mepc",
             "  addi a6, a6, 4",
             "  csrw mepc, a6",
             "  mret",
-            # an access fault opens the guard page and resumes from vstart
+            # an access fault in the closed guard page opens it and resumes from vstart, and any other
+            # is skipped, because an element address past 2^32 (an index left below vstart) faults again
             "1:",
+            "  csrr a6, SCP_CSR_SCPRPERM(2)",
+            "  bnez a6, 4b",
+            "  csrr a6, mtval",
+            "  la a7, guard",
+            "  sub a6, a6, a7",
+            "  li a7, 4096",
+            "  bgeu a6, a7, 4b",
             "  la a6, guard",
             "  csrw SCP_CSR_SCPRBASE(2), a6",
             "  li a7, 4096 - 32",
