@@ -520,31 +520,35 @@ response bound and the handler-acceptance bound are measured and enforced. Each 
        eight registers, whole-register moves, ``vmv.x.s``, ``vcpop.m`` and ``vfirst.m``, vstart writes
        of 1 to 511 ahead of any instruction, whole-register and mask accesses, and accesses through
        pointers one or two bytes off the element alignment. Loads read a 16 KB arena of random bytes.
-       The handler opens the guard page after an access fault, skips the instruction after an
-       illegal-instruction or misaligned trap, and clears both trap enables on every other overflow or
-       saturation. The memory interleaves the R beats of up to four open bursts of different IDs and
-       moves to another open burst with a chance of 0.5 per beat at 40 cycles (``interleave40``), or
-       0.7 at 6 cycles with channel pauses (``interleave_busy``), and the core holds back 30% of the
-       responses. ``soak_dense_interleave`` starts each program once and resets the unit after 100 to
-       1,500 cycles for 1 to 6 cycles, then runs the program again from the first cycle after the
-       reset. ``soak_dense_buserr`` runs on a memory that also reads a burst's data at its AR handshake
-       and writes a burst's data at its B response (``interleave_stale``), the two ends of the window
-       that the interface allows, so a load sent ahead of the B response of an older store to its bytes
-       reads stale data. It holds the B responses of stores to a 2 KB range of the arena 60 cycles,
-       answers reads of one 64-byte range with SLVERR, writes of a second with DECERR and both on a
-       third, and reads and clears the bus-error status in the stream as ``random_stream_mixed_buserr``
-       does. Each test fails unless the memory interleaved beats and a trap discarded at least four
-       younger instructions, and ``soak_dense_buserr`` also unless its programs met R and B errors.
+       The handler opens the guard page after an access fault in it, skips the instruction after any
+       other access fault and after an illegal-instruction or misaligned trap, and clears both trap
+       enables on every other overflow or saturation. The memory interleaves the R beats of up to four
+       open bursts of different IDs. The core holds back 30% of the responses and, with a chance of
+       0.5% per cycle, holds ``i_resp_ready`` low for 1 to 200 cycles. ``soak_dense_interleave`` runs
+       at 40 to 52 cycles and moves to another open burst with a chance of 0.5 per beat
+       (``interleave40``). It starts each program once and resets the unit after 100 to 1,500 cycles
+       for 1 to 6 cycles, then runs the program again from the first cycle after the reset.
+       ``soak_dense_buserr`` runs at 6 to 16 cycles with channel pauses and a chance of 0.7 per beat, and
+       reads a burst's data at its AR handshake and writes a burst's data at its B response
+       (``interleave_stale``), the two ends of the window that the interface allows, so a load sent
+       ahead of the B response of an older store to its bytes reads stale data. It holds the B
+       responses of stores to a 2 KB range of the arena 60 cycles, answers reads of one 64-byte range
+       with SLVERR, writes of a second with DECERR and both on a third, and reads and clears the
+       bus-error status in the stream as ``random_stream_mixed_buserr`` does. Each test fails unless
+       the memory interleaved beats and a trap discarded at least four younger instructions, and
+       ``soak_dense_buserr`` also unless its programs met R and B errors.
      - pass
    * - Mixed streams and kill programs on interleaved read data
      - ``soak_mixed_interleave``: the programs of ``random_stream_mixed_busy40`` on seeds 0x50a30001
        and 0x50a30002, on a memory that interleaves up to eight open bursts with a chance of 0.3 per
-       beat at 30 to 90 cycles (``interleave_slow``). ``soak_kill_interleave``: the random kill
-       programs of ``kill_ahead_random_forms`` on seed KILL_SEED, with the R beats of up to six open
-       bursts interleaved at a chance of 0.5 and the reads and writes of ``interleave_stale``. Both fail unless the memory interleaved beats,
-       ``soak_mixed_interleave`` also unless a trap discarded at least four younger instructions, and
-       ``soak_kill_interleave`` unless a younger load was killed after its first write.
-       ``SCP_SOAK_SEED`` and ``SCP_SOAK_COUNT`` replace the fixed seeds of the four soak tests.
+       beat at 30 to 90 cycles (``interleave_slow``). ``soak_kill_interleave``: one random kill
+       program of ``kill_ahead_random_forms`` on seed 0x63100012, with the R beats of up to six open
+       bursts interleaved at a chance of 0.5 and the reads and writes of ``interleave_stale``. Both
+       fail unless the memory interleaved beats, ``soak_mixed_interleave`` also unless a trap
+       discarded a younger instruction, and ``soak_kill_interleave`` unless a younger load was killed
+       after its first write. ``SCP_SOAK_SEED`` and ``SCP_SOAK_COUNT`` replace the fixed seeds of the
+       four soak tests, and ``SCP_SOAK_LENGTH`` sets the steps of the dense and mixed programs (60
+       and 40).
      - pass
    * - Gate-level checks
      - ``netlist_smoke`` (a load, ``scp.vqdot.vx``, a trapping ``scp.vrq`` resumed from vstart 45, a

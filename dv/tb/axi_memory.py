@@ -61,7 +61,6 @@ PROFILES = {
     "aw_after_w": MemoryProfile(latency=4, aw_waits_w=1.0),
     "aw_after_w_some": MemoryProfile(latency=12, jitter=8, aw_waits_w=0.5, aw_pause=0.2, w_pause=0.3, b_pause=0.2),
     "interleave40": MemoryProfile(latency=40, jitter=12, interleave=0.5),
-    "interleave_busy": MemoryProfile(latency=6, jitter=10, interleave=0.7, ar_pause=0.2, r_pause=0.2, aw_pause=0.2, w_pause=0.3, b_pause=0.3),
     "interleave_slow": MemoryProfile(latency=30, jitter=60, interleave=0.3, open_bursts=8, r_pause=0.1, b_pause=0.5),
     "interleave_stale": MemoryProfile(latency=6, jitter=10, interleave=0.7, stale_reads=True, ar_pause=0.2, r_pause=0.2, aw_pause=0.2,
                                       w_pause=0.3, b_pause=0.3),

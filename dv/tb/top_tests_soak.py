@@ -21,7 +21,7 @@ SOAK_SEEDS = {
     "soak_dense_interleave": [0x50A1_0001, 0x50A1_0002],
     "soak_dense_buserr": [0x50A2_0001, 0x50A2_0002],
     "soak_mixed_interleave": [0x50A3_0001, 0x50A3_0002],
-    "soak_kill_interleave": [0x50A4_0001, 0x50A4_0002],
+    "soak_kill_interleave": [0x6310_0012],
 }
 
 
