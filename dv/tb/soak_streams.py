@@ -1,5 +1,3 @@
-import random
-
 import streams
 from cover_streams import data_lines
 from top_tests_mixed import MIXED_LMULS, MixedStreamWriter

@@ -88,7 +88,7 @@ async def run_dense(env, seed, status=False, reset=False):
 def check_reached(env, cores, depth=4):
     """The streams must have met interleaved R beats and traps that discard depth or more younger instructions."""
     discarded = sum(len(core.discarded) for core in cores)
-    deepest = max((Counter(entry.notes["killed_by"].tag for entry in core.discarded).most_common(1) or [(0, 0)])[0][1]
+    deepest = max((Counter(id(entry.notes["killed_by"]) for entry in core.discarded).most_common(1) or [(0, 0)])[0][1]
                   for core in cores)
     env.log.info("over the test: %d R beats interleaved, %d instructions discarded, at most %d by one trap",
                  env.axi.interleaved_beats, discarded, deepest)
