@@ -717,6 +717,72 @@ The response backpressure was 0 to 50%. The four failing seeds fail in the way o
 strided and segment loads killed with element reads in flight, and every other seed passed. The soak
 ran no convolution loop, rate, timing or kill-offset sweep and no unit testbench.
 
+A second soak ran the generators of the four soak tests over 910 fresh seeds with ``SCP_SOAK_SEED`` and
+``SCP_SOAK_COUNT``, ten programs to a simulation and two simulations at a time, each checked as the
+test checks it. It aimed at what the first soak never produced: R beats of different IDs interleaved,
+reads and writes at the two ends of the window that the interface allows, vector instructions back to
+back with no scalar instruction between them, resets at a random cycle of a running program, and
+``i_resp_ready`` held low for up to 200 cycles. The knobs were added while it ran, so the table gives
+the seeds of each configuration. The programs of 150 steps were set with ``SCP_SOAK_LENGTH``.
+
+.. list-table:: Seeds of the soak on interleaved read data
+   :header-rows: 1
+   :widths: 40 10 34 16
+
+   * - Generator and configuration
+     - Seeds
+     - Memory profile
+     - Failing seeds
+   * - Dense stream, 60 steps, the first 10 without LMUL mf4
+     - 40
+     - ``interleave40``
+     - none
+   * - Dense stream, 60 steps, reset at a random cycle, response holds in the last 20
+     - 140
+     - ``interleave40``
+     - none
+   * - Dense stream, 150 steps, reset at a random cycle, response holds
+     - 90
+     - ``interleave40``
+     - none
+   * - Dense stream with bus errors, 60 steps
+     - 40
+     - ``interleave_stale`` with reads at the R beat and writes at the W beat
+     - none
+   * - Dense stream with bus errors, 60 steps, B holds, response holds in the last 20
+     - 70
+     - ``interleave_stale``
+     - none
+   * - Dense stream with bus errors, 150 steps, B holds, response holds
+     - 110
+     - ``interleave_stale``
+     - 0x6120001b
+   * - ``mixed_stream``, 40 steps
+     - 170
+     - ``interleave_slow``
+     - none
+   * - ``mixed_stream``, 150 steps
+     - 70
+     - ``interleave_slow``
+     - none
+   * - Random kill programs with narrow younger loads
+     - 30
+     - the programs' own, R beats interleaved
+     - none
+   * - Random kill programs with narrow younger loads
+     - 150
+     - the programs' own, R beats interleaved, reads at AR and writes at B
+     - none
+
+Seed 0x6120001b ran into a loop of access faults that the testbench caused. A vstart write of 64
+ahead of a ``vid.v`` left the indices below vstart as they were, the unordered indexed store that used
+them reached an element address past 2^32 (which faults with the wrapped address as tval), and the
+handler opened the guard page and resumed the store, which faulted again until the program ran past
+its cycle limit. The unit answered every instruction of the loop as the model did. The handler now
+skips an access fault outside the closed guard page, and the seed passes. Every other seed passed, so
+the soak found no fault in the RTL. It ran no reset in the programs with bus errors, no convolution
+loop and no rate or timing sweep.
+
 Targets
 -------
 

@@ -269,6 +269,10 @@ properties, and `make mutants` killed 25 of the 30 deliberate faults, found 3 eq
 in flight (`kill_ahead_random_forms`, `kill_narrow_reissue`, `kill_narrow_outside`,
 `decode_sweep_kill_segment`), which found the element engine taking the responses of a killed access
 as data of the next one, and which pass since that was fixed.
+After that CI run, four soak tests were added (`soak_dense_interleave`, `soak_dense_buserr`,
+`soak_mixed_interleave`, `soak_kill_interleave`) on a memory that interleaves the R beats of different
+IDs, which no earlier test did. Their generators ran 910 fresh seeds outside CI and found no fault in
+the RTL (Seed soak in doc/verification.rst). `.ci/run` has not been run with these tests.
 
 `make formal` proves the commit order and the reads-done pointer of scp_shadow with scp_seq by
 induction at reduced sizes, proves the ownership steps (scoreboard, release once, allocation, rollback
