@@ -709,6 +709,47 @@ have no tests.
        the ranges, and read it once more at the end with the unit idle. The test fails unless its
        programs meet both R and B errors. ``SCP_SEED`` replaces the fixed seeds of these tests)
      - pass
+   * - Dense streams on interleaved read data
+     - ``soak_dense_interleave``, ``soak_dense_buserr``: two programs each (seeds 0x50a10001 and
+       0x50a10002, 0x50a20001 and 0x50a20002) from ``dv/tb/soak_streams.py``. A program is the mixed
+       stream of ``random_stream_mixed_busy40`` with every address, stride, AVL, vstart value and
+       accumulator pattern in a scalar register set before the stream starts. The scalar core holds a
+       scalar instruction until every older vector instruction has been answered, so with none between
+       vector instructions the issue queue, the window and the shadow slots fill up, and a trap
+       discards many younger instructions. The stream adds LMUL mf4, widening to and narrowing from
+       eight registers, whole-register moves, ``vmv.x.s``, ``vcpop.m`` and ``vfirst.m``, vstart writes
+       of 1 to 511 ahead of any instruction, whole-register and mask accesses, and accesses through
+       pointers one or two bytes off the element alignment. Loads read a 16 KB arena of random bytes.
+       The handler opens the guard page after an access fault in it, skips the instruction after any
+       other access fault and after an illegal-instruction or misaligned trap, and clears both trap
+       enables on every other overflow or saturation. The memory interleaves the R beats of up to four
+       open bursts of different IDs. The core holds back 30% of the responses and, with a chance of
+       0.5% per cycle, holds ``i_resp_ready`` low for 1 to 200 cycles. ``soak_dense_interleave`` runs
+       at 40 to 52 cycles and moves to another open burst with a chance of 0.5 per beat
+       (``interleave40``). It starts each program once and resets the unit after 100 to 1,500 cycles
+       for 1 to 6 cycles, then runs the program again from the first cycle after the reset.
+       ``soak_dense_buserr`` runs at 6 to 16 cycles with channel pauses and a chance of 0.7 per beat, and
+       reads a burst's data at its AR handshake and writes a burst's data at its B response
+       (``interleave_stale``), the two ends of the window that the interface allows, so a load sent
+       ahead of the B response of an older store to its bytes reads stale data. It holds the B
+       responses of stores to a 2 KB range of the arena 60 cycles, answers reads of one 64-byte range
+       with SLVERR, writes of a second with DECERR and both on a third, and reads and clears the
+       bus-error status in the stream as ``random_stream_mixed_buserr`` does. Each test fails unless
+       the memory interleaved beats and a trap discarded at least four younger instructions, and
+       ``soak_dense_buserr`` also unless its programs met R and B errors.
+     - pass
+   * - Mixed streams and kill programs on interleaved read data
+     - ``soak_mixed_interleave``: the programs of ``random_stream_mixed_busy40`` on seeds 0x50a30001
+       and 0x50a30002, on a memory that interleaves up to eight open bursts with a chance of 0.3 per
+       beat at 30 to 90 cycles (``interleave_slow``). ``soak_kill_interleave``: one random kill
+       program of ``kill_ahead_random_forms`` on seed 0x63100012, with the R beats of up to six open
+       bursts interleaved at a chance of 0.5 and the reads and writes of ``interleave_stale``. Both
+       fail unless the memory interleaved beats, ``soak_mixed_interleave`` also unless a trap
+       discarded a younger instruction, and ``soak_kill_interleave`` unless a younger load was killed
+       after its first write. ``SCP_SOAK_SEED`` and ``SCP_SOAK_COUNT`` replace the fixed seeds of the
+       four soak tests, and ``SCP_SOAK_LENGTH`` sets the steps of the dense and mixed programs (60
+       and 40).
+     - pass
    * - Gate-level checks
      - ``netlist_smoke`` (a load, ``scp.vqdot.vx``, a trapping ``scp.vrq`` resumed from vstart 45, a
        store and the register dump), ``netlist_reset`` (the control outputs in and after a reset of one
@@ -878,6 +919,72 @@ every other seed passed. Two of the four are now the tests ``decode_sweep_kill_s
 ``kill_ahead_random_forms``, which pass. The other two (0x7fa60003 and 0x7fa6002f) are not in the
 suite, and no result of them on this version is recorded. The soak ran no convolution loop, rate,
 timing or kill-offset sweep and no unit testbench.
+
+A second soak ran the generators of the four soak tests over 910 fresh seeds with ``SCP_SOAK_SEED`` and
+``SCP_SOAK_COUNT``, ten programs to a simulation and two simulations at a time, each checked as the
+test checks it. It aimed at what the first soak never produced: R beats of different IDs interleaved,
+reads and writes at the two ends of the window that the interface allows, vector instructions back to
+back with no scalar instruction between them, resets at a random cycle of a running program, and
+``i_resp_ready`` held low for up to 200 cycles. The knobs were added while it ran, so the table gives
+the seeds of each configuration. The programs of 150 steps were set with ``SCP_SOAK_LENGTH``.
+
+.. list-table:: Seeds of the soak on interleaved read data
+   :header-rows: 1
+   :widths: 40 10 34 16
+
+   * - Generator and configuration
+     - Seeds
+     - Memory profile
+     - Failing seeds
+   * - Dense stream, 60 steps, the first 10 without LMUL mf4
+     - 40
+     - ``interleave40``
+     - none
+   * - Dense stream, 60 steps, reset at a random cycle, response holds in the last 20
+     - 140
+     - ``interleave40``
+     - none
+   * - Dense stream, 150 steps, reset at a random cycle, response holds
+     - 90
+     - ``interleave40``
+     - none
+   * - Dense stream with bus errors, 60 steps
+     - 40
+     - ``interleave_stale`` with reads at the R beat and writes at the W beat
+     - none
+   * - Dense stream with bus errors, 60 steps, B holds, response holds in the last 20
+     - 70
+     - ``interleave_stale``
+     - none
+   * - Dense stream with bus errors, 150 steps, B holds, response holds
+     - 110
+     - ``interleave_stale``
+     - 0x6120001b
+   * - ``mixed_stream``, 40 steps
+     - 170
+     - ``interleave_slow``
+     - none
+   * - ``mixed_stream``, 150 steps
+     - 70
+     - ``interleave_slow``
+     - none
+   * - Random kill programs with narrow younger loads
+     - 30
+     - the programs' own, R beats interleaved
+     - none
+   * - Random kill programs with narrow younger loads
+     - 150
+     - the programs' own, R beats interleaved, reads at AR and writes at B
+     - none
+
+Seed 0x6120001b ran into a loop of access faults that the testbench caused. A vstart write of 64
+ahead of a ``vid.v`` left the indices below vstart as they were, the unordered indexed store that used
+them reached an element address past 2^32 (which faults with the wrapped address as tval), and the
+handler opened the guard page and resumed the store, which faulted again until the program ran past
+its cycle limit. The unit answered every instruction of the loop as the model did. The handler now
+skips an access fault outside the closed guard page, and the seed passes. Every other seed passed, so
+the soak found no fault in the RTL. It ran no reset in the programs with bus errors, no convolution
+loop and no rate or timing sweep.
 
 Targets
 -------
