@@ -41,6 +41,8 @@ class DenseStreamWriter(MixedStreamWriter):
     finds many younger instructions to discard. Loads read random data from the arena.
     """
 
+    LMULS = DENSE_LMULS
+
     def __init__(self, seed, name, status=False):
         super().__init__(seed, name, custom=True, traps=True, status=status)
         self.setup = []
@@ -73,13 +75,8 @@ class DenseStreamWriter(MixedStreamWriter):
 
     def vsetvli(self, lmuls=tuple(DENSE_LMULS), sew=None):
         rng = self.random
-        while True:
-            lmul = rng.choice(lmuls)
-            chosen = sew or rng.choice([8, 16, 32])
-            if DENSE_LMULS[lmul] * 32 >= chosen:
-                break
-        self.lmul, self.sew = DENSE_LMULS[lmul], chosen
-        vlmax = int(1024 * self.lmul // chosen)
+        lmul, vlmax = self.pick_vtype(lmuls, sew)
+        chosen = self.sew
         tail, mask = rng.choice(["ta", "tu"]), rng.choice(["ma", "mu"])
         self.tail_agnostic = tail == "ta"
         self.vtype_text = f"e{chosen}, {lmul}, {tail}, {mask}"

@@ -38,6 +38,8 @@ class MixedStreamWriter(streams.FormsStreamWriter):
     enables. The stream closes the page and sets the enables again later.
     """
 
+    LMULS = MIXED_LMULS
+
     def __init__(self, seed, name, custom=True, traps=True, status=False):
         super().__init__(seed, name)
         self.custom = custom
@@ -51,9 +53,9 @@ class MixedStreamWriter(streams.FormsStreamWriter):
         while True:
             lmul = rng.choice(lmuls)
             chosen = sew or rng.choice([8, 16, 32])
-            if MIXED_LMULS[lmul] * 32 >= chosen:
+            if self.LMULS[lmul] * 32 >= chosen:
                 break
-        self.lmul, self.sew = MIXED_LMULS[lmul], chosen
+        self.lmul, self.sew = self.LMULS[lmul], chosen
         return lmul, int(1024 * self.lmul // chosen)
 
     def vsetvli(self, lmuls=tuple(MIXED_LMULS), sew=None):
