@@ -1868,6 +1868,14 @@ left edges. The buffer limit is back at 80%. This floorplan has not been laid ou
      - 26.6 ps
      - 867.3 ps
      - 22.1 ps
+   * - ``scp_shadow``
+     - 33,365
+     - 32,841 of 32,841
+     - 0
+     - 113.3 ps
+     - 30.0 ps
+     - 569.1 ps
+     - 30.0 ps
    * - ``scp_perm_wbuf``
      - 2,156
      - 3,118 of 3,118
@@ -1968,7 +1976,11 @@ Its worst setup and hold paths all end at the data flops. The abstract blocks M1
 power pins on M6. An earlier run with a square die and pins on all four edges passed as well, with a
 detailed route of 67 minutes.
 
-``scp_shadow`` has no layout yet (a known issue). A run at the shared 40% was stopped in detailed
+``scp_shadow`` passes with synthesis kept off ``AO221`` cells (``make pnr-run UNIT=scp_shadow`` and
+``scripts/pnr_report.py``, 33,365 cells at 25% and a density of 0.45). Its detailed route left 11,716
+violations after the first iteration, 5,166 of them M2 end-of-line keep-outs, and none after the
+last, in 93 minutes and 13.2 GB on a machine loaded two to four times over. Global routing took 15
+minutes. Before ``AO221`` was excluded, a run at the shared 40% was stopped in detailed
 routing with 12,722 violations after the first iteration. A second run
 (``make pnr-run UNIT=scp_shadow``, 31,747 cells at 25% and a density of 0.45) passed global routing
 with a worst setup slack of 100.0 ps and a worst hold slack of 29.0 ps over both corners. Its global route took 46 minutes. The first detailed-routing
@@ -3105,12 +3117,11 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
        chain of ten buffers on the way to the ``trappable`` bit of the renamed instruction.
    * - ``scp_lsu`` (234,433 cells), ``scp_alu`` (187,211), ``scp_mac`` (117,213), ``scp_rq``
        (114,541), ``scp_perm`` (113,925), ``scp_vrf`` (112,943), ``scp_seq`` (111,914) and ``scp_mask``
-       (46,793) are each above 40,000 cells and have no layout of the whole unit, and ``scp_shadow``
-       (33,365) has none either, so ``make pnr`` fails. Of their sub-modules, ``scp_rq_store``,
-       ``scp_rq_mul``, ``scp_rq_sum``, ``scp_rq_clip``, ``scp_mac_sum`` and ``scp_vrf_return`` pass
-       layout alone with the port delays counted from the ideal clock edge (``make pnr-run``).
-       ``scp_perm_plan`` and ``scp_perm_wbuf`` passed before the M6 limit of macro runs, and
-       ``scp_vrf_bank`` failed hold at the fast corner by 0.3 ps there and by 0.5 ps at M6 with a hold
+       (46,793) are each above 40,000 cells and have no layout of the whole unit, so ``make pnr``
+       fails. Of their sub-modules, ``scp_rq_store``, ``scp_rq_mul``, ``scp_rq_sum``, ``scp_rq_clip``,
+       ``scp_mac_sum`` and ``scp_vrf_return`` pass layout alone with the port delays counted from the
+       ideal clock edge (``make pnr-run``), and so does ``scp_shadow``. ``scp_perm_plan`` and
+       ``scp_perm_wbuf`` passed before the M6 limit of macro runs, and ``scp_vrf_bank`` failed hold at the fast corner by 0.3 ps there and by 0.5 ps at M6 with a hold
        margin of 5 ps. ``scp_rq_queue``, the first run that takes macros, has no routed layout. With
        its stores in one row it stopped in the hold repair after clock-tree synthesis at the buffer
        limit, and so did ``scp_mask_fetch``. Both runs counted their port delays from the ideal edge,
@@ -3129,13 +3140,11 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
 
        No wire of ``scp_rq_queue`` can cross a store, because the store blocks M1 to M6 and the queue
        stops at M6, so the stores are tall, with pins on two facing edges, and stand in one row with
-       channels between them. An input that drives macro data pins with no logic between needs hold
-       buffers of about the clock latency of the run that takes the macro, and this grows with the
-       clock wire to the macros and with every level of macros. The detailed
-       route of ``scp_shadow`` needs more than 8 GB and several hours. The first two attempts were
-       stopped with violations left, most of them M2 end-of-line keep-outs inside ``AO221x1`` cells.
-       Without ``AO221`` the third left 11,716 violations after the first iteration, 5,166 of them M2
-       end-of-line keep-outs, at a peak of 12 GB, and was still routing when this list was written.
+       channels between them. With the port delays counted from the ideal edge, an input that drives
+       flops or macro data pins with no logic between needed hold buffers of about the clock latency
+       of the run. Counting them from the clock at a flop of the run removed that need on the placed
+       ``scp_mask_fetch``, but no run has been laid out that way yet. The detailed route of
+       ``scp_shadow`` needs 13 GB and one and a half hours.
    * - Of the core ownership invariants of ``scp_shadow`` with ``scp_seq``, only ``pick_free`` is
        proved by induction from reset (``owner_core``), and ``writer_known``, ``owner_cover`` and
        ``pick_ordered`` by induction on the condition that some of the others hold (``owner_known``,

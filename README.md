@@ -192,7 +192,7 @@ unit. `scp_lsu_fetch_entry` sets `MARK_W` of `scp_lsu_fetch` for the four operan
 | unit | cells, synthesized | method | layout |
 |---|---|---|---|
 | scp_issue | 11,091 | whole | passes |
-| scp_shadow | 33,365 | whole | not yet routed (11,716 violations after the first detailed-routing iteration) |
+| scp_shadow | 33,365 | whole | passes |
 | scp_mask | 46,793 | `scp_mask_fetch` (`scp_perm_fetch` with `INFO_W` 49, 23,196 cells) alone, then `scp_mask` (23,636 cells of its own) | `scp_mask_fetch` stopped in the hold repair after clock-tree synthesis with the port delays counted from the ideal edge |
 | scp_perm | about 112,900 | `scp_perm_plan` (1,487 cells), `scp_perm_fetch` (25,792), `scp_perm_reduce` (25,486), `scp_perm_gather` (27,263) and `scp_perm_wbuf` (2,156) alone, `scp_perm_exec` (16,282 cells of its own) with the gather, then `scp_perm` | `scp_perm_plan` and `scp_perm_wbuf` pass |
 | scp_rq | 129,784 | one of the four `scp_rq_store` (`scp_unit_store` with `DEPTH` 3, 5,720 cells) and one each of the eight `scp_rq_mul` (6,840), `scp_rq_sum` (1,130) and `scp_rq_clip` (989) alone, `scp_rq_queue` (9,670 cells of its own) with the stores, then `scp_rq` | `scp_rq_store`, `scp_rq_mul`, `scp_rq_clip` and `scp_rq_sum` pass, `scp_rq_queue` not yet routed |
@@ -215,6 +215,7 @@ The runs that have finished give these figures in `make pnr` (cells as synthesiz
 | run | cells | nets routed | DRC | WC setup | WC hold | BC setup | BC hold | result |
 |---|---|---|---|---|---|---|---|---|
 | scp_issue | 11,085 | 11,883 of 11,883 | 0 | 590.6 | 26.6 | 867.3 | 22.1 | pass |
+| scp_shadow | 33,365 | 32,841 of 32,841 | 0 | 113.3 | 30.0 | 569.1 | 30.0 | pass |
 | scp_perm_wbuf | 2,156 | 3,118 of 3,118 | 0 | 688.2 | 6.3 | 855.4 | 23.5 | pass |
 | scp_rq_clip | 989 | 1,326 of 1,326 | 0 | 25.5 | 94.6 | 537.5 | 63.1 | pass |
 | scp_rq_sum | 1,130 | 1,402 of 1,402 | 0 | 772.1 | 11.9 | 1,315.0 | 29.1 | pass |
@@ -299,10 +300,11 @@ condition that some of the others hold, checks the other core invariants by a bo
 cycles only, reaches a kill with a reader of a reused register in a cover of 11 cycles, and runs every
 property at full size in a Verilator simulation. `make model` runs the Murphi models outside CI.
 
-`make pnr` fails until every unit has a layout. Of the runs laid out in their present configuration,
-`scp_issue`, `scp_vrf_return`, `scp_rq_store`, `scp_rq_mul`, `scp_rq_sum` and `scp_rq_clip` pass.
-`scp_perm_plan` and `scp_perm_wbuf` passed in the configuration before the M6 limit of macro runs, and
-`scp_vrf_bank` failed hold by 0.3 ps there. No unit top and no run that takes macros has a routed
-layout, and `scp_shadow` has none. `make netlist-test` and `make netlist-reset` run the top-level cases
+`make pnr` fails until every unit has a layout. Of the runs laid out with the port delays counted
+from the ideal clock edge, `scp_issue`, `scp_shadow`, `scp_vrf_return`, `scp_rq_store`, `scp_rq_mul`,
+`scp_rq_sum`, `scp_rq_clip` and `scp_mac_sum` pass. `scp_perm_plan` and `scp_perm_wbuf` passed in the
+configuration before the M6 limit of macro runs, and `scp_vrf_bank` fails hold at the fast corner by
+0.5 ps. No unit top and no run that takes macros has a routed layout, and no run has been laid out
+with the port delays counted from the clock at a flop of the run. `make netlist-test` and `make netlist-reset` run the top-level cases
 `netlist_smoke` and `netlist_reset` on the synthesized netlist in Icarus, and both pass on the
 whole-block netlist of this version's tree before the last two RTL changes (10.2 GB in Icarus).
