@@ -279,18 +279,16 @@ self-tests against QEMU and NumPy, the unit testbenches of scp_issue decode, scp
 the scp_shadow and scp_seq pair and the RAM wrapper, and the top-level tests, with assertions on and
 random initial state. Failing tests stay in the suite as expected failures, each listed in the
 known-issues list. On the code of this version `.ci/run` passed on a clean clone with an empty HOME in
-37 minutes on 8 cores, beside a whole-block synthesis and three layout runs at lower priority: 550
-tests passed and 7 failed as expected, 24 of 24 cover points were hit, `make coverage` reported 97.3%
+50 minutes on 8 cores, beside three layout runs and a whole-block synthesis at lower priority: 570
+tests passed and 8 failed as expected, 24 of 24 cover points were hit, `make coverage` reported 97.3%
 of lines and 99.4% of branches, `make formal` passed its eleven tasks and the simulation of its
-properties, and `make mutants` killed 25 of the 30 deliberate faults, found 3 equivalent by eqy and kept the
-2 waived rows. The suite includes the four tests of strided and segment loads killed with element reads
-in flight (`kill_ahead_random_forms`, `kill_narrow_reissue`, `kill_narrow_outside`,
-`decode_sweep_kill_segment`), which found the element engine taking the responses of a killed access
-as data of the next one, and which pass since that was fixed.
-After that CI run, four soak tests were added (`soak_dense_interleave`, `soak_dense_buserr`,
-`soak_mixed_interleave`, `soak_kill_interleave`) on a memory that interleaves the R beats of different
-IDs, which no earlier test did. Their generators ran 910 fresh seeds outside CI and found no fault in
-the RTL (Seed soak in doc/verification.rst). `.ci/run` has not been run with these tests.
+properties, and `make mutants` killed 25 of the 30 deliberate faults, found 3 equivalent by eqy and kept
+the 2 waived rows. That run included the four soak tests on a memory that interleaves the R beats of
+different IDs (`soak_dense_interleave`, `soak_dense_buserr`, `soak_mixed_interleave`,
+`soak_kill_interleave`), whose generators also ran 910 fresh seeds outside CI and found no fault in the
+RTL (Seed soak in doc/verification.rst), and the feature tests that compare every register write with
+the model (`write_log_*`). Later commits changed only documents, `syn/` and one stream generator of
+the soak, whose programs were checked to be unchanged for 120 seeds.
 
 `make formal` proves the commit order and the reads-done pointer of scp_shadow with scp_seq by
 induction at reduced sizes, proves the ownership steps (scoreboard, release once, allocation, rollback
