@@ -2,143 +2,77 @@ Scarp-VPU interface specification
 =================================
 
 ``scp_vpu`` is a RISC-V vector coprocessor. It executes the integer instructions of the RISC-V "V"
-Vector Extension, version 1.0, at element widths (SEW) of 8, 16 and 32 bits, and two custom instructions:
+Vector Extension, version 1.0, at element widths (SEW) of 8, 16 and 32 bits, and two custom instructions,
 a four-way int8 dot product and a fused requantize. A scalar core sends it committed vector instructions
-with their scalar operands over the issue port and receives exactly one response per instruction, in
-program order. Memory is reached through one AXI4 master with 256-bit data and 32-bit physical
-addresses. The block runs on one clock with one synchronous active-low reset.
+with their scalar operands over the issue port, and memory is reached through one AXI4 master. Section
+numbers refer to *The RISC-V "V" Vector Extension, Version 1.0* (the vector specification).
 
-This document specifies what is seen at the ports and in the CSRs. Where it refers to the vector
-specification it means *The RISC-V "V" Vector Extension, Version 1.0*, cited by section number.
+.. table:: Machine parameters
 
-.. list-table:: Machine parameters
-   :header-rows: 1
-
-   * - Parameter
-     - Value
-   * - VLEN
-     - 1024 bits (``vlenb`` = 128)
-   * - ELEN
-     - 32 bits
-   * - Element group (EG)
-     - 256 bits. Register r holds EGs 0 to 3, EG k being bytes 32k to 32k+31 of the register.
-   * - Architectural vector registers
-     - 32 (v0 to v31)
-   * - XLEN of the scalar operands
-     - 32 bits
-   * - Physical address
-     - 32 bits
+   ===========================  =====================================================================
+   Parameter                    Value
+   ===========================  =====================================================================
+   VLEN                         1024 bits
+   ELEN                         32 bits
+   Element group (EG)           256 bits. EG k of a register (k = 0 to 3) is its bytes 32k to 32k+31.
+   Vector registers             32 (v0 to v31)
+   XLEN of the scalar operands  32 bits
+   Physical address             32 bits
+   ===========================  =====================================================================
 
 Ports
 -----
 
-Every port is synchronous to the rising edge of ``i_clk``. A valid/ready pair transfers one item at a
-rising edge at which both are high. No output valid depends combinationally on the matching ready input.
+Every port is synchronous to the rising edge of ``i_clk``. No output valid depends combinationally on
+the matching ready input.
 
-.. list-table:: Ports of scp_vpu
-   :header-rows: 1
-   :widths: 22 6 8 64
-
-   * - Port
-     - Dir
-     - Width
-     - Meaning
-   * - ``i_clk``
-     - in
-     - 1
-     - Clock
-   * - ``i_rst_n``
-     - in
-     - 1
-     - Synchronous reset, active low
-   * - ``i_issue_valid``
-     - in
-     - 1
-     - An instruction is offered
-   * - ``o_issue_ready``
-     - out
-     - 1
-     - The unit accepts the offered instruction
-   * - ``i_issue_insn``
-     - in
-     - 32
-     - Instruction word
-   * - ``i_issue_opa``
-     - in
-     - 32
-     - x[rs1], or x[rs3] for ``scp.vrq``
-   * - ``i_issue_opb``
-     - in
-     - 32
-     - x[rs2] (stride, the vtype operand of ``vsetvl``)
-   * - ``o_resp_valid``
-     - out
-     - 1
-     - A response is presented
-   * - ``i_resp_ready``
-     - in
-     - 1
-     - The core takes the response
-   * - ``o_resp_trap``
-     - out
-     - 1
-     - The response is a trap
-   * - ``o_resp_cause``
-     - out
-     - 5
-     - Trap cause, 0 on a clear response
-   * - ``o_resp_data``
-     - out
-     - 32
-     - Scalar result on a clear response, tval on a trap, 0 when there is neither
-   * - ``o_axi_arvalid``, ``i_axi_arready``
-     - out, in
-     - 1, 1
-     - AXI4 read address handshake
-   * - ``o_axi_arid``, ``o_axi_araddr``, ``o_axi_arlen``, ``o_axi_arsize``, ``o_axi_arburst``
-     - out
-     - 4, 32, 8, 3, 2
-     - AXI4 read address
-   * - ``i_axi_rvalid``, ``o_axi_rready``
-     - in, out
-     - 1, 1
-     - AXI4 read data handshake
-   * - ``i_axi_rid``, ``i_axi_rdata``, ``i_axi_rresp``, ``i_axi_rlast``
-     - in
-     - 4, 256, 2, 1
-     - AXI4 read data
-   * - ``o_axi_awvalid``, ``i_axi_awready``
-     - out, in
-     - 1, 1
-     - AXI4 write address handshake
-   * - ``o_axi_awid``, ``o_axi_awaddr``, ``o_axi_awlen``, ``o_axi_awsize``, ``o_axi_awburst``
-     - out
-     - 4, 32, 8, 3, 2
-     - AXI4 write address
-   * - ``o_axi_wvalid``, ``i_axi_wready``
-     - out, in
-     - 1, 1
-     - AXI4 write data handshake
-   * - ``o_axi_wdata``, ``o_axi_wstrb``, ``o_axi_wlast``
-     - out
-     - 256, 32, 1
-     - AXI4 write data
-   * - ``i_axi_bvalid``, ``o_axi_bready``
-     - in, out
-     - 1, 1
-     - AXI4 write response handshake
-   * - ``i_axi_bid``, ``i_axi_bresp``
-     - in
-     - 4, 2
-     - AXI4 write response
-   * - ``o_irq_buserr``
-     - out
-     - 1
-     - High while ``scpbuserr.ERR`` is set
-   * - ``o_idle``
-     - out
-     - 1
-     - No instruction in the unit and no AXI transaction outstanding
+=================  ===  =====  ===========================================================
+Port               Dir  Width  Meaning
+=================  ===  =====  ===========================================================
+``i_clk``          in   1      Clock
+``i_rst_n``        in   1      Synchronous reset, active low
+``i_issue_valid``  in   1      An instruction is offered
+``o_issue_ready``  out  1      The unit accepts the offered instruction
+``i_issue_insn``   in   32     Instruction word
+``i_issue_opa``    in   32     First scalar operand (see `Instruction classes`_)
+``i_issue_opb``    in   32     Second scalar operand
+``o_resp_valid``   out  1      A response is presented
+``i_resp_ready``   in   1      The core takes the response
+``o_resp_trap``    out  1      The response is a trap
+``o_resp_cause``   out  5      Trap cause
+``o_resp_data``    out  32     Scalar result or tval
+``o_axi_arvalid``  out  1      AXI4 read address channel
+``i_axi_arready``  in   1
+``o_axi_arid``     out  4
+``o_axi_araddr``   out  32
+``o_axi_arlen``    out  8
+``o_axi_arsize``   out  3
+``o_axi_arburst``  out  2
+``i_axi_rvalid``   in   1      AXI4 read data channel
+``o_axi_rready``   out  1
+``i_axi_rid``      in   4
+``i_axi_rdata``    in   256
+``i_axi_rresp``    in   2
+``i_axi_rlast``    in   1
+``o_axi_awvalid``  out  1      AXI4 write address channel
+``i_axi_awready``  in   1
+``o_axi_awid``     out  4
+``o_axi_awaddr``   out  32
+``o_axi_awlen``    out  8
+``o_axi_awsize``   out  3
+``o_axi_awburst``  out  2
+``o_axi_wvalid``   out  1      AXI4 write data channel
+``i_axi_wready``   in   1
+``o_axi_wdata``    out  256
+``o_axi_wstrb``    out  32
+``o_axi_wlast``    out  1
+``i_axi_bvalid``   in   1      AXI4 write response channel
+``o_axi_bready``   out  1
+``i_axi_bid``      in   4
+``i_axi_bresp``    in   2
+``o_irq_buserr``   out  1      High while ``scpbuserr.ERR`` is set
+``o_idle``         out  1      The unit is idle (see `Scalar and vector memory`_)
+=================  ===  =====  ===========================================================
 
 The AXI lock, cache, protection and QoS signals are not ports. The system ties them to normal,
 non-exclusive, unprivileged data accesses.
@@ -147,36 +81,13 @@ Handshake rules
 ~~~~~~~~~~~~~~~
 
 * Once ``i_issue_valid`` is high, it stays high with the word and operands unchanged until the
-  instruction is accepted. The single exception is the withdrawal after a trap response described under
-  `Trap responses`_.
+  instruction is accepted. The only exception is the withdrawal after a trap (see `Trap responses`_).
 * Once ``o_resp_valid`` is high, it stays high with ``o_resp_trap``, ``o_resp_cause`` and
   ``o_resp_data`` unchanged until the response is taken. At most one response is taken per cycle.
 * ``i_resp_ready`` may be held low for any time, but it must not wait for ``o_issue_ready``, because a
   full unit can only drain by sending responses.
 * The AXI channels follow the AMBA AXI4 protocol. ``o_axi_rready`` and ``o_axi_bready`` are high in every
-  cycle outside reset, because every read burst has reorder space reserved before its address is sent.
-
-Reset
------
-
-The unit is reset by holding ``i_rst_n`` low at one or more rising edges of ``i_clk``. While ``i_rst_n``
-is low, ``o_issue_ready``, ``o_resp_valid``, ``o_axi_arvalid``, ``o_axi_awvalid``, ``o_axi_wvalid``,
-``o_axi_rready`` and ``o_axi_bready`` are held low combinationally, so no transfer completes on any port
-at an edge where reset is sampled. After the first such edge, ``o_idle`` is high, ``o_irq_buserr`` is
-low and ``o_resp_trap``, ``o_resp_cause`` and ``o_resp_data`` are 0. The AXI ID, address, control, data
-and strobe outputs are not reset and are unspecified while their valid is low.
-
-Reset abandons every accepted instruction without a response and every AXI transaction in any state.
-The AXI interconnect and slave must therefore be reset together with the unit, and no response to a
-transaction issued before the reset may arrive after it. Reset is the only clock domain and reset domain
-of the block, so no part of it can be reset alone.
-
-In the first cycle in which ``i_rst_n`` is high, ``o_issue_ready`` is high, so an instruction offered in
-that cycle is accepted at the next edge.
-
-The CSRs take the reset values listed under `CSRs`_. The contents of the vector registers after reset are
-unspecified. A test must write a register before it compares it, and a reference model must treat the
-old value of an unwritten register as unknown wherever it is kept (undisturbed elements).
+  cycle outside reset.
 
 Issue and response protocol
 ---------------------------
@@ -215,112 +126,86 @@ follows.
      - x[rs1]
      - unused
    * - Immediate forms (``.vi``, ``vsetivli``, ``csrr*i``)
-     - unused, the unit takes the immediate from the word
+     - unused, the immediate is taken from the word
      - unused
 
 Responses
 ~~~~~~~~~
 
-Every accepted instruction receives exactly one response, in the order in which the instructions were
-accepted, except the instructions discarded by a trap, which receive none. A clear response has
-``o_resp_trap`` low and ``o_resp_cause`` 0. Its ``o_resp_data`` is defined in the following table and is
-0 for every other instruction.
+Every accepted instruction receives exactly one response, in the order of acceptance, except the
+instructions discarded by a trap, which receive none. A clear response has ``o_resp_trap`` low,
+``o_resp_cause`` 0 and the ``o_resp_data`` given below, which is 0 for every other instruction. A
+response is decided when it enters the response queue of the unit, which may be before the core takes
+it.
 
-.. list-table:: Scalar results
-   :header-rows: 1
+.. table:: Scalar results
 
-   * - Instruction
-     - ``o_resp_data``
-   * - ``vsetvli``, ``vsetivli``, ``vsetvl``
-     - The new vl
-   * - CSR instruction
-     - The value of the CSR before the instruction
-   * - ``vmv.x.s``
-     - Element 0 of vs2, sign-extended from SEW to 32 bits
-   * - ``vcpop.m``
-     - The number of active set mask bits
-   * - ``vfirst.m``
-     - The index of the first active set mask bit, or 0xFFFF_FFFF
+   =====================================  ==========================================================
+   Instruction                            ``o_resp_data``
+   =====================================  ==========================================================
+   ``vsetvli``, ``vsetivli``, ``vsetvl``  The new vl
+   CSR instruction                        The value of the CSR before the instruction
+   ``vmv.x.s``                            Element 0 of vs2, sign-extended from SEW to 32 bits
+   ``vcpop.m``                            The number of active set mask bits
+   ``vfirst.m``                           The index of the first active set mask bit, or 0xFFFF_FFFF
+   =====================================  ==========================================================
 
-The core holds back the retirement of younger scalar instructions until a vector instruction's response
-arrives. Younger vector instructions are issued without waiting.
-
-Trap responses
-~~~~~~~~~~~~~~
-
-A trap response has ``o_resp_trap`` high, the cause in ``o_resp_cause`` and tval in ``o_resp_data``. Let T
-be the trapping instruction and t the cycle in which its response is taken.
-
-* Every instruction accepted before t that is younger than T is discarded and receives no response.
-  Because responses are in order, these are all the instructions in the unit other than T.
-* ``o_issue_ready`` is low from the cycle in which ``o_resp_valid`` rises with ``o_resp_trap`` high, or
-  earlier, through cycle t+1. No instruction is accepted in that time.
-* In cycle t+1 the core must drop ``i_issue_valid``, withdrawing any instruction it was offering. The
-  withdrawn instruction was younger than T and the core re-sends it, if at all, after the trap handler.
-* The first instruction of the trap handler, offered from cycle t+2 on, is accepted no later than cycle
-  t+8, however many instructions were in flight.
-
-Because nothing is accepted while the trap response is presented, the discarded instructions are
-exactly those accepted before ``o_resp_valid`` rose for T.
-
-The state after a trap of T is defined under `Traps`_.
+The core retires a scalar instruction only after every older vector instruction has received its
+response, and it sends no younger instruction until then. Vector instructions are sent without waiting
+for the responses of older ones.
 
 Timing bounds
 ~~~~~~~~~~~~~
 
-The reference event of an instruction is the write of its last destination EG (for a trap, the write of
-the EG that holds the first offending element). For an instruction without a vector destination it is
-the read of its last vector source EG, and for one with neither (CSR access, ``vset{i}vl{i}``) it is its
-acceptance. A read or write of ``vxsat`` or ``vcsr`` waits for every older instruction to complete, so
-its reference event is the later of its acceptance and the write of the last destination EG of every
-older instruction.
+``o_resp_valid`` for an instruction rises at most 12 cycles after the later of its reference event and
+the taking of the previous response. The reference event is:
 
-.. list-table:: Bounds
+.. list-table::
    :header-rows: 1
 
-   * - Bound
-     - Value
-   * - ``o_resp_valid`` for an instruction rises after the later of its reference event and the taking
-       of the previous response, by at most
-     - 12 cycles
-   * - First handler instruction offered from t+2 accepted by
-     - t+8
+   * - Instruction
+     - Reference event
+   * - With a vector destination
+     - The write of its last destination EG
+   * - Trapping at an element
+     - The write of the EG that holds the first offending element
+   * - With vector sources and no vector destination
+     - The read of its last vector source EG
+   * - With neither (CSR access, ``vset{i}vl{i}``)
+     - Its acceptance
+   * - Read or write of ``vxsat`` or ``vcsr``
+     - The later of its acceptance and the write of the last destination EG of every older instruction
 
-``vset{i}vl{i}``, CSR accesses and instructions that update no element are answered without waiting for
-room in the instruction window, so their bound holds behind a full window. The EG writes are observed
-on the register-file write bus (``vrf_wbus``), which the top-level testbench probes.
+EG writes are observed on the register-file write bus (``vrf_wbus``), which the top-level testbench
+probes. ``vset{i}vl{i}``, CSR accesses and instructions that update no element are answered without
+waiting for room in the instruction window, so their bound holds behind a full window.
 
 Outside a trap, ``o_issue_ready`` may be low for any number of cycles while the issue queue or the
-instruction window is full. Every accepted instruction receives its response, or is discarded by a trap,
-provided that the core takes responses and the AXI slave answers every transaction.
+instruction window is full. Every accepted instruction is answered or discarded by a trap, provided that
+the core takes responses and the AXI slave answers every transaction.
 
 Scalar and vector memory
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The unit does not see scalar memory accesses, so ordering between them and vector accesses is the core's
-job. The core holds a scalar load that may overlap an unfinished vector store, and a scalar store that may
-overlap any unfinished vector access, until ``o_idle`` is high. A scalar store must be visible in memory
-before the core sends a younger vector instruction that may access the same bytes. The testbench core
-waits for ``o_idle`` before every scalar memory access.
+The unit does not see scalar memory accesses, so the core orders them against vector accesses by the
+rules under `Ordering and collisions`_. The testbench core waits for ``o_idle`` before every scalar
+memory access.
 
-``o_idle`` is high in a cycle when every instruction accepted in an earlier cycle has received its
-response (or was discarded) and has finished every register write, and no AXI transaction is
-outstanding. An instruction accepted in the same cycle is not reflected, so the core reads ``o_idle``
-only after it has stopped issuing.
+``o_idle`` is high in a cycle when every instruction accepted in an earlier cycle has been answered or
+discarded and has finished every register write, and no AXI transaction is outstanding. An instruction
+accepted in the same cycle is not reflected, so the core reads ``o_idle`` only after it has stopped
+issuing.
 
 Instruction set
 ---------------
 
-Encodings and semantics of the standard instructions are those of the vector specification. This section
-lists what the unit implements and states every choice that the vector specification leaves to the
-implementation.
+Encodings and semantics of the standard instructions are those of the vector specification. Every
+integer operand form (``.vv``, ``.vx``, ``.vi``, ``.wv``, ``.wx``, ``.wi``, ``.vf2``, ``.vf4``, ``.vvm``,
+``.vxm``, ``.vim``, ``.vs``, ``.vm``, ``.mm``, ``.m``) that the vector specification lists for the
+instructions below is supported. No floating-point instruction is supported.
 
 Supported standard instructions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-All integer operand forms (``.vv``, ``.vx``, ``.vi``, ``.wv``, ``.wx``, ``.wi``, ``.vf2``, ``.vf4``,
-``.vvm``, ``.vxm``, ``.vim``, ``.vs``, ``.vm``, ``.mm``, ``.m``) listed for these instructions in the vector
-specification are supported. No floating-point instruction is supported.
 
 .. list-table::
    :header-rows: 1
@@ -395,9 +280,8 @@ specification are supported. No floating-point instruction is supported.
 vtype and vl
 ~~~~~~~~~~~~
 
-The fields of vtype are those of section 3.4. The unit supports SEW 8, 16 and 32 and LMUL 1/4, 1/2, 1,
-2, 4 and 8, with fractional LMUL only where SEW <= LMUL x 32. ``vset{i}vl{i}`` sets ``vtype.vill``, and
-clears every other vtype bit and vl, when the requested vtype has any of:
+The unit supports SEW 8, 16 and 32 and LMUL 1/4, 1/2, 1, 2, 4 and 8. ``vset{i}vl{i}`` sets
+``vtype.vill`` and clears every other vtype bit and vl when the requested vtype has any of:
 
 * vsew of 3 or more (SEW 64 and the reserved values),
 * vlmul 100 (reserved) or 101 (LMUL 1/8),
@@ -407,29 +291,95 @@ clears every other vtype bit and vl, when the requested vtype has any of:
 
 Otherwise VLMAX = LMUL x 1024 / SEW and the new vl is:
 
-.. list-table::
-   :header-rows: 1
-
-   * - rs1 field (``vsetvli``, ``vsetvl``)
-     - rd field
-     - New vl
-   * - not x0
-     - any
-     - min(AVL, VLMAX), AVL being x[rs1] as an unsigned number
-   * - x0
-     - not x0
-     - VLMAX
-   * - x0
-     - x0
-     - min(old vl, VLMAX)
+===================================  ========  =======================================================
+rs1 field (``vsetvli``, ``vsetvl``)  rd field  New vl
+===================================  ========  =======================================================
+not x0                               any       min(AVL, VLMAX), AVL being x[rs1] as an unsigned number
+x0                                   not x0    VLMAX
+x0                                   x0        min(old vl, VLMAX)
+===================================  ========  =======================================================
 
 ``vsetivli`` takes AVL from the 5-bit immediate in bits 19 to 15 and follows the first row.
+
+Element policy
+~~~~~~~~~~~~~~
+
+Body, prestart, tail, active and inactive elements are those of section 5.4.
+
+===========================================================  =============
+Destination element                                          Value written
+===========================================================  =============
+Active                                                       The result
+Inactive, ``vma`` = 1                                        All ones
+Inactive, ``vma`` = 0                                        Old value
+Tail, ``vta`` = 1, and every tail bit of a mask destination  All ones
+Tail, ``vta`` = 0, destination not a mask                    Old value
+Prestart (below vstart)                                      Old value
+===========================================================  =============
+
+The tail runs to the end of the destination register group, or to the end of the register for
+fractional LMUL. An instruction with vl = 0, or with vstart at or past vl, writes nothing. The
+exceptions are ``vmv.x.s``, which returns element 0 even then, and the whole-register moves, loads and
+stores, which use the element count given under `Loads and stores`_.
+
+vstart
+~~~~~~
+
+Every vector instruction that is neither discarded nor trapping leaves vstart at 0, ``vset{i}vl{i}``
+included. CSR instructions change vstart only by writing it. A store does not write the elements below
+vstart. Arithmetic instructions accept any vstart, except those of legality check 7.
+
+Loads and stores
+~~~~~~~~~~~~~~~~
+
+Misalignment, region checks and tval use these element counts and widths, with EEW the width encoded in
+the instruction:
+
+=====================================================  ==============  ===========================
+Access                                                 Element count   Element width
+=====================================================  ==============  ===========================
+Unit-stride, fault-only-first                          vl              EEW
+Strided, segment (counted in segments of nf elements)  vl              EEW
+Indexed, indexed segment                               vl              SEW (the index has the EEW)
+``vlm.v``, ``vsm.v``                                   ceil(vl / 8)    8 bits
+``vl{n}re{eew}.v``                                     n x 1024 / EEW  EEW
+``vs{n}r.v``                                           n x 128         8 bits
+=====================================================  ==============  ===========================
+
+Element i of a strided access is at base + i x x[rs2], with the stride signed. Element i of an indexed
+access is at base + index[i], with the index zero-extended from its EEW. Segment i of a unit-stride
+segment access is at base + i x nf x EEW/8, and field f of a segment is at f x EEW/8 above the
+segment's address. These sums are taken without wrapping.
+
+Whole-register loads and stores and ``vmv{n}r.v`` ignore vl and vtype and work while vill is set. Their
+elements are never inactive or tail. ``vmv{n}r.v`` counts vstart in elements of SEW (8 bits while vill
+is set). ``vlm.v`` writes the bytes at and past ceil(vl / 8) of its destination as all ones.
+
+An element of a load or store faults when it is active, it is at or past vstart, and either:
+
+* its address is not a multiple of its width in bytes (cause 4 for a load, 6 for a store), or
+* its address is below 0 or its last byte is at or above 2^32 (cause 5 for a load, 7 for a store), or
+* no single enabled region permits the access for every byte of it (cause 5 for a load, 7 for a store,
+  see `Memory regions`_).
+
+Misalignment is checked first, on the address modulo 2^32. The instruction traps at its lowest-indexed
+faulting element, with tval the element address modulo 2^32. A trap at element i leaves every active
+element below i loaded or stored and no element from i on. A segment is checked whole, every field in
+order, before any of it is accessed, so a trap leaves vstart at the faulting segment and no field of it
+loaded or stored.
+
+A fault-only-first load traps only when element 0 faults. When element i > 0 is the first to fault, the
+load loads the elements below i, sets vl to i, treats the elements from i on as tail elements under
+``vta``, leaves vstart at 0 and responds clear. Younger instructions see the new vl.
+
+Loads may read memory speculatively (see `AXI master`_), so memory reached through the unit must have no
+read side effects.
 
 Legality checks
 ~~~~~~~~~~~~~~~
 
-An instruction receives an illegal-instruction trap (cause 2, tval the instruction word) when any of the
-following holds, checked against the vtype, vl and vstart that are in force for it in program order.
+An instruction receives an illegal-instruction trap and changes nothing when any of the following
+holds. The checks use the vtype, vl and vstart in force for the instruction in program order.
 
 1. The word is not a supported instruction. This includes LOAD-FP and STORE-FP with a scalar width or
    EEW 64, mew (bit 28) set, the floating-point forms OPFVV and OPFVF, unassigned funct6 values, the
@@ -463,170 +413,21 @@ Sources may overlap one another, and a masked instruction may read v0 as a sourc
 the two reads have different element widths, which section 5.2 reserves. Such an instruction is legal
 and reads each operand at its own width.
 
-An illegal instruction changes nothing, not even vstart.
-
-Element policy
-~~~~~~~~~~~~~~
-
-The body, prestart, tail, active and inactive elements are those of section 5.4. Every destination
-element of an instruction is one of the following.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Element
-     - Value written
-   * - Active
-     - The result
-   * - Inactive, ``vma`` = 1
-     - All ones
-   * - Inactive, ``vma`` = 0
-     - Old value
-   * - Tail, ``vta`` = 1, and every tail bit of a mask destination
-     - All ones
-   * - Tail, ``vta`` = 0, destination not a mask
-     - Old value
-   * - Prestart (below vstart)
-     - Old value
-
-The tail runs to the end of the destination register group, or to the end of the register for
-fractional LMUL. An instruction with vl = 0, or with vstart at or past vl, updates no element and writes
-nothing. This rule does not apply to ``vmv.x.s``, which returns element 0 even then, or to whole-register
-moves, loads and stores, which use their own element count (below).
-
-vstart
-~~~~~~
-
-vstart holds an element index of up to 10 bits (1023 is the last element at SEW 8, LMUL 8). Every vector
-instruction that is not discarded and does not trap leaves vstart at 0, including ``vset{i}vl{i}``. CSR
-instructions do not change it except by writing it. An instruction started with a non-zero vstart leaves
-the elements below vstart untouched in its destination and, for a store, in memory. Arithmetic
-instructions accept any vstart (except those in legality check 7). A trap sets vstart to the index of the
-first offending element.
-
-Loads and stores
-~~~~~~~~~~~~~~~~
-
-Loads and stores access memory in element order as seen by the program, so a trap at element i leaves
-every active element below i loaded or stored and no element from i on. The element address and
-element width used for misalignment, region checks and tval are:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Access
-     - Element count
-     - Element width
-   * - Unit-stride, fault-only-first
-     - vl
-     - EEW of the instruction
-   * - Strided, segment (counted in segments, each of nf elements)
-     - vl
-     - EEW of the instruction
-   * - Indexed, indexed segment
-     - vl
-     - SEW (the index takes the EEW of the instruction)
-   * - ``vlm.v``, ``vsm.v``
-     - ceil(vl / 8)
-     - 8 bits
-   * - ``vl{n}re{eew}.v``
-     - n x 1024 / EEW
-     - EEW
-   * - ``vs{n}r.v``
-     - n x 128
-     - 8 bits
-
-Element i of a strided access is at base + i x x[rs2], with the stride signed. Element i of an indexed
-access is at base + index[i], with the index zero-extended from its EEW. Field f of a segment is at
-f x EEW/8 above the segment's address, and segment i of a unit-stride segment access is at base + i x nf
-x EEW/8. These sums are taken without wrapping. A segment is checked whole, every field in order, before
-any of it is accessed, so a trap leaves vstart at the faulting segment and no field of it loaded or
-stored.
-
-Whole-register loads and stores and ``vmv{n}r.v`` ignore vl and vtype and work while vill is set. Their
-elements are never inactive or tail. ``vmv{n}r.v`` counts vstart in elements of SEW (8 bits while vill
-is set). ``vlm.v`` writes the bytes at and past ceil(vl / 8) of its destination as all ones.
-
-An element of a load or store faults when it is active, it is at or past vstart, and either:
-
-* its address is not a multiple of its width in bytes (cause 4 for a load, 6 for a store), or
-* its address is below 0 or its last byte is at or above 2^32 (cause 5 for a load, 7 for a store), or
-* no single enabled region permits the access for every byte of it (cause 5 for a load, 7 for a store,
-  see `Memory regions`_).
-
-Misalignment is checked first, on the address modulo 2^32. Inactive and tail elements never fault. The
-instruction traps at its lowest-indexed faulting element, with tval the element address modulo 2^32.
-
-A load writes its destination only for active elements below the fault, and every element from the fault
-on keeps its old value. A store writes memory only for active elements below the fault. Those writes can
-reach AXI after the trap response (see `Ordering and collisions`_).
-
-A fault-only-first load traps only when element 0 faults. When element i > 0 is the first to fault, the
-load does not trap. It loads the elements below i, sets vl to i, treats the elements from i on as tail
-elements under ``vta``, and leaves vstart at 0. Younger instructions see the new vl. The response is a
-clear response with data 0.
-
-Loads may read memory speculatively (see `AXI master`_), so memory reached through the unit must have no
-read side effects.
-
 Custom instructions
 -------------------
 
-The custom instructions use the custom-2 major opcode (0x5B). Both require SEW 32 (so LMUL is 1, 2, 4 or
-8) and vtype with vill clear. vm has the meaning of the standard instructions (1 unmasked, 0 masked by
-v0).
+The custom instructions use the custom-2 major opcode (0x5B) and require SEW 32 (LMUL 1, 2, 4 or 8).
+vm has its standard meaning.
 
-.. list-table:: Encodings
-   :header-rows: 1
-
-   * - Instruction
-     - 31:26
-     - 25
-     - 24:20
-     - 19:15
-     - 14:12
-     - 11:7
-     - 6:0
-   * - ``scp.vqdot.vv vd, vs2, vs1, vm``
-     - 000000
-     - vm
-     - vs2
-     - vs1
-     - 000
-     - vd
-     - 1011011
-   * - ``scp.vqdot.vx vd, vs2, rs1, vm``
-     - 000000
-     - vm
-     - vs2
-     - rs1
-     - 100
-     - vd
-     - 1011011
-   * - ``scp.vqdotus.vv`` / ``.vx``
-     - 000001
-     - vm
-     - vs2
-     - vs1 / rs1
-     - 000 / 100
-     - vd
-     - 1011011
-   * - ``scp.vqdotu.vv`` / ``.vx``
-     - 000010
-     - vm
-     - vs2
-     - vs1 / rs1
-     - 000 / 100
-     - vd
-     - 1011011
-   * - ``scp.vrq vd, vs2, vs1, rs3, vm``
-     - rs3 (31:27), 0 (26)
-     - vm
-     - vs2
-     - vs1
-     - 001
-     - vd
-     - 1011011
+=================================  ===================  ==  =====  =========  =========  ====  =======
+Instruction                        31:26                25  24:20  19:15      14:12      11:7  6:0
+=================================  ===================  ==  =====  =========  =========  ====  =======
+``scp.vqdot.vv vd, vs2, vs1, vm``  000000               vm  vs2    vs1        000        vd    1011011
+``scp.vqdot.vx vd, vs2, rs1, vm``  000000               vm  vs2    rs1        100        vd    1011011
+``scp.vqdotus.vv`` / ``.vx``       000001               vm  vs2    vs1 / rs1  000 / 100  vd    1011011
+``scp.vqdotu.vv`` / ``.vx``        000010               vm  vs2    vs1 / rs1  000 / 100  vd    1011011
+``scp.vrq vd, vs2, vs1, rs3, vm``  rs3 (31:27), 0 (26)  vm  vs2    vs1        001        vd    1011011
+=================================  ===================  ==  =====  =========  =========  ====  =======
 
 Any other custom-2 word is illegal: funct3 other than 000, 001 and 100, a funct6 other than those above
 with funct3 000 or 100, and ``scp.vrq`` with bit 26 set.
@@ -642,29 +443,21 @@ For every active element i, with byte k of a 32-bit value being its bits 8k+7 to
 
 where op is vs1[i] for ``.vv`` and x[rs1] for every i for ``.vx``. The byte types are:
 
-.. list-table::
-   :header-rows: 1
-
-   * - Instruction
-     - a (vs2 bytes)
-     - b (vs1 or rs1 bytes)
-   * - ``scp.vqdot``
-     - signed
-     - signed
-   * - ``scp.vqdotus``
-     - signed
-     - unsigned
-   * - ``scp.vqdotu``
-     - unsigned
-     - unsigned
+=================  =============  =====================
+Instruction        a (vs2 bytes)  b (vs1 or rs1 bytes)
+=================  =============  =====================
+``scp.vqdot``      signed         signed
+``scp.vqdotus``    signed         unsigned
+``scp.vqdotu``     unsigned       unsigned
+=================  =============  =====================
 
 vd, vs2 and vs1 have EEW 32 and EMUL LMUL and may overlap each other. The sum is taken exactly and vd[i]
 is signed in all three forms. An element overflows when the exact sum lies outside -2^31 to 2^31-1. With
-``scptrap.DOTOVF`` clear the result wraps to 32 bits and nothing else happens (vxsat is not set). With it
+``scptrap.DOTOVF`` clear the result wraps to 32 bits and vxsat is not set. With it
 set, the instruction traps with cause 25 and tval 0 at its first overflowing active element. Inactive,
-prestart and tail elements never overflow, and an instruction with no overflowing active element
-responds clear. A dot product whose accumulator the unit can show to be too small to overflow may
-respond before its last EG is written. Its response and results are those it would have had otherwise.
+prestart and tail elements never overflow. A dot product whose accumulator the unit can show to be too
+small to overflow may respond before its last EG is written, with the response and results it would
+have had otherwise.
 
 Requantize
 ~~~~~~~~~~
@@ -685,66 +478,18 @@ An element saturates when step 1 (only -2^31 x -2^31), 3, 4 or 5 saturates. With
 a saturation sets vxsat. With it set, the instruction traps with cause 24 and tval 0 at its first
 saturating active element, and vxsat is left unchanged.
 
-The register groups of ``scp.vrq`` must meet these rules, and the instruction is illegal otherwise:
+The register groups must meet these rules, and the instruction is illegal otherwise:
 
 * vs2 and vs1 are multiples of LMUL, and vs1 + 2 x LMUL <= 32.
 * vd is a multiple of EMUL when EMUL is 2 (LMUL 8).
 * vd overlaps neither the vs1 group nor the shift group.
 * vd overlaps the vs2 group only when vd equals vs2.
 
-The last rule is the narrowing rule of section 5.2 for a destination of EEW 8 and a source of EEW 32.
-It allows the requantize to run in place, with the int8 results over the start of the accumulators. The
-multiplier and shift groups are held to the stricter rule of no overlap at all. The table gives every
-position of vd in a vs2 group at v8, with vs1 at v16.
-
-.. list-table:: Overlap of vd with the source groups of ``scp.vrq``
-   :header-rows: 1
-
-   * - LMUL
-     - EMUL of vd
-     - vs2 group
-     - Legal vd in the vs2 group
-     - Illegal vd in the vs2 group
-     - Illegal vd in the vs1 and shift groups
-   * - 1
-     - 1/4
-     - v8
-     - v8
-     - none
-     - v16, v17
-   * - 2
-     - 1/2
-     - v8, v9
-     - v8
-     - v9
-     - v16 to v19
-   * - 4
-     - 1
-     - v8 to v11
-     - v8
-     - v9, v10, v11
-     - v16 to v23
-   * - 8
-     - 2
-     - v8 to v15
-     - v8 (group v8, v9)
-     - v10, v12, v14 (odd vd is misaligned)
-     - v16 to v30 (the shift group is v24 to v31)
-
-In place, a trap at element i leaves vd with the results below i and the old register contents from
-byte i on, tail included, as for any trap. Accumulator j lies at bytes 4j to 4j+3 of the vs2 group, at
-or past byte i for every j >= i, so the instruction resumed from vstart i reads exactly the
-accumulators that it has not yet consumed.
-
-Both custom instructions are illegal when masked (vm = 0) with vd overlapping v0.
-
 CSRs
 ----
 
-The CSRs are accessed with the standard CSR instructions. The response data is the old value. The write
-value W is x[rs1] or the zero-extended immediate for ``csrrw`` and ``csrrwi``, old | x[rs1] for
-``csrrs``, and old & ~x[rs1] for ``csrrc``, and likewise for the immediate forms. Bits that read 0 ignore
-writes.
+The CSRs are accessed with the standard CSR instructions. W below is the value that an instruction
+writes, formed from the old value by the rules of the Zicsr extension. Bits that read 0 ignore writes.
 
 .. list-table:: CSR map
    :header-rows: 1
@@ -821,21 +566,14 @@ writes.
      - [0] R, [1] W
      - 0
 
-Side effects and ordering:
-
 * vl and vtype change only through ``vset{i}vl{i}``, a fault-only-first load that trims vl, and the
-  restore of the trapping instruction's values on a trap. vstart is written by the rules under `vstart`_.
+  restore of the trapping instruction's values on a trap.
 * A write to ``scpbuserr`` with W[0] = 1 clears the whole register. A write with W[0] = 0 has no
   effect. ``scpbusaddr`` keeps its value until the next error is captured.
 * ``vxsat`` is set when an instruction that saturated (with ``scptrap.RQSAT`` clear for ``scp.vrq``) has
-  both completed and had its response decided. A discarded instruction never sets it.
-* A CSR write waits until the response of every older instruction has been decided. Older
-  instructions therefore use the old value, and the write can never be undone by a trap. A response is
-  decided when it enters the unit's response queue, which may be before the core takes it.
-* A read or write of ``vxsat`` or ``vcsr`` waits until every older instruction has completed, so a read
-  includes every older saturation.
-* Reads of the other CSRs return the value in program order, so vl, vtype and vstart read as the older
-  instructions left them.
+  both completed and had its response decided. A discarded instruction does not set it.
+
+The order of CSR accesses against other instructions is given under `Ordering and collisions`_.
 
 Memory regions
 --------------
@@ -843,65 +581,7 @@ Memory regions
 Eight regions decide which addresses the unit may access. Region i permits a read of the byte at address
 a when ``scprperm{i}.R`` is set and ``scprbase{i}`` <= a <= ``scprlimit{i}`` | 0x1F, and a write when
 ``scprperm{i}.W`` is set and the same range holds. A region whose base lies above its limit permits
-nothing. After reset every region is disabled, so every active element of a load or store faults until
-software sets a region up. An element that passes the alignment check lies in one 32-byte granule, so it
-is permitted exactly when one region permits that granule.
-
-A region write by a CSR instruction takes effect for instructions younger than it and for none older.
-
-Traps
------
-
-.. list-table:: Trap causes
-   :header-rows: 1
-
-   * - Cause
-     - Event
-     - tval
-     - vstart after the trap
-   * - 2
-     - Illegal instruction
-     - Instruction word
-     - Unchanged
-   * - 4
-     - Load element misaligned
-     - Element address
-     - Element index
-   * - 5
-     - Load element access fault
-     - Element address
-     - Element index
-   * - 6
-     - Store element misaligned
-     - Element address
-     - Element index
-   * - 7
-     - Store element access fault
-     - Element address
-     - Element index
-   * - 24
-     - ``scp.vrq`` saturation with ``scptrap.RQSAT`` set
-     - 0
-     - Element index
-   * - 25
-     - ``scp.vqdot*`` overflow with ``scptrap.DOTOVF`` set
-     - 0
-     - Element index
-
-After a trap of instruction T:
-
-* vstart holds the index of the first offending element (unchanged for cause 2), and vtype and vl are
-  those in force for T.
-* T's destination holds the new values of its active elements below vstart and the old values from
-  vstart on. Inactive elements below vstart follow ``vma`` and prestart elements keep their old values.
-  Tail elements keep their old values.
-* Every younger instruction is discarded. It changes no vector register, CSR, vl, vtype, vstart or vxsat
-  and sends no write to AXI. The only trace it can leave is a bus error of one of its reads (see `Bus
-  errors`_).
-* When several instructions would trap, only the oldest does, because the younger ones are discarded.
-
-The handler can change what it needs and resume T from vstart. T then writes elements from vstart on
-and keeps the elements below vstart as they are.
+nothing.
 
 AXI master
 ----------
@@ -916,9 +596,9 @@ Bursts
      - Form
    * - Unit-stride, mask, fault-only-first and whole-register loads and stores
      - INCR bursts (AxBURST 01) of full 32-byte beats (AxSIZE 5), AxADDR aligned to 32 bytes, 1 to 8 beats
-       (AxLEN 0 to 7). No burst crosses a 4 KB boundary.
+       (AxLEN 0 to 7)
    * - Strided, indexed and segment loads and stores
-     - One single transfer per element (AxLEN 0), AxSIZE the element size and AxADDR the element address.
+     - One single transfer per element (AxLEN 0), AxSIZE the element size and AxADDR the element address
 
 A load reads only beats that hold a byte of one of its body elements, and never a beat at or past the one
 that holds its first faulting element. Reads may include inactive elements, which are discarded, and
@@ -927,10 +607,9 @@ load reads only active body elements below its first fault, and a segment load r
 field, so its reads are not in element order. A store of these forms writes its elements in element
 order, segment by segment.
 
-A store sends nothing on AW or W until the response of every older instruction has been decided
-(see `CSRs`_ for the term), so no older instruction can still trap. ``o_axi_wstrb``
-is set for exactly the bytes of active body elements below the fault, so a beat inside a burst can carry no
-strobe at all. The data on unstrobed byte lanes is unspecified.
+A store sends nothing on AW or W until the response of every older instruction has been decided.
+``o_axi_wstrb`` is set for exactly the bytes of active body elements below the fault, so a beat inside a
+burst can carry no strobe at all. The data on unstrobed byte lanes is unspecified.
 
 IDs and outstanding transactions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -941,7 +620,7 @@ IDs and outstanding transactions
    * - Channel
      - Rule
    * - AR
-     - At most 16 read bursts outstanding, each with its own ARID, so no two outstanding bursts share an ID
+     - At most 16 read bursts outstanding, no two of them with the same ARID
    * - R
      - Bursts of different IDs may return in any order and may be interleaved
    * - AW, W
@@ -959,78 +638,17 @@ and a skid beat per channel, so every channel still carries one beat per cycle.
 Bus errors
 ~~~~~~~~~~
 
-An RRESP or BRESP of SLVERR (10) or DECERR (11) is not a trap. The read data of an erroring beat is used
-as received. When ``scpbuserr.ERR`` is clear, the error is captured: ERR is set, WRITE is 0 for R and 1
-for B, RESP takes the response code, and ``scpbusaddr`` takes the address of the beat (ARADDR + 32 x beat
-number, for a single transfer ARADDR) for R, or AWADDR for B. Later errors are not recorded until
-software clears ERR. ``o_irq_buserr`` is high while ERR is set. OKAY and EXOKAY are not errors.
-
-Bus errors are imprecise. They are reported for the reads of discarded loads as well, and a store's B
-error can arrive long after the store's response.
-
-Ordering and collisions
------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Requests that meet
-     - Outcome
-   * - Two vector accesses to one address
-     - Program order, whatever order AXI returns data in. A load sees the data of the youngest older
-       store to each byte, and a store never changes the data of an older load. Two stores leave the
-       younger one's data.
-   * - Vector store, then scalar load of the same bytes
-     - The core waits for ``o_idle`` before the load. Without that wait the order is free.
-   * - Vector load or store, then scalar store to the same bytes
-     - The core waits for ``o_idle`` before the store. Without that wait the order is free.
-   * - Scalar store, then vector access to the same bytes
-     - The core makes the store visible before sending the vector instruction.
-   * - CSR write and older instructions
-     - The write waits for every older response. Older instructions see the old value (rounding mode,
-       trap enables, regions), younger ones the new value.
-   * - Read or write of ``vxsat`` or ``vcsr`` and older saturating instructions
-     - The access waits for every older instruction to complete. A read returns every older saturation,
-       and a write of 0 after a saturating instruction leaves 0.
-   * - Read of ``vl``, ``vtype`` or ``vstart`` after a fault-only-first load
-     - Returns the trimmed vl, because decode waits for the load's response.
-   * - Release of a superseded register and a rollback
-     - No visible effect. After a trap every register holds the value of its youngest writer that was
-       not discarded, with T's partial result in T's destination.
-   * - Release of a superseded register and an older instruction that still reads or writes it
-     - No visible effect. The register is reused only after every instruction up to its superseder
-       has made its last read and its own writer has written it. A long reader (a divide or
-       ``vrgather`` at LMUL 8) can therefore hold younger instructions at rename until its last read.
-   * - Trap and younger instructions
-     - The younger ones are discarded with no response and no effect, except bus errors of their reads.
-   * - Store and a younger instruction that writes the store's data register
-     - The store writes the older value. Its response can come before it reads the data, but the
-       register it reads is kept until the store has read it.
-   * - Trap of a store and its own writes
-     - Writes of the elements below the fault may reach AXI after the trap response. ``o_idle`` stays low
-       until their B responses arrive.
-   * - Issue port during a trap response
-     - ``o_issue_ready`` is low from the trap response through cycle t+1. The core withdraws its offer in
-       t+1 and offers the handler from t+2, which is accepted by t+8.
-   * - ``o_idle`` and an instruction accepted in the same cycle
-     - ``o_idle`` does not reflect it.
-   * - Reset while instructions or AXI transactions are in flight
-     - Everything is abandoned without a response. The AXI slave is reset with the unit.
-   * - Bus error on a load that is later discarded
-     - Captured in ``scpbuserr`` as any other error.
-   * - Bus error and a clearing write of ``scpbuserr`` in one cycle
-     - The error is captured after the clear, so ``scpbuserr`` ends with ERR set.
-   * - R and B errors in one cycle, ERR clear
-     - The R error is captured.
-   * - A response held by ``i_resp_ready`` and new instructions
-     - Instructions are accepted until the issue queue or the window is full. The response bound starts
-       again when the held response is taken.
+An RRESP or BRESP of SLVERR or DECERR is a bus error, not a trap, and the read data of an erroring beat
+is used as received. When ``scpbuserr.ERR`` is clear, the error is captured: ERR is set, WRITE is 0 for
+R and 1 for B, RESP takes the response code, and ``scpbusaddr`` takes the address of the beat (ARADDR +
+32 x beat number, for a single transfer ARADDR) for R, or AWADDR for B. Later errors are not recorded
+until software clears ERR. Bus errors are imprecise, and a store's B error can arrive long after the
+store's response.
 
 Performance
 -----------
 
-These targets are measured by the top-level tests on the register-file write bus and at the ports.
+These targets are measured by the top-level tests on ``vrf_wbus`` and at the ports.
 
 .. list-table::
    :header-rows: 1
@@ -1044,10 +662,6 @@ These targets are measured by the top-level tests on the register-file write bus
    * - 1x1 convolution loop, 64 channels, LMUL 4, AXI read latency 40 cycles, trap enables clear,
        over 8 pixels from the first instruction accepted to the last B response
      - at least 85% of 32 MACs per cycle (the figure with both trap enables set is reported beside it)
-   * - Response after the reference event
-     - at most 12 cycles
-   * - First handler instruction after a trap response taken in cycle t
-     - accepted by t+8
 
 The multiply unit writes one destination EG per cycle at SEW 8 and for ``scp.vqdot*``, one per two
 cycles at SEW 16 and one per four cycles at SEW 32, including the widening forms (counted at their
@@ -1057,22 +671,18 @@ source read in cycle c is written to the destination no earlier than c+3.
 Scalar instructions in vector loops
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The core retires a scalar instruction only after every older vector instruction has received its
-response, and it sends no younger instruction before then. Since responses leave in order, the scalar
-instruction waits for the latest of them. An instruction that cannot trap and returns no scalar result
-is answered without waiting for its execution, and a load or store whose range lies inside one
-permitting region is answered once its address check has passed, without waiting for memory. Apart
-from the instructions that return a scalar result, two are answered only after their last EG is
-written:
+An instruction that cannot trap and returns no scalar result is answered without waiting for its
+execution, and a load or store whose range lies inside one permitting region is answered once its
+address check has passed, without waiting for memory. Apart from the instructions that return a scalar
+result, two are answered only after their last EG is written:
 
 * ``scp.vrq`` with ``scptrap.RQSAT`` set, and
 * ``scp.vqdot*`` with ``scptrap.DOTOVF`` set, unless the unit can show that its accumulator cannot
   overflow (see `Dot product`_).
 
-A scalar instruction that the core reaches while one of these is still running costs a pipeline drain.
-The instructions in flight finish, nothing new is sent, and the next vector instruction starts from an
-empty unit. A pointer increment or branch placed right behind the requantize and store of each pixel
-drains the pipeline once per pixel.
+A scalar instruction that the core reaches while one of these is still running costs a pipeline drain,
+because the core holds it until every older response has arrived. The instructions in flight finish,
+nothing new is sent, and the next vector instruction starts from an empty unit.
 
 Firmware avoids the drain by placing every scalar instruction (pointer increments, loop counters,
 branches and the scalar operands of ``.vx`` forms) where the late-answered instructions ahead of it have
@@ -1116,3 +726,113 @@ source EGs that a gather sweeps (VLMAX / E, at least 1).
      - One mask EG per cycle, vl / 256 rounded up
    * - ``viota.m``, ``vid.v``
      - One destination EG per cycle, G cycles
+
+Traps
+-----
+
+=====  ====================================================  ================  ==================
+Cause  Event                                                 tval              vstart after trap
+=====  ====================================================  ================  ==================
+2      Illegal instruction                                   Instruction word  Unchanged
+4      Load element misaligned                               Element address   Element index
+5      Load element access fault                             Element address   Element index
+6      Store element misaligned                              Element address   Element index
+7      Store element access fault                            Element address   Element index
+24     ``scp.vrq`` saturation with ``scptrap.RQSAT`` set     0                 Element index
+25     ``scp.vqdot*`` overflow with ``scptrap.DOTOVF`` set   0                 Element index
+=====  ====================================================  ================  ==================
+
+The element index is that of the first offending element. After a trap of instruction T:
+
+* vtype and vl are those in force for T.
+* T's destination holds the new values of its active elements below vstart and the old values from
+  vstart on. Inactive elements below vstart follow ``vma``, and prestart and tail elements keep their old
+  values.
+* Every younger instruction is discarded. It changes no vector register, CSR, vl, vtype, vstart or vxsat
+  and sends no write to AXI. The only trace it can leave is a bus error of one of its reads.
+* When several instructions would trap, only the oldest does.
+
+Trap responses
+~~~~~~~~~~~~~~
+
+A trap response has ``o_resp_trap`` high, the cause in ``o_resp_cause`` and tval in ``o_resp_data``. Let t
+be the cycle in which the response of T is taken.
+
+* ``o_issue_ready`` is low from the cycle in which ``o_resp_valid`` rises with ``o_resp_trap`` high, or
+  earlier, through cycle t+1. The instructions discarded without a response are therefore exactly
+  those accepted after T and before ``o_resp_valid`` rose for T.
+* In cycle t+1 the core must drop ``i_issue_valid``, withdrawing any instruction it was offering. The
+  withdrawn instruction was younger than T, and the core re-sends it, if at all, after the trap handler.
+* The first instruction of the trap handler, offered from cycle t+2 on, is accepted no later than cycle
+  t+8, however many instructions were in flight.
+
+Reset
+-----
+
+The unit is reset by holding ``i_rst_n`` low at one or more rising edges of ``i_clk``. While ``i_rst_n``
+is low, ``o_issue_ready``, ``o_resp_valid``, ``o_axi_arvalid``, ``o_axi_awvalid``, ``o_axi_wvalid``,
+``o_axi_rready`` and ``o_axi_bready`` are held low combinationally, so no transfer completes on any port
+at an edge where reset is sampled. After the first such edge, ``o_idle`` is high, ``o_irq_buserr`` is
+low and ``o_resp_trap``, ``o_resp_cause`` and ``o_resp_data`` are 0. The AXI ID, address, control, data
+and strobe outputs are not reset and are unspecified while their valid is low. The CSRs take their reset
+values. The vector registers are unspecified, so a test must write a register before it compares it,
+and a reference model must treat the old value of an unwritten register as unknown wherever it is kept.
+
+Reset abandons every accepted instruction without a response and every AXI transaction in any state.
+The AXI interconnect and slave must therefore be reset together with the unit, and no response to a
+transaction issued before the reset may arrive after it. The block has one clock domain and one reset
+domain, so no part of it can be reset alone.
+
+In the first cycle in which ``i_rst_n`` is high, ``o_issue_ready`` is high, so an instruction offered in
+that cycle is accepted at the next edge.
+
+Ordering and collisions
+-----------------------
+
+Collisions with a trap or a reset are given under `Traps`_ and `Reset`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests that meet
+     - Outcome
+   * - Two vector accesses to one address
+     - Program order, whatever order AXI returns data in. A load sees the data of the youngest older
+       store to each byte, and a store never changes the data of an older load. Two stores leave the
+       younger one's data.
+   * - Vector store, then scalar load that may overlap it
+     - The core holds the load until ``o_idle`` is high. Without that wait the order is free.
+   * - Vector load or store, then scalar store that may overlap it
+     - The core holds the store until ``o_idle`` is high. Without that wait the order is free.
+   * - Scalar store, then vector access that may touch the same bytes
+     - The core makes the store visible in memory before it sends the vector instruction.
+   * - CSR write and older instructions
+     - The write waits until the response of every older instruction has been decided. Older
+       instructions use the old value (rounding mode, trap enables, regions) and younger ones the new
+       value, and a trap does not undo the write.
+   * - Read or write of ``vxsat`` or ``vcsr`` and older saturating instructions
+     - The access waits for every older instruction to complete. A read returns every older saturation,
+       and a write of 0 after a saturating instruction leaves 0.
+   * - Read of another CSR and older instructions
+     - The value in program order. vl, vtype and vstart read as the older instructions left them,
+       including a vl trimmed by a fault-only-first load.
+   * - Release of a superseded register and a rollback
+     - No visible effect. After a trap every register holds the value of its youngest writer that was
+       not discarded, with T's partial result in T's destination.
+   * - Release of a superseded register and an older instruction that still reads or writes it
+     - No visible effect. The register is reused only after every instruction up to its superseder
+       has made its last read and its writer has written it. A long reader (a divide or
+       ``vrgather`` at LMUL 8) can therefore hold younger instructions at rename until its last read.
+   * - Store and a younger instruction that writes the store's data register
+     - The store writes the older value. Its response can come before it reads the data, but the
+       register it reads is kept until the store has read it.
+   * - Trap of a store and its writes
+     - Writes of the elements below the fault may reach AXI after the trap response. ``o_idle`` stays low
+       until their B responses arrive.
+   * - Bus error and a clearing write of ``scpbuserr`` in one cycle
+     - The error is captured after the clear, so ``scpbuserr`` ends with ERR set.
+   * - R and B errors in one cycle, ERR clear
+     - The R error is captured.
+   * - A response held by ``i_resp_ready`` and new instructions
+     - Instructions are accepted until the issue queue or the window is full.
