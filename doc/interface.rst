@@ -171,7 +171,11 @@ the taking of the previous response. The reference event is:
      - The write of the EG that holds the first offending element
    * - With vector sources and no vector destination
      - The read of its last vector source EG
+   * - Store trapping at an element
+     - The read of its last vector source EG, or its acceptance if it reads none
    * - With neither (CSR access, ``vset{i}vl{i}``)
+     - Its acceptance
+   * - Illegal instruction
      - Its acceptance
    * - Read or write of ``vxsat`` or ``vcsr``
      - The later of its acceptance and the write of the last destination EG of every older instruction
