@@ -250,7 +250,7 @@ Findings
      - Assertion ``read_errors_apart`` of ``scp_lsu_report``. ``bus_error``, ``bus_error_data``.
 
 Findings 22 to 27 are cases that the description of the out-of-order drain left open. The RTL already
-handled each of them, and each rule is now stated in the load-store section of the microarchitecture.
+handled each of them, and each rule is stated in the load-store section of the microarchitecture.
 That review also found that the out-of-order sequencer gives the stage back at each missing beat of its
 own load when R interleaves two IDs, costing a cycle per switch, which is a performance limit only.
 

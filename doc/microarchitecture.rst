@@ -235,12 +235,12 @@ committed map takes the committing register and the speculative map the renamed 
    ``cand_valid``, ``cand_uop``             seq       Oldest entry not responded (tag ``cmt_tag``)
                                                       and the status its unit reported
                                                       (``cand_st_*``)
-   ``cmt_fire``, ``cmt_kill``               shadow    That entry commits now, with a trap response
-                                                      when ``cmt_kill`` is set
+   ``cmt_fire``, ``cmt_kill``               shadow    That entry commits in this cycle, with a trap
+                                                      response when ``cmt_kill`` is set
    ``cand_rdone``                           seq       The reads-done pointer has passed the
-                                                      candidate, or passes it now
+                                                      candidate, or passes it in this cycle
    ``release`` (48 bits)                    seq       Superseded registers of the committed entry
-                                                      that the pointer passes now
+                                                      that the pointer passes in this cycle
    ``reg_written`` (48 bits)                seq       All four ready bits of the register are set
    ``ret_valid``, ``ret_vxsat``             seq       The oldest entry retires, with its saturation
    ``seq_unresp``, ``seq_busy``             seq       Some entry has not responded, or not retired
@@ -940,14 +940,16 @@ or a store has received its last B response.
                                                  checks
    ``scp_lsu_rob``, ``scp_lsu_drain``            Read bursts with the reorder buffer, and the load drain
    ``scp_lsu_st``                                Store path
-   ``scp_lsu_elem``, ``_elem_addr``, ``_bus``    Element engine: sequence and merge, element walk and
-                                                 address stage, AXI side
+   ``scp_lsu_elem``                              Element engine sequence and merge
+   ``scp_lsu_elem_addr``                         Element walk and address stage
+   ``scp_lsu_elem_bus``                          AXI side of the element engine
    ``scp_lsu_report``                            ``rdone``, ``done``, ``st`` and bus-error reports
    ``scp_lsu_port``, ``scp_lsu_slice``           AXI channels, each leaving from a register
    ``scp_lsu_wbuf``                              Register-file write port, leaving from a register
-   ``scp_lsu_fetch_entry``, ``_fetch_elem``      Read queue on one register-file port around one
-                                                 ``scp_lsu_fetch``, marked with the table index (four
-                                                 in ``scp_lsu``, one per port) or one bit (three in
+   ``scp_lsu_fetch_entry``                       Read queue on one register-file port around one
+                                                 ``scp_lsu_fetch``, marked with the table index (four,
+                                                 one per port)
+   ``scp_lsu_fetch_elem``                        The same, marked with one bit (three in
                                                  ``scp_lsu_elem``)
    ``scp_lsu_region``                            Compare of a granule range with the eight regions
    ============================================= ========================================================
