@@ -46,9 +46,6 @@ KNOWN_ISSUES = {
     "conv_pipelined_reordering": "MAC use 0.841 against 0.85 with the trap enables clear on a memory that reorders "
     "bursts across IDs: late weight bursts as in conv_throughput_reordering stretch the dot products that wait for them, "
     "207 cycles lost inside dot products and 68 between them",
-    "response_bound_indexed_store_idle": "undecided: an indexed store in an idle unit answers 20 cycles after acceptance "
-    "(32 with 16 index EGs), and the bound counts from its last source read, which no probe shows and which may come as "
-    "late as its last W beat",
     "load_stream_rate_lat100_reordering": "0.995 beats per cycle at LMUL 8 on a memory 100 cycles away that reorders bursts "
     "across IDs (1.000 at LMUL 4, and at both LMUL in order): from the seventh load on, each load waits 31 to 127 cycles for "
     "registers, because the 16 shadow slots hold two LMUL 8 groups and a superseded group is released only after the load "

@@ -6,13 +6,14 @@ import program
 from axi_memory import PROFILES, RESP_DECERR, RESP_SLVERR, MemoryProfile
 from bus_status import use_status_model
 from core import CheckFailure
-from top_tests import expect_traps, guarded, read_words, start
+from top_tests import RW, expect_traps, guarded, read_words, start
 
 RESPONSE_BOUND = 12
 OPCODE_LOAD = 0x07
 OPCODE_STORE = 0x27
 FAULT_READ_SEED = 0xFA170001
 STATUS_ERR = 1
+CAUSE_STORE_ACCESS = 7
 
 # vfadd.vv v1, v2, v3, a floating-point form, so illegal
 ILLEGAL_WORD = (1 << 25) | (2 << 20) | (3 << 15) | (1 << 12) | (1 << 7) | 0x57
@@ -75,8 +76,6 @@ SCALAR_READERS = [
 ]
 
 VXSAT_READERS = [("busy_vxsat_read", "busy_add", None), ("busy_vcsr_write", "busy_saturating_add", None)]
-
-INDEXED_READERS = [(label, None, None) for label in ("idle_unordered", "idle_ordered", "idle_segment", "idle_group")]
 
 
 def scalar_response_bound(env, core, elf, readers, write_cycles, late_sources=True):
@@ -147,13 +146,159 @@ async def response_bound_scalar_results(dut):
     scalar_response_bound(env, core, elf, SCALAR_READERS, write_cycles, late_sources=False)
 
 
+def watch_lsu_reads(env):
+    """Note each granted LSU register-file read as (cycle, port, preg, EG) on the instruction of its tag."""
+    if not hasattr(env.dut, "probe_lsu_read_valid"):
+        raise CheckFailure("the LSU read probe is missing, so no source read can be seen")
+
+    async def watch():
+        dut = env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if not int(dut.rst_n.value) or env.core is None:
+                continue
+            valid = int(dut.probe_lsu_read_valid.value)
+            if not valid:
+                continue
+            tags = int(dut.probe_lsu_read_tag.value)
+            egs = int(dut.probe_lsu_read_eg.value)
+            pregs = int(dut.probe_lsu_read_preg.value)
+            for port in range(4):
+                if valid >> port & 1:
+                    entry = env.core.tags.get(tags >> (6 * port) & 0x3F)
+                    if entry is not None:
+                        read = (env.cycle, port, pregs >> (6 * port) & 0x3F, egs >> (2 * port) & 3)
+                        entry.notes.setdefault("lsu_reads", []).append(read)
+
+    cocotb.start_soon(watch())
+
+
+INDEX_HOLE = 4096
+INDEX_HOLE_SIZE = 1024
+FAULT_INDEX = 4096 + 64
+WORDS_PER_EG = 8
+
+# store, the load that writes its indices, the loads that write its data fields, its vl and the element
+# whose index points into the hole (None for a store that does not fault)
+INDEXED_STORES = {
+    "idle": [
+        ("idle_unordered", "index_one", ["data_one"], 32, None),
+        ("idle_unordered_fault", "index_one_fault", ["data_one"], 32, 27),
+        ("idle_ordered", "index_one", ["data_one"], 32, None),
+        ("idle_ordered_fault", "index_one_fault", ["data_one"], 32, 27),
+        ("idle_segment", "index_one", ["data_two", "data_three"], 32, None),
+        ("idle_segment_fault", "index_one_fault", ["data_two", "data_three"], 32, 27),
+        ("idle_group", "index_group", ["data_group"], 128, None),
+        ("idle_group_fault", "index_group_fault", ["data_group"], 128, 121),
+    ],
+    "busy": [
+        ("busy_unordered", "busy_index_unordered", ["data_one"], 32, None),
+        ("busy_unordered_fault", "busy_index_unordered_fault", ["data_one"], 32, 27),
+        ("busy_ordered", "busy_index_ordered", ["data_one"], 32, None),
+        ("busy_ordered_fault", "busy_index_ordered_fault", ["data_one"], 32, 27),
+        ("busy_segment", "busy_index_segment", ["data_two", "data_three"], 32, None),
+        ("busy_segment_fault", "busy_index_segment_fault", ["data_two", "data_three"], 32, 27),
+        ("busy_group", "busy_index_group", ["data_group"], 128, None),
+        ("busy_group_fault", "busy_index_group_fault", ["data_group"], 128, 121),
+    ],
+}
+
+
+def index_hole_regions(elf):
+    """Every address but a hole 4 KB past the buffer, into which the faulting indices point."""
+    hole = elf.symbols["buffer"] + INDEX_HOLE
+    return [(0, 0, hole - 32, RW), (1, hole + INDEX_HOLE_SIZE, 0xFFFFFFE0, RW)]
+
+
+def group_egs(core, elf, label):
+    """(preg, EG) of each EG of the group that a load writes, in group order."""
+    writes = sorted(locate(core.history, elf, label)[1].writes)
+    egs = [(preg, eg) for _, eg, preg in writes]
+    if not egs or any(eg != position % 4 for position, (_, eg) in enumerate(egs)):
+        raise CheckFailure(f"{label} wrote {egs}, expected its EGs in increasing order")
+    return egs
+
+
+def indexed_store_bound(env, core, elf, stores, busy):
+    """The reference event of a store is the read of its last source EG, seen on the LSU read ports.
+
+    Every index EG up to the faulting element and every data EG below it must be read there, because a
+    source taken any other way would leave the reference event unseen."""
+    failures = []
+    worst = None
+    for label, index_load, data_loads, vl, fault in stores:
+        position, entry = locate(core.history, elf, label)
+        previous = core.history[position - 1]
+        if entry.expected.trap != (fault is not None):
+            raise CheckFailure(f"{label}: the model {'traps' if entry.expected.trap else 'does not trap'}, the indices say otherwise")
+
+        index = group_egs(core, elf, index_load)
+        fields = [group_egs(core, elf, load) for load in data_loads]
+        last_index = (vl - 1 if fault is None else fault) // WORDS_PER_EG
+        needed = set(index[: last_index + 1])
+        stored = vl if fault is None else fault
+        if stored:
+            for field in fields:
+                needed.update(field[: (stored - 1) // WORDS_PER_EG + 1])
+        sources = set(index).union(*fields)
+
+        reads = entry.notes.get("lsu_reads", [])
+        seen = {(preg, eg) for _, _, preg, eg in reads}
+        missing = sorted(needed - seen)
+        if missing:
+            failures.append(f"{label}: source EGs {missing} were never read on an LSU port")
+            continue
+        others = sorted(seen - sources)
+        if others:
+            env.log.info("%s: reads of (preg, EG) %s that are not its sources", label, others)
+        last_read = max(cycle for cycle, _, preg, eg in reads if (preg, eg) in sources)
+        indices_read = max(min(cycle for cycle, _, preg, eg in reads if (preg, eg) == source) for source in index[: last_index + 1])
+
+        index_written = max(write[0] for write in locate(core.history, elf, index_load)[1].writes)
+        if busy and index_written <= entry.accepted + RESPONSE_BOUND:
+            raise CheckFailure(f"{label}: indices written at cycle {index_written}, too soon after acceptance at {entry.accepted}")
+        start = max(last_read, previous.responded)
+        delta = entry.rose - start
+        worst = delta if worst is None else max(worst, delta)
+        env.log.info(
+            "%s: accepted %d, indices written %d, each needed index EG first read by %d, %d source reads "
+            "from %d to %d, previous taken %d, response rose %d (%s), %+d cycles",
+            label, entry.accepted, index_written, indices_read, len(reads), min(read[0] for read in reads), last_read,
+            previous.responded, entry.rose, entry.seen, delta,
+        )
+        offending = []
+        if fault is not None:
+            offending = [cycle for cycle, _, preg, eg in reads if (preg, eg) == index[fault // WORDS_PER_EG] and cycle <= entry.rose]
+        if offending:
+            env.log.info("%s: response rose %d cycles after the last read of the index EG of element %d before it",
+                         label, entry.rose - max(offending), fault)
+        if delta > RESPONSE_BOUND:
+            failures.append(f"{label} rose {delta} cycles after its last source read at cycle {last_read}")
+    if worst is not None:
+        env.measure("response_after_last_source_read", worst)
+    if failures:
+        raise CheckFailure(f"response bound of {RESPONSE_BOUND}: " + "; ".join(failures))
+
+
+async def response_bound_indexed_store(dut, name, busy):
+    env = await start(dut, name, profile="lat40")
+    watch_lsu_reads(env)
+    elf = program.build("response_indexed", ["BEHIND_LOAD"] if busy else [])
+    core = await env.run_program(elf, regions=index_hole_regions(elf))
+    stores = INDEXED_STORES["busy" if busy else "idle"]
+    tval = elf.symbols["buffer"] + FAULT_INDEX
+    expect_traps(env, elf, [(label, CAUSE_STORE_ACCESS, tval, element) for label, _, _, _, element in stores if element is not None])
+    indexed_store_bound(env, core, elf, stores, busy)
+
+
 @cocotb.test()
 async def response_bound_indexed_store_idle(dut):
-    env = await start(dut, "response_bound_indexed_store_idle", profile="lat40")
-    write_cycles = watch_writes(env)
-    elf = program.build("response_indexed")
-    core = await env.run_program(elf)
-    scalar_response_bound(env, core, elf, INDEXED_READERS, write_cycles)
+    await response_bound_indexed_store(dut, "response_bound_indexed_store_idle", busy=False)
+
+
+@cocotb.test()
+async def response_bound_indexed_store_busy(dut):
+    await response_bound_indexed_store(dut, "response_bound_indexed_store_busy", busy=True)
 
 
 @cocotb.test()
