@@ -545,9 +545,10 @@ captures the report into ``scpbuserr`` and ``scpbusaddr`` while ERR is clear and
 ``o_irq_buserr`` from ERR.
 
 ``o_idle`` is high when the issue queue, decode register, local queue and response queue are empty,
-``win_busy`` is clear and ``scp_lsu`` is idle. The top-level tests observe two internal nets of
-``scp_vpu`` to measure timing, and nothing else: ``vrf_wbus`` (``vrf_wr_t [NBANK]``) and ``seq_kill``
-(``kill_t``).
+``win_busy`` is clear and ``scp_lsu`` is idle. The top-level tests observe these internal nets of
+``scp_vpu`` to measure timing, and nothing else: ``vrf_wbus`` (``vrf_wr_t [NBANK]``), ``seq_kill``
+(``kill_t``), and the read requests and grants of the load-store unit (``vrf_rreq`` and ``vrf_rgnt`` at
+``UNIT_LSU``), whose granted reads are the source reads of stores.
 
 Functional units
 ----------------
