@@ -313,7 +313,8 @@ the program generators.
        from issue through the burst and the drains. Each fails unless the kill lands on every cycle of
        its range, and on a response that rises before its instruction was accepted.
        ``kill_ahead_sweep_hold`` moves the end of the late burst around the kill.
-       ``kill_ahead_random_a`` to ``kill_ahead_random_d`` (0x4b1a0001 to 0x4b1d0006) and
+       ``kill_ahead_random_a``, ``kill_ahead_random_b``, ``kill_ahead_random_c``, ``kill_ahead_random_d``
+       (0x4b1a0001 to 0x4b1d0006, the last two with the handler of ``kill_ahead_sweep_burst``) and
        ``kill_ahead_random_forms`` (0x5cde0014, 0x5cde0001 to 0x5cde0005, narrow younger loads): random
        episodes, each test failing unless a younger load is killed after its first drain write.
        ``kill_ahead_reuse_issue``, ``kill_ahead_reuse_drain``, ``kill_ahead_reuse_random``
@@ -614,8 +615,8 @@ last column.
    ``conv_pipelined_traps_reordering``   set          reordering   2,385  85.9%
    ===================================== ============ ============ ====== ==============
 
-Chaining with three LMUL 8 groups
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Chaining beyond 3 cycles
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 A head load or an instruction between, the producer and the consumer at LMUL 8 need 24 registers
 against 16 shadow slots, so the consumer is renamed only after a release. Counted from the head load's
@@ -653,7 +654,7 @@ AR leaves at cycle 7, its first R beat returns at 49 and the first dot product w
 last pixel's ``scp.vrq``, ``vse8.v`` and B response take 51 to 56 cycles after the last dot-product
 write.
 
-.. table:: Lost cycles of the loop, tree before the AXI channels were registered
+.. table:: Lost cycles of the loop (``make test``, tree before the AXI channels were registered)
 
    ===================================== ====== ====== ======= ====== =====
    Case                                  Cycles Before Between Inside After
@@ -778,8 +779,9 @@ branch points), which has no row of its own.
    Whole design                     1,412 of 1,454  97.1%  1,409 of 1,422    99.1%
    ================================ =============== ====== ================= ========
 
-Line coverage makes the top-level simulation about 1.6 times as slow (``alu_cover_e8``,
-``memory_latency_40`` and ``random_stream_traps`` took 34.1 s without it and 53.6 s with it).
+Line coverage makes the top-level simulation about 1.6 times as slow: ``alu_cover_e8``,
+``memory_latency_40`` and ``random_stream_traps`` took 34.1 s without it and 53.6 s with it
+(``python3 -m pytest dv/tb/test_top.py -k``, the time of each case in its results file).
 
 Mutants
 -------
@@ -852,8 +854,8 @@ m031 ``rtl/scp_perm_reduce.sv``   datapath eqy ``scp_perm_reduce``              
 m032 ``rtl/scp_perm_plan.sv``     datapath ``perm_cover_e16``                    killed
 ==== ============================ ======== ===================================== ==========
 
-Of the 30 rows, ``make mutants`` kills 25 and proves 3 equivalent with eqy. The two waived rows are not
-run, and none survives.
+In the CI run of this tree ``make mutants`` killed 25 of the 30 rows and proved 3 equivalent with eqy.
+The two waived rows are not run, and none survived.
 
 .. table:: Rows not killed
 
@@ -881,7 +883,7 @@ Planted faults are deliberate test bugs that remove one rule each, to show that 
 catches its loss. They are applied only to a copy of the tree and are never part of the design. The
 rows of ``dv/planted.tsv`` are applied with ``scripts/planted.sh ID [--no-assert] -- COMMAND`` to a
 copy under ``build/planted``, which fails unless the old text matches exactly one line. The faults
-marked "copy" below are not rows and were applied by hand to a copy. A top-level test was run with
+marked "copy" below are not rows of the table and were applied to a copy of their own. A top-level test was run with
 ``python3 -m pytest -q dv/tb/test_top.py -k CASE`` in the copy, and every test named passes on the
 unchanged tree. The Murphi counterexamples of the same rules are in *Scarp-VPU design review*, section
 Model checking.
@@ -901,7 +903,7 @@ Model checking.
      - Fails. The add writes the divide's register p16 first, and the divide's last write at cycle 302
        stops the run on ``a_write_once`` of ``scp_vrf``.
    * - ``pointer_kill``
-     - ``rtl/scp_seq.sv``: the kill no longer moves the reads-done pointer back
+     - ``rtl/scp_seq.sv``: the kill does not move the reads-done pointer back
      - ``release_kill_pointer``
      - Fails. The kill at cycle 367 stops the run on ``a_rd_inside`` of ``scp_seq``. Built with
        ``--no-assert``, the reader's v16 differs from the model in 955 bytes from EG 2 on. The other two
@@ -970,6 +972,7 @@ register (p32 to p39, given to ``vid.v`` at cycle 479 on the unchanged tree), so
 to be reached. It runs the program again at latency 40 and a second program at m2 with vstart left at
 63, where one of nine fresh groups must get an old v6 register. Both programs come from a seeded random
 search on the faulty copy, which is not part of the suite.
+
 Formal proofs
 -------------
 
@@ -1181,7 +1184,7 @@ other core invariants with ``scripts/planted.sh ID -- python3 -m pytest -q dv/fo
      - ``rtl/scp_shadow.sv``: a trappable candidate counts as known before its status arrives
      - ``order`` fails on ``commit_known``. As a bounded search of 8 cycles it fails at cycle 2.
    * - ``pointer_kill``
-     - ``rtl/scp_seq.sv``: the kill no longer moves the reads-done pointer back
+     - ``rtl/scp_seq.sv``: the kill does not move the reads-done pointer back
      - ``order`` fails on ``reads_done_inside``. The bounded search fails at cycle 6.
    * - ``release_uncommitted``
      - ``rtl/scp_seq.sv``: the pointer releases the registers of an uncommitted entry
@@ -1192,7 +1195,7 @@ other core invariants with ``scripts/planted.sh ID -- python3 -m pytest -q dv/fo
      - ``owner_free`` fails on ``scoreboard``. The Verilator run fails on ``a_scoreboard`` within 10
        cycles for every seed.
    * - ``drain_stuck``
-     - ``rtl/scp_shadow.sv``: a pending register no longer drains into the pool
+     - ``rtl/scp_shadow.sv``: a pending register does not drain into the pool
      - ``owner_all`` fails on ``owner_cover``, and the Verilator run on ``a_drain_next`` within 1,510
        cycles. ``owner_pool`` passes, because it assumes ``owner_cover``. ``owner`` was not run.
    * - ``bitmap_duplicate``
@@ -1237,8 +1240,8 @@ those counterexamples became are in *Scarp-VPU design review*, section Model che
                                                                  the store case. Element and register groups,
                                                                  bank conflicts, unit pipelines and more than
                                                                  one read per instruction are not modelled.
-   ``scp_lsu_order``   2 addresses, 2 table entries, 2   209,540 A third table entry (3,426,540 states, past
-                       read IDs with one reorder slot            the limit on a shared machine), so orderings
+   ``scp_lsu_order``   2 addresses, 2 table entries, 2   209,540 A third table entry (3,426,540 states, cut for
+                       read IDs with one reorder slot            its run time on a loaded machine), so orderings
                        each, 1 write outstanding                 that need three entries in flight are left to
                                                                  ``memory_same_bytes`` and the random memory
                                                                  streams. Bursts of more than one beat,
@@ -1280,39 +1283,39 @@ Units alone
 Each unit was synthesized whole with ``make synth UNIT=scp_<unit> FLOW_VARIANT=whole`` and timed with
 ``make sta UNIT=scp_<unit> FLOW_VARIANT=whole``. The trees differ per unit, as the last column says.
 
-.. table::
+.. table:: Units alone
 
-   ============== ======= =============== ====================================================================
-   Unit           Cells   Worst setup     Tree and worst path
-                          slack
-   ============== ======= =============== ====================================================================
-   ``scp_alu``    187,211 360.4 ps        With the new read-port select and read requests, before the execute
-                                          register moved into ``scp_alu_exec``.
-   ``scp_mac``    107,085 89.5 ps         With the running total in the multiply stage, before the
-                                          multiplicand reuse of the widening forms.
-   ``scp_rq``     114,541 426.1 ps        After the split of the queue, before the stage registers moved into
-                                          the datapath modules.
-   ``scp_vrf``    112,943 161.6 ps        Earlier tree, split into banks and read returns with a
-                                          valid-qualified bank decode. From a read request to ``o_rgnt``.
-                                          Write request to write bus 630 ps, kill to write bus 577 ps.
-   ``scp_perm``   113,925 583.7 ps        After the split of the crossbar, before ``scp_perm`` and
-                                          ``scp_mask`` shared their report logic.
-   ``scp_seq``    111,914 1,015.5 ps      Earlier tree, mapped sub-module by sub-module. To the output
-                                          ``o_disp_uop``.
-   ``scp_mask``   46,793  430.7 ps        Earlier tree. From ``i_kill`` through the fetch-queue head and
-                                          ``pop`` to the registered read requests of ``scp_perm_fetch``. Every
-                                          path ending in the unit's own registers has at least 955.2 ps.
-   ``scp_lsu``    234,433 295.7 ps        With the new read-port select, before the load-store table was
-                                          split.
-   ``scp_shadow`` 33,365  127.4 ps        This tree, without ``AO221`` cells as its layout run needs (31,747
-                                          cells and 141.3 ps with them). From the decoded ``vd``
-                                          (``i_dec_uop``) to the ``trappable`` bit of ``o_ren_uop``, through a
-                                          chain of ten buffers, because the same ``vd`` selects the superseded
-                                          registers from the speculative map. Worst hold slack 23.6 ps, from
-                                          ``pick_r`` to ``o_ren_uop``.
-   ``scp_issue``  11,091  1,131.1 ps      This tree. From the registered head class through the legality
-                                          checks to ``lq_r``.
-   ============== ======= =============== ====================================================================
+   ============== ======= =========== =========================================================================
+   Unit           Cells   Setup slack Tree and worst path
+   ============== ======= =========== =========================================================================
+   ``scp_alu``    187,211 360.4 ps    Tree with the registered LSU read-port select and the ALU read requests
+                                      worked out for both grant outcomes, before the execute register moved
+                                      into ``scp_alu_exec``.
+   ``scp_mac``    107,085 89.5 ps     Tree with the running total in the multiply stage, before the
+                                      multiplicand reuse of the widening forms.
+   ``scp_rq``     114,541 426.1 ps    Tree after the split of the queue, before the stage registers moved into
+                                      the datapath modules.
+   ``scp_vrf``    112,943 161.6 ps    Earlier tree, split into banks and read returns with a valid-qualified
+                                      bank decode. From a read request to ``o_rgnt``. Write request to write
+                                      bus 630 ps, kill to write bus 577 ps.
+   ``scp_perm``   113,925 583.7 ps    Tree after the split of the crossbar, before ``scp_perm`` and
+                                      ``scp_mask`` shared their report logic.
+   ``scp_seq``    111,914 1,015.5 ps  Earlier tree, mapped sub-module by sub-module. To the output
+                                      ``o_disp_uop``.
+   ``scp_mask``   46,793  430.7 ps    Earlier tree. From ``i_kill`` through the fetch-queue head and ``pop`` to
+                                      the registered read requests of ``scp_perm_fetch``. Every path ending in
+                                      the unit's own registers has at least 955.2 ps.
+   ``scp_lsu``    234,433 295.7 ps    Tree with the registered LSU read-port select, before the load-store
+                                      table was split.
+   ``scp_shadow`` 33,365  127.4 ps    This tree, without ``AO221`` cells as its layout run needs (31,747 cells
+                                      and 141.3 ps with them). From the decoded ``vd`` (``i_dec_uop``) to the
+                                      ``trappable`` bit of ``o_ren_uop``, through a chain of ten buffers,
+                                      because the same ``vd`` selects the superseded registers from the
+                                      speculative map. Worst hold slack 23.6 ps, from ``pick_r`` to
+                                      ``o_ren_uop``.
+   ``scp_issue``  11,091  1,131.1 ps  This tree. From the registered head class through the legality checks to
+                                      ``lq_r``.
+   ============== ======= =========== =========================================================================
 
 .. table:: Sub-modules alone (``make synth UNIT=<run>``, then ``make sta UNIT=<run>``)
 
@@ -1322,8 +1325,8 @@ Each unit was synthesized whole with ``make synth UNIT=scp_<unit> FLOW_VARIANT=w
    ``scp_alu_exec``       32,146     297.8 ps     the four lanes and the execute register in front of them
    ``scp_alu_pipe``       50,035     82.9 ps      with ``scp_alu_exec`` inside (``FLOW_VARIANT=whole``)
    ``scp_mac_mul``        43,695     94.5 ps      no path from port to port
-   ``scp_mac_sum``        3,573      635.8 ps     one path from port to port, 364.2 ps (``i_total`` to ``o_result``)
-   ``scp_lsu_table``      18,601 own 193.5 ps     with its banks (``FLOW_VARIANT=whole``), 565.8 ps from ``i_res_idx`` to ``o_res_early``
+   ``scp_mac_sum``        3,573      635.8 ps     one path from port to port, which takes 364.2 ps (``i_total`` to ``o_result``)
+   ``scp_lsu_table``      18,601 own 193.5 ps     with its banks (``FLOW_VARIANT=whole``), worst port-to-port path 565.8 ps (``i_res_idx`` to ``o_res_early``)
    ``scp_lsu_table_bank`` 20,081     not recorded four entries
    ``scp_rq_queue``       9,715      571.7 ps     the four stores as black-box cells, timed with their timing model
    ====================== ========== ============ =======================================================================================
@@ -1739,7 +1742,7 @@ and ``kill_ahead_random_forms``, which pass. The other two (0x7fa60003, 0x7fa600
 and have no result on the current tree. The first soak ran no convolution loop, rate, timing or
 kill-offset sweep and no unit testbench.
 
-The second soak ran the generators of the four soak tests on 910 fresh seeds with ``SCP_SOAK_SEED`` and
+The second soak ran the four soak tests on 910 fresh seeds with ``SCP_SOAK_SEED`` and
 ``SCP_SOAK_COUNT``, ten programs to a simulation. It covers what the first never produced: interleaved
 R beats, reads and writes at the two ends of the window the interface allows, vector instructions back
 to back, resets at a random cycle of a running program, and ``i_resp_ready`` held low for up to 200
@@ -1801,7 +1804,7 @@ fail as well.
    * - ``alu_chain_timing_three_groups``: 6 cycles behind a head load and 64 with an instruction
        between, against 3
      - At LMUL 8 the three groups need 24 registers against 16 shadow slots, so the consumer is renamed
-       only after a release (Chaining with three LMUL 8 groups).
+       only after a release (Chaining beyond 3 cycles).
    * - ``chain_random``: 6 to 67 cycles with three LMUL 8 groups in flight, and 4 or 5 cycles for load
        producers (seeds 0xc4a10001 and 0xc4a10003, ``chain_9`` to ``chain_15``)
      - The 24 registers as above, and an EG written by another unit is selected in the cycle after its
@@ -1857,7 +1860,7 @@ Other known issues
      - ``scp_lsu_table`` alone meets the clock by 193.5 ps with the newer dispatch, but the block has not
        been synthesized with both changes.
    * - ``make netlist-test`` and ``make netlist-reset`` have not been run with those two changes. On the
-       netlist of an older version (1,052,105 cells) ``netlist_smoke`` stopped at 280 ns with X in the
+       netlist of an older tree (1,052,105 cells) ``netlist_smoke`` stopped at 280 ns with X in the
        valid bits of the write-bus probe ``u_vrf.o_wbus``, and the source of that X was never found.
      - That netlist was not kept. Idle requests carry X in their fields in several units, which the
        valid-qualified bank decode of ``scp_vrf`` covers, and both targets pass on the netlists of the
