@@ -387,50 +387,43 @@ the program generators.
 Figures logged by the tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The sweep, kill and bus-error tests log how far they reached. Kill offsets count cycles from the acceptance of
-the first younger load.
+The sweep, kill and bus-error tests log how far they reached. Kill offsets count cycles from the
+acceptance of the first younger load.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
+.. table::
 
-   * - Test (``make test``)
-     - Reached
-   * - ``kill_ahead_sweep_issue``
-     - kill at +2 to +25, 24 distinct offsets
-   * - ``kill_ahead_sweep_burst``
-     - kill at +22 to +39, 18 distinct, against R beats at +31 to +38 and drain writes at +37 to +44
-       in the episode without a trap
-   * - ``kill_ahead_sweep_drain``
-     - kill at +34 to +53, 20 distinct
-   * - ``kill_ahead_sweep_drain_late``
-     - kill at +51 to +72, 22 distinct. Over the four sweeps the kill lands on every cycle from +2 to
-       +72 after the first younger load's acceptance, +2 to +70 after the second's and +1 to +68 after
-       the third's, against last drain writes at +44, +53 to +58 and +62 to +67 without a trap.
-   * - ``kill_ahead_sweep_hold``
-     - the late burst ended on 17 distinct cycles, from 22 before the kill to 17 after it
-   * - ``kill_ahead_reuse_issue``
-     - kill at +2 to +39, 38 distinct, a handler load written ahead of the late load after all 39 kills
-   * - ``kill_ahead_reuse_drain``
-     - kill at +34 to +72, 39 distinct, a handler load ahead of the late load after all 42 kills, a
-       register of a killed load written by the handler after 13
-   * - ``kill_ahead_reuse_random``
-     - 24 of 30 episodes trapped, kill at +1 to +82 (40 distinct), 5 younger loads killed after their
-       first write, a handler load ahead of the late load after 14 kills, a register of a killed load
-       written by the handler after 4
-   * - ``kill_ahead_random_forms``
-     - on seeds 0x5cde0001 to 0x5cde0005, 19 of 25 episodes trapped and 2 younger loads killed after
-       their first write
-   * - ``bus_error_clear_read``, ``bus_error_clear_write``
-     - the error handshake moved from 34 to 41 cycles after the clear was accepted, and the outcome
-       changed between 37 and 38 cycles in both tests
-   * - ``bus_error_read_write_close``
-     - ``o_irq_buserr`` rose 3 cycles after the first error handshake (``bus_error_irq_rise`` in its log)
-   * - ``response_without_execution``
-     - the loads and the store answered 8 to 18 cycles after acceptance
-   * - ``response_bound_scalar_results``
-     - worst response 12 cycles after the last index EG of a busy indexed store was written
-       (``response_without_destination`` in the log)
+   ================================= ==========================================================================
+   Test                              Reached (``make test``)
+   ================================= ==========================================================================
+   ``kill_ahead_sweep_issue``        kill at +2 to +25, 24 distinct offsets
+   ``kill_ahead_sweep_burst``        kill at +22 to +39, 18 distinct, against R beats at +31 to +38 and drain
+                                     writes at +37 to +44 in the episode without a trap
+   ``kill_ahead_sweep_drain``        kill at +34 to +53, 20 distinct
+   ``kill_ahead_sweep_drain_late``   kill at +51 to +72, 22 distinct. Over the four sweeps the kill lands on
+                                     every cycle from +2 to +72 after the first younger load's acceptance, +2
+                                     to +70 after the second's and +1 to +68 after the third's, against last
+                                     drain writes at +44, +53 to +58 and +62 to +67 without a trap.
+   ``kill_ahead_sweep_hold``         the late burst ended on 17 distinct cycles, from 22 before the kill to 17
+                                     after it
+   ``kill_ahead_reuse_issue``        kill at +2 to +39, 38 distinct, a handler load written ahead of the late
+                                     load after all 39 kills
+   ``kill_ahead_reuse_drain``        kill at +34 to +72, 39 distinct, a handler load ahead of the late load
+                                     after all 42 kills, a register of a killed load written by the handler
+                                     after 13
+   ``kill_ahead_reuse_random``       24 of 30 episodes trapped, kill at +1 to +82 (40 distinct), 5 younger
+                                     loads killed after their first write, a handler load ahead of the late
+                                     load after 14 kills, a register of a killed load written by the handler
+                                     after 4
+   ``kill_ahead_random_forms``       on seeds 0x5cde0001 to 0x5cde0005, 19 of 25 episodes trapped and 2 younger
+                                     loads killed after their first write
+   ``bus_error_clear_*``             the error handshake moved from 34 to 41 cycles after the clear was
+                                     accepted, and the outcome changed between 37 and 38 cycles in both tests
+   ``bus_error_read_write_close``    ``o_irq_buserr`` rose 3 cycles after the first error handshake
+                                     (``bus_error_irq_rise`` in its log)
+   ``response_without_execution``    the loads and the store answered 8 to 18 cycles after acceptance
+   ``response_bound_scalar_results`` worst response 12 cycles after the last index EG of a busy indexed store
+                                     was written (``response_without_destination`` in the log)
+   ================================= ==========================================================================
 
 Bus-error status reads
 ~~~~~~~~~~~~~~~~~~~~~~
