@@ -635,11 +635,12 @@ Convolution loop cycles
 
 Each convolution case logs a timeline of its loads, dot products and pixel ends, and sorts every cycle
 in which the MAC writes no dot-product EG. The 128 dot products write 2,048 EGs, and 85% allows 2,409
-cycles, so 361 may be lost. The tables give the lost cycles before the first dot-product write,
-between dot products, inside dot products and after the last write. A gap between dot products is put down to the weights when the load that
-feeds the dot product writes its last EG no earlier than 3 cycles before the dot product's first write,
-and to the scalar core when the dot product was offered less than 8 cycles (the shortest path from
-acceptance to the first write) before the previous dot product's last write.
+cycles, so 361 may be lost. The tables give the lost cycles before the first dot-product write, between
+dot products, inside dot products and after the last write. A gap between dot products is put down to
+the weights when the load that feeds the dot product writes its last EG no earlier than 3 cycles before
+the dot product's first write, and to the scalar core when the dot product was offered less than 8
+cycles (the shortest path from acceptance to the first write) before the previous dot product's last
+write.
 
 The table below was taken on the tree before the AXI channels and the load write request of ``scp_lsu``
 were registered, which adds about two cycles to every memory round trip. In that tree the first load's
@@ -873,11 +874,11 @@ Planted faults
 --------------
 
 Planted faults are deliberate test bugs that remove one rule each, to show that a named test or proof
-catches its loss. They are applied only to a copy of the tree and are never part of the design. The
-rows of ``dv/planted.tsv`` are applied with ``scripts/planted.sh ID [--no-assert] -- COMMAND`` to a
-copy under ``build/planted``, which fails unless the old text matches exactly one line. The faults
-marked "copy" below are not rows of the table and were applied to a copy of their own. A top-level test was run with
-``python3 -m pytest -q dv/tb/test_top.py -k CASE`` in the copy, and every test named passes on the
+catches its loss. They are applied only to a copy of the tree and are never part of the design. The rows
+of ``dv/planted.tsv`` are applied with ``scripts/planted.sh ID [--no-assert] -- COMMAND`` to a copy
+under ``build/planted``, which fails unless the old text matches exactly one line. The faults marked
+"copy" below are not rows of the table and were applied to a copy of their own. A top-level test was run
+with ``python3 -m pytest -q dv/tb/test_top.py -k CASE`` in the copy, and every test named passes on the
 unchanged tree. The Murphi counterexamples of the same rules are in *Scarp-VPU design review*, section
 Model checking.
 
@@ -1329,9 +1330,10 @@ Layout runs
 
 ``make pnr`` lays out each run of ``PNR_RUNS`` with the stock OpenROAD flow for ASAP7, one after another
 in its own folder under ``build/syn``, then prints the figures of every run with
-``scripts/pnr_report.py``. ``make pnr-run UNIT=<run>`` lays out one run without the report, and also
-makes the flow's ``do-generate_abstract`` target, which writes the run's LEF and a Liberty timing model
-per corner, named after the module (``scp_unit_store.lef`` in the folder of ``scp_rq_store``).
+``scripts/pnr_report.py``. ``make pnr PNR_RUNS=<run> PNR_PENDING=`` lays out one run with the report,
+and ``make pnr-run UNIT=<run>`` without it. ``pnr-run`` also makes the flow's ``do-generate_abstract``
+target, which writes the run's LEF and a Liberty timing model per corner, named after the module
+(``scp_unit_store.lef`` in the folder of ``scp_rq_store``).
 
 Every run takes ``syn/config.mk`` and ``syn/constraint.sdc``. By default a run has a core utilization
 of 40%, a square core, a placement density of 0.60, a macro halo of 2 um, pins and macros placed by the
@@ -1558,7 +1560,8 @@ from the run's route log and corner report because its folder was partly made ag
    ``scp_vrf_return`` ``i_bank[4]`` to ``o_data[529]``           ``i_bank_data[908]`` to ``o_data[140]``
    ================== ========================================== =========================================
 
-``scp_rq_store`` has a die of 24.5 um by 91.8 um with its 573 inputs on the left edge and its 768
+The worst paths of ``scp_rq_clip`` and ``scp_vrf_return`` run from port to port, against the 1,000 ps
+between ports. ``scp_rq_store`` has a die of 24.5 um by 91.8 um with its 573 inputs on the left edge and its 768
 outputs on the right, all on M4. Its abstract, like that of ``scp_vrf_return`` (a die of 93.0 um
 square), blocks M1 to M6 and has its power pins on M6. Placed alone in a test die with the grid of
 ``syn/pdn_macros.tcl``, ``scp_vrf_return`` takes 289 vias from M7 for each of VDD and VSS.
