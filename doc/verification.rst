@@ -1855,7 +1855,8 @@ Other known issues
        handling of ``scp_lsu_elem``.
      - ``scp_lsu_table`` alone meets the clock by 193.5 ps with the newer dispatch, but the block has not
        been synthesized with both changes.
-   * - ``make netlist-test`` and ``make netlist-reset`` have not been run with those two changes. On the
+   * - ``make netlist-test`` and ``make netlist-reset`` have not been run with those two changes, because
+       no whole-block netlist of this tree exists. On the
        netlist of an older tree (1,052,105 cells) ``netlist_smoke`` stopped at 280 ns with X in the
        valid bits of the write-bus probe ``u_vrf.o_wbus``, and the source of that X was never found.
      - That netlist was not kept. Idle requests carry X in their fields in several units, which the
