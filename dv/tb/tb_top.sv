@@ -266,6 +266,10 @@ module tb_top
   cover property (@(posedge clk) trap_fire && resp_cause == CAUSE_ST_MISALIGN);
   cover_trap_cause_store_access :
   cover property (@(posedge clk) trap_fire && resp_cause == CAUSE_ST_ACCESS);
+  cover_trap_cause_requantize_saturation :
+  cover property (@(posedge clk) trap_fire && resp_cause == CAUSE_RQ_SAT);
+  cover_trap_cause_dot_overflow :
+  cover property (@(posedge clk) trap_fire && resp_cause == CAUSE_DOT_OVF);
   cover_trap_with_issue_offered :
   cover property (@(posedge clk) trap_fire && issue_valid);
   cover_trap_after_response_held :
