@@ -173,7 +173,7 @@ this version and have no tests.
    * - Response within 12 cycles of the reference event
      - every test, ``trap_timing_older_load``, ``response_bound_window_full``,
        ``response_bound_scalar_results``, ``response_bound_vxsat_busy``,
-       ``response_bound_indexed_store_idle``
+       ``response_bound_indexed_store_idle``, ``response_bound_indexed_store_busy``
    * - First handler instruction accepted by t+8, nothing accepted during a trap response
      - every trap test, ``trap_timing_older_load``, ``dot_response_full_window``, ``port_rules_traps``
    * - Dependent ALU instruction within 3 cycles
@@ -338,10 +338,19 @@ the program generators.
    * - Response bound
      - ``response_bound_window_full``, ``response_bound_scalar_results`` (stores, scalar results and CSR
        accesses alone and behind their source, counted from the latest of acceptance, source writes and
-       the previous response), ``response_bound_indexed_store_idle``, ``response_bound_vxsat_busy``
-       (counted from the older add's last EG), ``response_without_execution`` (on a memory 100 cycles
-       away, accesses answer before their data and ``vdivu.vv``, ``scp.vqdot.vx`` and ``scp.vrq`` with
-       their traps disabled before their last EG)
+       the previous response), ``response_bound_vxsat_busy`` (counted from the older add's last EG),
+       ``response_without_execution`` (on a memory 100 cycles away, accesses answer before their data
+       and ``vdivu.vv``, ``scp.vqdot.vx`` and ``scp.vrq`` with their traps disabled before their last EG)
+   * - Response bound of indexed stores
+     - ``response_bound_indexed_store_idle`` and ``response_bound_indexed_store_busy``: ``vsuxei32.v``,
+       ``vsoxei32.v`` and ``vsuxseg2ei32.v`` at e32 m1 (4 index EGs) and ``vsuxei32.v`` at e32 m4 (16),
+       each once inside the regions and once with element 27 (121 at m4) in a 1 KB gap between the two
+       enabled regions, where it takes a store access fault checked against the model. The first test
+       runs each store alone in an idle unit, the second right behind the ``vle32.v`` of its indices on
+       a 40-cycle memory. Every granted read of the load-store unit's register-file ports is credited to
+       the instruction of its tag, every index EG up to the faulting element and every data EG below it
+       must be among them, and the bound counts from the later of the last such read and the taking of
+       the previous response.
    * - Bus errors
      - ``bus_error``, ``bus_error_data``, ``bus_error_read_write_close`` (the B error from 3 cycles before
        to 3 cycles after the R error, with 32 status reads while they arrive), ``bus_error_clear_read``,
@@ -392,38 +401,43 @@ acceptance of the first younger load.
 
 .. table::
 
-   ================================= ==========================================================================
-   Test                              Reached (``make test``)
-   ================================= ==========================================================================
-   ``kill_ahead_sweep_issue``        kill at +2 to +25, 24 distinct offsets
-   ``kill_ahead_sweep_burst``        kill at +22 to +39, 18 distinct, against R beats at +31 to +38 and drain
-                                     writes at +37 to +44 in the episode without a trap
-   ``kill_ahead_sweep_drain``        kill at +34 to +53, 20 distinct
-   ``kill_ahead_sweep_drain_late``   kill at +51 to +72, 22 distinct. Over the four sweeps the kill lands on
-                                     every cycle from +2 to +72 after the first younger load's acceptance, +2
-                                     to +70 after the second's and +1 to +68 after the third's, against last
-                                     drain writes at +44, +53 to +58 and +62 to +67 without a trap.
-   ``kill_ahead_sweep_hold``         the late burst ended on 17 distinct cycles, from 22 before the kill to 17
-                                     after it
-   ``kill_ahead_reuse_issue``        kill at +2 to +39, 38 distinct, a handler load written ahead of the late
-                                     load after all 39 kills
-   ``kill_ahead_reuse_drain``        kill at +34 to +72, 39 distinct, a handler load ahead of the late load
-                                     after all 42 kills, a register of a killed load written by the handler
-                                     after 13
-   ``kill_ahead_reuse_random``       24 of 30 episodes trapped, kill at +1 to +82 (40 distinct), 5 younger
-                                     loads killed after their first write, a handler load ahead of the late
-                                     load after 14 kills, a register of a killed load written by the handler
-                                     after 4
-   ``kill_ahead_random_forms``       on seeds 0x5cde0001 to 0x5cde0005, 19 of 25 episodes trapped and 2 younger
-                                     loads killed after their first write
-   ``bus_error_clear_*``             the error handshake moved from 34 to 41 cycles after the clear was
-                                     accepted, and the outcome changed between 37 and 38 cycles in both tests
-   ``bus_error_read_write_close``    ``o_irq_buserr`` rose 3 cycles after the first error handshake
-                                     (``bus_error_irq_rise`` in its log)
-   ``response_without_execution``    the loads and the store answered 8 to 18 cycles after acceptance
-   ``response_bound_scalar_results`` worst response 12 cycles after the last index EG of a busy indexed store
-                                     was written (``response_without_destination`` in the log)
-   ================================= ==========================================================================
+   ======================================= ==========================================================================
+   Test                                    Reached (``make test``)
+   ======================================= ==========================================================================
+   ``kill_ahead_sweep_issue``              kill at +2 to +25, 24 distinct offsets
+   ``kill_ahead_sweep_burst``              kill at +22 to +39, 18 distinct, against R beats at +31 to +38 and drain
+                                           writes at +37 to +44 in the episode without a trap
+   ``kill_ahead_sweep_drain``              kill at +34 to +53, 20 distinct
+   ``kill_ahead_sweep_drain_late``         kill at +51 to +72, 22 distinct. Over the four sweeps the kill lands on
+                                           every cycle from +2 to +72 after the first younger load's acceptance, +2
+                                           to +70 after the second's and +1 to +68 after the third's, against last
+                                           drain writes at +44, +53 to +58 and +62 to +67 without a trap.
+   ``kill_ahead_sweep_hold``               the late burst ended on 17 distinct cycles, from 22 before the kill to 17
+                                           after it
+   ``kill_ahead_reuse_issue``              kill at +2 to +39, 38 distinct, a handler load written ahead of the late
+                                           load after all 39 kills
+   ``kill_ahead_reuse_drain``              kill at +34 to +72, 39 distinct, a handler load ahead of the late load
+                                           after all 42 kills, a register of a killed load written by the handler
+                                           after 13
+   ``kill_ahead_reuse_random``             24 of 30 episodes trapped, kill at +1 to +82 (40 distinct), 5 younger
+                                           loads killed after their first write, a handler load ahead of the late
+                                           load after 14 kills, a register of a killed load written by the handler
+                                           after 4
+   ``kill_ahead_random_forms``             on seeds 0x5cde0001 to 0x5cde0005, 19 of 25 episodes trapped and 2 younger
+                                           loads killed after their first write
+   ``bus_error_clear_*``                   the error handshake moved from 34 to 41 cycles after the clear was
+                                           accepted, and the outcome changed between 37 and 38 cycles in both tests
+   ``bus_error_read_write_close``          ``o_irq_buserr`` rose 3 cycles after the first error handshake
+                                           (``bus_error_irq_rise`` in its log)
+   ``response_without_execution``          the loads and the store answered 8 to 18 cycles after acceptance
+   ``response_bound_scalar_results``       worst response 12 cycles after the last index EG of a busy indexed store
+                                           was written (``response_without_destination`` in the log)
+   ``response_bound_indexed_store_*``       every response before the store's last source read, -113 cycles at
+                                           most in the idle test and -111 in the busy one
+                                           (``response_after_last_source_read``). A store without a fault answers
+                                           10 cycles after the first read of its last index EG, and a faulting one
+                                           6 cycles after the last read of the index EG holding the fault.
+   ======================================= ==========================================================================
 
 Bus-error status reads
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1815,11 +1829,6 @@ fail as well.
    * - ``conv_pipelined_reordering``: 84.1%, trap enables clear
      - The late weight bursts stretch the dot products that wait for them: 207 cycles lost inside dot
        products and 68 between them.
-   * - ``response_bound_indexed_store_idle``: undecided, an indexed store in an idle unit answers 20
-       cycles after acceptance with 4 index EGs and 32 with 16
-     - The bound counts from the store's last source read, which no probe shows and which may come as
-       late as its last W beat. Only the acceptance is known to come before it. A unit-stride store
-       answers 8 cycles after acceptance and a strided one 11.
    * - ``load_stream_rate_lat100_reordering``: 0.995 beats per cycle at LMUL 8 on a reordering memory
        100 cycles away
      - From the seventh load on, each load waits 31 to 127 cycles for registers, because the 16 shadow
@@ -1841,6 +1850,13 @@ Other known issues
 
    * - Issue
      - Reason
+   * - The response bound of a store counts from its last source read, which the load-store unit makes
+       element by element after the response, so the bound does not limit how long a store holds back
+       younger scalar instructions.
+     - An indexed store answers 20 cycles after acceptance in an idle unit with 4 index EGs and 32 with
+       16, and one with an access fault at element 121 of 128 answers 166 cycles after acceptance while
+       the element check walks to the fault. Its last source read still comes 111 or more cycles after
+       the response (``response_bound_indexed_store_idle``, ``response_bound_indexed_store_busy``).
    * - Every layout run was laid out with the port delays counted from the ideal clock edge, and none
        with ``syn/constraint.sdc`` as it stands. ``scp_vrf_bank`` failed hold at the fast corner by
        0.5 ps and has not been laid out with its 15 ps margin. ``scp_rq_queue`` and ``scp_mask_fetch``
