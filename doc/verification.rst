@@ -432,7 +432,7 @@ acceptance of the first younger load.
    ``response_without_execution``          the loads and the store answered 8 to 18 cycles after acceptance
    ``response_bound_scalar_results``       worst response 12 cycles after the last index EG of a busy indexed store
                                            was written (``response_without_destination`` in the log)
-   ``response_bound_indexed_store_*``       every response before the store's last source read, -113 cycles at
+   ``response_bound_indexed_store_*``      every response before the store's last source read, -113 cycles at
                                            most in the idle test and -111 in the busy one
                                            (``response_after_last_source_read``). A store without a fault answers
                                            10 cycles after the first read of its last index EG, and a faulting one
