@@ -314,7 +314,7 @@ two models.
        No killed load writes a register, and every bus error is recorded. Without new work the machine
        drains, and memory holds the youngest surviving store to each address.
 
-.. list-table:: Results of ``make model``, two threads on a shared machine
+.. list-table:: Results of ``make model JOBS=2`` on this tree, beside layout runs
    :header-rows: 1
 
    * - Model
@@ -330,12 +330,12 @@ two models.
    * - ``scp_commit_pipe``
      - 2 architectural registers, 2 shadow slots, window of 3, no stores
      - 511,440
-     - 139 s at a load average of 24
+     - 99 s
      - No error
    * - ``scp_lsu_order``
      - 2 addresses, 2 table entries, 2 read IDs, 1 write outstanding
      - 209,540
-     - 21 s at a load average of about 30
+     - 10 s
      - No error
 
 .. list-table:: Counterexamples
