@@ -57,6 +57,7 @@ class InFlight:
     expected: Response = None
     seen: Response = None
     writes: list = dataclass_field(default_factory=list)
+    reads: list = dataclass_field(default_factory=list)
     notes: dict = dataclass_field(default_factory=dict)
 
 
@@ -206,11 +207,15 @@ class ScalarCore:
         if not self.pending:
             raise CheckFailure(f"cycle {cycle}: response {seen} with no instruction outstanding")
         entry = self.pending.pop(0)
+        entry.notes["vstart_before"] = model_vstart(self.model)
+        entry.notes["vl"] = getattr(self.model, "vl", None)
         expected = normalize(self.model.step(entry.decoded.insn, entry.opa, entry.opb))
         entry.expected = expected
         entry.seen = seen
         if expected.trap:
             entry.notes["vstart"] = model_vstart(self.model)
+            entry.notes["sew"] = getattr(self.model, "sew", None)
+            entry.notes["lmul8"] = getattr(self.model, "lmul8", None)
         entry.responded = cycle
         where = "preamble" if entry.pc is None else f"pc {entry.pc:#x}"
         self.responses.append((cycle, entry, seen))

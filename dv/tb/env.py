@@ -63,13 +63,14 @@ class CheckedMemory:
         self.model.write(address, data)
 
 
-class WriteProbe:
-    """Attributes every bank write to the instruction that carries its tag."""
+class TimingProbe:
+    """Attributes every bank write and every granted load-store read to the instruction that carries its tag."""
 
     def __init__(self, env):
         self.env = env
         self.dut = env.dut
         self.available = all(hasattr(env.dut, name) for name in ("probe_write_valid", "probe_write_tag", "probe_kill_valid"))
+        self.reads_available = hasattr(env.dut, "probe_lsu_read_valid")
         self.kills = []
 
     async def run(self):
@@ -92,37 +93,178 @@ class WriteProbe:
                             entry.writes.append((self.env.cycle, (egs >> (2 * bank)) & 3, (pregs >> (6 * bank)) & 0x3F))
             if int(dut.probe_kill_valid.value):
                 self.kills.append((self.env.cycle, int(dut.probe_kill_tag.value)))
+            if self.reads_available:
+                self.note_reads()
+
+    def note_reads(self):
+        dut = self.dut
+        valid = int(dut.probe_lsu_read_valid.value)
+        if not valid:
+            return
+        tags = int(dut.probe_lsu_read_tag.value)
+        egs = int(dut.probe_lsu_read_eg.value)
+        pregs = int(dut.probe_lsu_read_preg.value)
+        cycle = self.env.cycle
+        for port in range(4):
+            if valid >> port & 1:
+                entry = self.env.core.tags.get(tags >> (6 * port) & 0x3F)
+                # a read in the cycle an instruction is accepted cannot be that instruction's own
+                if entry is not None and entry.accepted < cycle:
+                    entry.reads.append((cycle, port, pregs >> (6 * port) & 0x3F, egs >> (2 * port) & 3))
 
 
 EEW_OF_WIDTH = {0: 8, 5: 16, 6: 32, 7: 64}
 
-
+OPCODE_LOAD = 0x07
+OPCODE_STORE = 0x27
+CAUSE_ILLEGAL = 2
+CAUSE_RQ_SATURATION = 24
+CAUSE_DOT_OVERFLOW = 25
 VXSAT_CSRS = (0x009, 0x00F)
+EG_BYTES = 32
+LUMOP_WHOLE = 0b01000
+
+FUNCT6_WHOLE_MOVE = 0x27
+FUNCT6_WXUNARY = 0x10
+
+# every class is bounded at 12 cycles but two. A CSR access or vset{i}vl{i} is bounded only where
+# bound_from_acceptance is set, and an instruction other than a store that updates no element has no
+# reference event in the timing bounds, so its delay from acceptance is only measured.
+BOUND_MEASURES = {
+    "destination": "response_after_reference",
+    "element trap": "response_after_element_trap",
+    "source read": "response_after_source_read",
+    "no source read": "response_after_acceptance_without_read",
+    "no element": "response_after_acceptance_no_element",
+    "illegal": "response_after_illegal",
+    "vxsat": "response_after_vxsat_access",
+    "acceptance": "response_after_acceptance",
+}
 
 
-def reference_event(entry):
-    """Cycle of the event the response bound counts from, or None where the probes cannot see it.
+def group_writes(entry, element, eew, registers, fields=1):
+    """Cycles the write of the EG that holds element may have, the latest over the fields, or an
+    empty list and the reason where no probe shows it.
 
-    vxsat and vcsr accesses wait for every older instruction to complete, so they are left out.
-    Instructions without a vector destination other than CSR accesses and vset{i}vl{i} count from
-    their last source read, which is not probed.
+    With one register per field every field holds the element in the same EG, so the write is picked by
+    its EG number. A longer group is ordered by the first write of each register, which holds only when
+    the writes are credited in EG order, so that order is checked first. The fields of a segment may be
+    written field by field or register by register, and a unit may leave out registers before the old
+    vstart or past the trap, so every placement the writes allow gives a candidate.
     """
-    decoded = entry.decoded
+    group_eg = element * eew // 8 // EG_BYTES
+    register, eg = divmod(group_eg, 4)
+    writes = sorted(entry.writes)
+    written = list(dict.fromkeys(preg for _, _, preg in writes))
+    if registers == 1:
+        chosen = [cycle for cycle, written_eg, _ in writes if written_eg == eg]
+        if register or len(chosen) < fields:
+            return [], "EG holding the element not written"
+        return [max(chosen)], None
+
+    order = [(preg, written_eg) for _, written_eg, preg in writes]
+    if order != [(written[position // 4], position % 4) for position in range(len(order))]:
+        raise CheckFailure(
+            f"instruction {entry.decoded.insn:#010x} (tag {entry.tag}) wrote {order} out of EG order, so the EG "
+            f"of its first offending element cannot be picked"
+        )
+    total = registers * fields
+    if len(written) == total:
+        offsets = {0}
+    elif fields == 1:
+        old_start = entry.notes.get("vstart_before") or 0
+        offsets = {0, old_start * eew // 8 // EG_BYTES // 4, total - len(written)}
+    else:
+        return [], "segment fields not all written"
+    layouts = [lambda field: field * registers + register]
+    if fields > 1:
+        layouts.append(lambda field: register * fields + field)
+    candidates = set()
+    for layout in layouts:
+        for offset in offsets:
+            positions = [layout(field) - offset for field in range(fields)]
+            if all(0 <= position < len(written) for position in positions):
+                candidates.add(max(writes[4 * position + eg][0] for position in positions))
+    if not candidates:
+        return [], "EG holding the element not written"
+    return sorted(candidates), None
+
+
+def element_trap_event(entry):
+    """The write of the EG that holds the first offending element of a load, dot product or requantize."""
+    decoded, cause, notes = entry.decoded, entry.seen.cause, entry.notes
+    vstart, sew, lmul8 = notes.get("vstart"), notes.get("sew"), notes.get("lmul8")
+    if vstart is None or sew is None or lmul8 is None:
+        return [], "trap element or vtype unknown"
+    fields = 1
+    if cause == CAUSE_DOT_OVERFLOW:
+        eew, registers = 32, max(1, lmul8 // 8)
+    elif cause == CAUSE_RQ_SATURATION:
+        eew, registers = 8, max(1, lmul8 // 32)
+    elif decoded.opcode == OPCODE_LOAD:
+        mop = decoded.insn >> 26 & 3
+        eew = sew if mop in (1, 3) else EEW_OF_WIDTH.get(decoded.funct3)
+        if eew is None:
+            return [], "element width unknown"
+        if mop == 0 and decoded.rs2 == LUMOP_WHOLE:
+            registers = (decoded.insn >> 29) + 1
+        else:
+            registers = max(1, eew * lmul8 // (sew * 8))
+            fields = (decoded.insn >> 29) + 1
+    else:
+        return [], "trap of an unexpected kind"
+    return group_writes(entry, vstart, eew, registers, fields)
+
+
+def last_read(entry):
+    """The last granted load-store read with the instruction's tag, or its acceptance if it made none."""
+    if entry.reads:
+        return "source read", [max(read[0] for read in entry.reads)], None
+    return "no source read", [entry.accepted], None
+
+
+def updates_no_element(entry):
+    """vl is 0 or vstart is at vl, for an instruction that follows vl."""
+    decoded, notes = entry.decoded, entry.notes
+    if notes.get("vl") is None or notes.get("vstart_before") is None:
+        return False
+    if decoded.is_memory and (decoded.insn >> 26 & 3) == 0 and decoded.rs2 == LUMOP_WHOLE:
+        return False
+    funct6 = decoded.insn >> 26
+    if decoded.opcode == 0x57 and decoded.funct3 == 3 and funct6 == FUNCT6_WHOLE_MOVE:
+        return False
+    if decoded.opcode == 0x57 and decoded.funct3 == 2 and funct6 == FUNCT6_WXUNARY and decoded.rs1 == 0:
+        return False
+    return notes["vl"] == 0 or notes["vstart_before"] >= notes["vl"]
+
+
+def reference_event(entry, older_written):
+    """Class and candidate cycles of the event the response bound counts from, or a class, no cycle
+    and the reason where no probe shows it. older_written is the last destination write of every older
+    instruction."""
+    decoded, seen = entry.decoded, entry.seen
+    trap = seen is not None and seen.trap
+    if trap and seen.cause == CAUSE_ILLEGAL:
+        return "illegal", [entry.accepted], None
+    if decoded.is_csr and (decoded.insn >> 20) in VXSAT_CSRS:
+        return "vxsat", [max(entry.accepted, older_written or 0)], None
     if decoded.is_csr or (decoded.opcode == 0x57 and decoded.funct3 == 7):
-        if decoded.is_csr and (decoded.insn >> 20) in VXSAT_CSRS:
-            return None
-        return entry.accepted
-    if not entry.writes:
-        return None
-    cycles = sorted(write[0] for write in entry.writes)
-    if entry.seen is not None and entry.seen.trap:
-        vstart = entry.notes.get("vstart")
-        if vstart is None or not decoded.is_memory:
-            return None
-        eew = EEW_OF_WIDTH.get(decoded.funct3, 8)
-        index = vstart * eew // 8 // 32
-        return cycles[index] if index < len(cycles) else None
-    return cycles[-1]
+        return "acceptance", [entry.accepted], None
+    if decoded.opcode == OPCODE_STORE:
+        return last_read(entry)
+    if not trap and not entry.writes and not entry.reads and updates_no_element(entry):
+        return "no element", [entry.accepted], None
+    if trap:
+        candidates, reason = element_trap_event(entry)
+        # a load that wrote nothing before its fault is left with its source reads, as a store
+        if not candidates and decoded.opcode == OPCODE_LOAD and not entry.writes:
+            return last_read(entry)
+        return "element trap", candidates, reason
+    if entry.writes:
+        return "destination", [max(write[0] for write in entry.writes)], None
+    if decoded.is_memory:
+        return last_read(entry)
+    return "destination", [], "no EG written and source reads not probed"
 
 
 class Env:
@@ -141,6 +283,7 @@ class Env:
         self.response_hooks = []
         self.early_offer = False
         self.bound_from_acceptance = False
+        self.bound_misses = os.environ.get("SCP_BOUND_MISSES")
 
         cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
         dut.rst_n.value = 0
@@ -152,7 +295,7 @@ class Env:
         self.axi = AxiMemory(dut, self.bus_memory, lambda: self.cycle, PROFILES[profile], seed)
         self.checker = PortChecker(self)
         self.failure = None
-        self.probe = WriteProbe(self)
+        self.probe = TimingProbe(self)
         cocotb.start_soon(self._guard(self.checker.run()))
         if self.probe.available:
             cocotb.start_soon(self.probe.run())
@@ -239,7 +382,6 @@ class Env:
         self.check()
         await self.drain()
         iss = core.iss
-        self.check_response_bound(core)
         self.check_whole_groups(core)
         self.check_kills(core)
         if iss.exit_code is None:
@@ -253,6 +395,7 @@ class Env:
             if code != iss.exit_code or output != bytes(iss.stdout):
                 raise CheckFailure(f"QEMU exit {code} with {len(output)} bytes, unit exit {iss.exit_code} with {len(iss.stdout)} bytes"
                                    f"{first_difference(output, bytes(iss.stdout))}")
+        self.check_response_bound(core)
         self.log.info(
             "program %s: exit %d, %d responses, %d traps, %d cycles, reads %d beats, writes %d beats",
             elf.path.name, iss.exit_code, len(core.responses), len(iss.traps), self.cycle, self.axi.read_beats, self.axi.write_beats,
@@ -260,33 +403,72 @@ class Env:
         return core
 
     def check_response_bound(self, core):
-        """o_resp_valid rises within 12 cycles of the later of the reference event and the previous response."""
+        """o_resp_valid rises within 12 cycles of the later of the reference event and the previous response.
+
+        Where the probes leave several candidates for the reference event, the response must meet or
+        miss the bound from all of them, and is left undecided otherwise."""
         if not self.probe.available:
             raise CheckFailure("response bound cannot be measured without the timing probes")
         previous = None
-        worst = None
+        older_written = None
+        worst = {}
+        failures = []
+        unmeasured = {}
+        no_element = None
         for entry in core.history:
             if entry.responded is None:
                 continue
-            reference = reference_event(entry)
-            if reference is not None:
-                start = max(reference, previous) if previous is not None else reference
-                delta = entry.rose - start
-                # the bound counted from acceptance is a known issue behind a full window, so only
-                # the test written for it fails on it
-                if reference == entry.accepted and not self.bound_from_acceptance:
-                    self.measure("response_after_acceptance", delta)
-                    previous = entry.responded
-                    continue
-                worst = delta if worst is None else max(worst, delta)
-                if delta > 12:
-                    raise CheckFailure(
-                        f"response of {entry.decoded.insn:#010x} (tag {entry.tag}) rose at cycle {entry.rose}, "
-                        f"{delta} cycles after cycle {start}, bound 12"
-                    )
-            previous = entry.responded
-        if worst is not None:
-            self.measure("response_after_reference", worst, bound=12)
+            kind, candidates, reason = reference_event(entry, older_written)
+            if entry.writes:
+                last_write = max(write[0] for write in entry.writes)
+                older_written = last_write if older_written is None else max(older_written, last_write)
+            if kind in ("source read", "no source read") and not self.probe.reads_available:
+                candidates, reason = [], "load-store read probe missing"
+            starts = [max(candidate, previous) if previous is not None else candidate for candidate in candidates]
+            deltas = [entry.rose - start for start in starts]
+            if deltas and min(deltas) <= 12 < max(deltas):
+                reason = f"undecided between EG writes at {candidates}"
+                deltas = []
+            previous_taken, previous = previous, entry.responded
+            if not deltas:
+                unmeasured.setdefault(reason, []).append(entry)
+                continue
+            delta = max(deltas)
+            # the bound counted from acceptance is a known issue behind a full window, so only
+            # the test written for it fails on it
+            if kind == "acceptance" and not self.bound_from_acceptance:
+                self.measure("response_after_acceptance", delta)
+                continue
+            if kind == "no element":
+                no_element = delta if no_element is None else max(no_element, delta)
+                continue
+            worst[kind] = delta if kind not in worst else max(worst[kind], delta)
+            if delta > 12:
+                where = "preamble" if entry.pc is None else f"pc {entry.pc:#x}"
+                failures.append(
+                    f"{entry.decoded.insn:#010x} at {where} (tag {entry.tag}, {entry.seen}) rose at cycle {entry.rose}, "
+                    f"{delta} cycles after cycle {max(starts)} ({kind} at {max(candidates)}, previous taken at {previous_taken})"
+                )
+        for kind, delta in worst.items():
+            self.measure(BOUND_MEASURES[kind], delta)
+        if no_element is not None:
+            self.measure(BOUND_MEASURES["no element"], no_element)
+        if unmeasured:
+            listing = "; ".join(
+                f"{len(entries)} for {reason} ({', '.join(sorted({f'{entry.decoded.insn:#010x}' for entry in entries})[:4])})"
+                for reason, entries in unmeasured.items()
+            )
+            self.log.info("response bound not measured for %d responses: %s", sum(map(len, unmeasured.values())), listing)
+        if not failures:
+            return
+        message = f"{len(failures)} responses miss the bound of 12: " + "; ".join(failures[:6])
+        if not self.bound_misses:
+            raise CheckFailure(message)
+        # the case runner fails the case on this file after the test ends, so the checks of the test
+        # behind the program still run
+        self.log.error("response bound: %s", message)
+        with open(self.bound_misses, "a") as misses:
+            misses.write(message + "\n")
 
     def check_whole_groups(self, core):
         """Every register an instruction writes gets each of its four EGs exactly once."""

@@ -28,20 +28,6 @@ def locate(history, elf, label):
     return found[-1], history[found[-1]]
 
 
-def watch_writes(env):
-    """Cycles in which AWVALID or WVALID is high."""
-    cycles = []
-
-    async def watch():
-        while True:
-            await RisingEdge(env.dut.clk)
-            if int(env.dut.rst_n.value) and (int(env.dut.axi_awvalid.value) or int(env.dut.axi_wvalid.value)):
-                cycles.append(env.cycle)
-
-    cocotb.start_soon(watch())
-    return cycles
-
-
 # reader, the load that writes its source right ahead of it, and the EGs of that load it must read
 # (None for every EG the load wrote)
 SCALAR_READERS = [
@@ -78,12 +64,12 @@ SCALAR_READERS = [
 VXSAT_READERS = [("busy_vxsat_read", "busy_add", None), ("busy_vcsr_write", "busy_saturating_add", None)]
 
 
-def scalar_response_bound(env, core, elf, readers, write_cycles, late_sources=True):
-    """The read of the last source EG is not probed. It comes no earlier than the acceptance and the
-    writes of the source EGs, so a response within the bound of the latest of those meets the bound.
-    A store reads its sources before its last AW or W beat, so a response later than the bound of that
-    misses it. A store alone between two idle points owns every AW and W cycle up to the next access.
-    Anything in between cannot be decided at the ports and fails."""
+def scalar_response_bound(env, core, elf, readers, late_sources=True):
+    """A store counts from its last granted load-store read, or its acceptance if it made none. The
+    source reads of the other readers are not probed. They come no earlier than the acceptance and the
+    writes of the source EGs, so a response within the bound of the latest of those meets the bound, and
+    a later one cannot be decided at the probes and fails."""
+    require_lsu_reads(env)
     failures = []
     worst = None
     for label, producer, groups in readers:
@@ -100,30 +86,31 @@ def scalar_response_bound(env, core, elf, readers, write_cycles, late_sources=Tr
                 raise CheckFailure(f"{label}: source written at cycle {source}, too soon after acceptance at {entry.accepted}")
         if label.startswith("late_") and previous.responded <= entry.accepted + RESPONSE_BOUND:
             raise CheckFailure(f"{label}: previous response taken at cycle {previous.responded}, too soon after acceptance at {entry.accepted}")
-        start = max(source, previous.responded)
+
+        store = entry.decoded.opcode == OPCODE_STORE
+        if store:
+            last_read = max((read[0] for read in entry.reads), default=None)
+            # a source taken from the write bus instead of a read would leave the read unseen
+            if producer is not None and (last_read is None or last_read < source):
+                failures.append(f"{label}: no load-store read at or after the write of its source at cycle {source}")
+                continue
+            reference = entry.accepted if last_read is None else last_read
+        else:
+            reference = source
+        start = max(reference, previous.responded)
         delta = entry.rose - start
         worst = delta if worst is None else max(worst, delta)
         env.log.info(
-            "%s: accepted %d, source %d, previous taken %d, response rose %d, %+d cycles",
-            label, entry.accepted, source, previous.responded, entry.rose, delta,
+            "%s: accepted %d, source %d, %s %d, previous taken %d, response rose %d, %+d cycles",
+            label, entry.accepted, source, "last read" if store else "reference", reference, previous.responded,
+            entry.rose, delta,
         )
         if delta <= RESPONSE_BOUND:
             continue
-        if entry.decoded.is_csr:
+        if store or entry.decoded.is_csr:
             failures.append(f"{label} rose {delta} cycles after cycle {start}")
-            continue
-
-        latest = None
-        following = next((later for later in core.history[index + 1 :] if later.decoded.is_memory), None)
-        alone = entry.decoded.opcode == OPCODE_STORE and label.startswith(("idle_", "busy_"))
-        if alone and following is not None:
-            owned = [cycle for cycle in write_cycles if entry.accepted < cycle < following.accepted]
-            latest = max(owned) - 1 if owned else None
-        if latest is not None and entry.rose - max(latest, previous.responded) > RESPONSE_BOUND:
-            failures.append(f"{label} rose {entry.rose - max(latest, previous.responded)} cycles after its last AW or W beat")
         else:
-            reach = f"its last AW or W beat at cycle {latest + 1}" if latest is not None else "its response"
-            failures.append(f"{label} rose {delta} cycles after cycle {start}, undecided because its last source read may come as late as {reach}")
+            failures.append(f"{label} rose {delta} cycles after cycle {start}, undecided because its last source read is not probed")
     env.measure("response_without_destination", worst)
     if failures:
         raise CheckFailure(f"response bound of {RESPONSE_BOUND}: " + "; ".join(failures))
@@ -133,44 +120,21 @@ def scalar_response_bound(env, core, elf, readers, write_cycles, late_sources=Tr
 async def response_bound_scalar_results(dut):
     env = await start(dut, "response_bound_scalar_results", profile="lat40")
     env.bound_from_acceptance = True
-    write_cycles = watch_writes(env)
     elf = program.build("response_scalar")
     core = await env.run_program(elf)
-    scalar_response_bound(env, core, elf, SCALAR_READERS, write_cycles)
+    scalar_response_bound(env, core, elf, SCALAR_READERS)
 
     # again on a fast memory with the core holding back responses
     await env.reset()
     env.axi.apply_profile(PROFILES["fast"])
     env.resp_ready_pause = 0.3
     core = await env.run_program(elf)
-    scalar_response_bound(env, core, elf, SCALAR_READERS, write_cycles, late_sources=False)
+    scalar_response_bound(env, core, elf, SCALAR_READERS, late_sources=False)
 
 
-def watch_lsu_reads(env):
-    """Note each granted LSU register-file read as (cycle, port, preg, EG) on the instruction of its tag."""
-    if not hasattr(env.dut, "probe_lsu_read_valid"):
+def require_lsu_reads(env):
+    if not env.probe.reads_available:
         raise CheckFailure("the LSU read probe is missing, so no source read can be seen")
-
-    async def watch():
-        dut = env.dut
-        while True:
-            await RisingEdge(dut.clk)
-            if not int(dut.rst_n.value) or env.core is None:
-                continue
-            valid = int(dut.probe_lsu_read_valid.value)
-            if not valid:
-                continue
-            tags = int(dut.probe_lsu_read_tag.value)
-            egs = int(dut.probe_lsu_read_eg.value)
-            pregs = int(dut.probe_lsu_read_preg.value)
-            for port in range(4):
-                if valid >> port & 1:
-                    entry = env.core.tags.get(tags >> (6 * port) & 0x3F)
-                    if entry is not None:
-                        read = (env.cycle, port, pregs >> (6 * port) & 0x3F, egs >> (2 * port) & 3)
-                        entry.notes.setdefault("lsu_reads", []).append(read)
-
-    cocotb.start_soon(watch())
 
 
 INDEX_HOLE = 4096
@@ -242,7 +206,7 @@ def indexed_store_bound(env, core, elf, stores, busy):
                 needed.update(field[: (stored - 1) // WORDS_PER_EG + 1])
         sources = set(index).union(*fields)
 
-        reads = entry.notes.get("lsu_reads", [])
+        reads = entry.reads
         seen = {(preg, eg) for _, _, preg, eg in reads}
         missing = sorted(needed - seen)
         if missing:
@@ -282,7 +246,7 @@ def indexed_store_bound(env, core, elf, stores, busy):
 
 async def response_bound_indexed_store(dut, name, busy):
     env = await start(dut, name, profile="lat40")
-    watch_lsu_reads(env)
+    require_lsu_reads(env)
     elf = program.build("response_indexed", ["BEHIND_LOAD"] if busy else [])
     core = await env.run_program(elf, regions=index_hole_regions(elf))
     stores = INDEXED_STORES["busy" if busy else "idle"]
@@ -304,10 +268,9 @@ async def response_bound_indexed_store_busy(dut):
 @cocotb.test()
 async def response_bound_vxsat_busy(dut):
     env = await start(dut, "response_bound_vxsat_busy")
-    write_cycles = watch_writes(env)
     elf = program.build("response_vxsat")
     core = await env.run_program(elf, qemu=True)
-    scalar_response_bound(env, core, elf, VXSAT_READERS, write_cycles)
+    scalar_response_bound(env, core, elf, VXSAT_READERS)
 
 
 def watch_reads(env):
