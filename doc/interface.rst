@@ -177,6 +177,8 @@ the taking of the previous response. The reference event is:
      - Its acceptance
    * - Illegal instruction
      - Its acceptance
+   * - Updating no element (vl = 0, or vstart at or past vl)
+     - Its acceptance
    * - Read or write of ``vxsat`` or ``vcsr``
      - The later of its acceptance and the write of the last destination EG of every older instruction
 
