@@ -180,11 +180,11 @@ the taking of the previous response. The reference event is:
    * - Updating no element (vl = 0, or vstart at or past vl)
      - Its acceptance
    * - Read or write of ``vxsat`` or ``vcsr``
-     - The later of its acceptance and the write of the last destination EG of every older instruction
+     - The later of its acceptance and the last register-file write or read of every older instruction
 
-EG writes are observed on the register-file write bus (``vrf_wbus``), and the source reads of a store
-as the granted read requests of the load-store unit (``vrf_rreq`` with ``vrf_rgnt``), both of which the
-top-level testbench probes. ``vset{i}vl{i}``, CSR accesses and instructions that update no element are answered without
+EG writes are observed on the register-file write bus (``vrf_wbus``), and source reads as the granted
+read requests of the units (``vrf_rreq`` with ``vrf_rgnt``), both of which the top-level testbench
+probes. ``vset{i}vl{i}``, CSR accesses and instructions that update no element are answered without
 waiting for room in the instruction window, so their bound holds behind a full window.
 
 Outside a trap, ``o_issue_ready`` may be low for any number of cycles while the issue queue or the
