@@ -53,6 +53,9 @@ KNOWN_ISSUES = {
     "across IDs (1.000 at LMUL 4, and at both LMUL in order): from the seventh load on, each load waits 31 to 127 cycles for "
     "registers, because the 16 shadow slots hold two LMUL 8 groups and a superseded group is released only after the load "
     "that writes it has drained, so its bursts start too late to keep the R channel busy",
+    "soak_alu_write_hold": "the assertion a_wreq_hold of scp_alu_wbuf fails at cycle 323 (3,230 ns), after four chained ALU "
+    "instructions at e8 m8 and a multiply-add, loads, an indexed segment store and vmv.x.s behind them at e32 m1. With "
+    "assertions off the responses, the memory and the register dump match the model",
     "lsu_element_rate": "0.960 elements per cycle for strided and 0.955 for indexed loads at latency 0 against one, because "
     "the element engine takes the next access only after the last EG of the one before is written, 16 and 18 idle cycles",
 }

@@ -147,3 +147,10 @@ async def soak_kill_interleave(dut):
     await top_tests_kill.kill_random(dut, "soak_kill_interleave", handler="early", forms=True)
     if not memories[-1].interleaved_beats:
         raise CheckFailure("the memory interleaved no R beats of different bursts")
+
+
+# dense seed 0x7fb20002 at 150 steps, shrunk to the instructions that the assertion needs
+@cocotb.test()
+async def soak_alu_write_hold(dut):
+    env = await start(dut, "soak_alu_write_hold")
+    await env.run_program(program.build("alu_write_hold"))
