@@ -132,9 +132,8 @@ async def soak_mixed_interleave(dut):
     check_reached(env, cores, depth=1)
 
 
-@cocotb.test()
-async def soak_kill_interleave(dut):
-    # the kill programs set a memory profile of their own for each program, which gets the interleaving here
+def interleave_kill_memory():
+    """The kill programs set a memory profile of their own for each program, which gets the interleaving here."""
     plain = AxiMemory.apply_profile
     memories = []
 
@@ -143,6 +142,12 @@ async def soak_kill_interleave(dut):
         plain(memory, dataclasses.replace(profile, interleave=0.5, open_bursts=6, stale_reads=True))
 
     AxiMemory.apply_profile = interleaved
+    return memories
+
+
+@cocotb.test()
+async def soak_kill_interleave(dut):
+    memories = interleave_kill_memory()
     top_tests_kill.RANDOM_SEEDS["soak_kill_interleave"] = soak_seeds("soak_kill_interleave")
     await top_tests_kill.kill_random(dut, "soak_kill_interleave", handler="early", forms=True)
     if not memories[-1].interleaved_beats:
@@ -154,3 +159,12 @@ async def soak_kill_interleave(dut):
 async def soak_alu_write_hold(dut):
     env = await start(dut, "soak_alu_write_hold")
     await env.run_program(program.build("alu_write_hold"))
+
+
+# a kill program with the late handler on the interleaving memory, on which the unit stops answering. The
+# memory draws its delays from the name the program ran under in the soak, so that name is kept.
+@cocotb.test()
+async def soak_kill_late_hang(dut):
+    interleave_kill_memory()
+    top_tests_kill.RANDOM_SEEDS["kill_late_interleave"] = [0x7FBE_0010]
+    await top_tests_kill.kill_random(dut, "kill_late_interleave")
