@@ -74,6 +74,9 @@ def main():
     results = build / "results" / f"{args.case}.xml"
     results.parent.mkdir(parents=True, exist_ok=True)
     results.unlink(missing_ok=True)
+    unmeasured = build / "run" / args.case / "response_bound_unmeasured.txt"
+    unmeasured.parent.mkdir(parents=True, exist_ok=True)
+    unmeasured.unlink(missing_ok=True)
     try:
         sim.test(
             hdl_toplevel="tb_netlist",
@@ -84,7 +87,7 @@ def main():
             build_dir=build / "sim",
             test_dir=build / "run" / args.case,
             results_xml=str(results),
-            extra_env={"SCP_TB_BUILD": str(build)},
+            extra_env={"SCP_TB_BUILD": str(build), "SCP_BOUND_UNMEASURED": str(unmeasured)},
         )
     except SystemExit:
         pass
@@ -95,6 +98,11 @@ def main():
     total, failed = get_results(results)
     if total != 1 or failed != 0:
         fail(f"{args.case} on {args.netlist}: {failed} of {total} cocotb tests failed")
+    # the netlist has no register-file read probe, so the bound of every response counted from a read
+    # is reported here as not measured
+    if unmeasured.is_file():
+        for line in unmeasured.read_text().splitlines():
+            print(f"not measured: {line}")
     print(f"pass: {args.case} on {args.netlist}")
 
 

@@ -64,13 +64,14 @@ class CheckedMemory:
 
 
 class TimingProbe:
-    """Attributes every bank write and every granted load-store read to the instruction that carries its tag."""
+    """Attributes every bank write and every granted register-file read to the instruction that carries its tag."""
 
     def __init__(self, env):
         self.env = env
         self.dut = env.dut
         self.available = all(hasattr(env.dut, name) for name in ("probe_write_valid", "probe_write_tag", "probe_kill_valid"))
-        self.reads_available = hasattr(env.dut, "probe_lsu_read_valid")
+        self.reads_available = hasattr(env.dut, "probe_read_valid")
+        self.read_ports = len(env.dut.probe_read_valid.value) if self.reads_available else 0
         self.kills = []
 
     async def run(self):
@@ -98,14 +99,14 @@ class TimingProbe:
 
     def note_reads(self):
         dut = self.dut
-        valid = int(dut.probe_lsu_read_valid.value)
+        valid = int(dut.probe_read_valid.value)
         if not valid:
             return
-        tags = int(dut.probe_lsu_read_tag.value)
-        egs = int(dut.probe_lsu_read_eg.value)
-        pregs = int(dut.probe_lsu_read_preg.value)
+        tags = int(dut.probe_read_tag.value)
+        egs = int(dut.probe_read_eg.value)
+        pregs = int(dut.probe_read_preg.value)
         cycle = self.env.cycle
-        for port in range(4):
+        for port in range(self.read_ports):
             if valid >> port & 1:
                 entry = self.env.core.tags.get(tags >> (6 * port) & 0x3F)
                 # a read in the cycle an instruction is accepted cannot be that instruction's own
@@ -127,19 +128,21 @@ LUMOP_WHOLE = 0b01000
 FUNCT6_WHOLE_MOVE = 0x27
 FUNCT6_WXUNARY = 0x10
 
-# every class is bounded at 12 cycles but two. A CSR access or vset{i}vl{i} is bounded only where
-# bound_from_acceptance is set, and an instruction other than a store that updates no element has no
-# reference event in the timing bounds, so its delay from acceptance is only measured.
 BOUND_MEASURES = {
     "destination": "response_after_reference",
     "element trap": "response_after_element_trap",
     "source read": "response_after_source_read",
     "no source read": "response_after_acceptance_without_read",
+    "scalar read": "response_after_scalar_source_read",
+    "scalar without read": "response_after_acceptance_scalar_without_read",
     "no element": "response_after_acceptance_no_element",
     "illegal": "response_after_illegal",
     "vxsat": "response_after_vxsat_access",
     "acceptance": "response_after_acceptance",
 }
+
+# classes whose reference event is a register-file read, or is counted from one
+READ_CLASSES = ("source read", "no source read", "scalar read", "scalar without read", "vxsat")
 
 
 def group_writes(entry, element, eew, registers, fields=1):
@@ -217,10 +220,15 @@ def element_trap_event(entry):
 
 
 def last_read(entry):
-    """The last granted load-store read with the instruction's tag, or its acceptance if it made none."""
+    """The last granted read with the instruction's tag, or its acceptance if it made none."""
     if entry.reads:
         return "source read", [max(read[0] for read in entry.reads)], None
     return "no source read", [entry.accepted], None
+
+
+def scalar_result(decoded):
+    """vmv.x.s, vcpop.m and vfirst.m, the instructions with vector sources and a scalar destination."""
+    return decoded.opcode == 0x57 and decoded.funct3 == 2 and decoded.insn >> 26 == FUNCT6_WXUNARY and decoded.rs1 in (0, 0x10, 0x11)
 
 
 def updates_no_element(entry):
@@ -238,22 +246,26 @@ def updates_no_element(entry):
     return notes["vl"] == 0 or notes["vstart_before"] >= notes["vl"]
 
 
-def reference_event(entry, older_written):
+def reference_event(entry, older_access):
     """Class and candidate cycles of the event the response bound counts from, or a class, no cycle
-    and the reason where no probe shows it. older_written is the last destination write of every older
-    instruction."""
+    and the reason where no probe shows it. older_access is the last register-file write or read of
+    every older instruction."""
     decoded, seen = entry.decoded, entry.seen
     trap = seen is not None and seen.trap
     if trap and seen.cause == CAUSE_ILLEGAL:
         return "illegal", [entry.accepted], None
     if decoded.is_csr and (decoded.insn >> 20) in VXSAT_CSRS:
-        return "vxsat", [max(entry.accepted, older_written or 0)], None
+        return "vxsat", [max(entry.accepted, older_access or 0)], None
     if decoded.is_csr or (decoded.opcode == 0x57 and decoded.funct3 == 7):
         return "acceptance", [entry.accepted], None
+    if not trap and updates_no_element(entry):
+        return "no element", [entry.accepted], None
     if decoded.opcode == OPCODE_STORE:
         return last_read(entry)
-    if not trap and not entry.writes and not entry.reads and updates_no_element(entry):
-        return "no element", [entry.accepted], None
+    if scalar_result(decoded):
+        if entry.reads:
+            return "scalar read", [max(read[0] for read in entry.reads)], None
+        return "scalar without read", [entry.accepted], None
     if trap:
         candidates, reason = element_trap_event(entry)
         # a load that wrote nothing before its fault is left with its source reads, as a store
@@ -264,7 +276,7 @@ def reference_event(entry, older_written):
         return "destination", [max(write[0] for write in entry.writes)], None
     if decoded.is_memory:
         return last_read(entry)
-    return "destination", [], "no EG written and source reads not probed"
+    return "destination", [], "no EG written"
 
 
 class Env:
@@ -282,8 +294,8 @@ class Env:
         self.model = None
         self.response_hooks = []
         self.early_offer = False
-        self.bound_from_acceptance = False
         self.bound_misses = os.environ.get("SCP_BOUND_MISSES")
+        self.bound_unmeasured = os.environ.get("SCP_BOUND_UNMEASURED")
 
         cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
         dut.rst_n.value = 0
@@ -410,40 +422,38 @@ class Env:
         if not self.probe.available:
             raise CheckFailure("response bound cannot be measured without the timing probes")
         previous = None
-        older_written = None
+        older_access = None
         worst = {}
         failures = []
+        late = {}
         unmeasured = {}
-        no_element = None
         for entry in core.history:
             if entry.responded is None:
                 continue
-            kind, candidates, reason = reference_event(entry, older_written)
-            if entry.writes:
-                last_write = max(write[0] for write in entry.writes)
-                older_written = last_write if older_written is None else max(older_written, last_write)
-            if kind in ("source read", "no source read") and not self.probe.reads_available:
-                candidates, reason = [], "load-store read probe missing"
+            kind, candidates, reason = reference_event(entry, older_access)
+            accesses = [write[0] for write in entry.writes] + [read[0] for read in entry.reads]
+            if accesses:
+                older_access = max(accesses) if older_access is None else max(older_access, *accesses)
+            if kind in READ_CLASSES and not self.probe.reads_available:
+                candidates, reason = [], "register-file read probe absent"
             starts = [max(candidate, previous) if previous is not None else candidate for candidate in candidates]
             deltas = [entry.rose - start for start in starts]
             if deltas and min(deltas) <= 12 < max(deltas):
                 reason = f"undecided between EG writes at {candidates}"
+                deltas = []
+            # a scalar result that takes its source off the write bus makes no read, so its reference
+            # event is unseen. Acceptance comes no later, so only a response within the bound of it is decided.
+            if kind == "scalar without read" and deltas and max(deltas) > 12:
+                reason = "no source read seen, more than 12 cycles after acceptance"
                 deltas = []
             previous_taken, previous = previous, entry.responded
             if not deltas:
                 unmeasured.setdefault(reason, []).append(entry)
                 continue
             delta = max(deltas)
-            # the bound counted from acceptance is a known issue behind a full window, so only
-            # the test written for it fails on it
-            if kind == "acceptance" and not self.bound_from_acceptance:
-                self.measure("response_after_acceptance", delta)
-                continue
-            if kind == "no element":
-                no_element = delta if no_element is None else max(no_element, delta)
-                continue
             worst[kind] = delta if kind not in worst else max(worst[kind], delta)
             if delta > 12:
+                late.setdefault(kind, []).append(delta)
                 where = "preamble" if entry.pc is None else f"pc {entry.pc:#x}"
                 failures.append(
                     f"{entry.decoded.insn:#010x} at {where} (tag {entry.tag}, {entry.seen}) rose at cycle {entry.rose}, "
@@ -451,17 +461,21 @@ class Env:
                 )
         for kind, delta in worst.items():
             self.measure(BOUND_MEASURES[kind], delta)
-        if no_element is not None:
-            self.measure(BOUND_MEASURES["no element"], no_element)
         if unmeasured:
             listing = "; ".join(
                 f"{len(entries)} for {reason} ({', '.join(sorted({f'{entry.decoded.insn:#010x}' for entry in entries})[:4])})"
                 for reason, entries in unmeasured.items()
             )
-            self.log.info("response bound not measured for %d responses: %s", sum(map(len, unmeasured.values())), listing)
+            message = f"response bound not measured for {sum(map(len, unmeasured.values()))} responses: {listing}"
+            self.log.warning("%s", message)
+            # the netlist runner prints these in its closing lines
+            if self.bound_unmeasured:
+                with open(self.bound_unmeasured, "a") as notes:
+                    notes.write(message + "\n")
         if not failures:
             return
-        message = f"{len(failures)} responses miss the bound of 12: " + "; ".join(failures[:6])
+        classes = ", ".join(f"{len(deltas)} {kind} up to {max(deltas)}" for kind, deltas in late.items())
+        message = f"{len(failures)} responses miss the bound of 12 ({classes}): " + "; ".join(failures[:6])
         if not self.bound_misses:
             raise CheckFailure(message)
         # the case runner fails the case on this file after the test ends, so the checks of the test

@@ -81,8 +81,8 @@ module tb_top
 
   assign unit_rst_n = rst_n & reset_seen;
 
-  // timing probes on the bank write buses, the kill broadcast and the load-store unit's granted
-  // register-file reads, read only by the cocotb testbench
+  // timing probes on the bank write buses, the kill broadcast and the granted register-file reads of
+  // every unit, read only by the cocotb testbench
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NBANK-1:0]             probe_write_valid;
   logic [NBANK-1:0][ TAG_W-1:0] probe_write_tag;
@@ -91,10 +91,10 @@ module tb_top
   logic [NBANK-1:0][  DLEN-1:0] probe_write_data;
   logic                         probe_kill_valid;
   logic [TAG_W-1:0]             probe_kill_tag;
-  logic [  NRP-1:0]             probe_lsu_read_valid;
-  logic [  NRP-1:0][ TAG_W-1:0] probe_lsu_read_tag;
-  logic [  NRP-1:0][  EG_W-1:0] probe_lsu_read_eg;
-  logic [  NRP-1:0][PREG_W-1:0] probe_lsu_read_preg;
+  logic [NRREQ-1:0]             probe_read_valid;
+  logic [NRREQ-1:0][ TAG_W-1:0] probe_read_tag;
+  logic [NRREQ-1:0][  EG_W-1:0] probe_read_eg;
+  logic [NRREQ-1:0][PREG_W-1:0] probe_read_preg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar bank = 0; bank < NBANK; bank++) begin : g_probe
@@ -107,12 +107,11 @@ module tb_top
   assign probe_kill_valid = u_vpu.seq_kill.valid;
   assign probe_kill_tag   = u_vpu.seq_kill.tag;
 
-  for (genvar port = 0; port < NRP; port++) begin : g_probe_lsu_read
-    localparam int unsigned REQUEST = UNIT_LSU * NRP + port;
-    assign probe_lsu_read_valid[port] = u_vpu.vrf_rreq[REQUEST].valid && u_vpu.vrf_rgnt[REQUEST];
-    assign probe_lsu_read_tag[port]   = u_vpu.vrf_rreq[REQUEST].tag;
-    assign probe_lsu_read_eg[port]    = u_vpu.vrf_rreq[REQUEST].eg;
-    assign probe_lsu_read_preg[port]  = u_vpu.vrf_rreq[REQUEST].preg;
+  for (genvar port = 0; port < NRREQ; port++) begin : g_probe_read
+    assign probe_read_valid[port] = u_vpu.vrf_rreq[port].valid && u_vpu.vrf_rgnt[port];
+    assign probe_read_tag[port]   = u_vpu.vrf_rreq[port].tag;
+    assign probe_read_eg[port]    = u_vpu.vrf_rreq[port].eg;
+    assign probe_read_preg[port]  = u_vpu.vrf_rreq[port].preg;
   end
 
   scp_vpu u_vpu (

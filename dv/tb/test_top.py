@@ -50,6 +50,9 @@ KNOWN_ISSUES = {
     "across IDs (1.000 at LMUL 4, and at both LMUL in order): from the seventh load on, each load waits 31 to 127 cycles for "
     "registers, because the 16 shadow slots hold two LMUL 8 groups and a superseded group is released only after the load "
     "that writes it has drained, so its bursts start too late to keep the R channel busy",
+    "response_bound_scalar_results": "busy_move: vmv.x.s right behind the load of its source takes element 0 off the "
+    "write bus and makes no register-file read, so the read of its last source EG, from which the timing bounds count, "
+    "is never seen (it answers 5 cycles after the load writes that EG)",
     "lsu_element_rate": "0.960 elements per cycle for strided and 0.955 for indexed loads at latency 0 against one, because "
     "the element engine takes the next access only after the last EG of the one before is written, 16 and 18 idle cycles",
 }
@@ -57,63 +60,87 @@ KNOWN_ISSUES = {
 # cases whose responses miss the 12-cycle bound of the timing bounds while every other check passes,
 # each a line of the known-issues list in doc/verification.rst
 BOUND_MISSES = {
-    "alu_cover_e32": "vxsat reads answer 16 cycles after the last destination EG write of every older "
+    "alu_cover_e32": "a vxsat or vcsr access answers 16 cycles after the last register-file access of every older "
     "instruction",
-    "bus_error_discarded_load": "vxsat reads answer 13 cycles after the last destination EG write of "
-    "every older instruction",
-    "custom_sweep": "vxsat reads answer 15 to 39 cycles after the last destination EG write of every "
-    "older instruction",
-    "decode_sweep_kill_segment": "a segment store that faults at element 0 and reads no source answers 14 cycles "
-    "after the previous response was taken",
-    "kill_ahead_random_a": "vxsat reads answer 13 to 20 cycles after the last destination EG write of "
-    "every older instruction",
-    "kill_ahead_random_b": "vxsat reads answer 14 to 20 cycles after the last destination EG write of "
-    "every older instruction",
-    "kill_ahead_random_c": "vxsat reads answer 13 to 19 cycles after the last destination EG write of "
-    "every older instruction",
-    "kill_ahead_random_d": "vxsat reads answer 13 to 17 cycles after the last destination EG write of "
-    "every older instruction",
-    "kill_ahead_random_forms": "vxsat reads answer 13 to 21 cycles after the last destination EG write "
-    "of every older instruction",
-    "kill_ahead_reuse_drain": "vxsat reads answer 14 cycles after the last destination EG write of every "
-    "older instruction",
-    "kill_ahead_reuse_issue": "vxsat reads answer 14 and 15 cycles after the last destination EG write "
-    "of every older instruction",
-    "kill_ahead_reuse_random": "vxsat reads answer 14 to 21 cycles after the last destination EG write "
-    "of every older instruction",
-    "kill_ahead_sweep_burst": "vxsat reads answer 14 cycles after the last destination EG write of every "
-    "older instruction",
-    "kill_ahead_sweep_drain": "vxsat reads answer 14 and 15 cycles after the last destination EG write "
-    "of every older instruction",
-    "kill_ahead_sweep_drain_late": "vxsat reads answer 14 cycles after the last destination EG write of "
-    "every older instruction",
-    "kill_ahead_sweep_issue": "vxsat reads answer 14 cycles after the last destination EG write of every "
-    "older instruction",
-    "lsu_address_range_store": "stores that fault at element 0 and read no source answer 21 and 22 cycles after "
-    "acceptance",
-    "lsu_fault_forms": "a store that faults at element 0 and reads no source answers 66 cycles after acceptance",
-    "lsu_strided": "a strided store at vl 0, which reads no source, answers 61 cycles after the previous response "
-    "was taken",
-    "port_rules_traps": "a store that faults at element 0 and reads no source answers 42 cycles after acceptance, "
-    "and vxsat reads answer 13 to 46 cycles after the last destination EG write of every older "
+    "alu_cover_mixed": "CSR accesses and vset{i}vl{i} answer up to 64 cycles after acceptance (5 responses); instructions "
+    "that update no element answer up to 230 cycles after acceptance (2 responses)",
+    "bus_error_discarded_load": "a vxsat or vcsr access answers 13 cycles after the last register-file access of every older "
     "instruction",
-    "random_stream_mixed_buserr": "a store at vl 0, which reads no source, answers 170 cycles after acceptance",
-    "region_race_lat40": "a segment store that faults at element 0 and reads no source answers 20 cycles after "
-    "acceptance",
-    "region_sweep_fast": "stores that fault at element 0 and read no source answer 17 and 20 cycles after acceptance",
-    "region_sweep_lat40": "a store that faults at element 0 and reads no source answers 65 cycles after acceptance, "
-    "a store that faults at element 5 answers 16 cycles after its last source read, and a vxsat read 25 cycles after "
-    "the last destination EG write of every older instruction",
-    "rq_unfused_qemu": "vxsat reads answer 13 cycles after the last destination EG write of every older "
+    "bus_error_read_write_close": "CSR accesses and vset{i}vl{i} answer up to 116 cycles after acceptance (18 responses)",
+    "decode_sweep_kill_segment": "a store that reads no source answers 14 cycles after acceptance",
+    "kill_ahead_random_a": "vxsat or vcsr accesses answer up to 20 cycles after the last register-file access of every older "
+    "instruction (10 responses)",
+    "kill_ahead_random_b": "vxsat or vcsr accesses answer up to 20 cycles after the last register-file access of every older "
+    "instruction (8 responses)",
+    "kill_ahead_random_c": "vxsat or vcsr accesses answer up to 19 cycles after the last register-file access of every older "
+    "instruction (9 responses)",
+    "kill_ahead_random_d": "vxsat or vcsr accesses answer up to 16 cycles after the last register-file access of every older "
+    "instruction (9 responses)",
+    "kill_ahead_random_forms": "vxsat or vcsr accesses answer up to 15 cycles after the last register-file access of every older "
+    "instruction (3 responses)",
+    "kill_ahead_reuse_drain": "a vxsat or vcsr access answers 14 cycles after the last register-file access of every older "
     "instruction",
-    "store_element_order": "a strided store at vl 0, which reads no source, answers 59 cycles after the previous "
-    "response was taken, and a store that faults at element 0 and reads no source 66 cycles after acceptance",
-    "write_log_custom_mixed": "vxsat reads answer 14 to 51 cycles after the last destination EG write of "
+    "kill_ahead_reuse_issue": "vxsat or vcsr accesses answer up to 15 cycles after the last register-file access of every older "
+    "instruction (2 responses)",
+    "kill_ahead_reuse_random": "vxsat or vcsr accesses answer up to 21 cycles after the last register-file access of every older "
+    "instruction (12 responses)",
+    "kill_ahead_sweep_burst": "a vxsat or vcsr access answers 14 cycles after the last register-file access of every older "
+    "instruction",
+    "kill_ahead_sweep_drain": "vxsat or vcsr accesses answer up to 15 cycles after the last register-file access of every older "
+    "instruction (2 responses)",
+    "kill_ahead_sweep_drain_late": "a vxsat or vcsr access answers 14 cycles after the last register-file access of every older "
+    "instruction",
+    "kill_ahead_sweep_issue": "a vxsat or vcsr access answers 14 cycles after the last register-file access of every older "
+    "instruction",
+    "lsu_address_range_store": "stores that read no source answer up to 22 cycles after acceptance (2 responses)",
+    "lsu_fault_forms": "a store that reads no source answers 66 cycles after acceptance",
+    "lsu_strided": "CSR accesses and vset{i}vl{i} answer up to 504 cycles after acceptance (2 responses); instructions "
+    "that update no element answer up to 252 cycles after acceptance (3 responses)",
+    "perm_cover_e16": "an instruction that updates no element answers 15 cycles after acceptance",
+    "port_rules_traps": "a CSR access or vset{i}vl{i} answers 32 cycles after acceptance; a store that reads no source "
+    "answers 42 cycles after acceptance; a vxsat or vcsr access answers 14 cycles after the last "
+    "register-file access of every older instruction",
+    "random_stream_mac": "a CSR access or vset{i}vl{i} answers 23 cycles after acceptance",
+    "random_stream_mac_chained": "a CSR access or vset{i}vl{i} answers 16 cycles after acceptance",
+    "random_stream_mask": "a CSR access or vset{i}vl{i} answers 36 cycles after acceptance; instructions that update no element"
+    " answer up to 95 cycles after acceptance (5 responses)",
+    "random_stream_memory": "an instruction that updates no element answers 13 cycles after acceptance",
+    "random_stream_memory_forms": "an instruction that updates no element answers 377 cycles after acceptance",
+    "random_stream_memory_forms_full": "CSR accesses and vset{i}vl{i} answer up to 476 cycles after acceptance (4 responses); instructions "
+    "that update no element answer up to 369 cycles after acceptance (3 responses)",
+    "random_stream_mixed_buserr": "an instruction that updates no element answers 170 cycles after acceptance",
+    "random_stream_mixed_busy40": "a CSR access or vset{i}vl{i} answers 97 cycles after acceptance",
+    "random_stream_mixed_steady40": "a CSR access or vset{i}vl{i} answers 19 cycles after acceptance; an instruction that updates no "
+    "element answers 25 cycles after acceptance",
+    "random_stream_perm": "instructions that update no element answer up to 184 cycles after acceptance (3 responses)",
+    "random_stream_perm_traps": "a CSR access or vset{i}vl{i} answers 119 cycles after acceptance",
+    "random_stream_rq": "CSR accesses and vset{i}vl{i} answer up to 152 cycles after acceptance (2 responses)",
+    "random_stream_traps": "a CSR access or vset{i}vl{i} answers 83 cycles after acceptance",
+    "reduction_and_vl_zero": "CSR accesses and vset{i}vl{i} answer up to 85 cycles after acceptance (2 responses)",
+    "region_race_lat40": "a store that reads no source answers 20 cycles after acceptance",
+    "region_sweep_fast": "stores that read no source answer up to 20 cycles after acceptance (2 responses)",
+    "region_sweep_lat40": "a store that reads no source answers 65 cycles after acceptance; a store answers 16 cycles after its"
+    " last source read; a vxsat or vcsr access answers 13 cycles after the last register-file access of "
     "every older instruction",
-    "write_log_kill": "vxsat reads answer 14 to 21 cycles after the last destination EG write of every "
-    "older instruction",
-    "write_log_sweeps": "stores that fault at element 0 and read no source answer 14 to 20 cycles after the later of "
-    "acceptance and the taking of the previous response",
+    "rq_unfused_qemu": "a vxsat or vcsr access answers 13 cycles after the last register-file access of every older "
+    "instruction",
+    "soak_dense_buserr": "a CSR access or vset{i}vl{i} answers 14 cycles after acceptance",
+    "soak_dense_interleave": "CSR accesses and vset{i}vl{i} answer up to 31 cycles after acceptance (2 responses); an instruction "
+    "that updates no element answers 153 cycles after acceptance",
+    "soak_mixed_interleave": "an instruction that updates no element answers 24 cycles after acceptance",
+    "store_element_order": "CSR accesses and vset{i}vl{i} answer up to 499 cycles after acceptance (6 responses); instructions "
+    "that update no element answer up to 368 cycles after acceptance (6 responses); a store that reads no"
+    " source answers 66 cycles after acceptance",
+    "write_log_alu": "CSR accesses and vset{i}vl{i} answer up to 55 cycles after acceptance (5 responses); instructions "
+    "that update no element answer up to 229 cycles after acceptance (2 responses)",
+    "write_log_custom_mixed": "a CSR access or vset{i}vl{i} answers 94 cycles after acceptance; a vxsat or vcsr access answers 14 "
+    "cycles after the last register-file access of every older instruction",
+    "write_log_kill": "vxsat or vcsr accesses answer up to 21 cycles after the last register-file access of every older "
+    "instruction (8 responses)",
+    "write_log_mac_perm": "an instruction that updates no element answers 15 cycles after acceptance",
+    "write_log_memory": "CSR accesses and vset{i}vl{i} answer up to 487 cycles after acceptance (5 responses); instructions "
+    "that update no element answer up to 370 cycles after acceptance (3 responses)",
+    "write_log_sweeps": "stores that read no source answer up to 20 cycles after acceptance (3 responses)",
 }
 
 BUILD_ARGS = ["--assert", "--coverage-user", "--coverage-line", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"]

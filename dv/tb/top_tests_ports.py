@@ -6,6 +6,7 @@ import program
 from axi_memory import PROFILES, RESP_DECERR, RESP_SLVERR, MemoryProfile
 from bus_status import use_status_model
 from core import CheckFailure
+from env import VXSAT_CSRS
 from top_tests import RW, expect_traps, guarded, read_words, start
 
 RESPONSE_BOUND = 12
@@ -65,11 +66,10 @@ VXSAT_READERS = [("busy_vxsat_read", "busy_add", None), ("busy_vcsr_write", "bus
 
 
 def scalar_response_bound(env, core, elf, readers, late_sources=True):
-    """A store counts from its last granted load-store read, or its acceptance if it made none. The
-    source reads of the other readers are not probed. They come no earlier than the acceptance and the
-    writes of the source EGs, so a response within the bound of the latest of those meets the bound, and
-    a later one cannot be decided at the probes and fails."""
-    require_lsu_reads(env)
+    """A store or scalar result counts from its last granted register-file read, a store without one
+    from its acceptance, a vxsat or vcsr access from the later of its acceptance and the last
+    register-file access of every older instruction, and any other CSR access from its acceptance."""
+    require_read_probe(env)
     failures = []
     worst = None
     for label, producer, groups in readers:
@@ -87,30 +87,33 @@ def scalar_response_bound(env, core, elf, readers, late_sources=True):
         if label.startswith("late_") and previous.responded <= entry.accepted + RESPONSE_BOUND:
             raise CheckFailure(f"{label}: previous response taken at cycle {previous.responded}, too soon after acceptance at {entry.accepted}")
 
-        store = entry.decoded.opcode == OPCODE_STORE
-        if store:
-            last_read = max((read[0] for read in entry.reads), default=None)
+        decoded = entry.decoded
+        last_read = max((read[0] for read in entry.reads), default=None)
+        if decoded.is_csr and (decoded.insn >> 20) in VXSAT_CSRS:
+            kind = "older access"
+            accesses = [event[0] for older in core.history[:index] for event in older.writes + older.reads]
+            reference = max([entry.accepted, *accesses])
+        elif decoded.is_csr:
+            kind, reference = "acceptance", entry.accepted
+        else:
+            kind = "last read"
             # a source taken from the write bus instead of a read would leave the read unseen
             if producer is not None and (last_read is None or last_read < source):
-                failures.append(f"{label}: no load-store read at or after the write of its source at cycle {source}")
+                failures.append(f"{label}: no register-file read at or after the write of its source at cycle {source}")
+                continue
+            if last_read is None and decoded.opcode != OPCODE_STORE:
+                failures.append(f"{label}: no register-file read seen")
                 continue
             reference = entry.accepted if last_read is None else last_read
-        else:
-            reference = source
         start = max(reference, previous.responded)
         delta = entry.rose - start
         worst = delta if worst is None else max(worst, delta)
         env.log.info(
             "%s: accepted %d, source %d, %s %d, previous taken %d, response rose %d, %+d cycles",
-            label, entry.accepted, source, "last read" if store else "reference", reference, previous.responded,
-            entry.rose, delta,
+            label, entry.accepted, source, kind, reference, previous.responded, entry.rose, delta,
         )
-        if delta <= RESPONSE_BOUND:
-            continue
-        if store or entry.decoded.is_csr:
+        if delta > RESPONSE_BOUND:
             failures.append(f"{label} rose {delta} cycles after cycle {start}")
-        else:
-            failures.append(f"{label} rose {delta} cycles after cycle {start}, undecided because its last source read is not probed")
     env.measure("response_without_destination", worst)
     if failures:
         raise CheckFailure(f"response bound of {RESPONSE_BOUND}: " + "; ".join(failures))
@@ -119,7 +122,6 @@ def scalar_response_bound(env, core, elf, readers, late_sources=True):
 @cocotb.test()
 async def response_bound_scalar_results(dut):
     env = await start(dut, "response_bound_scalar_results", profile="lat40")
-    env.bound_from_acceptance = True
     elf = program.build("response_scalar")
     core = await env.run_program(elf)
     scalar_response_bound(env, core, elf, SCALAR_READERS)
@@ -132,9 +134,9 @@ async def response_bound_scalar_results(dut):
     scalar_response_bound(env, core, elf, SCALAR_READERS, late_sources=False)
 
 
-def require_lsu_reads(env):
+def require_read_probe(env):
     if not env.probe.reads_available:
-        raise CheckFailure("the LSU read probe is missing, so no source read can be seen")
+        raise CheckFailure("the register-file read probe is missing, so no source read can be seen")
 
 
 INDEX_HOLE = 4096
@@ -210,7 +212,7 @@ def indexed_store_bound(env, core, elf, stores, busy):
         seen = {(preg, eg) for _, _, preg, eg in reads}
         missing = sorted(needed - seen)
         if missing:
-            failures.append(f"{label}: source EGs {missing} were never read on an LSU port")
+            failures.append(f"{label}: source EGs {missing} were never read on a register-file port")
             continue
         others = sorted(seen - sources)
         if others:
@@ -246,7 +248,7 @@ def indexed_store_bound(env, core, elf, stores, busy):
 
 async def response_bound_indexed_store(dut, name, busy):
     env = await start(dut, name, profile="lat40")
-    require_lsu_reads(env)
+    require_read_probe(env)
     elf = program.build("response_indexed", ["BEHIND_LOAD"] if busy else [])
     core = await env.run_program(elf, regions=index_hole_regions(elf))
     stores = INDEXED_STORES["busy" if busy else "idle"]
