@@ -170,7 +170,8 @@ the taking of the previous response. The reference event is:
    * - Trapping at an element
      - The write of the EG that holds the first offending element
    * - With vector sources and no vector destination
-     - The read of its last vector source EG
+     - The read of its last vector source EG, or the write of that EG where the unit takes it from the
+       write bus
    * - Store trapping at an element
      - The read of its last vector source EG, or its acceptance if it reads none
    * - With neither (CSR access, ``vset{i}vl{i}``)

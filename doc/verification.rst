@@ -29,7 +29,8 @@ Besides the model, every top-level test runs these checks:
 - Each written register receives each of its four EGs exactly once, and a discarded instruction writes
   nothing after the kill. Both are read from the write-bus and kill probes of *Scarp-VPU
   microarchitecture*, section Testbench probes.
-- The response bound (12 cycles) and the handler-acceptance bound (8 cycles) are measured and enforced.
+- The response bound (12 cycles, below) and the handler-acceptance bound (8 cycles) are measured and
+  enforced.
 - A watchdog ends a run in which no response comes for 20,000 cycles (a few tests set a shorter
   limit).
 
@@ -43,6 +44,68 @@ for Spike, which no package registry available to the project serves. Programs o
 instructions are also run on QEMU, and their final state is compared with the unit's. Spike's log of
 vector writes is replaced by the ``write_log_*`` tests, which compare every register-file write with
 the model.
+
+Response bound check
+~~~~~~~~~~~~~~~~~~~~
+
+Every top-level test checks that ``o_resp_valid`` of each answered instruction rises at most 12 cycles
+after the later of its reference event and the taking of the previous response. The reference events
+are taken from the probes of ``tb_top.sv``: the bank write buses (``vrf_wbus``) and the granted read
+requests of every unit (``vrf_rreq`` with ``vrf_rgnt``, all 24 ports). Each write and read is credited
+to the instruction that carries its tag, except a read in the cycle the instruction is accepted. The
+worst response of each class is logged under the name in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Instruction
+     - Counted from
+     - Logged as
+   * - With a vector destination
+     - The last write of a destination EG
+     - ``response_after_reference``
+   * - Load, dot product or requantize trapping at an element
+     - The write of the EG that holds the first offending element
+     - ``response_after_element_trap``
+   * - Store
+     - Its last granted read
+     - ``response_after_source_read``
+   * - Store without a granted read
+     - Its acceptance
+     - ``response_after_acceptance_without_read``
+   * - ``vmv.x.s``, ``vcpop.m``, ``vfirst.m``
+     - Their last granted read, on any unit
+     - ``response_after_scalar_source_read``
+   * - ``vmv.x.s``, ``vcpop.m``, ``vfirst.m`` without a granted read
+     - Their acceptance, decided only when the response meets the bound from it
+     - ``response_after_acceptance_scalar_without_read``
+   * - CSR access other than ``vxsat`` and ``vcsr``, ``vset{i}vl{i}``
+     - Its acceptance
+     - ``response_after_acceptance``
+   * - Updating no element (vl = 0, or vstart at or past vl)
+     - Its acceptance
+     - ``response_after_acceptance_no_element``
+   * - Illegal instruction
+     - Its acceptance
+     - ``response_after_illegal``
+   * - Read or write of ``vxsat`` or ``vcsr``
+     - The later of its acceptance and the last write or read of every older answered instruction
+     - ``response_after_vxsat_access``
+
+A response is not measured, and the test log gives a warning with the count, where the probes leave
+the event open: candidate EG writes on both sides of the bound, an instruction with a vector
+destination that writes no EG (a whole-register move at a large vstart), or a scalar result without a
+granted read that answers more than 12 cycles after acceptance. Such a scalar result took its source
+off the write bus, and the general check does not know which write that was.
+``response_bound_scalar_results`` knows its producers and counts such a result from the write of its
+source EG. A miss does not stop the test. The case fails after every other check of the test has
+passed, and the cases in ``BOUND_MISSES`` of ``dv/tb/test_top.py`` are strict expected failures, listed
+under Known issues by class.
+
+The netlist testbench (``tb_netlist.v``) has the write-bus and kill probes but no read probe, so
+``dv/gate/run_netlist.py`` prints the responses of stores, scalar results and ``vxsat`` or ``vcsr``
+accesses as not measured in its closing lines.
 
 Make targets
 ~~~~~~~~~~~~

@@ -57,9 +57,6 @@ KNOWN_ISSUES = {
     "product of episode 2 traps at cycle 1387 with 11 younger instructions in flight, the assertion a_write_owner of "
     "scp_seq (bank 0) fails two cycles later, and o_idle then stays low with no AXI transaction outstanding, so the "
     "handler's first scalar store waits for it until the watchdog stops the run. Built without assertions it hangs alike",
-    "response_bound_scalar_results": "busy_move: vmv.x.s right behind the load of its source takes element 0 off the "
-    "write bus and makes no register-file read, so the read of its last source EG, from which the timing bounds count, "
-    "is never seen (it answers 5 cycles after the load writes that EG)",
     "lsu_element_rate": "0.960 elements per cycle for strided and 0.955 for indexed loads at latency 0 against one, because "
     "the element engine takes the next access only after the last EG of the one before is written, 16 and 18 idle cycles",
 }

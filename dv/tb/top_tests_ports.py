@@ -66,9 +66,10 @@ VXSAT_READERS = [("busy_vxsat_read", "busy_add", None), ("busy_vcsr_write", "bus
 
 
 def scalar_response_bound(env, core, elf, readers, late_sources=True):
-    """A store or scalar result counts from its last granted register-file read, a store without one
-    from its acceptance, a vxsat or vcsr access from the later of its acceptance and the last
-    register-file access of every older instruction, and any other CSR access from its acceptance."""
+    """A store or scalar result counts from its last granted register-file read, a scalar result that
+    takes its source off the write bus from that write, a store without a read from its acceptance, a
+    vxsat or vcsr access from the later of its acceptance and the last register-file access of every
+    older instruction, and any other CSR access from its acceptance."""
     require_read_probe(env)
     failures = []
     worst = None
@@ -95,9 +96,11 @@ def scalar_response_bound(env, core, elf, readers, late_sources=True):
             reference = max([entry.accepted, *accesses])
         elif decoded.is_csr:
             kind, reference = "acceptance", entry.accepted
+        elif decoded.opcode != OPCODE_STORE and producer is not None and (last_read is None or last_read < source):
+            # a scalar result may take its source EG off the write bus, which counts as its read
+            kind, reference = "source capture", source
         else:
             kind = "last read"
-            # a source taken from the write bus instead of a read would leave the read unseen
             if producer is not None and (last_read is None or last_read < source):
                 failures.append(f"{label}: no register-file read at or after the write of its source at cycle {source}")
                 continue
