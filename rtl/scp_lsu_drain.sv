@@ -172,7 +172,6 @@ module scp_lsu_drain
   eg_data_t a_v0_r;
 
   logic [WB_CNT_W-1:0] wb_count_r;
-  logic [WB_CNT_W-1:0] wb_keep;
   logic [WB_DEPTH-1:0] wb_killed;
 
   assign dr_killed = i_kill.valid && tag_older(i_kill.tag, i_dr_tag);
@@ -349,27 +348,32 @@ module scp_lsu_drain
   vrf_wr_t wb_r[WB_DEPTH];
   logic [WB_DEPTH-1:0] wb_last_r;
   logic [IDX_W-1:0] wb_idx_r[WB_DEPTH];
+  logic [WB_DEPTH-1:0] wb_dead_r;
   wb_idx_t wb_head_r;
+  wb_idx_t wb_tail;
   logic wb_push;
   logic wb_pop;
+  logic wb_drop;
 
+  assign wb_tail = wb_idx_t'(wb_head_r + wb_idx_t'(wb_count_r));
   assign wb_push = a_valid_r && a_emit_r && !a_kill;
   assign wb_pop  = wb_count_r != '0 && i_wgnt;
 
+  // The out-of-order sequencer can put a younger load's egs ahead of an older load's, so killed
+  // entries are not always the youngest. They are marked dead in place and dropped at the head, one
+  // a cycle, to keep the older entries behind them.
+  assign wb_drop = wb_count_r != '0 && wb_dead_r[wb_head_r];
+
   always_comb begin
-    wb_keep = '0;
     for (int i = 0; i < WB_DEPTH; i++) begin
-      wb_killed[i] = i_kill.valid &&
+      wb_killed[i] = WB_CNT_W'(i) < wb_count_r && i_kill.valid &&
           tag_older(i_kill.tag, wb_r[wb_idx_t'(wb_head_r+wb_idx_t'(i))].tag);
-      if (WB_CNT_W'(i) < wb_count_r && !wb_killed[i]) begin
-        wb_keep = wb_keep + 1'b1;
-      end
     end
   end
 
   always_comb begin
     o_wreq = wb_r[wb_head_r];
-    o_wreq.valid = wb_count_r != '0;
+    o_wreq.valid = wb_count_r != '0 && !wb_dead_r[wb_head_r];
   end
 
   assign o_done_valid = wb_pop && wb_last_r[wb_head_r];
@@ -380,31 +384,58 @@ module scp_lsu_drain
     if (!i_rst_n) begin
       wb_head_r  <= '0;
       wb_count_r <= '0;
+      wb_dead_r  <= '0;
     end else begin
-      if (wb_pop) begin
+      if (wb_pop || wb_drop) begin
         wb_head_r <= wb_head_r + 1'b1;
       end
-      wb_count_r <= wb_keep - WB_CNT_W'(wb_pop) + WB_CNT_W'(wb_push);
+      wb_count_r <= wb_count_r - WB_CNT_W'(wb_pop || wb_drop) + WB_CNT_W'(wb_push);
+      for (int i = 0; i < WB_DEPTH; i++) begin
+        if (wb_killed[i]) wb_dead_r[wb_idx_t'(wb_head_r+wb_idx_t'(i))] <= 1'b1;
+      end
+      if (wb_push) wb_dead_r[wb_tail] <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (wb_push) begin
-      wb_r[wb_idx_t'(wb_head_r+wb_idx_t'(wb_count_r))] <= '{
+      wb_r[wb_tail] <= '{
           valid: 1'b1,
           preg: a_preg_r,
           eg: a_eg_r[EG_W-1:0],
           tag: a_tag_r,
           data: merged
       };
-      wb_last_r[wb_idx_t'(wb_head_r+wb_idx_t'(wb_count_r))] <= a_last_r;
-      wb_idx_r[wb_idx_t'(wb_head_r+wb_idx_t'(wb_count_r))] <= a_idx_r;
+      wb_last_r[wb_tail] <= a_last_r;
+      wb_idx_r[wb_tail] <= a_idx_r;
     end
   end
 
   assign o_idle = !a_valid_r && wb_count_r == '0;
 
 `ifndef SYNTHESIS
+  tag_t kill_tag_r;
+  logic [WB_DEPTH-1:0] wb_live_killed;
+
+  always_ff @(posedge i_clk) begin
+    kill_tag_r <= i_kill.tag;
+  end
+
+  always_comb begin
+    for (int i = 0; i < WB_DEPTH; i++) begin
+      wb_live_killed[i] = WB_CNT_W'(i) < wb_count_r &&
+          !wb_dead_r[wb_idx_t'(wb_head_r+wb_idx_t'(i))] &&
+          tag_older(kill_tag_r, wb_r[wb_idx_t'(wb_head_r+wb_idx_t'(i))].tag);
+    end
+  end
+
+  // every write of a killed load is dropped, wherever it sits in the buffer
+  wb_kill_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_kill.valid |=> wb_live_killed == '0);
+
+  wb_dead_not_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_drop |-> !i_wgnt);
+
   wb_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_count_r <= WB_CNT_W'(WB_DEPTH));
 

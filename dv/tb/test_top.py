@@ -53,10 +53,6 @@ KNOWN_ISSUES = {
     "soak_alu_write_hold": "the assertion a_wreq_hold of scp_alu_wbuf fails at cycle 323 (3,230 ns), after four chained ALU "
     "instructions at e8 m8 and a multiply-add, loads, an indexed segment store and vmv.x.s behind them at e32 m1. With "
     "assertions off the responses, the memory and the register dump match the model",
-    "soak_kill_late_hang": "hang: kill program 0x7fbe0010 with the late handler on the interleaving memory. The dot "
-    "product of episode 2 traps at cycle 1387 with 11 younger instructions in flight, the assertion a_write_owner of "
-    "scp_seq (bank 0) fails two cycles later, and o_idle then stays low with no AXI transaction outstanding, so the "
-    "handler's first scalar store waits for it until the watchdog stops the run. Built without assertions it hangs alike",
     "lsu_element_rate": "0.960 elements per cycle for strided and 0.955 for indexed loads at latency 0 against one, because "
     "the element engine takes the next access only after the last EG of the one before is written, 16 and 18 idle cycles",
 }
@@ -112,6 +108,8 @@ BOUND_MISSES = {
     "a store that faults at element 5 answers 16 cycles after its last source read, and a vxsat read 25 cycles after "
     "the last destination EG write of every older instruction",
     "rq_unfused_qemu": "vxsat reads answer 13 cycles after the last destination EG write of every older "
+    "instruction",
+    "soak_kill_late_hang": "vxsat reads answer 16 and 17 cycles after the last destination EG write of every older "
     "instruction",
     "store_element_order": "a strided store at vl 0, which reads no source, answers 59 cycles after the previous "
     "response was taken, and a store that faults at element 0 and reads no source 66 cycles after acceptance",
