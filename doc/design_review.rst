@@ -248,9 +248,21 @@ Findings
      - Low
      - An error is captured in the cycle its R beat is taken, whichever sequencer drains it.
      - Assertion ``read_errors_apart`` of ``scp_lsu_report``. ``bus_error``, ``bus_error_data``.
+   * - 28
+     - A dot product traps while the write buffer of the load drain holds killed EGs of a younger plain
+       load that drained ahead of an older load, and the older load pushes its last EG in the kill
+       cycle. The buffer dropped killed entries by shrinking its count from the tail, which cut off
+       the older load's EG and revived a killed write after the kill. The unit then never went idle
+       (kill program 0x7fbe0010, late handler, interleaving memory).
+     - High (hang, write to a register the load no longer owns)
+     - Killed entries of the drain write buffer are marked dead in place and dropped at the head, one
+       per cycle, without a register-file grant.
+     - ``soak_kill_late_hang``. Assertions ``wb_kill_complete`` and ``wb_dead_not_granted`` of
+       ``scp_lsu_drain``.
 
 Findings 22 to 27 are cases that the description of the out-of-order drain left open. The RTL already
 handled each of them, and each rule is stated in the load-store section of the microarchitecture.
+Finding 28 was found later, by a seed soak, and its fix is in the RTL.
 That review also found that the out-of-order sequencer gives the stage back at each missing beat of its
 own load when R interleaves two IDs, costing a cycle per switch, which is a performance limit only.
 
