@@ -1007,6 +1007,9 @@ Drain
   merges it with the old destination and v0 through ``scp_mask_elem`` and writes it from its write
   buffer. The old value of an EG is read only when one of its elements keeps it (prestart, masked off
   under mu, tail under tu, or cut). The EGs of a load are written in increasing order, once each.
+  Because a plain load may drain ahead of an older one, a killed entry of the four-entry write buffer
+  can sit ahead of a live one. A kill therefore marks each killed entry dead in place, and a dead entry
+  leaves from the head without a register-file grant, one per cycle.
 Register-file writes
   Drain and element engine write through ``scp_lsu_wbuf``, an output register with a skid entry, which
   drops writes of killed tags. A load reports ``done`` only once its last write has left the buffer,
