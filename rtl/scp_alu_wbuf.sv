@@ -28,6 +28,9 @@ module scp_alu_wbuf
   logic                      wb_swap;
   logic       [WB_DEPTH-1:0] wb_killed;
   logic       [WB_DEPTH-1:0] wb_keep;
+  logic                      wb_push_ahead;
+  logic                      wb_second_ahead;
+  logic                      wb_ahead;
 
   function automatic logic killed(tag_t tag);
     return i_kill.valid && tag_older(i_kill.tag, tag);
@@ -36,8 +39,10 @@ module scp_alu_wbuf
   // the last eg of an instruction is held until its rdone has been reported, so that done never
   // overtakes rdone when several slots finish their reads together. a chained eg moves ahead of an
   // eg of another slot, which may have lost its bank to an older unit, because two lost write ports
-  // in a row would miss the chaining target. the execute stage pushes in the cycle the buffer pops,
-  // so that a chained eg does not wait a cycle behind a full buffer.
+  // in a row would miss the chaining target. it moves ahead only if it writes and, when it is the
+  // last, its rdone has been sent. one that writes nothing or waits for its rdone would withdraw the
+  // request of the eg it passes and gain no write port. the execute stage pushes in the cycle the
+  // buffer pops, so that a chained eg does not wait a cycle behind a full buffer.
   always_comb begin
     wb_wait_rdone = wb_r[0].last && !i_rdone_sent[wb_r[0].slot];
     wb_pop = wb_valid_r[0] && !wb_wait_rdone && (!wb_r[0].write || i_wgnt);
@@ -46,6 +51,10 @@ module scp_alu_wbuf
     end
     wb_keep[0] = wb_valid_r[0] && !wb_killed[0] && !wb_pop;
     wb_keep[1] = wb_valid_r[1] && !wb_killed[1];
+    wb_push_ahead = i_write.chained && i_write.write &&
+        !(i_write.last && !i_rdone_sent[i_write.slot]);
+    wb_second_ahead = wb_r[1].chained && wb_r[1].write &&
+        !(wb_r[1].last && !i_rdone_sent[wb_r[1].slot]);
 
     wb_valid_nxt = '0;
     wb_nxt = wb_r;
@@ -69,8 +78,8 @@ module scp_alu_wbuf
       wb_nxt[0] = i_write;
     end
 
-    wb_swap = wb_valid_nxt[1] && wb_nxt[1].chained && !wb_nxt[0].chained &&
-        wb_nxt[1].slot != wb_nxt[0].slot;
+    wb_ahead = wb_keep[0] && wb_keep[1] ? wb_second_ahead : wb_push_ahead;
+    wb_swap = wb_valid_nxt[1] && wb_ahead && !wb_nxt[0].chained && wb_nxt[1].slot != wb_nxt[0].slot;
     if (wb_swap) wb_nxt = {wb_nxt[0], wb_nxt[1]};
   end
 
@@ -106,6 +115,8 @@ module scp_alu_wbuf
   a_wb_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_swap |->
       wb_nxt[0].slot != wb_nxt[1].slot);
+  a_wb_swap_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_swap |=> o_wreq.valid);
 
   logic wreq_waiting;
   logic [TAG_W+PREG_W+EG_W-1:0] wreq_target;

@@ -50,9 +50,6 @@ KNOWN_ISSUES = {
     "across IDs (1.000 at LMUL 4, and at both LMUL in order): from the seventh load on, each load waits 31 to 127 cycles for "
     "registers, because the 16 shadow slots hold two LMUL 8 groups and a superseded group is released only after the load "
     "that writes it has drained, so its bursts start too late to keep the R channel busy",
-    "soak_alu_write_hold": "the assertion a_wreq_hold of scp_alu_wbuf fails at cycle 323 (3,230 ns), after four chained ALU "
-    "instructions at e8 m8 and a multiply-add, loads, an indexed segment store and vmv.x.s behind them at e32 m1. With "
-    "assertions off the responses, the memory and the register dump match the model",
     "soak_kill_late_hang": "hang: kill program 0x7fbe0010 with the late handler on the interleaving memory. The dot "
     "product of episode 2 traps at cycle 1387 with 11 younger instructions in flight, the assertion a_write_owner of "
     "scp_seq (bank 0) fails two cycles later, and o_idle then stays low with no AXI transaction outstanding, so the "
