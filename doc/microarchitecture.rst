@@ -306,7 +306,9 @@ Read
   ``rvalid`` in the next cycle. A request that is not granted may change or be withdrawn.
 Write
   A request {valid, preg, eg, tag, data} is driven from the head of the unit's write buffer. The oldest
-  request for a bank is granted (``wgnt``) and placed on the write bus. A request killed by ``kill`` in
+  request for a bank is granted (``wgnt``) and placed on the write bus. A request that is not granted
+  stays valid with the same tag, register and EG in the next cycle unless it is killed (the ALU may put
+  a chained EG ahead of it, as under Execute). A request killed by ``kill`` in
   that cycle is never granted, but a write of a killed instruction can still be granted in the
   trap-response cycle, before ``kill`` is valid. Every write is a whole EG, so units merge masked-off,
   tail and prestart elements themselves. The bank is written from a register at the end of the cycle
@@ -604,8 +606,10 @@ Select
 Execute
   The execute stage computes the EG, merges it with the old value through ``scp_mask_elem`` and pushes
   it into the write buffer. While the buffer is full the stage holds its step and select chooses
-  nothing. The buffer writes in order, except that a chained EG goes ahead of an unchained EG of another
-  slot, so an older EG that lost its bank cannot cost the chain a second write.
+  nothing. The buffer writes in order, except that a chained EG that requests a write goes ahead of an
+  unchained EG of another slot, so an older EG that lost its bank cannot cost the chain a second write.
+  A chained last EG moves ahead only once its read-done report has been sent, and an entry that writes
+  nothing (``vmv.x.s``) never moves ahead, so the waiting request is never withdrawn.
 Chaining
   An ALU producer writes EG0 in c0. A consumer waiting for it is selected in c0 with the EG taken from
   the write-buffer head, executes in c1 and is written in c2. A narrowing consumer needs EG1 and is
