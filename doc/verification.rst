@@ -1846,6 +1846,85 @@ until the cycle limit. The unit answered every instruction as the model did. Wit
 The second soak found no fault in the RTL. It ran no reset in the programs with bus errors, no
 convolution loop and no rate or timing sweep.
 
+The third soak ran 927 fresh seeds, numbered from 0x7fb10000, in the build of ``make test``, one seed
+to a simulation. ``SCP_SOAK_SEED`` drove the four soak tests and ``SCP_SEED`` the three mixed stream
+tests. A runner kept outside the repository added configurations that the suite does not have,
+among them memory delays, channel pauses and response holds drawn from the program seed instead of the
+test name, and the kill programs with the late and reuse handlers on an interleaving memory. The core
+held back 30% of the responses in the dense and mixed streams and 20% in the decode, requantize and
+trap streams, and the dense streams also held ``i_resp_ready`` low for 1 to 200 cycles at a chance of
+0.5% per cycle. A seed that failed only the reach checks of its test (interleaved beats, a discard of
+four, both R and B errors, a load killed after its first write) counts as passed, because every check
+of its own program passed. 196 seeds did so.
+
+.. list-table:: Third soak (seeds from 0x7fb10000)
+   :header-rows: 1
+   :widths: 46 14 26 14
+
+   * - Generator and configuration
+     - Seeds
+     - Memory
+     - Failing seeds
+   * - ``soak_dense_interleave`` with reset cut, 60, 150 and 300 steps
+     - 64, 63, 22
+     - ``interleave40``
+     - 0x7fb20002
+   * - ``soak_dense_buserr``, 60 and 150 steps
+     - 63, 62
+     - ``interleave_stale``
+     - none
+   * - ``soak_mixed_interleave``, 40 and 150 steps
+     - 62, 62
+     - ``interleave_slow``
+     - none
+   * - ``soak_kill_interleave``
+     - 61
+     - own, interleaved
+     - none
+   * - ``random_stream_mixed_busy40``, ``_steady40`` and ``_buserr``, three programs to a seed
+     - 42 each
+     - ``busy40``, ``steady40``, ``lat40``
+     - none
+   * - Dense stream with bus errors, reset cut, 60 steps
+     - 42
+     - ``interleave_stale``
+     - none
+   * - Mixed stream, reset cut, 60 steps
+     - 42
+     - ``interleave_slow``
+     - none
+   * - Dense stream, 100 steps, no reset
+     - 23
+     - ``interleave_slow``
+     - none
+   * - Dense, dense with bus errors and mixed, delays drawn from the seed
+     - 19, 19, 13
+     - as the soak tests
+     - none
+   * - Kill programs with the late and the reuse handler
+     - 23, 23
+     - own, interleaved
+     - 0x7fbe0010 (late)
+   * - Kill programs with narrow younger loads
+     - 23
+     - own
+     - none
+   * - ``decode_sweep``, ``memory_forms_full_stream``, requantize, trap and permutation-trap streams
+     - 23 each
+     - ``lat40``, ``busy40``
+     - none
+
+Seed 0x7fb20002 failed the assertion ``a_wreq_hold`` of ``scp_alu_wbuf``: a chained ``vmv.x.s``,
+which writes nothing, was swapped ahead of an ALU write that had lost its bank, and the write request
+was withdrawn for a cycle. The results matched the model. Shrunk to 14 instructions it is
+``soak_alu_write_hold``, which passes since a chained EG overtakes only when it requests a write.
+Kill program 0x7fbe0010 (late handler) hung after a dot-product trap, finding 28 of the design review,
+and is ``soak_kill_late_hang``, which no longer hangs and misses only the response bound of two
+``vxsat`` reads. The soak stopped when the hang was found. It ran no convolution loop, rate, timing or
+kill-offset sweep, unit testbench or gate-level simulation, no ALU, memory, multiply, dot-product,
+permutation or mask stream, no ``chain_random``, and no ``kill_ahead_random_a`` to ``d`` on their own
+memory, and no soak has run on the RTL with the two fixes.
+
 Lint waivers
 ------------
 
