@@ -21,8 +21,10 @@ module scp_issue
     output logic                    o_cmt_ready,
     input  rollback_t               i_rollback,
     input  logic                    i_win_unresp,
-    input  logic                    i_win_busy,
+    input  logic                    i_sat_busy,
     input  logic                    i_vxsat_set,
+    input  logic                    i_vxsat_pending,
+    output logic                    o_vxsat_clear,
     output region_t   [NREGION-1:0] o_regions,
     input  buserr_t                 i_buserr,
     output logic                    o_irq_buserr,
@@ -195,27 +197,29 @@ module scp_issue
   vlen_t csr_vstart;
 
   scp_issue_csr u_csr (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_insn      (head_r.insn),
-      .i_opa       (head_r.opa),
-      .i_exec      (csr_exec),
-      .i_vtype     (vtype_r),
-      .i_vl        (vl_r),
-      .i_vstart    (vstart_r),
-      .i_vxsat_set (i_vxsat_set),
-      .i_buserr    (i_buserr),
-      .o_legal     (csr_legal),
-      .o_write     (csr_write),
-      .o_wait_busy (csr_wait_busy),
-      .o_rdata     (csr_rdata),
-      .o_vstart_we (csr_vstart_we),
-      .o_vstart    (csr_vstart),
-      .o_vxrm      (vxrm),
-      .o_rqsat_en  (rqsat_en),
-      .o_dotovf_en (dotovf_en),
-      .o_regions   (o_regions),
-      .o_irq_buserr(o_irq_buserr)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_insn         (head_r.insn),
+      .i_opa          (head_r.opa),
+      .i_exec         (csr_exec),
+      .i_vtype        (vtype_r),
+      .i_vl           (vl_r),
+      .i_vstart       (vstart_r),
+      .i_vxsat_set    (i_vxsat_set),
+      .i_vxsat_pending(i_vxsat_pending),
+      .o_vxsat_clear  (o_vxsat_clear),
+      .i_buserr       (i_buserr),
+      .o_legal        (csr_legal),
+      .o_write        (csr_write),
+      .o_wait_busy    (csr_wait_busy),
+      .o_rdata        (csr_rdata),
+      .o_vstart_we    (csr_vstart_we),
+      .o_vstart       (csr_vstart),
+      .o_vxrm         (vxrm),
+      .o_rqsat_en     (rqsat_en),
+      .o_dotovf_en    (dotovf_en),
+      .o_regions      (o_regions),
+      .o_irq_buserr   (o_irq_buserr)
   );
 
   // instruction classes
@@ -253,7 +257,7 @@ module scp_issue
   logic [UNRESP_W-1:0] unresp_r;
   logic hold_r;
   logic older_unresp;
-  logic older_busy;
+  logic older_sat;
   logic csr_stall;
   logic hold_stall;
   logic dec_free;
@@ -265,9 +269,9 @@ module scp_issue
   logic lq_busy;
 
   assign older_unresp = dec_valid_r || (unresp_r != '0) || i_win_unresp || lq_busy;
-  assign older_busy = older_unresp || i_win_busy;
+  assign older_sat = older_unresp || i_sat_busy;
   assign csr_stall = is_csr && csr_legal && ((csr_write && older_unresp) ||
-                                             (csr_wait_busy && older_busy));
+                                             (csr_wait_busy && older_sat));
   assign hold_stall = hold_r && older_unresp;
 
   assign dec_take = dec_valid_r && i_dec_ready && !rollback;

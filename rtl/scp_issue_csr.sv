@@ -13,11 +13,13 @@ module scp_issue_csr
     input  vlen_t                 i_vl,
     input  vlen_t                 i_vstart,
     input  logic                  i_vxsat_set,
+    input  logic                  i_vxsat_pending,
     input  buserr_t               i_buserr,
     output logic                  o_legal,
     output logic                  o_write,
     output logic                  o_wait_busy,
     output logic    [   XLEN-1:0] o_rdata,
+    output logic                  o_vxsat_clear,
     output logic                  o_vstart_we,
     output vlen_t                 o_vstart,
     output vxrm_e                 o_vxrm,
@@ -51,6 +53,11 @@ module scp_issue_csr
   logic [XLEN-1:0] busaddr_r;
   region_t [NREGION-1:0] regions_r;
 
+  // saturation of older instructions that have finished but not yet retired
+  logic vxsat;
+
+  assign vxsat = vxsat_r || i_vxsat_pending;
+
   // read
   logic known;
   logic read_only;
@@ -65,9 +72,9 @@ module scp_issue_csr
     rdata = '0;
     case (number)
       CSR_VSTART: rdata[VL_W-1:0] = i_vstart;
-      CSR_VXSAT: rdata[0] = vxsat_r;
+      CSR_VXSAT: rdata[0] = vxsat;
       CSR_VXRM: rdata[1:0] = vxrm_r;
-      CSR_VCSR: rdata[2:0] = {vxrm_r, vxsat_r};
+      CSR_VCSR: rdata[2:0] = {vxrm_r, vxsat};
       CSR_VL: begin
         rdata[VL_W-1:0] = i_vl;
         read_only = 1'b1;
@@ -124,6 +131,7 @@ module scp_issue_csr
   assign write = i_exec && o_write && o_legal;
 
   assign o_vstart_we = write && (number == CSR_VSTART);
+  assign o_vxsat_clear = write && o_wait_busy;
   assign o_vstart = vlen_t'(wdata[VSTART_W-1:0]);
 
   // vector fixed-point state
@@ -135,9 +143,9 @@ module scp_issue_csr
       if (write && (number == CSR_VXRM)) vxrm_r <= vxrm_e'(wdata[1:0]);
       if (write && (number == CSR_VCSR)) vxrm_r <= vxrm_e'(wdata[2:1]);
 
-      // saturation from retiring instructions lands after a software write
-      if (write && (number == CSR_VXSAT)) vxsat_r <= wdata[0] || i_vxsat_set;
-      else if (write && (number == CSR_VCSR)) vxsat_r <= wdata[0] || i_vxsat_set;
+      // an instruction retiring in the cycle of a software write is older than the write, so the
+      // write replaces its saturation
+      if (write && o_wait_busy) vxsat_r <= wdata[0];
       else if (i_vxsat_set) vxsat_r <= 1'b1;
     end
   end

@@ -23,6 +23,9 @@ module scp_seq
     output logic      [           NPHYS-1:0] o_reg_written,
     output logic                             o_ret_valid,
     output logic                             o_ret_vxsat,
+    input  logic                             i_vxsat_clear,
+    output logic                             o_sat_busy,
+    output logic                             o_sat_pending,
     output logic                             o_seq_unresp,
     output logic                             o_seq_busy,
     output logic      [           NUNIT-1:0] o_disp_valid,
@@ -138,7 +141,10 @@ module scp_seq
       .o_cand_st_vl_valid(o_cand_st_vl_valid),
       .o_cand_st_vl      (o_cand_st_vl),
       .o_ret_valid       (o_ret_valid),
-      .o_ret_vxsat       (o_ret_vxsat)
+      .o_ret_vxsat       (o_ret_vxsat),
+      .i_vxsat_clear     (i_vxsat_clear),
+      .o_sat_busy        (o_sat_busy),
+      .o_sat_pending     (o_sat_pending)
   );
 
   // dispatch, oldest first per unit

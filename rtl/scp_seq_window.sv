@@ -43,7 +43,10 @@ module scp_seq_window
     output logic                             o_cand_st_vl_valid,
     output vlen_t                            o_cand_st_vl,
     output logic                             o_ret_valid,
-    output logic                             o_ret_vxsat
+    output logic                             o_ret_vxsat,
+    input  logic                             i_vxsat_clear,
+    output logic                             o_sat_busy,
+    output logic                             o_sat_pending
 );
 
   localparam int unsigned IDX_W = $clog2(WIN);
@@ -181,6 +184,25 @@ module scp_seq_window
   assign o_ret_valid = retire;
   assign o_ret_vxsat = vxsat_r[head_idx];
 
+  // Completion and saturation state for vxsat and vcsr accesses. Both flags are taken from the
+  // registers of the cycle before, which is safe because an entry renamed in that cycle has not yet
+  // responded and so still holds the access back in decode.
+  logic sat_busy_r;
+  logic sat_pending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sat_busy_r <= 1'b0;
+      sat_pending_r <= 1'b0;
+    end else begin
+      sat_busy_r <= |(valid_r & ~done_r);
+      sat_pending_r <= !i_vxsat_clear && |(valid_r & vxsat_r);
+    end
+  end
+
+  assign o_sat_busy = sat_busy_r;
+  assign o_sat_pending = sat_pending_r;
+
   // window status
   always_comb begin
     valid_nxt = valid_r;
@@ -229,6 +251,9 @@ module scp_seq_window
         st_vl_nxt[i_rpt[u].st_tag[IDX_W-1:0]] = i_rpt[u].st_vl;
       end
     end
+
+    // a software write replaces the saturation of every entry, all of them older than the write
+    if (i_vxsat_clear) vxsat_nxt = '0;
 
     // commit and kill
     if (i_cmt_fire) begin
@@ -403,6 +428,11 @@ module scp_seq_window
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_rpt[u].st_valid && st_taken |-> st_wanted);
   end
+
+  // a vxsat write comes only with the window quiet
+  a_vxsat_clear_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_vxsat_clear |-> !o_unresp && !sat_busy_r && !i_ren_valid);
 
   // a retiring entry has reported everything
   a_retire_complete :

@@ -58,6 +58,9 @@ module scp_vpu
   logic win_unresp;
   logic win_busy;
   logic vxsat_set;
+  logic vxsat_clear;
+  logic sat_busy;
+  logic sat_pending;
   logic issue_busy;
 
   // rename to window, and the window's commit candidate and retirement
@@ -112,31 +115,33 @@ module scp_vpu
   logic lsu_idle;
 
   scp_issue u_issue (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_issue_valid(i_issue_valid),
-      .o_issue_ready(o_issue_ready),
-      .i_issue_insn (i_issue_insn),
-      .i_issue_opa  (i_issue_opa),
-      .i_issue_opb  (i_issue_opb),
-      .o_resp_valid (o_resp_valid),
-      .i_resp_ready (i_resp_ready),
-      .o_resp_trap  (o_resp_trap),
-      .o_resp_cause (o_resp_cause),
-      .o_resp_data  (o_resp_data),
-      .o_dec_valid  (dec_valid),
-      .i_dec_ready  (dec_ready),
-      .o_dec_uop    (dec_uop),
-      .i_cmt        (cmt),
-      .o_cmt_ready  (cmt_ready),
-      .i_rollback   (rollback),
-      .i_win_unresp (win_unresp),
-      .i_win_busy   (win_busy),
-      .i_vxsat_set  (vxsat_set),
-      .o_regions    (regions),
-      .i_buserr     (buserr),
-      .o_irq_buserr (o_irq_buserr),
-      .o_busy       (issue_busy)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_issue_valid  (i_issue_valid),
+      .o_issue_ready  (o_issue_ready),
+      .i_issue_insn   (i_issue_insn),
+      .i_issue_opa    (i_issue_opa),
+      .i_issue_opb    (i_issue_opb),
+      .o_resp_valid   (o_resp_valid),
+      .i_resp_ready   (i_resp_ready),
+      .o_resp_trap    (o_resp_trap),
+      .o_resp_cause   (o_resp_cause),
+      .o_resp_data    (o_resp_data),
+      .o_dec_valid    (dec_valid),
+      .i_dec_ready    (dec_ready),
+      .o_dec_uop      (dec_uop),
+      .i_cmt          (cmt),
+      .o_cmt_ready    (cmt_ready),
+      .i_rollback     (rollback),
+      .i_win_unresp   (win_unresp),
+      .i_sat_busy     (sat_busy),
+      .i_vxsat_set    (vxsat_set),
+      .i_vxsat_pending(sat_pending),
+      .o_vxsat_clear  (vxsat_clear),
+      .o_regions      (regions),
+      .i_buserr       (buserr),
+      .o_irq_buserr   (o_irq_buserr),
+      .o_busy         (issue_busy)
   );
 
   scp_shadow u_shadow (
@@ -198,6 +203,9 @@ module scp_vpu
       .o_reg_written     (reg_written),
       .o_ret_valid       (ret_valid),
       .o_ret_vxsat       (ret_vxsat),
+      .i_vxsat_clear     (vxsat_clear),
+      .o_sat_busy        (sat_busy),
+      .o_sat_pending     (sat_pending),
       .o_seq_unresp      (seq_unresp),
       .o_seq_busy        (seq_busy),
       .o_disp_valid      (disp_valid),
