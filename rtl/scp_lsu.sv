@@ -999,6 +999,7 @@ module scp_lsu
       .i_res_valid     (res_valid),
       .i_res_idx       (res_idx),
       .i_res_early     (res_early),
+      .i_res_defer     (res_defer),
       .i_old_last_valid(old_last_valid),
       .i_old_last_idx  (old_last_idx),
       .i_old_skip_last (old_push && old_skip && fe_next),

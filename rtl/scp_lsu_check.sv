@@ -165,6 +165,77 @@ module scp_lsu_check
 
   assign mask_missing = !i_vm && !(mask_ok_r && mask_eg_r == elem_r[9:8]);
 
+  // first segment of an element store
+  logic                  first_check;
+  logic [           1:0] first_align;
+  logic                  first_misaligned;
+  logic                  first_cross;
+  logic [AXI_ADDR_W-6:0] first_granule;
+  logic [AXI_ADDR_W-6:0] next_granule;
+  logic                  next_wraps;
+  logic                  first_inside;
+  logic                  next_inside;
+  logic                  first_fault;
+  logic [AXI_ADDR_W-1:0] first_addr;
+  logic                  first_fault_r;
+  logic                  first_misaligned_r;
+  logic [AXI_ADDR_W-1:0] first_addr_r;
+  logic                  early_trap;
+  logic                  early_misaligned;
+  logic [AXI_ADDR_W-1:0] early_addr;
+
+  // The element engine checks such a store only once it reaches the head of the table. Element 0
+  // is checked here as well, so that a trap on it is reported without waiting for older accesses.
+  // The fields of one segment are aligned and at most 32 bytes long, so they touch the granule of
+  // the base and at most the next one, and the first faulting field starts one of the two.
+  assign first_check = i_store && i_elem && !i_indexed && i_vm && (i_vstart == '0) && !empty;
+  assign first_align = 2'((3'd1 << i_wshift) - 3'd1);
+  assign first_misaligned = (i_base[1:0] & first_align) != '0;
+  assign first_cross = (7'(i_base[4:0]) + 7'(i_seg_bytes)) > 7'd32;
+  assign first_granule = i_base[AXI_ADDR_W-1:5];
+  assign next_granule = first_granule + 1'b1;
+  assign next_wraps = &first_granule;
+
+  scp_lsu_region u_first (
+      .i_regions(i_regions),
+      .i_first  (first_granule),
+      .i_last   (first_granule),
+      .i_write  (i_store),
+      .o_inside (first_inside)
+  );
+
+  scp_lsu_region u_next (
+      .i_regions(i_regions),
+      .i_first  (next_granule),
+      .i_last   (next_granule),
+      .i_write  (i_store),
+      .o_inside (next_inside)
+  );
+
+  assign first_fault = first_misaligned || !first_inside ||
+      (first_cross && (next_wraps || !next_inside));
+  assign first_addr = (first_misaligned || !first_inside) ? i_base : {next_granule, 5'd0};
+
+  // the bound check takes three cycles, so the result is kept from the idle cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_fault_r <= 1'b0;
+    end else if (state_r == CHK_IDLE) begin
+      first_fault_r <= first_check && first_fault;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == CHK_IDLE) begin
+      first_misaligned_r <= first_misaligned;
+      first_addr_r <= first_addr;
+    end
+  end
+
+  assign early_trap = (state_r == CHK_IDLE) ? (first_check && first_fault) : first_fault_r;
+  assign early_misaligned = (state_r == CHK_IDLE) ? first_misaligned : first_misaligned_r;
+  assign early_addr = (state_r == CHK_IDLE) ? first_addr : first_addr_r;
+
   // one step covers the elements up to the end of the granule, of the v0 eg and of the body
   assign granule_left = (5'd31 - addr_r[4:0]) >> i_wshift;
 
@@ -310,7 +381,7 @@ module scp_lsu_check
         mask_eg_r <= elem_r[9:8];
       end
       o_res_valid <= o_advance;
-      o_st_valid  <= o_advance && !finish_defer;
+      o_st_valid  <= o_advance && (!finish_defer || early_trap);
     end
   end
 
@@ -341,6 +412,13 @@ module scp_lsu_check
       o_st_data <= (finish_fault && (!i_ff || fault_elem == '0)) ? fault_addr : '0;
       o_st_vl_valid <= finish_fault && i_ff && fault_elem != '0;
       o_st_vl <= fault_elem;
+      if (finish_defer && early_trap) begin
+        o_st_trap <= 1'b1;
+        o_st_cause <= early_misaligned ? CAUSE_ST_MISALIGN : CAUSE_ST_ACCESS;
+        o_st_elem <= '0;
+        o_st_data <= early_addr;
+        o_st_vl_valid <= 1'b0;
+      end
     end
   end
 
@@ -354,6 +432,10 @@ module scp_lsu_check
   push_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == CHK_MASK_REQ && !i_fetch_ready && !killed |=> state_r == CHK_MASK_REQ);
+
+  early_only_deferred :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_advance && early_trap |-> finish_defer && !finish_fault);
 
   index_finish_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -18,6 +18,7 @@ module scp_lsu_report
     input  logic                       i_res_valid,
     input  lsu_idx_t                   i_res_idx,
     input  logic                       i_res_early,
+    input  logic                       i_res_defer,
     input  logic                       i_old_last_valid,
     input  lsu_idx_t                   i_old_last_idx,
     input  logic                       i_old_skip_last,
@@ -80,6 +81,7 @@ module scp_lsu_report
   logic [DEPTH-1:0] v0_read_r;
   logic [DEPTH-1:0] st_read_r;
   logic [DEPTH-1:0] el_read_r;
+  logic [DEPTH-1:0] st_early_r;
   logic [DEPTH-1:0] rdone_due;
   logic [DEPTH-1:0] done_due;
   logic rdone_pick_valid;
@@ -133,6 +135,7 @@ module scp_lsu_report
       v0_read_r <= '0;
       st_read_r <= '0;
       el_read_r <= '0;
+      st_early_r <= '0;
       rdone_sent_r <= '0;
       done_sent_r <= '0;
       rdone_out_r <= 1'b0;
@@ -142,6 +145,9 @@ module scp_lsu_report
     end else begin
       if (i_res_valid && i_res_early) begin
         early_r[i_res_idx] <= 1'b1;
+      end
+      if (i_res_valid && i_res_defer && i_st_valid) begin
+        st_early_r[i_res_idx] <= 1'b1;
       end
       if (i_old_last_valid) begin
         old_read_r[i_old_last_idx] <= 1'b1;
@@ -180,6 +186,7 @@ module scp_lsu_report
         v0_read_r[i_disp_idx] <= 1'b0;
         st_read_r[i_disp_idx] <= 1'b0;
         el_read_r[i_disp_idx] <= 1'b0;
+        st_early_r[i_disp_idx] <= 1'b0;
         rdone_sent_r[i_disp_idx] <= 1'b0;
         done_sent_r[i_disp_idx] <= 1'b0;
       end
@@ -200,7 +207,8 @@ module scp_lsu_report
     o_rpt.st_data = i_st_data;
     o_rpt.st_vl_valid = i_st_vl_valid;
     o_rpt.st_vl = i_st_vl;
-    if (!i_st_valid && i_el_chk_valid) begin
+    // a store whose trap at element 0 was reported by the check is not reported again by the engine
+    if (!i_st_valid && i_el_chk_valid && !st_early_r[i_head_idx]) begin
       o_rpt.st_valid = 1'b1;
       o_rpt.st_tag = i_head_tag;
       o_rpt.st_trap = i_el_chk_trap;
@@ -238,6 +246,27 @@ module scp_lsu_report
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     done_pick_valid && !i_store[done_pick] |-> rdone_sent_r[done_pick] ||
       (rdone_pick_valid && rdone_pick == done_pick));
+
+  // the engine finds the same trap as the check
+  logic [DEPTH-1:0][CAUSE_W-1:0] early_cause;
+  logic [DEPTH-1:0][XLEN-1:0] early_data;
+
+  always_ff @(posedge i_clk) begin
+    if (i_res_valid && i_res_defer && i_st_valid) begin
+      early_cause[i_res_idx] <= i_st_cause;
+      early_data[i_res_idx]  <= i_st_data;
+    end
+  end
+
+  early_trap_agrees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_el_chk_valid && st_early_r[i_head_idx] |-> i_el_chk_fault && i_el_chk_trap &&
+      i_el_chk_elem == '0 && i_el_chk_cause == early_cause[i_head_idx] &&
+      i_el_chk_data == early_data[i_head_idx]);
+
+  early_trap_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_res_valid && i_res_defer && i_st_valid |-> !st_early_r[i_res_idx] && i_st_trap);
 
   // one R beat per cycle, so read errors are captured in arrival order
   read_errors_apart :
