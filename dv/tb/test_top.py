@@ -57,63 +57,28 @@ KNOWN_ISSUES = {
 # cases whose responses miss the 12-cycle bound of the timing bounds while every other check passes,
 # each a line of the known-issues list in doc/verification.rst
 BOUND_MISSES = {
-    "alu_cover_e32": "vxsat reads answer 16 cycles after the last destination EG write of every older "
+    "custom_sweep": "vxsat reads answer 14 to 38 cycles after the last destination EG write of every older "
     "instruction",
-    "bus_error_discarded_load": "vxsat reads answer 13 cycles after the last destination EG write of "
+    "kill_ahead_random_d": "a vxsat read answers 16 cycles after the last destination EG write of every older "
+    "instruction",
+    "kill_ahead_random_forms": "vxsat reads answer 13 to 20 cycles after the last destination EG write of "
     "every older instruction",
-    "custom_sweep": "vxsat reads answer 15 to 39 cycles after the last destination EG write of every "
+    "kill_ahead_reuse_random": "a vxsat read answers 16 cycles after the last destination EG write of every "
     "older instruction",
-    "decode_sweep_kill_segment": "a segment store that faults at element 0 and reads no source answers 14 cycles "
-    "after the previous response was taken",
-    "kill_ahead_random_a": "vxsat reads answer 13 to 20 cycles after the last destination EG write of "
-    "every older instruction",
-    "kill_ahead_random_b": "vxsat reads answer 14 to 20 cycles after the last destination EG write of "
-    "every older instruction",
-    "kill_ahead_random_c": "vxsat reads answer 13 to 19 cycles after the last destination EG write of "
-    "every older instruction",
-    "kill_ahead_random_d": "vxsat reads answer 13 to 17 cycles after the last destination EG write of "
-    "every older instruction",
-    "kill_ahead_random_forms": "vxsat reads answer 13 to 21 cycles after the last destination EG write "
-    "of every older instruction",
-    "kill_ahead_reuse_drain": "vxsat reads answer 14 cycles after the last destination EG write of every "
-    "older instruction",
-    "kill_ahead_reuse_issue": "vxsat reads answer 14 and 15 cycles after the last destination EG write "
-    "of every older instruction",
-    "kill_ahead_reuse_random": "vxsat reads answer 14 to 21 cycles after the last destination EG write "
-    "of every older instruction",
-    "kill_ahead_sweep_burst": "vxsat reads answer 14 cycles after the last destination EG write of every "
-    "older instruction",
-    "kill_ahead_sweep_drain": "vxsat reads answer 14 and 15 cycles after the last destination EG write "
-    "of every older instruction",
-    "kill_ahead_sweep_drain_late": "vxsat reads answer 14 cycles after the last destination EG write of "
-    "every older instruction",
-    "kill_ahead_sweep_issue": "vxsat reads answer 14 cycles after the last destination EG write of every "
-    "older instruction",
-    "lsu_address_range_store": "stores that fault at element 0 and read no source answer 21 and 22 cycles after "
-    "acceptance",
-    "lsu_fault_forms": "a store that faults at element 0 and reads no source answers 66 cycles after acceptance",
     "lsu_strided": "a strided store at vl 0, which reads no source, answers 61 cycles after the previous response "
     "was taken",
-    "port_rules_traps": "a store that faults at element 0 and reads no source answers 42 cycles after acceptance, "
-    "and vxsat reads answer 13 to 46 cycles after the last destination EG write of every older "
-    "instruction",
-    "random_stream_mixed_buserr": "a store at vl 0, which reads no source, answers 170 cycles after acceptance",
-    "region_race_lat40": "a segment store that faults at element 0 and reads no source answers 20 cycles after "
-    "acceptance",
-    "region_sweep_fast": "stores that fault at element 0 and read no source answer 17 and 20 cycles after acceptance",
-    "region_sweep_lat40": "a store that faults at element 0 and reads no source answers 65 cycles after acceptance, "
-    "a store that faults at element 5 answers 16 cycles after its last source read, and a vxsat read 25 cycles after "
-    "the last destination EG write of every older instruction",
-    "rq_unfused_qemu": "vxsat reads answer 13 cycles after the last destination EG write of every older "
-    "instruction",
-    "store_element_order": "a strided store at vl 0, which reads no source, answers 59 cycles after the previous "
-    "response was taken, and a store that faults at element 0 and reads no source 66 cycles after acceptance",
-    "write_log_custom_mixed": "vxsat reads answer 14 to 51 cycles after the last destination EG write of "
-    "every older instruction",
-    "write_log_kill": "vxsat reads answer 14 to 21 cycles after the last destination EG write of every "
+    "port_rules_traps": "vxsat reads answer 15 to 44 cycles after the last destination EG write of every "
     "older instruction",
-    "write_log_sweeps": "stores that fault at element 0 and read no source answer 14 to 20 cycles after the later of "
-    "acceptance and the taking of the previous response",
+    "random_stream_mixed_buserr": "a store at vl 0, which reads no source, answers 170 cycles after acceptance",
+    "region_sweep_lat40": "a masked strided store that faults at element 5 answers 16 cycles after its last "
+    "source read, because the element engine checks one element a cycle, and a vxsat read 24 cycles after the "
+    "last destination EG write of every older instruction",
+    "store_element_order": "a strided store at vl 0, which reads no source, answers 59 cycles after the "
+    "previous response was taken",
+    "write_log_custom_mixed": "vxsat reads answer 13 to 51 cycles after the last destination EG write of "
+    "every older instruction, behind the source reads of an older store",
+    "write_log_kill": "vxsat reads answer 13 cycles after the last destination EG write of every older "
+    "instruction, behind the source reads of an older store",
 }
 
 BUILD_ARGS = ["--assert", "--coverage-user", "--coverage-line", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
