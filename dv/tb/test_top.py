@@ -57,40 +57,15 @@ KNOWN_ISSUES = {
 # cases whose responses miss the 12-cycle bound of the timing bounds while every other check passes,
 # each a line of the known-issues list in doc/verification.rst
 BOUND_MISSES = {
-    "alu_cover_e32": "a vxsat or vcsr access answers 16 cycles after the last register-file access of every older "
-    "instruction",
     "alu_cover_mixed": "CSR accesses and vset{i}vl{i} answer up to 64 cycles after acceptance (5 responses); instructions "
     "that update no element answer up to 230 cycles after acceptance (2 responses)",
-    "bus_error_discarded_load": "a vxsat or vcsr access answers 13 cycles after the last register-file access of every older "
-    "instruction",
     "bus_error_read_write_close": "CSR accesses and vset{i}vl{i} answer up to 116 cycles after acceptance (18 responses)",
-    "decode_sweep_kill_segment": "a store that reads no source answers 14 cycles after acceptance",
-    "kill_ahead_random_a": "vxsat or vcsr accesses answer up to 20 cycles after the last register-file access of every older "
-    "instruction (10 responses)",
-    "kill_ahead_random_b": "vxsat or vcsr accesses answer up to 20 cycles after the last register-file access of every older "
-    "instruction (8 responses)",
-    "kill_ahead_random_c": "vxsat or vcsr accesses answer up to 19 cycles after the last register-file access of every older "
-    "instruction (9 responses)",
     "kill_ahead_random_d": "vxsat or vcsr accesses answer up to 16 cycles after the last register-file access of every older "
     "instruction (9 responses)",
     "kill_ahead_random_forms": "vxsat or vcsr accesses answer up to 15 cycles after the last register-file access of every older "
     "instruction (3 responses)",
-    "kill_ahead_reuse_drain": "a vxsat or vcsr access answers 14 cycles after the last register-file access of every older "
-    "instruction",
-    "kill_ahead_reuse_issue": "vxsat or vcsr accesses answer up to 15 cycles after the last register-file access of every older "
-    "instruction (2 responses)",
     "kill_ahead_reuse_random": "vxsat or vcsr accesses answer up to 21 cycles after the last register-file access of every older "
     "instruction (12 responses)",
-    "kill_ahead_sweep_burst": "a vxsat or vcsr access answers 14 cycles after the last register-file access of every older "
-    "instruction",
-    "kill_ahead_sweep_drain": "vxsat or vcsr accesses answer up to 15 cycles after the last register-file access of every older "
-    "instruction (2 responses)",
-    "kill_ahead_sweep_drain_late": "a vxsat or vcsr access answers 14 cycles after the last register-file access of every older "
-    "instruction",
-    "kill_ahead_sweep_issue": "a vxsat or vcsr access answers 14 cycles after the last register-file access of every older "
-    "instruction",
-    "lsu_address_range_store": "stores that read no source answer up to 22 cycles after acceptance (2 responses)",
-    "lsu_fault_forms": "a store that reads no source answers 66 cycles after acceptance",
     "lsu_strided": "CSR accesses and vset{i}vl{i} answer up to 504 cycles after acceptance (2 responses); instructions "
     "that update no element answer up to 252 cycles after acceptance (3 responses)",
     "perm_cover_e16": "an instruction that updates no element answers 15 cycles after acceptance",
@@ -114,13 +89,9 @@ BOUND_MISSES = {
     "random_stream_rq": "CSR accesses and vset{i}vl{i} answer up to 152 cycles after acceptance (2 responses)",
     "random_stream_traps": "a CSR access or vset{i}vl{i} answers 83 cycles after acceptance",
     "reduction_and_vl_zero": "CSR accesses and vset{i}vl{i} answer up to 85 cycles after acceptance (2 responses)",
-    "region_race_lat40": "a store that reads no source answers 20 cycles after acceptance",
-    "region_sweep_fast": "stores that read no source answer up to 20 cycles after acceptance (2 responses)",
     "region_sweep_lat40": "a store that reads no source answers 65 cycles after acceptance; a store answers 16 cycles after its"
     " last source read; a vxsat or vcsr access answers 13 cycles after the last register-file access of "
     "every older instruction",
-    "rq_unfused_qemu": "a vxsat or vcsr access answers 13 cycles after the last register-file access of every older "
-    "instruction",
     "soak_dense_buserr": "a CSR access or vset{i}vl{i} answers 14 cycles after acceptance",
     "soak_dense_interleave": "CSR accesses and vset{i}vl{i} answer up to 31 cycles after acceptance (2 responses); an instruction "
     "that updates no element answers 153 cycles after acceptance",
@@ -139,7 +110,6 @@ BOUND_MISSES = {
     "write_log_mac_perm": "an instruction that updates no element answers 15 cycles after acceptance",
     "write_log_memory": "CSR accesses and vset{i}vl{i} answer up to 487 cycles after acceptance (5 responses); instructions "
     "that update no element answer up to 370 cycles after acceptance (3 responses)",
-    "write_log_sweeps": "stores that read no source answer up to 20 cycles after acceptance (3 responses)",
 }
 
 BUILD_ARGS = ["--assert", "--coverage-user", "--coverage-line", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
