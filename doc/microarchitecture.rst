@@ -228,8 +228,11 @@ committed map takes the committing register and the speculative map the renamed 
                                                       held while ``cmt_ready`` is low
    ``rollback``                             shadow    Trap at the commit point, with the vtype, vl
                                                       and vstart to restore (``rollback_t``)
-   ``win_unresp``, ``win_busy``             shadow    Some instruction has not committed, or has
-                                                      not retired
+   ``win_unresp``                           shadow    Some instruction has not committed
+   ``sat_busy``, ``sat_pending``            seq       Some entry has not reported done, and the OR of
+                                                      the saturation of done entries not yet
+                                                      retired, both registered
+   ``vxsat_clear``                          issue     A vxsat or vcsr write clears ``sat_pending``
    ``vxsat_set``                            shadow    A retiring instruction saturated
    ``ren_valid``, ``ren_uop``               shadow    Renamed uop (``ren_ready``, ``ren_tag`` back)
    ``cand_valid``, ``cand_uop``             seq       Oldest entry not responded (tag ``cmt_tag``)
@@ -532,7 +535,12 @@ without a response. Decode stalls while the local queue is full, and a trap flus
 entry waiting then is younger than the trap.
 
 A CSR write other than ``vset{i}vl{i}`` waits in decode until ``win_unresp`` is clear and the local queue
-is empty. An access to vxsat or vcsr also waits until ``win_busy`` is clear.
+is empty. An access to vxsat or vcsr also waits until ``sat_busy`` is clear, so every older
+instruction has reported done, though not every one has retired. A read returns the CSR ORed with
+``sat_pending``, and a write clears the saturation flags of the window entries as well as the CSR, and
+overrides a saturation merged from an entry that retires in the same cycle. Both flags lag the window by
+one cycle, which is safe because an entry renamed in that cycle has not yet responded and the access
+is still held by ``win_unresp``.
 
 Regions, bus errors and idle
 ----------------------------
@@ -1074,6 +1082,13 @@ Indexed check
   size. The mask is not read, so inactive body elements take part. An access of n index EGs reports
   ``st`` about n + 9 cycles after the checker takes it. Any other element access is checked element by
   element in the engine.
+Early element-0 fault
+  An unmasked strided or segment store that starts at element 0 and fails its bounding-range check is
+  also checked at element 0, every field for alignment and for the region of both granules it can
+  touch. A fault there is reported with the check, without waiting for the engine, because it depends
+  only on the base address and the regions. The entry still goes to the engine, which writes nothing
+  and whose own report is dropped, and the assertion ``early_trap_agrees`` checks that the engine finds
+  the same cause and address.
 Element engine
   The engine runs an element access only at the table head, from a copy taken one cycle before it
   starts, once the paths it shares have drained (the reorder buffer, the drain and the old-value queue
