@@ -1983,6 +1983,44 @@ fail as well.
      - Each is above 40,000 cells and must be laid out by sub-module, and most sub-module runs and every
        run that takes macros are not yet laid out (Layout runs).
 
+The cases below meet every other check but miss the response bound, and are strict expected failures
+in ``BOUND_MISSES`` of ``dv/tb/test_top.py``. Each class is one known issue. The figures are the worst
+responses counted as under Response bound check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Class and cases
+     - Reason
+   * - ``vset{i}vl{i}``, CSR accesses and instructions that update no element answer up to 504 cycles
+       after the later of their acceptance and the previous response (``lsu_strided``,
+       ``store_element_order``, ``write_log_memory``, ``random_stream_memory_forms_full``,
+       ``random_stream_memory_forms``, ``random_stream_mixed_buserr``, ``random_stream_rq``,
+       ``random_stream_perm``, ``random_stream_perm_traps``, ``random_stream_mask``,
+       ``random_stream_traps``, ``random_stream_mac``, ``random_stream_mac_chained``,
+       ``random_stream_memory``, ``random_stream_mixed_busy40``, ``random_stream_mixed_steady40``,
+       ``reduction_and_vl_zero``, ``bus_error_read_write_close``, ``alu_cover_mixed``,
+       ``perm_cover_e16``, ``write_log_alu``, ``write_log_mac_perm``, ``write_log_custom_mixed``,
+       ``soak_dense_buserr``, ``soak_dense_interleave``, ``soak_mixed_interleave``,
+       ``port_rules_traps``)
+     - They are answered from decode but still pass through the decode register into the instruction
+       window, where every instruction takes a tag, so behind an instruction that waits for room in the
+       window they wait too. Answering them without a window entry changes the tag order that the
+       window, the kill and the testbench rely on, and the attempt broke the assertions
+       ``a_silent_bound`` and ``a_write_owner``, so it was not kept.
+   * - ``vxsat`` and ``vcsr`` accesses answer up to 21 cycles after the last register-file access of
+       every older instruction (``kill_ahead_random_d``, ``kill_ahead_random_forms``,
+       ``kill_ahead_reuse_random``, ``write_log_kill``, ``write_log_custom_mixed``,
+       ``region_sweep_lat40``, ``soak_kill_late_hang``, ``port_rules_traps``)
+     - The access waits until every older instruction has reported done to the window. Where traced
+       (``write_log_kill``, ``write_log_custom_mixed``), it waited for the done report of an older
+       store, which the load-store unit sends only after the store's data reads, and those reads come
+       after the store's response.
+   * - A store answers 16 cycles after its last source read (``region_sweep_lat40``)
+     - A masked strided store that faults past element 0 is checked by the element engine at one
+       element a cycle once it is at the head of the load-store table.
+
 Other known issues
 ~~~~~~~~~~~~~~~~~~
 
