@@ -1336,16 +1336,18 @@ FLOW_VARIANT=whole`` synthesizes one unit whole, and ``make synth UNIT=<run>`` o
 Whole block
 ~~~~~~~~~~~
 
-The whole block was synthesized with ``make synth`` and timed with ``make sta`` on this tree before
-its last two RTL changes, the dispatch from the tail register in ``scp_lsu_table`` and the kill handling
-of ``scp_lsu_elem``. It has 1,047,559 cells and meets the 2,500 ps clock with 42.7 ps of setup slack at
-the slow corner and 1.7 ps of hold slack at the fast corner, with no failing endpoint. The worst path
-runs inside the load-store table from its store pointer ``st_r`` through its own increment and a chain
-of buffers that drive its fan-out. The next pairs of start and end units have 132.2 ps (``scp_mask``
-to the ALU read requests), 205.3 ps (``scp_mac`` to the ALU read requests) and 211.1 ps (inside
-``scp_mac``). ``scp_lsu_table`` alone meets the clock by 193.5 ps with the newer dispatch, but the
-block has not been synthesized with both changes. ``make netlist-test`` and ``make netlist-reset``
-pass on this netlist (Gate-level checks).
+The whole block was synthesized with ``make synth`` and timed with ``make sta`` on the RTL of this tree
+before four fixes: the kill handling of the load drain write buffer, the overtaking rule of the ALU
+write buffer, the wait of a ``vxsat`` or ``vcsr`` access, and the early element-0 fault of element
+stores. It has 1,047,646 cells, each unit mapped on its own, and meets the 2,500 ps clock with 131.6 ps
+of setup slack at the slow corner and 1.7 ps of hold slack at the fast corner, with no failing
+endpoint. The worst path runs from the write buffer of ``scp_mask`` (``o_done_tag``) through the
+register-file write arbitration of ``scp_vrf`` to the next read requests of ``scp_alu``. The next pairs
+of start and end units have 149.9 ps (inside ``scp_lsu``, from the store pointer ``st_r`` of the
+load-store table), 190.1 ps (``scp_mac`` to the ALU read requests) and 211.1 ps (inside ``scp_mac``).
+The worst hold path runs from the write data register of a register-file bank to a macro data pin,
+whose hold time is 50 ps. ``make netlist-test`` and ``make netlist-reset`` pass on this netlist
+(Gate-level checks). The four fixes have not been synthesized as a whole.
 
 Units alone
 ~~~~~~~~~~~
@@ -1693,8 +1695,9 @@ trap disabled, stores the output and dumps every vector register and the vector 
 written out. Both cases run on the RTL in ``make test``, and both pass on the RTL under
 ``tb_netlist.v`` in Verilator, which checks those offsets.
 
-Both targets pass on the whole-block netlist of 1,047,559 cells (Synthesis and timing), which predates
-the dispatch change of ``scp_lsu_table`` and the kill handling of ``scp_lsu_elem``. The Icarus build of
+Both targets pass on the whole-block netlist of 1,047,646 cells (Synthesis and timing), whose RTL
+predates the fixes of the load drain, the ALU write buffer, the vxsat access wait and the early
+element-0 store fault. ``netlist_smoke`` took 213 s in Icarus after an 88 s build, and the build of
 a whole-block netlist needs 10.2 to 10.5 GB. The netlist check was also shown to fail on a small stand-in
 for ``scp_vpu`` whose ``o_axi_arvalid`` comes from a flop without reset: ``netlist_reset`` fails with
 that output at X from the first cycle after reset.
