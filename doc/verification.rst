@@ -2048,18 +2048,16 @@ Other known issues
        needs hold buffers of about the clock latency of the run. Counting from a flop of the run removed
        that need on the placed ``scp_mask_fetch`` (Port constraints). The detailed route of
        ``scp_shadow`` needs 13 GB and one and a half hours.
-   * - The whole block meets 400 MHz before layout by 42.7 ps of setup slack and 1.7 ps of hold slack,
-       and that netlist predates the dispatch from the tail register in ``scp_lsu_table`` and the kill
-       handling of ``scp_lsu_elem``.
-     - ``scp_lsu_table`` alone meets the clock by 193.5 ps with the newer dispatch, but the block has not
-       been synthesized with both changes.
-   * - ``make netlist-test`` and ``make netlist-reset`` have not been run with those two changes, because
-       no whole-block netlist of this tree exists. On the
-       netlist of an older tree (1,052,105 cells) ``netlist_smoke`` stopped at 280 ns with X in the
-       valid bits of the write-bus probe ``u_vrf.o_wbus``, and the source of that X was never found.
-     - That netlist was not kept. Idle requests carry X in their fields in several units, which the
-       valid-qualified bank decode of ``scp_vrf`` covers, and both targets pass on the netlists of the
-       three versions since, but it is not shown that the decode would have cured the older netlist.
+   * - The whole-block synthesis, its timing and the netlist checks predate four RTL fixes (the load
+       drain kill, the ALU write-buffer overtaking rule, the ``vxsat`` access wait and the early
+       element-0 store fault).
+     - The fixes came from the seed soak and the response-bound check after the synthesis had started.
+       Each fix is small and registered, but the block has not been synthesized with them.
+   * - The assertion ``killed_in_order`` of ``scp_lsu_wbuf`` assumes that killed writes are the
+       youngest in the buffer. With a plain load drained ahead of an older one, a killed write can sit
+       in the output register with a live older write in the skid entry behind it.
+     - The logic of the buffer handles that case, and no test has reached it, but the assertion would
+       fire there. Found by reading the code while fixing the load drain.
    * - ``scp_shadow`` alone meets the clock by 127.4 ps, less than a tenth of the period.
      - The decoded vd drives the lookup of the superseded registers as well as the rename decision, and
        before placement its load is buffered as a chain of ten buffers.
