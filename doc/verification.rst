@@ -2012,14 +2012,6 @@ responses counted as under Response bound check.
        window they wait too. Answering them without a window entry changes the tag order that the
        window, the kill and the testbench rely on, and the attempt broke the assertions
        ``a_silent_bound`` and ``a_write_owner``, so it was not kept.
-   * - ``vxsat`` and ``vcsr`` accesses answer up to 21 cycles after the last register-file access of
-       every older instruction (``kill_ahead_random_d``, ``kill_ahead_random_forms``,
-       ``kill_ahead_reuse_random``, ``write_log_kill``, ``write_log_custom_mixed``,
-       ``region_sweep_lat40``, ``soak_kill_late_hang``, ``port_rules_traps``)
-     - The access waits until every older instruction has reported done to the window. Where traced
-       (``write_log_kill``, ``write_log_custom_mixed``), it waited for the done report of an older
-       store, which the load-store unit sends only after the store's data reads, and those reads come
-       after the store's response.
    * - A store answers 16 cycles after its last source read (``region_sweep_lat40``)
      - A masked strided store that faults past element 0 is checked by the element engine at one
        element a cycle once it is at the head of the load-store table.

@@ -57,59 +57,45 @@ KNOWN_ISSUES = {
 # cases whose responses miss the 12-cycle bound of the timing bounds while every other check passes,
 # each a line of the known-issues list in doc/verification.rst
 BOUND_MISSES = {
-    "alu_cover_mixed": "CSR accesses and vset{i}vl{i} answer up to 64 cycles after acceptance (5 responses); instructions "
-    "that update no element answer up to 230 cycles after acceptance (2 responses)",
-    "bus_error_read_write_close": "CSR accesses and vset{i}vl{i} answer up to 116 cycles after acceptance (18 responses)",
-    "kill_ahead_random_d": "vxsat or vcsr accesses answer up to 16 cycles after the last register-file access of every older "
-    "instruction (9 responses)",
-    "kill_ahead_random_forms": "vxsat or vcsr accesses answer up to 15 cycles after the last register-file access of every older "
-    "instruction (3 responses)",
-    "kill_ahead_reuse_random": "vxsat or vcsr accesses answer up to 21 cycles after the last register-file access of every older "
-    "instruction (12 responses)",
-    "lsu_strided": "CSR accesses and vset{i}vl{i} answer up to 504 cycles after acceptance (2 responses); instructions "
-    "that update no element answer up to 252 cycles after acceptance (3 responses)",
+    "alu_cover_mixed": "CSR accesses and vset{i}vl{i} answer up to 64 cycles after acceptance (5 responses); "
+    "instructions that update no element answer up to 230 cycles after acceptance (2 responses)",
+    "bus_error_read_write_close": "CSR accesses and vset{i}vl{i} answer up to 116 cycles after acceptance (18 "
+    "responses)",
+    "lsu_strided": "instructions that update no element answer up to 252 cycles after acceptance (3 responses); CSR "
+    "accesses and vset{i}vl{i} answer up to 504 cycles after acceptance (2 responses)",
     "perm_cover_e16": "an instruction that updates no element answers 15 cycles after acceptance",
-    "port_rules_traps": "a CSR access or vset{i}vl{i} answers 32 cycles after acceptance; a store that reads no source "
-    "answers 42 cycles after acceptance; a vxsat or vcsr access answers 14 cycles after the last "
-    "register-file access of every older instruction",
+    "port_rules_traps": "a CSR access or vset{i}vl{i} answers 32 cycles after acceptance",
     "random_stream_mac": "a CSR access or vset{i}vl{i} answers 23 cycles after acceptance",
     "random_stream_mac_chained": "a CSR access or vset{i}vl{i} answers 16 cycles after acceptance",
-    "random_stream_mask": "a CSR access or vset{i}vl{i} answers 36 cycles after acceptance; instructions that update no element"
-    " answer up to 95 cycles after acceptance (5 responses)",
+    "random_stream_mask": "instructions that update no element answer up to 95 cycles after acceptance (5 "
+    "responses); a CSR access or vset{i}vl{i} answers 36 cycles after acceptance",
     "random_stream_memory": "an instruction that updates no element answers 13 cycles after acceptance",
     "random_stream_memory_forms": "an instruction that updates no element answers 377 cycles after acceptance",
-    "random_stream_memory_forms_full": "CSR accesses and vset{i}vl{i} answer up to 476 cycles after acceptance (4 responses); instructions "
-    "that update no element answer up to 369 cycles after acceptance (3 responses)",
+    "random_stream_memory_forms_full": "CSR accesses and vset{i}vl{i} answer up to 476 cycles after acceptance (4 "
+    "responses); instructions that update no element answer up to 369 cycles after acceptance (3 responses)",
     "random_stream_mixed_buserr": "an instruction that updates no element answers 170 cycles after acceptance",
     "random_stream_mixed_busy40": "a CSR access or vset{i}vl{i} answers 97 cycles after acceptance",
-    "random_stream_mixed_steady40": "a CSR access or vset{i}vl{i} answers 19 cycles after acceptance; an instruction that updates no "
-    "element answers 25 cycles after acceptance",
-    "random_stream_perm": "instructions that update no element answer up to 184 cycles after acceptance (3 responses)",
+    "random_stream_mixed_steady40": "a CSR access or vset{i}vl{i} answers 19 cycles after acceptance; an instruction "
+    "that updates no element answers 25 cycles after acceptance",
+    "random_stream_perm": "instructions that update no element answer up to 184 cycles after acceptance (3 "
+    "responses)",
     "random_stream_perm_traps": "a CSR access or vset{i}vl{i} answers 119 cycles after acceptance",
     "random_stream_rq": "CSR accesses and vset{i}vl{i} answer up to 152 cycles after acceptance (2 responses)",
     "random_stream_traps": "a CSR access or vset{i}vl{i} answers 83 cycles after acceptance",
     "reduction_and_vl_zero": "CSR accesses and vset{i}vl{i} answer up to 85 cycles after acceptance (2 responses)",
-    "region_sweep_lat40": "a store that reads no source answers 65 cycles after acceptance; a store answers 16 cycles after its"
-    " last source read; a vxsat or vcsr access answers 13 cycles after the last register-file access of "
-    "every older instruction",
+    "region_sweep_lat40": "a store answers 16 cycles after its last source read",
     "soak_dense_buserr": "a CSR access or vset{i}vl{i} answers 14 cycles after acceptance",
-    "soak_dense_interleave": "CSR accesses and vset{i}vl{i} answer up to 31 cycles after acceptance (2 responses); an instruction "
-    "that updates no element answers 153 cycles after acceptance",
-    "soak_kill_late_hang": "vxsat reads answer 16 and 17 cycles after the last register-file access of every older "
-    "instruction",
+    "soak_dense_interleave": "an instruction that updates no element answers 153 cycles after acceptance; CSR "
+    "accesses and vset{i}vl{i} answer up to 31 cycles after acceptance (2 responses)",
     "soak_mixed_interleave": "an instruction that updates no element answers 24 cycles after acceptance",
-    "store_element_order": "CSR accesses and vset{i}vl{i} answer up to 499 cycles after acceptance (6 responses); instructions "
-    "that update no element answer up to 368 cycles after acceptance (6 responses); a store that reads no"
-    " source answers 66 cycles after acceptance",
-    "write_log_alu": "CSR accesses and vset{i}vl{i} answer up to 55 cycles after acceptance (5 responses); instructions "
-    "that update no element answer up to 229 cycles after acceptance (2 responses)",
-    "write_log_custom_mixed": "a CSR access or vset{i}vl{i} answers 94 cycles after acceptance; a vxsat or vcsr access answers 14 "
-    "cycles after the last register-file access of every older instruction",
-    "write_log_kill": "vxsat or vcsr accesses answer up to 21 cycles after the last register-file access of every older "
-    "instruction (8 responses)",
+    "store_element_order": "instructions that update no element answer up to 368 cycles after acceptance (6 "
+    "responses); CSR accesses and vset{i}vl{i} answer up to 499 cycles after acceptance (6 responses)",
+    "write_log_alu": "CSR accesses and vset{i}vl{i} answer up to 55 cycles after acceptance (5 responses); "
+    "instructions that update no element answer up to 228 cycles after acceptance (2 responses)",
+    "write_log_custom_mixed": "a CSR access or vset{i}vl{i} answers 92 cycles after acceptance",
     "write_log_mac_perm": "an instruction that updates no element answers 15 cycles after acceptance",
-    "write_log_memory": "CSR accesses and vset{i}vl{i} answer up to 487 cycles after acceptance (5 responses); instructions "
-    "that update no element answer up to 370 cycles after acceptance (3 responses)",
+    "write_log_memory": "CSR accesses and vset{i}vl{i} answer up to 487 cycles after acceptance (5 responses); "
+    "instructions that update no element answer up to 370 cycles after acceptance (3 responses)",
 }
 
 BUILD_ARGS = ["--assert", "--coverage-user", "--coverage-line", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
