@@ -25,8 +25,8 @@ ELAB_SOURCES ?= -f $(RTL_LIST) $(addprefix -v ,$(MACRO_MODELS))
 FLOW_WORK := $(CURDIR)/$(BUILD)/syn
 # a macro's run comes before the run of the module that takes it
 PNR_RUNS ?= scp_issue scp_shadow scp_perm_wbuf scp_rq_clip scp_rq_sum scp_perm_plan scp_rq_mul \
-  scp_mac_store scp_mac_queue scp_perm_reduce scp_perm_fetch scp_mask_fetch scp_mac_sum scp_mac_mul \
-  scp_perm_gather scp_perm_exec scp_rq_store scp_rq_queue scp_vrf_bank scp_vrf_return scp_seq_board \
+  scp_mac_queue scp_perm_reduce scp_perm_fetch scp_mask_fetch scp_mac_sum scp_mac_mul \
+  scp_perm_gather scp_perm_exec scp_rq_queue scp_vrf_bank scp_vrf_return scp_seq_board \
   scp_seq_entry scp_seq_disp_alu scp_seq_disp_mac scp_seq_disp_rq scp_seq_disp_perm scp_seq_disp_mask \
   scp_seq_disp_lsu scp_seq_window \
   scp_alu_slot scp_alu_exec scp_alu_pipe scp_alu_div \

@@ -14,13 +14,9 @@ scp_lsu_check_PARAMS = IDX_W 4
 scp_lsu_drain_PARAMS = IDX_W 4
 scp_lsu_st_PARAMS = IDX_W 4
 
-# operand stores and the gather, each laid out before the module that holds it
-scp_mac_store_DESIGN = scp_unit_store
-scp_mac_store_PARAMS = DEPTH 4
-scp_rq_store_DESIGN = scp_unit_store
-scp_rq_store_PARAMS = DEPTH 3
-scp_mac_queue_MACROS = scp_mac_store
-scp_rq_queue_MACROS = scp_rq_store
+# A module of fewer than about 35,000 cells with everything below it is laid out flat as one run. A
+# run takes a sub-module as a macro only where the sub-module is larger than that or one run serves
+# several identical instances.
 scp_perm_exec_MACROS = scp_perm_gather
 scp_alu_pipe_MACROS = scp_alu_exec
 # the whole element engine has about 52,000 cells, so its fetches, address walk and bus side are
@@ -121,24 +117,14 @@ TAKEN_RUNS = $(sort $(foreach var,$(filter %_MACROS,$(.VARIABLES)),$($(var))))
 export MAX_ROUTING_LAYER = $(or $($(DESIGN_NICKNAME)_MAX_ROUTING_LAYER),\
   $(if $(filter $(DESIGN_NICKNAME),$(TAKEN_RUNS)),M6,M7))
 
-# Nothing of the queue can cross a lane store, because the abstract of the store blocks M1 to M6 and
-# the queue stops at M6. Each store is therefore tall and narrow, with its inputs on the left edge
-# and its outputs on the right, and the queue sets the four in one row with a channel beside each
-# edge.
-scp_rq_store_ASPECT_RATIO = 4
-scp_rq_store_PINS_TCL = $(SCP_ROOT)/syn/store_pins.tcl
-scp_rq_queue_MACRO_TCL = $(SCP_ROOT)/syn/store_row.tcl
-# a wide and low core gives channels of about 28 um, which carry the wires between the pins of the
-# queue and the store edges
-scp_rq_queue_UTILIZATION = 30
-scp_rq_queue_ASPECT_RATIO = 0.6
-# i_rdata and i_wbus reach 2,048 data pins of the stores with no logic between, and each pin needs
-# about the clock latency of the queue as added delay to meet hold
-scp_rq_queue_HOLD_BUFFER_PERCENT = 80
-# The clock pin sits in the middle of the top edge, nearest the clock pins of the stores. Left to the
-# pin placer it went to the left edge, and the root buffer of the clock tree drove a wire across the
-# row, which made the latency at the stores and with it the hold buffers far larger.
-scp_rq_queue_PINS_TCL = $(SCP_ROOT)/syn/clock_pin.tcl
+# the queues hold their lane stores and have about as many cells as scp_shadow, so they take its
+# floorplan, and keep a hold margin after global routing because a rerun costs more than an hour
+scp_rq_queue_UTILIZATION = 25
+scp_rq_queue_DENSITY = 0.45
+scp_rq_queue_ROUTE_HOLD_MARGIN = 5
+scp_mac_queue_UTILIZATION = 25
+scp_mac_queue_DENSITY = 0.45
+scp_mac_queue_ROUTE_HOLD_MARGIN = 5
 
 # the 208 pins of a register-file macro sit on its left edge at the M4 pitch, and a 2 um halo left
 # global routing congested at the shared utilization, so the bank gets a wide channel on each side
