@@ -139,6 +139,11 @@ scp_vrf_bank_ROUTE_HOLD_MARGIN = 15
 # 3,100 ports need a longer edge than 40% gives the cells of this mux
 scp_vrf_return_UTILIZATION = 15
 scp_vrf_return_DENSITY = 0.30
+# The banks and read returns have pins on all four edges, about six per um on a return, so the top
+# keeps a channel of 10 um around each of them. It keeps a hold margin after global routing like the
+# bank, whose write data reach the register files with no logic between.
+scp_vrf_HALO = 10 10
+scp_vrf_ROUTE_HOLD_MARGIN = 5
 
 
 # 1,791 ports need a die perimeter of at least 172 um, where 40% gives this board 110 um
