@@ -164,8 +164,10 @@ endif
 scp_mask_fetch_UTILIZATION = 25
 scp_mask_fetch_DENSITY = 0.45
 scp_mask_fetch_ROUTE_HOLD_MARGIN = 5
-# the cells of the mask top gather at the pins of the fetch macro, so they get the same density
+# The cells of the mask top gather at the pins of the fetch macro, so they get the same density. The
+# fetch has pins on all four edges, about five per um, so the top keeps a channel of 10 um around it.
 scp_mask_DENSITY = 0.45
+scp_mask_HALO = 10 10
 scp_mask_ROUTE_HOLD_MARGIN = 5
 
 # slack per corner and the routed-net count, read by scripts/pnr_report.py
