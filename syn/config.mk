@@ -139,10 +139,13 @@ scp_vrf_bank_ROUTE_HOLD_MARGIN = 15
 # 3,100 ports need a longer edge than 40% gives the cells of this mux
 scp_vrf_return_UTILIZATION = 15
 scp_vrf_return_DENSITY = 0.30
-# The banks and read returns have pins on all four edges, about six per um on a return, so the top
-# keeps a channel of 10 um around each of them. It keeps a hold margin after global routing like the
-# bank, whose write data reach the register files with no logic between.
-scp_vrf_HALO = 10 10
+# The banks and read returns have pins on all four edges, about six per um on a return, and every
+# return takes all 2,048 read-data bits of the banks. With 10 um around each macro at 40%, global
+# placement found 40% of the routing tiles over capacity, so the top keeps 25 um around each macro
+# and has the larger die of 30%. It keeps a hold margin after global routing like the bank, whose
+# write data reach the register files with no logic between.
+scp_vrf_UTILIZATION = 30
+scp_vrf_HALO = 25 25
 scp_vrf_ROUTE_HOLD_MARGIN = 5
 
 
