@@ -7,7 +7,6 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 PLATFORM = "asap7"
-VARIANT = "base"
 
 
 class ReportError(Exception):
@@ -64,9 +63,9 @@ def worst_paths(report_path):
     return paths
 
 
-def run_figures(work, run):
-    logs = work / "logs" / PLATFORM / run / VARIANT
-    reports = work / "reports" / PLATFORM / run / VARIANT
+def run_figures(work, variant, run):
+    logs = work / "logs" / PLATFORM / run / variant
+    reports = work / "reports" / PLATFORM / run / variant
 
     cells = read_metric(logs / "2_1_floorplan.json", "floorplan__design__instance__count__stdcell")
     macros = read_metric(logs / "2_1_floorplan.json", "floorplan__design__instance__count__macros")
@@ -87,6 +86,7 @@ def run_figures(work, run):
 def main():
     parser = argparse.ArgumentParser(description="Summarize finished OpenROAD flow runs.")
     parser.add_argument("--work", type=Path, default=Path("build/syn"), help="flow WORK_HOME")
+    parser.add_argument("--variant", default="base", help="flow FLOW_VARIANT")
     parser.add_argument("runs", nargs="*", help="design nicknames (default: every run found)")
     args = parser.parse_args()
 
@@ -105,7 +105,7 @@ def main():
     failed = False
     for run in runs:
         try:
-            figures = run_figures(args.work, run)
+            figures = run_figures(args.work, args.variant, run)
         except (ReportError, ValueError) as error:
             print(f"{run:<20} error: {error}")
             failed = True
