@@ -141,11 +141,13 @@ scp_vrf_return_UTILIZATION = 15
 scp_vrf_return_DENSITY = 0.30
 # The banks and read returns have pins on all four edges, about six per um on a return, and every
 # return takes all 2,048 read-data bits of the banks. With 10 um around each macro at 40%, global
-# placement found 40% of the routing tiles over capacity, so the top keeps 25 um around each macro
-# and has the larger die of 30%. It keeps a hold margin after global routing like the bank, whose
-# write data reach the register files with no logic between.
+# placement found 40% of the routing tiles over capacity, so the top keeps 25 um around each macro,
+# has the larger die of 30% and routes up to M9. A macro run blocks M1 to M6 over its whole area and
+# M7 runs one way only, so M8 and M9 are the layers that cross it. The top keeps a hold margin after
+# global routing like the bank, whose write data reach the register files with no logic between.
 scp_vrf_UTILIZATION = 30
 scp_vrf_HALO = 25 25
+scp_vrf_MAX_ROUTING_LAYER = M9
 scp_vrf_ROUTE_HOLD_MARGIN = 5
 
 
@@ -168,9 +170,11 @@ scp_mask_fetch_UTILIZATION = 25
 scp_mask_fetch_DENSITY = 0.45
 scp_mask_fetch_ROUTE_HOLD_MARGIN = 5
 # The cells of the mask top gather at the pins of the fetch macro, so they get the same density. The
-# fetch has pins on all four edges, about five per um, so the top keeps a channel of 10 um around it.
+# fetch has pins on all four edges, about five per um, so the top keeps a channel of 10 um around it
+# and routes up to M9 to cross it, as the scp_vrf top does.
 scp_mask_DENSITY = 0.45
 scp_mask_HALO = 10 10
+scp_mask_MAX_ROUTING_LAYER = M9
 scp_mask_ROUTE_HOLD_MARGIN = 5
 
 # slack per corner and the routed-net count, read by scripts/pnr_report.py
