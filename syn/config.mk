@@ -172,11 +172,15 @@ scp_mask_fetch_ROUTE_HOLD_MARGIN = 5
 # The cells of the mask top gather at the pins of the fetch macro, so they get the same density. The
 # fetch has pins on all four edges, about five per um. The macro placer put it in a corner 11 um from
 # the die edge, and global routing up to M7 ended with 20,233 overflows, so the fetch sits in the
-# middle of the core with a ring of 10 um free of cells, and the top routes up to M9 to cross it.
+# middle of the core with a ring of 10 um free of rows, and the top routes up to M9 to cross it.
 scp_mask_DENSITY = 0.45
 scp_mask_HALO = 10 10
 scp_mask_MACRO_TCL = $(SCP_ROOT)/syn/macro_center.tcl
 scp_mask_MAX_ROUTING_LAYER = M9
+ifeq ($(DESIGN_NICKNAME),scp_mask)
+export MACRO_ROWS_HALO_X = 10
+export MACRO_ROWS_HALO_Y = 10
+endif
 scp_mask_ROUTE_HOLD_MARGIN = 5
 
 # slack per corner and the routed-net count, read by scripts/pnr_report.py

@@ -26,18 +26,3 @@ set grid 1.08
 set x [expr {$grid * round(($core_x + ($core_width - $width) / 2) / $grid)}]
 set y [expr {$grid * round(($core_y + ($core_height - $height) / 2) / $grid)}]
 place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0
-
-# keep cells off a ring of the halo width around the macro, so the router reaches every edge pin
-lassign $::env(MACRO_PLACE_HALO) ring_x ring_y
-set left [expr {round(($x - $ring_x) * $dbu)}]
-set bottom [expr {round(($y - $ring_y) * $dbu)}]
-set right [expr {round(($x + $width + $ring_x) * $dbu)}]
-set top [expr {round(($y + $height + $ring_y) * $dbu)}]
-set inner_left [expr {round($x * $dbu)}]
-set inner_bottom [expr {round($y * $dbu)}]
-set inner_right [expr {round(($x + $width) * $dbu)}]
-set inner_top [expr {round(($y + $height) * $dbu)}]
-odb::dbBlockage_create $block $left $bottom $inner_left $top
-odb::dbBlockage_create $block $inner_right $bottom $right $top
-odb::dbBlockage_create $block $inner_left $bottom $inner_right $inner_bottom
-odb::dbBlockage_create $block $inner_left $inner_top $inner_right $top
