@@ -174,7 +174,6 @@ scp_mask_fetch_ROUTE_HOLD_MARGIN = 5
 # the die edge, and global routing up to M7 ended with 20,233 overflows, so the fetch sits in the
 # middle of the core with a ring of 10 um free of rows, and the top routes up to M9 to cross it.
 scp_mask_DENSITY = 0.45
-scp_mask_HALO = 10 10
 scp_mask_MACRO_TCL = $(SCP_ROOT)/syn/macro_center.tcl
 scp_mask_MAX_ROUTING_LAYER = M9
 ifeq ($(DESIGN_NICKNAME),scp_mask)
