@@ -1461,7 +1461,10 @@ A unit above 40,000 cells is laid out by sub-module, because the flow's memory a
 the cell count and no unit has a size parameter at its top (lanes, slots and queue depths are package
 constants). Each large sub-module is a run with the parameters of its instance, a sub-module
 instantiated several times with the same parameters is laid out once, and the unit's top is laid out
-last with those runs as macros, in the same build folder. ``PNR_RUNS`` lists every macro's run before
+last with those runs as macros, in the same build folder. A module of fewer than about 35,000 cells
+with everything below it is laid out flat as one run, and a run takes a sub-module as a macro only where
+the sub-module is larger or one run serves several identical instances. A macro blocks M1 to M6 over
+its whole area, so a flat run avoids the walls, channels and hold chains at the macro pins. ``PNR_RUNS`` lists every macro's run before
 the run that takes it. The cells come from the flow's synthesis of each run, except the pieces of
 ``scp_alu`` and ``scp_lsu``, which are those of the whole-block synthesis, and ``scp_lsu_table_bank``
 and ``scp_lsu_table``, which come from ``make synth UNIT=scp_lsu_table_bank`` and
@@ -1480,13 +1483,11 @@ and ``scp_lsu_table``, which come from ``make synth UNIT=scp_lsu_table_bank`` an
                                 25,792), ``scp_perm_reduce`` (25,486), ``scp_perm_gather`` (27,263),
                                 ``scp_perm_wbuf`` (2,156), ``scp_perm_exec`` (16,282 of its own) with the
                                 gather, then ``scp_perm``
-   ``scp_rq``     by sub-module ``scp_rq_store`` (``scp_unit_store`` with ``DEPTH`` 3, 5,720, four instances),
-                                ``scp_rq_mul`` (6,840), ``scp_rq_sum`` (1,130) and ``scp_rq_clip`` (989), eight
-                                instances each, ``scp_rq_queue`` (9,670 of its own) with the stores, then
-                                ``scp_rq``
-   ``scp_mac``    by sub-module ``scp_mac_store`` (``scp_unit_store`` with ``DEPTH`` 4, 7,456, four instances),
-                                ``scp_mac_queue`` (6,098 of its own) with the stores, ``scp_mac_mul`` (43,695),
-                                ``scp_mac_sum`` (3,573), then ``scp_mac``
+   ``scp_rq``     by sub-module ``scp_rq_mul`` (6,840), ``scp_rq_sum`` (1,130) and ``scp_rq_clip`` (989), eight
+                                instances each, ``scp_rq_queue`` flat with its four lane stores (32,525),
+                                then ``scp_rq``
+   ``scp_mac``    by sub-module ``scp_mac_queue`` flat with its four lane stores (about 36,000),
+                                ``scp_mac_mul`` (43,695), ``scp_mac_sum`` (3,573), then ``scp_mac``
    ``scp_alu``    by sub-module ``scp_alu_slot`` (about 26,000, four instances), ``scp_alu_exec`` (32,146),
                                 ``scp_alu_div`` (11,859), ``scp_alu_pipe`` (17,822 of its own) with
                                 ``scp_alu_exec``, then ``scp_alu`` (18,882 of its own)
@@ -1552,28 +1553,27 @@ stops with PDN-0006. A macro that takes macros itself (``scp_mac_queue`` in ``sc
 M7 and needs M8 stripes in the run that takes it, which has not been run. No run that takes macros has
 been routed, and no GDS merge of one has been made.
 
-No wire of ``scp_rq_queue`` can cross a store, because the abstract of ``scp_rq_store`` blocks M1 to
-M6 and the queue routes no higher than M6. Each store is therefore laid out tall and narrow, inputs on
-the left edge and outputs on the right, and ``syn/store_row.tcl`` places the four in one row across the
-middle of the queue, lane 0 on the left, with equal channels between them and at both ends and a
-placement blockage 2 um wide beside each pin edge. The timing model of a store carries the insertion
-delay of its own clock tree (63 to 77 ps at the fast corner) and a hold requirement of 19 to 32 ps at
-its data pins, and ``i_rdata`` and ``i_wbus`` reach 2,048 store data pins with no logic between.
+A run that takes macros routes up to M9 where its wires must cross them (``scp_vrf``, ``scp_mask``),
+because a macro blocks M1 to M6 over its whole area and M7 runs in one direction only. The platform's
+OpenRCX rules cover M8 and M9, and its estimates before extraction (``setRC.tcl``) do not list them.
 
 .. table:: Floorplans of their own (``syn/config.mk``, blank for the default)
 
-   ================== =========== ======= ======== ====== =======================================================================================================
-   Run                Utilization Density Halo     Aspect Other
-   ================== =========== ======= ======== ====== =======================================================================================================
-   ``scp_vrf_bank``   20%         0.45    6 x 4 um        hold margin 15 ps after global routing
+   ================== =========== ======= ========== ======= ====================================================
+   Run                Utilization Density Halo       Top     Other
+   ================== =========== ======= ========== ======= ====================================================
+   ``scp_vrf_bank``   20%         0.45    6 x 4 um           hold margin 15 ps after global routing
    ``scp_vrf_return`` 15%         0.30
+   ``scp_vrf``        30%                 25 x 25 um M9      hold margin 5 ps
    ``scp_seq_board``  12%
-   ``scp_shadow``     25%         0.45                    synthesis without ``AO221`` cells
-   ``scp_mask_fetch`` 25%         0.45                    hold margin 5 ps
-   ``scp_mask``                   0.45                    hold margin 5 ps
-   ``scp_rq_store``                                4      inputs left, outputs right (``syn/store_pins.tcl``)
-   ``scp_rq_queue``   30%                          0.6    stores in a row (``syn/store_row.tcl``), clock pin top middle (``syn/clock_pin.tcl``), 80% hold buffers
-   ================== =========== ======= ======== ====== =======================================================================================================
+   ``scp_shadow``     25%         0.45                       synthesis without ``AO221`` cells
+   ``scp_rq_queue``   25%         0.45                       hold margin 5 ps
+   ``scp_mac_queue``  25%         0.45                       hold margin 5 ps
+   ``scp_mask_fetch`` 25%         0.45                       hold margin 5 ps
+   ``scp_mask``                   0.45               M9      fetch in the middle of the core
+                                                             (``syn/macro_center.tcl``), rows cut 10 um around
+                                                             it, hold margin 5 ps
+   ================== =========== ======= ========== ======= ====================================================
 
 The register-file macro of ``scp_vrf_bank`` has its 208 pins on its left edge at the M4 pitch and
 needs a channel to escape. At 40% with a 2 um halo global routing congested, and at 20% the macro
@@ -1590,81 +1590,51 @@ keep a hold margin because a second run takes more than an hour.
 Results
 ~~~~~~~
 
-Every figure below was taken with the port delays counted from the ideal clock edge (Port
-constraints), on the configuration of the run when it was laid out, and read with
-``scripts/pnr_report.py``. Cells are as synthesized. "Stopped, CTS hold" means that the run stopped in
-the hold repair after clock-tree synthesis.
+Each run below was laid out with ``make pnr-run UNIT=<run>`` on the tree of its row and read with
+``scripts/pnr_report.py`` (``--variant`` for a ``FLOW_VARIANT`` other than ``base``). Cells are as
+synthesized, and slack is in ps. The first group was laid out with ``syn/constraint.sdc`` as it stands,
+with the RTL of every run unchanged since. A run without flops (``scp_rq_clip``, ``scp_perm_plan``,
+``scp_vrf_return``, ``scp_mac_sum``) counts its port delays from the ideal edge either way. The second
+group passed with the port delays counted from the ideal clock edge and has not been laid out again.
 
-.. table:: Layout runs (slack in ps, ``UNIT`` set to the run in the make target)
+.. table:: Layout runs with the current port reference
 
-   ================== ================ ================ === ======== ======= ======== ======= ================= ============
-   Run                Cells            Nets routed      DRC WC setup WC hold BC setup BC hold Result            Make target
-   ================== ================ ================ === ======== ======= ======== ======= ================= ============
-   ``scp_issue``      11,085           11,883 of 11,883 0   590.6    26.6    867.3    22.1    pass              make pnr-run
-   ``scp_shadow``     33,365           32,841 of 32,841 0   113.3    30.0    569.1    30.0    pass              make pnr-run
-   ``scp_perm_wbuf``  2,156            3,118 of 3,118   0   688.2    6.3     855.4    23.5    pass at M7        make pnr-run
-   ``scp_perm_plan``  1,487            2,036 of 2,036   0   274.8    30.0    661.3    30.0    pass at M7        make pnr-run
-   ``scp_rq_clip``    989              1,326 of 1,326   0   25.5     94.6    537.5    63.1    pass              make pnr-run
-   ``scp_rq_sum``     1,130            1,402 of 1,402   0   772.1    11.9    1,315.0  29.1    pass              make pnr-run
-   ``scp_rq_mul``     6,840            6,868 of 6,868   0   408.2    34.7    1,144.2  30.7    pass              make pnr-run
-   ``scp_rq_store``   5,720            7,386 of 7,386   0   1,302.0  20.3    1,553.4  17.3    pass              make pnr-run
-   ``scp_mac_sum``    3,596            4,559 of 4,559   0   270.4    104.0   615.6    66.8    pass              make pnr-run
-   ``scp_vrf_bank``   4,998 + 8 macros 11,956 of 11,956 0   47.7     48.9    552.5    -0.5    fail, BC hold     make pnr-run
-   ``scp_vrf_return`` 12,644           16,838 of 16,838 0   307.5    140.8   636.3    82.1    pass              make pnr-run
-   ``scp_mask_fetch`` 23,196           not routed                                             stopped, CTS hold make pnr-run
-   ``scp_rq_queue``   9,686 + 4 macros not routed                                             stopped, CTS hold make pnr-run
-   ================== ================ ================ === ======== ======= ======== ======= ================= ============
+   ================== ================ ================ === ======== ======= ======== ======= ======
+   Run                Cells            Nets routed      DRC WC setup WC hold BC setup BC hold Result
+   ================== ================ ================ === ======== ======= ======== ======= ======
+   ``scp_vrf_bank``   4,998 + 8 macros 10,146 of 10,146 0   18.9     57.9    535.5    5.6     pass
+   ``scp_vrf_return`` 12,644           16,838 of 16,838 0   307.5    140.8   636.3    82.1    pass
+   ``scp_mask_fetch`` 23,196           25,258 of 25,258 0   450.6    73.9    742.8    40.6    pass
+   ``scp_rq_queue``   32,525 (flat)    35,329 of 35,329 0   215.6    84.2    875.8    31.7    pass
+   ``scp_rq_mul``     6,840            6,866 of 6,866   0   302.3    85.3    1,083.7  36.9    pass
+   ``scp_rq_sum``     1,130            1,402 of 1,402   0   694.4    85.0    1,275.8  39.6    pass
+   ``scp_rq_clip``    989              1,326 of 1,326   0   25.5     94.6    537.5    63.1    pass
+   ``scp_perm_plan``  1,487            2,036 of 2,036   0   295.4    30.0    673.4    30.0    pass
+   ``scp_perm_wbuf``  2,156            2,613 of 2,613   0   693.4    70.1    854.7    37.4    pass
+   ``scp_mac_sum``    3,596            4,559 of 4,559   0   270.4    104.0   615.6    66.8    pass
+   ================== ================ ================ === ======== ======= ======== ======= ======
 
-The runs taken as macros were routed up to M6, except ``scp_perm_wbuf`` and ``scp_perm_plan``, which
-were laid out before that limit and must be laid out again to be taken as macros. ``scp_issue`` and
-``scp_shadow`` are unit tops and route up to M7. ``scp_vrf_bank`` missed hold at the fast corner by
-0.3 ps at M7 with no margin and by 0.5 ps at M6 with a margin of 5 ps, on the path from
-``write_data_r[0]`` to the write data of a register-file macro (hold time 50 ps), and has not been laid
-out with its margin of 15 ps. ``scp_perm_wbuf`` was laid out before the combinational runs gained their
-virtual clock, which leaves a module with an ``i_clk`` port constrained as before, and its figures come
-from the run's route log and corner report because its folder was partly made again afterwards.
+.. table:: Layout runs with the port delays from the ideal clock edge
 
-.. table:: Worst paths of the routed runs
+   ================== ================ ================ === ======== ======= ======== ======= ======
+   Run                Cells            Nets routed      DRC WC setup WC hold BC setup BC hold Result
+   ================== ================ ================ === ======== ======= ======== ======= ======
+   ``scp_issue``      11,085           11,883 of 11,883 0   590.6    26.6    867.3    22.1    pass
+   ``scp_shadow``     33,365           32,841 of 32,841 0   113.3    30.0    569.1    30.0    pass
+   ================== ================ ================ === ======== ======= ======== ======= ======
 
-   ================== ========================================== =========================================
-   Run                Worst setup path                           Worst hold path
-   ================== ========================================== =========================================
-   ``scp_issue``      ``vtype_r`` to ``head_class_r``            ``i_issue_opb`` into the issue queue
-   ``scp_perm_wbuf``  to the output ``o_done_valid``             to the entry register ``entry_r``
-   ``scp_rq_clip``    ``i_shift[0]`` to ``o_result``             ``i_mul_sat`` to ``o_sat``
-   ``scp_rq_sum``     ``i_partial[33]`` to the product flops     from ``i_both_min``
-   ``scp_rq_mul``     ``i_mul[22]`` to the partial-product flops ``i_enable`` to the partial-product flops
-   ``scp_rq_store``   to the data flops                          to the data flops
-   ``scp_vrf_return`` ``i_bank[4]`` to ``o_data[529]``           ``i_bank_data[908]`` to ``o_data[140]``
-   ================== ========================================== =========================================
+Every run taken as a macro routes up to M6. The worst setup path of ``scp_vrf_bank`` runs from port to
+port (``i_write_request`` to ``o_wbus``) against the 1,000 ps between ports, and its worst fast-corner
+hold path from ``write_data_r`` to a register-file data pin. The worst paths of ``scp_rq_clip``,
+``scp_perm_plan`` and ``scp_vrf_return`` run from port to port.
 
-The worst paths of ``scp_rq_clip`` and ``scp_vrf_return`` run from port to port, against the 1,000 ps
-between ports. ``scp_rq_store`` has a die of 24.5 um by 91.8 um with its 573 inputs on the left edge and its 768
-outputs on the right, all on M4. Its abstract, like that of ``scp_vrf_return`` (a die of 93.0 um
-square), blocks M1 to M6 and has its power pins on M6. Placed alone in a test die with the grid of
-``syn/pdn_macros.tcl``, ``scp_vrf_return`` takes 289 vias from M7 for each of VDD and VSS.
+TOPS_PARAGRAPH
 
-``scp_mask_fetch`` stopped at the repair's buffer limit with 5,214 buffers and a worst hold slack of
--203.6 ps on its 4,549 data flops (-231.6 ps before the repair), with a clock latency of 191 to 342 ps.
-``scp_rq_queue`` was laid out in two floorplans before its clock pin was set on the top edge, which has
-not been laid out:
-
-- The macro placer put the stores two by two in the lower left of a die of 158.7 um square, reached
-  by 72 vias from M7 for each supply. After detailed placement, with ideal clocks, the worst setup slack
-  was 219.7 ps and the worst hold slack 35.3 ps. The hold repair stopped at the buffer limit (RSZ-0060)
-  with 3,236 buffers and -14.3 ps (-130.8 ps on 1,731 endpoints before it). With 80% of the cells as
-  hold buffers it closed hold with 3,826, and global routing then overflowed over the stores, where no
-  horizontal layer is left.
-- With the stores in one row (die 237.7 um by 143.4 um), the pin placer put the clock pin on the left
-  edge, and the clock reached the store clock pins over 187 um of wire on average. Clock-tree synthesis
-  left 2,290 endpoints with a worst hold slack of -246.5 ps, and the repair stopped at the buffer limit
-  with 13,756 buffers and -35.7 ps. A run with 100% and without the insertion delay of the stores in
-  the tree (``-no_insertion_delay``) started from -258.6 ps and was stopped in the repair.
-
-The runs of ``PNR_RUNS`` not in the table have not been laid out: ``scp_mac_store``, ``scp_mac_queue``,
-``scp_perm_reduce``, ``scp_perm_fetch``, ``scp_mac_mul``, ``scp_perm_gather``, ``scp_perm_exec``, the
-pieces of ``scp_seq``, ``scp_alu`` and ``scp_lsu``, and every unit top but ``scp_issue`` and
-``scp_shadow``. ``scp_mac_mul`` is above the 40,000 cells that one run is meant to hold.
+The runs of ``PNR_RUNS`` not in the tables have not been laid out: ``scp_mac_queue``, ``scp_mac_mul``,
+``scp_perm_reduce``, ``scp_perm_fetch``, ``scp_perm_gather``, ``scp_perm_exec``, the pieces of
+``scp_seq``, ``scp_alu`` and ``scp_lsu``, and the tops of ``scp_rq``, ``scp_mac``, ``scp_perm``,
+``scp_alu``, ``scp_lsu`` and ``scp_seq``. ``scp_mac_mul`` is above the 40,000 cells that one run is
+meant to hold.
 
 Gate-level checks
 -----------------
@@ -2032,14 +2002,10 @@ Other known issues
        16, and one with an access fault at element 121 of 128 answers 166 cycles after acceptance while
        the element check walks to the fault. Its last source read still comes 111 or more cycles after
        the response (``response_bound_indexed_store_idle``, ``response_bound_indexed_store_busy``).
-   * - Every layout run was laid out with the port delays counted from the ideal clock edge, and none
-       with ``syn/constraint.sdc`` as it stands. ``scp_vrf_bank`` failed hold at the fast corner by
-       0.5 ps and has not been laid out with its 15 ps margin. ``scp_rq_queue`` and ``scp_mask_fetch``
-       stopped in the hold repair after clock-tree synthesis.
-     - Counted from the ideal edge, an input that reaches flops or macro data pins with no logic between
-       needs hold buffers of about the clock latency of the run. Counting from a flop of the run removed
-       that need on the placed ``scp_mask_fetch`` (Port constraints). The detailed route of
-       ``scp_shadow`` needs 13 GB and one and a half hours.
+   * - ``scp_issue`` and ``scp_shadow`` passed layout with the port delays counted from the ideal clock
+       edge and have not been laid out with ``syn/constraint.sdc`` as it stands.
+     - Both passed with that reference, which only adds hold buffers at the inputs. The detailed route
+       of ``scp_shadow`` needs 13 GB and one and a half hours, so it was left behind the unit tops.
    * - The whole-block synthesis, its timing and the netlist checks predate four RTL fixes (the load
        drain kill, the ALU write-buffer overtaking rule, the ``vxsat`` access wait and the early
        element-0 store fault).
