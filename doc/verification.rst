@@ -823,8 +823,8 @@ empty, and a listed miss that is met again fails the report.
    * - ``rtl/ram/sim/*.v``
      - Simulation models of the register-file macros, which belong to the PDK.
 
-In the CI run of this tree ``make coverage`` reported 97.3% of the line points and 99.4% of the branch
-points of the whole design and hit all 24 cover points of that tree. The table per unit below was taken on an
+In the ``.ci/run`` of this tree ``make coverage`` reported 97.3% of the line points (1,430 of 1,469)
+and 99.5% of the branch points (1,452 of 1,460) of the whole design and hit all 26 cover points. The table per unit below was taken on an
 earlier tree with 146 top-level cases, in which the exclusions removed 51 line and 62 branch points and
 all 24 cover points were hit as well. Its whole-design row includes the RAM wrapper (1 line point and 2
 branch points), which has no row of its own.
@@ -2103,9 +2103,8 @@ Other known issues
      - Masked instructions that also read v0 as data are rejected, ``vmv.s.x`` with 0 < vstart < vl
        writes element 0, ``vmv.s.x`` under ta does not write the tail as ones in QEMU 10, and a source
        used at two element widths is rejected. The programs compared with QEMU avoid these cases.
-   * - ``.ci/run`` and ``make mutants`` have not been timed on a 2-core machine, where ``make mutants``
-       needs about 6,500 CPU seconds, close to an hour, which may leave too little of the 120-minute CI
-       limit for ``make test``.
-     - The four rows that recompile the whole simulator (m010, m014, m023, m024) take 370 to 450 CPU
-       seconds each, the proof of m031 about 1,500 CPU seconds for its 8,501 partitions, and another
-       row about 80.
+   * - ``.ci/run`` has not been timed on a 2-core machine. On this tree it took 26 min 47 s on 8 cores
+       beside layout runs and used 6,715 CPU seconds in all (``/usr/bin/time``), so a 2-core machine
+       needs at least 56 minutes of the 120-minute CI limit, more where a step runs on one core.
+     - The four mutant rows that recompile the whole simulator (m010, m014, m023, m024) take 570 to 610
+       s each under that load, and the proof of m031 about 700 s.
