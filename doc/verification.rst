@@ -1628,7 +1628,17 @@ port (``i_write_request`` to ``o_wbus``) against the 1,000 ps between ports, and
 hold path from ``write_data_r`` to a register-file data pin. The worst paths of ``scp_rq_clip``,
 ``scp_perm_plan`` and ``scp_vrf_return`` run from port to port.
 
-TOPS_PARAGRAPH
+``scp_vrf`` is a listed miss after two attempts, neither of which was routed. With 10 um around each
+macro at 40% utilization, timing- and routability-driven global placement left 39.5% of the routing
+tiles over capacity after 35 minutes. With 25 um around each macro, 30% and routing up to M9, it reached
+routability iteration 21 in 40 minutes with 8.5% of the tiles over capacity (7,973 overflows), and
+``repair_design`` had inserted 38,082 buffers on 4,813 nets. Each of the six returns takes all 2,048
+read-data bits on pins that the pin placer of its own run spread over its four edges, so every bit is a
+net of seven pins across a die of 590 um. The next attempt is a floorplan: lay out ``scp_vrf_return``
+tall and narrow with ``i_bank_data`` in bus order on one edge and ``o_data`` on the opposite edge, and
+place the returns in a row so that the read-data bus crosses them in a straight line.
+
+MASK_PARAGRAPH
 
 The runs of ``PNR_RUNS`` not in the tables have not been laid out: ``scp_mac_queue``, ``scp_mac_mul``,
 ``scp_perm_reduce``, ``scp_perm_fetch``, ``scp_perm_gather``, ``scp_perm_exec``, the pieces of
@@ -2002,6 +2012,9 @@ Other known issues
        16, and one with an access fault at element 121 of 128 answers 166 cycles after acceptance while
        the element check walks to the fault. Its last source read still comes 111 or more cycles after
        the response (``response_bound_indexed_store_idle``, ``response_bound_indexed_store_busy``).
+   * - The layout of the ``scp_vrf`` top is missed after two attempts, with no routed figures.
+     - Global placement stayed congested (8.5% of the routing tiles over capacity at best), because every
+       read return takes all 2,048 read-data bits on pins spread over its four edges (Layout runs).
    * - ``scp_issue`` and ``scp_shadow`` passed layout with the port delays counted from the ideal clock
        edge and have not been laid out with ``syn/constraint.sdc`` as it stands.
      - Both passed with that reference, which only adds hold buffers at the inputs. The detailed route
