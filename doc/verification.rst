@@ -1638,7 +1638,13 @@ net of seven pins across a die of 590 um. The next attempt is a floorplan: lay o
 tall and narrow with ``i_bank_data`` in bus order on one edge and ``o_data`` on the opposite edge, and
 place the returns in a row so that the read-data bus crosses them in a straight line.
 
-MASK_PARAGRAPH
+The first attempt of the ``scp_mask`` top (the fetch macro placed by the flow, routing up to M7) failed
+global routing with 20,233 overflows, 14,767 of the 15,265 overflowing cells of iteration 5 over the
+fetch macro, whose abstract leaves no routing capacity. The fetch had been put in a corner 11 um from
+the die edge. The second attempt places the fetch in the middle of the core (``syn/macro_center.tcl``),
+cuts the rows 10 um around it, and routes up to M9. It passed global routing with no overflow on any
+layer and no setup or hold violation after clock-tree synthesis and global routing, with a worst slack
+of 59.4 ps after global routing. Its detailed route did not finish within the session.
 
 The runs of ``PNR_RUNS`` not in the tables have not been laid out: ``scp_mac_queue``, ``scp_mac_mul``,
 ``scp_perm_reduce``, ``scp_perm_fetch``, ``scp_perm_gather``, ``scp_perm_exec``, the pieces of
