@@ -137,8 +137,8 @@ Layout runs).
 | scp_vrf | `scp_vrf_bank` and `scp_vrf_return` pass | missed after two attempts, neither routed: global placement stayed congested, because every read return takes all 2,048 read-data bits on pins spread over its four edges |
 | scp_mask | `scp_mask_fetch` passes | first attempt failed global routing (congestion over the fetch macro), second attempt with the fetch centred and routing up to M9 not finished |
 | scp_rq | `scp_rq_queue` (flat, with its stores), `scp_rq_mul`, `scp_rq_sum` and `scp_rq_clip` pass | not laid out |
-| scp_mac | `scp_mac_sum` passed with the earlier reference, the other pieces not laid out | not laid out |
-| scp_perm | `scp_perm_plan` passes, `scp_perm_wbuf` passed with the earlier reference, the other pieces not laid out | not laid out |
+| scp_mac | `scp_mac_sum` passes, the other pieces not laid out | not laid out |
+| scp_perm | `scp_perm_plan` and `scp_perm_wbuf` pass, the other pieces not laid out | not laid out |
 | scp_alu, scp_lsu, scp_seq | not laid out | not laid out |
 
 ## Checks run for this version
@@ -149,8 +149,8 @@ simulation of their properties) passed. `make test` gave 541 passed, 35 expected
 known-issues list of doc/verification.rst) and 5 failures of cases listed as missing the response
 bound that met it. Those five were taken off the list and pass when run again. `make coverage` gave
 97.3% of lines, 99.5% of branches and 26 of 26 cover points, and `make mutants` 25 killed, 3 proved
-equivalent by eqy and 2 waived. `make model`
-passed on this tree. `make synth`, `make sta`, `make netlist-test` and `make netlist-reset` ran on the
-RTL before the last four fixes, as above. `make pnr` fails, because eight units have no passing layout
-of their top. A seed soak of 927 fresh programs found the two
-faults that the load-drain and ALU write-buffer fixes correct, and has not been run again since.
+equivalent by eqy and 2 waived. `make model` passed on this tree. `make synth`, `make sta`,
+`make netlist-test` and `make netlist-reset` ran on the RTL before the last four fixes, as above.
+`make pnr` fails, because eight units have no passing layout of their top. A seed soak of 927 fresh
+programs found the two faults that the load-drain and ALU write-buffer fixes correct, and has not been
+run on the fixed RTL.
