@@ -639,10 +639,14 @@ last column.
      - See the next table. Missed on the reordering memory except by the pipelined loop with the trap
        enables set.
      - ``conv_throughput*``, ``conv_pipelined*``
-   * - Clear-or-trap response after the last element group (or the previous response)
+   * - Clear-or-trap response after the reference event of the interface specification (or the
+       previous response)
      - 12 cycles
-     - at most 4 cycles
-     - every top-level test, ``trap_timing_older_load``
+     - Met by every response measured (Response bound check) except in the 28 cases of
+       ``BOUND_MISSES``: ``vset{i}vl{i}``, CSR accesses and instructions that update no element behind
+       a full window, up to 504 cycles, and a masked strided store checked element by element, 16
+       cycles after its last source read (Known issues)
+     - every top-level test, ``trap_timing_older_load``, ``response_bound_*``
    * - First handler instruction accepted after a trap response
      - 8 cycles
      - 2 cycles
