@@ -34,7 +34,7 @@ PNR_RUNS ?= scp_issue scp_shadow scp_perm_wbuf scp_rq_clip scp_rq_sum scp_perm_p
   scp_lsu_table scp_lsu_check scp_lsu_rob scp_lsu_drain scp_lsu_st \
   scp_mask scp_perm scp_rq scp_mac scp_vrf scp_seq scp_alu scp_lsu
 # units whose top has not passed layout yet
-PNR_PENDING ?= scp_mask scp_perm scp_rq scp_mac scp_alu scp_lsu scp_seq scp_vrf
+PNR_PENDING ?= scp_perm scp_rq scp_mac scp_alu scp_lsu scp_seq scp_vrf
 # a run is named by its nickname, and syn/config.mk gives the module and parameters behind it
 PNR_FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(FLOW_WORK) \
   DESIGN_NICKNAME=$(UNIT) FLOW_VARIANT=$(FLOW_VARIANT)

@@ -1616,6 +1616,7 @@ group passed with the port delays counted from the ideal clock edge and has not 
    ``scp_perm_plan``  1,487            2,036 of 2,036   0   295.4    30.0    673.4    30.0    pass
    ``scp_perm_wbuf``  2,156            2,613 of 2,613   0   693.4    70.1    854.7    37.4    pass
    ``scp_mac_sum``    3,596            4,559 of 4,559   0   270.4    104.0   615.6    66.8    pass
+   ``scp_mask``       23,292 + 1 macro 26,861 of 26,861 0   81.6     82.1    697.2    24.9    pass
    ================== ================ ================ === ======== ======= ======== ======= ======
 
 .. table:: Layout runs with the port delays from the ideal clock edge
@@ -1648,7 +1649,9 @@ fetch macro, whose abstract leaves no routing capacity. The fetch had been put i
 the die edge. The second attempt places the fetch in the middle of the core (``syn/macro_center.tcl``),
 cuts the rows 10 um around it, and routes up to M9. It passed global routing with no overflow on any
 layer and no setup or hold violation after clock-tree synthesis and global routing, with a worst slack
-of 59.4 ps after global routing. Its detailed route did not finish within the session.
+of 59.4 ps after global routing, and passes after detailed routing (the ``scp_mask`` row). Its worst
+setup path runs into the ``i_pop`` pin of the fetch macro, and its worst hold paths end at the
+``o_rpt`` outputs.
 
 The runs of ``PNR_RUNS`` not in the tables have not been laid out: ``scp_mac_queue``, ``scp_mac_mul``,
 ``scp_perm_reduce``, ``scp_perm_fetch``, ``scp_perm_gather``, ``scp_perm_exec``, the pieces of
@@ -1971,10 +1974,11 @@ fail as well.
    * - ``lsu_element_rate``: 0.960 (strided) and 0.955 (indexed) elements per cycle at latency 0
      - The element engine takes the next access only after the last EG of the one before is written
        and its entry has retired, 16 and 18 idle cycles between loads.
-   * - ``make pnr``: no layout of the tops of ``scp_mask``, ``scp_perm``, ``scp_rq``, ``scp_mac``,
+   * - ``make pnr``: no layout of the tops of ``scp_perm``, ``scp_rq``, ``scp_mac``,
        ``scp_alu``, ``scp_lsu``, ``scp_seq`` and ``scp_vrf`` (``PNR_PENDING``)
-     - Each is above 40,000 cells and must be laid out by sub-module, and most sub-module runs and every
-       run that takes macros are not yet laid out (Layout runs).
+     - Each is above 40,000 cells and must be laid out by sub-module. ``scp_mask`` is the only unit top
+       that takes a macro and passes, the ``scp_vrf`` top is missed after two attempts, and the other
+       tops and most of their pieces are not yet laid out (Layout runs).
 
 The cases below meet every other check but miss the response bound, and are strict expected failures
 in ``BOUND_MISSES`` of ``dv/tb/test_top.py``. Each class is one known issue. The figures are the worst

@@ -135,7 +135,7 @@ Layout runs).
 | scp_issue | whole, passed with the earlier port reference (from the ideal clock edge) | passes (earlier reference) |
 | scp_shadow | whole, passed with the earlier port reference | passes (earlier reference) |
 | scp_vrf | `scp_vrf_bank` and `scp_vrf_return` pass | missed after two attempts, neither routed: global placement stayed congested, because every read return takes all 2,048 read-data bits on pins spread over its four edges |
-| scp_mask | `scp_mask_fetch` passes | first attempt failed global routing (congestion over the fetch macro), second attempt with the fetch centred and routing up to M9 not finished |
+| scp_mask | `scp_mask_fetch` passes | passes with the fetch macro in the middle of the core, routed up to M9 (WC setup 81.6 ps, BC hold 24.9 ps) |
 | scp_rq | `scp_rq_queue` (flat, with its stores), `scp_rq_mul`, `scp_rq_sum` and `scp_rq_clip` pass | not laid out |
 | scp_mac | `scp_mac_sum` passes, the other pieces not laid out | not laid out |
 | scp_perm | `scp_perm_plan` and `scp_perm_wbuf` pass, the other pieces not laid out | not laid out |
@@ -151,6 +151,6 @@ bound that met it. Those five were taken off the list and pass when run again. `
 97.3% of lines, 99.5% of branches and 26 of 26 cover points, and `make mutants` 25 killed, 3 proved
 equivalent by eqy and 2 waived. `make model` passed on this tree. `make synth`, `make sta`,
 `make netlist-test` and `make netlist-reset` ran on the RTL before the last four fixes, as above.
-`make pnr` fails, because eight units have no passing layout of their top. A seed soak of 927 fresh
+`make pnr` fails, because seven units have no passing layout of their top. A seed soak of 927 fresh
 programs found the two faults that the load-drain and ALU write-buffer fixes correct, and has not been
 run on the fixed RTL.
