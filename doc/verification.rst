@@ -1420,9 +1420,9 @@ target, which writes the run's LEF and a Liberty timing model per corner, named 
 Every run takes ``syn/config.mk`` and ``syn/constraint.sdc``. By default a run has a core utilization
 of 40%, a square core, a placement density of 0.60, a macro halo of 2 um, pins and macros placed by the
 flow, and routing up to M7. ``syn/config.mk`` may give a run its own floorplan (``<run>_UTILIZATION``,
-``_ASPECT_RATIO``, ``_DENSITY``, ``_HALO``, ``_PINS_TCL``, ``_MACRO_TCL``), a hold margin for the repair
-after global routing (``_ROUTE_HOLD_MARGIN``) and a hold-buffer budget for the repair after clock-tree
-synthesis (``_HOLD_BUFFER_PERCENT``, in place of the flow's 20%), but never a constraint or a check.
+``_ASPECT_RATIO``, ``_DENSITY``, ``_HALO``, ``_PINS_TCL``, ``_MACRO_TCL``), a top routing layer
+(``_MAX_ROUTING_LAYER``) and a hold margin for the repair after global routing
+(``_ROUTE_HOLD_MARGIN``), but never a constraint or a check.
 
 A run passes when every signal net is routed, the detailed router leaves no DRC violation, and the
 worst setup and hold slack after detailed routing, with parasitics from OpenRCX, are not negative at

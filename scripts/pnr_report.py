@@ -40,15 +40,19 @@ def corner_figures(report_path):
     if not nets:
         raise ReportError(f"no net count in {report_path}")
 
+    # each section ends where the next one starts, so a section without a slack line never takes the
+    # slack of the next
+    sections = dict(
+        ((corner, check), body)
+        for corner, check, body in re.findall(r"^corner (\S+) (setup|hold)\n(.*?)(?=^corner |^\S+_delay/|\Z)", text, re.M | re.S)
+    )
     slack = {}
     for corner in CORNERS:
         for check in ("setup", "hold"):
-            section = re.search(
-                rf"^corner {corner} {check}\n.*?^i_clk\s+(-?[\d.]+)\s*$", text, re.M | re.S
-            )
-            if not section:
+            value = re.search(r"^i_clk\s+(-?[\d.]+)\s*$", sections.get((corner, check), ""), re.M)
+            if not value:
                 raise ReportError(f"no {corner} {check} slack in {report_path}")
-            slack[corner, check] = float(section.group(1))
+            slack[corner, check] = float(value.group(1))
     return int(nets.group(1)), int(nets.group(2)), slack
 
 

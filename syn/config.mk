@@ -99,10 +99,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(RAM_LIBS) $(addsuffix _BC.lib,$(BLO
 # buffer to nearly every macro data pin and runs into the repair's buffer limit.
 export HOLD_SLACK_MARGIN = $(if $(filter do-5_1_grt,$(MAKECMDGOALS)),$(or $($(DESIGN_NICKNAME)_ROUTE_HOLD_MARGIN),0),0)
 
-# a run may raise the share of cells that the repair after clock-tree synthesis adds as buffers
-export SCP_HOLD_BUFFER_PERCENT = $($(DESIGN_NICKNAME)_HOLD_BUFFER_PERCENT)
-export PRE_CTS_TCL = $(if $(SCP_HOLD_BUFFER_PERCENT),$(SCP_ROOT)/syn/cts_buffers.tcl)
-
 # floorplan
 # a run may set its own utilization, placement density, macro halo and top routing layer
 export CORE_UTILIZATION = $(or $($(DESIGN_NICKNAME)_UTILIZATION),40)
