@@ -1415,7 +1415,7 @@ in its own folder under ``build/syn``, then prints the figures of every run with
 ``scripts/pnr_report.py``. ``make pnr PNR_RUNS=<run> PNR_PENDING=`` lays out one run with the report,
 and ``make pnr-run UNIT=<run>`` without it. ``pnr-run`` also makes the flow's ``do-generate_abstract``
 target, which writes the run's LEF and a Liberty timing model per corner, named after the module
-(``scp_unit_store.lef`` in the folder of ``scp_rq_store``).
+(``scp_perm_fetch.lef`` in the folder of ``scp_mask_fetch``).
 
 Every run takes ``syn/config.mk`` and ``syn/constraint.sdc``. By default a run has a core utilization
 of 40%, a square core, a placement density of 0.60, a macro halo of 2 um, pins and macros placed by the
@@ -1553,9 +1553,8 @@ the platform connects macros through M4 and M5. A run that takes macros therefor
 ``syn/pdn_macros.tcl``, which adds M7 stripes connected to the M6 pins of every macro run, and its own
 pins are on M7. A run taken as a macro (named in any ``_MACROS`` list) routes no higher than M6,
 because a signal wire on M7 would block M7 over the macro, and the grid of the run that takes it then
-stops with PDN-0006. A macro that takes macros itself (``scp_mac_queue`` in ``scp_mac``) has its pins on
-M7 and needs M8 stripes in the run that takes it, which has not been run. No run that takes macros has
-been routed, and no GDS merge of one has been made.
+stops with PDN-0006. ``scp_mask`` is the first run that takes a macro to be routed, and its GDS merge
+took the routed GDS of ``scp_mask_fetch``.
 
 A run that takes macros routes up to M9 where its wires must cross them (``scp_vrf``, ``scp_mask``),
 because a macro blocks M1 to M6 over its whole area and M7 runs in one direction only. The platform's
