@@ -326,7 +326,7 @@ Prestart (below vstart)                                      Old value
 ===========================================================  =============
 
 The tail runs to the end of the destination register group, or to the end of the register for
-fractional LMUL. An instruction with vl = 0, or with vstart at or past vl, writes nothing. The
+fractional LMUL or EMUL. An instruction with vl = 0, or with vstart at or past vl, writes nothing. The
 exceptions are ``vmv.x.s``, which returns element 0 even then, and the whole-register moves, loads and
 stores, which use the element count given under `Loads and stores`_.
 
@@ -335,7 +335,8 @@ vstart
 
 Every vector instruction that is neither discarded nor trapping leaves vstart at 0, ``vset{i}vl{i}``
 included. CSR instructions change vstart only by writing it. A store does not write the elements below
-vstart. Arithmetic instructions accept any vstart, except those of legality check 7.
+vstart, and ``vmv.s.x`` leaves the elements below vstart unchanged. Arithmetic instructions accept any
+vstart, except those of legality check 7.
 
 Loads and stores
 ~~~~~~~~~~~~~~~~
@@ -373,8 +374,8 @@ An element of a load or store faults when it is active, it is at or past vstart,
 Misalignment is checked first, on the address modulo 2^32. The instruction traps at its lowest-indexed
 faulting element, with tval the element address modulo 2^32. A trap at element i leaves every active
 element below i loaded or stored and no element from i on. A segment is checked whole, every field in
-order, before any of it is accessed, so a trap leaves vstart at the faulting segment and no field of it
-loaded or stored.
+order, before any of it is accessed. For a segment access tval is the address of the first faulting
+field and vstart the segment index, and no field of that segment is loaded or stored.
 
 A fault-only-first load traps only when element 0 faults. When element i > 0 is the first to fault, the
 load loads the elements below i, sets vl to i, treats the elements from i on as tail elements under
@@ -392,13 +393,16 @@ holds. The checks use the vtype, vl and vstart in force for the instruction in p
 1. The word is not a supported instruction. This includes LOAD-FP and STORE-FP with a scalar width or
    EEW 64, mew (bit 28) set, the floating-point forms OPFVV and OPFVF, unassigned funct6 values, the
    unit-stride lumop or sumop values other than those of 7.4, 7.7 and 7.9, ``vsetvl`` (bits 31 and 30
-   equal to 10) with bits 29 to 25 other than 0, and SYSTEM with funct3 000 or 100.
+   equal to 10) with bits 29 to 25 other than 0, SYSTEM with funct3 000 or 100, and encodings with a
+   field that the vector specification reserves (for example ``vmv.v.*`` or ``vid.v`` with vs2 other than
+   v0, ``vmv.x.s`` or ``vmv.s.x`` with vm = 0, and ``vcompress.vm`` and the mask-register logical
+   instructions with vm = 0).
 2. ``vtype.vill`` is set and the instruction depends on vtype. Only ``vset{i}vl{i}``, whole-register
    loads, stores and moves and CSR instructions do not.
 3. An effective element width above 32 is needed (a widening or narrowing instruction at SEW 32, a
    ``.w`` operand at SEW 32), a source EEW below 8 is needed (``vzext.vf4`` and ``vsext.vf4`` at SEW 8
-   or 16, any ``.vf8``), or an EMUL lies outside 1/8 to 8 (a widening instruction at LMUL 8, a load or
-   store whose EEW/SEW x LMUL is out of range).
+   or 16, any ``.vf8``), or an EMUL lies outside 1/8 to 8 (a widening instruction other than a widening
+   reduction at LMUL 8, a load or store whose EEW/SEW x LMUL is out of range).
 4. A register group number is not a multiple of its EMUL (for EMUL above 1), a group would run past
    v31, or the fields of a segment access take more than eight registers (nf x EMUL above 8, a
    fractional EMUL counting as 1).
@@ -586,10 +590,10 @@ The order of CSR accesses against other instructions is given under `Ordering an
 Memory regions
 --------------
 
-Eight regions decide which addresses the unit may access. Region i permits a read of the byte at address
-a when ``scprperm{i}.R`` is set and ``scprbase{i}`` <= a <= ``scprlimit{i}`` | 0x1F, and a write when
-``scprperm{i}.W`` is set and the same range holds. A region whose base lies above its limit permits
-nothing.
+Eight regions decide which active elements the unit may access. Region i permits a read of the byte at
+address a when ``scprperm{i}.R`` is set and ``scprbase{i}`` <= a <= ``scprlimit{i}`` | 0x1F, and a write
+when ``scprperm{i}.W`` is set and the same range holds. A region whose base lies above its limit permits
+nothing. A read may include beats outside every region that hold only inactive elements.
 
 AXI master
 ----------
@@ -606,14 +610,14 @@ Bursts
      - INCR bursts (AxBURST 01) of full 32-byte beats (AxSIZE 5), AxADDR aligned to 32 bytes, 1 to 8 beats
        (AxLEN 0 to 7)
    * - Strided, indexed and segment loads and stores
-     - One single transfer per element (AxLEN 0), AxSIZE the element size and AxADDR the element address
+     - One single transfer per active body element below the fault (AxLEN 0), AxSIZE the element size
+       and AxADDR the element address
 
 A load reads only beats that hold a byte of one of its body elements, and never a beat at or past the one
 that holds its first faulting element. Reads may include inactive elements, which are discarded, and
-loads may read before older instructions have received their responses. A strided, indexed or segment
-load reads only active body elements below its first fault, and a segment load reads them field by
-field, so its reads are not in element order. A store of these forms writes its elements in element
-order, segment by segment.
+loads may read before older instructions have received their responses. A segment load reads its
+elements field by field, so its reads are not in element order. A strided, indexed or segment store
+writes its elements in element order, segment by segment, field 0 first.
 
 A store sends nothing on AW or W until the response of every older instruction has been decided.
 ``o_axi_wstrb`` is set for exactly the bytes of active body elements below the fault, so a beat inside a
@@ -649,9 +653,15 @@ Bus errors
 An RRESP or BRESP of SLVERR or DECERR is a bus error, not a trap, and the read data of an erroring beat
 is used as received. When ``scpbuserr.ERR`` is clear, the error is captured: ERR is set, WRITE is 0 for
 R and 1 for B, RESP takes the response code, and ``scpbusaddr`` takes the address of the beat (ARADDR +
-32 x beat number, for a single transfer ARADDR) for R, or AWADDR for B. Later errors are not recorded
-until software clears ERR. Bus errors are imprecise, and a store's B error can arrive long after the
-store's response.
+32 x beat number, for a single transfer ARADDR) for R, or AWADDR for B. The capture is made at the
+second rising edge after the R or B handshake, and ``o_irq_buserr`` rises at that edge. Later errors
+are not recorded until software clears ERR. Bus errors are imprecise, and a store's B error can arrive
+long after the store's response.
+
+A CSR instruction reads ``scpbuserr`` and ``scpbusaddr`` at the edge at which it leaves the issue queue,
+which is at least one edge after its acceptance and at least one edge before its response is decided.
+It therefore returns every error handshaken two or more edges before its acceptance and no error
+handshaken later than four edges before its response is decided.
 
 Performance
 -----------
@@ -671,6 +681,14 @@ These targets are measured by the top-level tests on ``vrf_wbus`` and at the por
        over 8 pixels from the first instruction accepted to the last B response
      - at least 85% of 32 MACs per cycle (the figure with both trap enables set is reported beside it)
 
+The convolution loop sets SEW 32, LMUL 4 and vl 128 (the output channels). For each pixel it clears the
+accumulators with ``vmv.v.i``, runs one ``scp.vqdotus.vx`` for each of the 16 quads of input channels,
+with the quad's four activations in rs1 and its weights in vs2, and ends with ``scp.vrq`` and
+``vse8.v``, which can be issued inside the next pixel (see `Scalar instructions in vector loops`_). The
+weights of quad q are loaded with ``vle32.v`` into the LMUL 4 group q mod 4 of four that rotate, three
+dot products ahead of the dot product that uses them and across the pixel boundary. The figure depends
+on this lead.
+
 The multiply unit writes one destination EG per cycle at SEW 8 and for ``scp.vqdot*``, one per two
 cycles at SEW 16 and one per four cycles at SEW 32, including the widening forms (counted at their
 source SEW), with consecutive multiply instructions following each other without a gap. A multiply
@@ -681,8 +699,10 @@ Scalar instructions in vector loops
 
 An instruction that cannot trap and returns no scalar result is answered without waiting for its
 execution, and a load or store whose range lies inside one permitting region is answered once its
-address check has passed, without waiting for memory. Apart from the instructions that return a scalar
-result, two are answered only after their last EG is written:
+address check has passed, without waiting for memory. The check is made once the access has its window
+entry and registers, which can wait for older loads to release them, so behind a load whose reads the
+memory holds, younger loads inside one region are answered only when those reads return. Apart from
+the instructions that return a scalar result, two are answered only after their last EG is written:
 
 * ``scp.vrq`` with ``scptrap.RQSAT`` set, and
 * ``scp.vqdot*`` with ``scptrap.DOTOVF`` set, unless the unit can show that its accumulator cannot
@@ -843,4 +863,8 @@ Collisions with a trap or a reset are given under `Traps`_ and `Reset`_.
    * - R and B errors in one cycle, ERR clear
      - The R error is captured.
    * - A response held by ``i_resp_ready`` and new instructions
-     - Instructions are accepted until the issue queue or the window is full.
+     - Instructions are accepted until the issue queue is full. Decode stops once the four-entry
+       response queue of ``scp_issue`` is full and then the window or the four-entry local queue (the
+       responses given at decode) fills, or a CSR write, a ``vxsat`` or ``vcsr`` access or a
+       fault-only-first load waits for an older response. At least 9 instructions are accepted, the one
+       whose response is held included, and at most 25.

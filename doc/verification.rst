@@ -507,8 +507,8 @@ Bus-error status reads
 
 The memory reports each SLVERR or DECERR to the reference model at its R or B handshake, in handshake
 order with R ahead of B in one cycle, with the address the unit must capture (ARADDR + 32 x beat
-number, or AWADDR). *Scarp-VPU interface specification* gives neither the cycle in which a CSR access
-reads ``scpbuserr`` and ``scpbusaddr`` nor the delay from a handshake to the capture. Where the status is
+number, or AWADDR). The window below is wider than the capture delay and the read edge of a CSR access
+that *Scarp-VPU interface specification* gives under Bus errors. Where the status is
 read while errors arrive (``random_stream_mixed_buserr``, ``bus_error_read_write_close``), an error
 handshaken 8 or more cycles before the access is accepted counts as captured before it, and one
 handshaken after its response rose as captured after it. An error in between may fall on either side,
