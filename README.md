@@ -113,8 +113,16 @@ brackets, and misses are in the known-issues list of doc/verification.rst.
 | clear-or-trap response after the reference event | 12 cycles | checked in every top-level test (Response bound check in doc/verification.rst) and met except in the 28 cases of `BOUND_MISSES`: `vset{i}vl{i}`, CSR accesses and instructions that update no element behind a full window (up to 504 cycles), and a store checked element by element (16) |
 | first handler instruction after a trap response | 8 cycles | 2 (every trap test) |
 | `scp.vrq` within one LSB of onnxruntime's QLinearMatMul | 99.9% | 100% of 1,024 outputs, 1,023 exact (`rq_accuracy_onnx`) |
-| unit-stride load stream, 40-cycle memory | 1 beat per cycle | 1.000 at LMUL 4 and 8, in order and reordering (`load_stream_rate_target`, `load_stream_rate`, `load_stream_rate_bounded_m4`, `load_stream_rate_bounded_m8`) |
+| unit-stride load stream, 40-cycle memory | 1 beat per cycle | 1.000 at LMUL 4 and 8 on the unbounded and the bounded reordering memory (`load_stream_rate_target`, `load_stream_rate`, `load_stream_rate_bounded_m4`, `load_stream_rate_bounded_m8`) |
 | unit-stride load stream, 100-cycle memory | 1 beat per cycle | 1.000 in order (`load_stream_rate_lat100`); reordering 1.000 at LMUL 4, missed at LMUL 8 with 0.995 (`load_stream_rate_lat100_reordering`) |
+
+The in-order memory answers each read burst a fixed latency after its AR, in AR order. The reordering
+memories keep the fixed latency and serve the due bursts of different IDs in random order, the bursts of
+one ID in order and the beats of each burst back to back. The bounded one first serves a burst that has
+been due for 16 cycles, the oldest first. The unbounded one sets no limit on how long a due burst
+waits. On it the 40-cycle load stream still runs at 1.000, but the 100-cycle stream at LMUL 8 and three
+of the four convolution cases miss, so these figures do not hold on a memory that can leave a burst
+waiting without bound.
 
 `make synth` and `make sta` on this version's RTL before its last four fixes (the load-drain kill, the
 ALU write-buffer overtaking rule, the `vxsat` access wait and the early element-0 store fault) give
