@@ -865,6 +865,6 @@ Collisions with a trap or a reset are given under `Traps`_ and `Reset`_.
    * - A response held by ``i_resp_ready`` and new instructions
      - Instructions are accepted until the issue queue is full. Decode stops once the four-entry
        response queue of ``scp_issue`` is full and then the window or the four-entry local queue (the
-       responses given at decode) fills, or a CSR write, a ``vxsat`` or ``vcsr`` access or a
-       fault-only-first load waits for an older response. At least 9 instructions are accepted, the one
-       whose response is held included, and at most 25.
+       responses given at decode) fills, or a CSR write, a ``vxsat`` or ``vcsr`` access or an
+       instruction behind a fault-only-first load waits for an older response. At least 9 instructions
+       are accepted, the one whose response is held included, and at most 25.
