@@ -1,3 +1,6 @@
+import json
+import os
+
 from cocotb.triggers import RisingEdge
 
 MAX_READS = 16
@@ -8,6 +11,39 @@ BURST_INCR = 1
 
 class Violation(AssertionError):
     pass
+
+
+class RateMiss(AssertionError):
+    pass
+
+
+class Rates:
+    """Rate and chaining figures of a test against their targets.
+
+    check() goes last in the test, once every data check has passed. It writes every figure to the file
+    that SCP_RATE_FIGURES names, one JSON object a line, and raises RateMiss on the figures that miss,
+    so the case runner can hold a listed case to the figures of its known issue."""
+
+    def __init__(self, env):
+        self.env = env
+        self.figures = []
+
+    def add(self, name, value, target, most=False, digits=3, note=""):
+        """A figure that must reach target, or with most stay at or below it."""
+        missed = value > target if most else value < target
+        self.figures.append({"figure": name, "value": round(value, digits), "target": target, "most": most, "missed": missed, "note": note})
+        return missed
+
+    def check(self):
+        self.env.check()
+        path = os.environ.get("SCP_RATE_FIGURES")
+        if path:
+            with open(path, "a") as file:
+                for figure in self.figures:
+                    file.write(json.dumps(figure) + "\n")
+        misses = [figure for figure in self.figures if figure["missed"]]
+        if misses:
+            raise RateMiss("; ".join(f"{figure['figure']} {figure['value']} against {figure['target']}{figure['note']}" for figure in misses))
 
 
 def _sample(dut, names):

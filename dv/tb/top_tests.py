@@ -5,6 +5,7 @@ import cover_streams
 import program
 import streams
 from axi_memory import PROFILES, RESP_DECERR, RESP_SLVERR, MemoryProfile
+from checkers import Rates
 from core import CheckFailure
 from env import WHOLE_MEMORY, Env, PERM_R, PERM_W
 
@@ -233,6 +234,7 @@ async def chain_program_timing(dut, name, pairs):
     core = await env.run_program(elf, qemu=True)
     by_pc = {entry.pc: entry for entry in core.history}
     failures = []
+    rates = Rates(env)
     for pair, producer_label, consumer_label in pairs:
         distance = chain_distance(by_pc, elf, producer_label, consumer_label)
         sources, late = chain_sources(core.history, elf, producer_label, consumer_label)
@@ -245,12 +247,11 @@ async def chain_program_timing(dut, name, pairs):
             early = head_load_done_early(core.history, elf, producer_label)
             if early:
                 failures.append(f"chain {pair}: {early}, so the pair was not measured behind a load")
-        try:
-            env.measure(f"chain {pair}", distance, bound=3)
-        except CheckFailure as error:
-            failures.append(str(error))
+        env.measure(f"chain {pair}", distance)
+        rates.add(pair, distance, CHAIN_BOUND, most=True, note=" cycles")
     if failures:
         raise CheckFailure("; ".join(failures))
+    rates.check()
 
 
 @cocotb.test()
@@ -779,13 +780,13 @@ async def chain_random(dut):
             if distance > worst.get(name, (-1,))[0]:
                 worst[name] = (distance, seed, consumer_label)
         await env.reset()
-    failures = list(flaws)
+    rates = Rates(env)
     for name, (distance, seed, label) in sorted(worst.items()):
         env.log.info("measure chain %s: worst %d cycles (seed %#x, %s), bound %d", name, distance, seed, label, CHAIN_BOUND)
-        if distance > CHAIN_BOUND:
-            failures.append(f"{name} {distance} (seed {seed:#x}, {label})")
-    if failures:
-        raise CheckFailure(f"chaining over {CHAIN_BOUND} cycles: " + "; ".join(failures))
+        rates.add(name, distance, CHAIN_BOUND, most=True, note=f" cycles (seed {seed:#x}, {label})")
+    if flaws:
+        raise CheckFailure("; ".join(flaws))
+    rates.check()
 
 
 @cocotb.test()

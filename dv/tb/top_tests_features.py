@@ -10,6 +10,7 @@ import streams
 import sweep_streams
 from axi_memory import RESP_DECERR, RESP_SLVERR, MemoryProfile
 from bus_status import SETTLE
+from checkers import Rates
 from core import CheckFailure
 from env import PERM_R, PERM_W, WHOLE_MEMORY
 from top_tests import LSU_COVER_SEEDS, STREAM_SEEDS, chain_distance, expect_traps, guarded, hold_reset, start, stop_mid_run, watch_read_beats
@@ -77,7 +78,7 @@ async def load_stream_lat100(dut, name, reorder):
     env = await start(dut, name)
     env.axi.apply_profile(MemoryProfile(latency=100, reorder=reorder))
     beats = watch_read_beats(env)
-    failures = []
+    rates = Rates(env)
     for lmul, count in ((4, 24), (8, 12)):
         elf = program.build(str(cover_streams.load_stream(count, lmul)))
         beats.clear()
@@ -95,11 +96,9 @@ async def load_stream_lat100(dut, name, reorder):
             "(target 1.0), at most %d reads outstanding",
             lmul, " with reordering" if reorder else "", len(stream), span, rate, env.checker.max_reads,
         )
-        if rate < 1.0:
-            failures.append(f"m{lmul} {rate:.3f}")
+        rates.add(f"m{lmul} beats per cycle", rate, 1.0)
         await env.reset()
-    if failures:
-        raise CheckFailure(f"unit-stride load stream below one beat per cycle at latency 100: {', '.join(failures)}")
+    rates.check()
 
 
 @cocotb.test()

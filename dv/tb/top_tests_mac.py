@@ -8,6 +8,7 @@ from cocotb.triggers import RisingEdge
 import program
 import streams
 from axi_memory import PROFILES
+from checkers import Rates
 from core import CheckFailure
 from program import CASES, run_qemu
 from env import WHOLE_MEMORY
@@ -747,8 +748,9 @@ async def conv_throughput_run(dut, name, traps, profile, source="conv_loop"):
     use = macs / (32 * cycles)
     setting = f"trap enables {'set' if traps else 'clear'}, {MEMORY_SETTINGS[profile]}"
     env.log.info("measure convolution loop with %s: %d cycles, MAC use %.3f (target 0.85)", setting, cycles, use)
-    if use < 0.85:
-        raise CheckFailure(f"MAC use {use:.3f} with {setting} ({cycles} cycles), target 0.85")
+    rates = Rates(env)
+    rates.add("MAC use", use, 0.85, note=f" with {setting} ({cycles} cycles)")
+    rates.check()
 
 
 # the memory answers 40 cycles after each AR, either in order (fixed40) or picking at random among

@@ -5,6 +5,7 @@ import cover_streams
 import program
 import streams
 from axi_memory import PROFILES, RESP_DECERR, RESP_SLVERR
+from checkers import Rates
 from core import CheckFailure
 from env import PERM_R, PERM_W, WHOLE_MEMORY
 from top_tests import (expect_traps, expect_words, hold_reset, load_stream_beats, run_streams, start, stop_mid_run,
@@ -341,7 +342,7 @@ async def load_stream_rate_bounded_m8(dut):
 async def lsu_element_rate(dut):
     env = await start(dut, "lsu_element_rate", profile="fast")
     beats = watch_read_beats(env)
-    failures = []
+    rates = Rates(env)
     for profile, latency in (("fast", 0), ("steady40", 40)):
         env.axi.apply_profile(PROFILES[profile])
         for form, defines in (("strided", ()), ("indexed", ("INDEXED",))):
@@ -358,11 +359,10 @@ async def lsu_element_rate(dut):
             gaps = sorted(((later - earlier, index) for index, (earlier, later) in enumerate(zip(stream, stream[1:]))), reverse=True)
             env.log.info("%s at latency %d: longest gaps between R beats %s", form, latency, [(gap, index + 1) for gap, index in gaps[:6]])
             env.log.info("measure %s loads at e32 m8, latency %d: %.3f elements per cycle (target 1.0 at latency 0)", form, latency, rate)
-            if latency == 0 and rate < 1.0:
-                failures.append(f"{form} {rate:.3f}")
+            if latency == 0:
+                rates.add(f"{form} elements per cycle", rate, 1.0)
             await env.reset()
-    if failures:
-        raise CheckFailure(f"element rate below one per cycle at latency 0: {', '.join(failures)}")
+    rates.check()
 
 
 @cocotb.test()
