@@ -99,9 +99,16 @@ destination that writes no EG (a whole-register move at a large vstart), or a sc
 granted read that answers more than 12 cycles after acceptance. Such a scalar result took its source
 off the write bus, and the general check does not know which write that was.
 ``response_bound_scalar_results`` knows its producers and counts such a result from the write of its
-source EG. A miss does not stop the test. The case fails after every other check of the test has
-passed, and the cases in ``BOUND_MISSES`` of ``dv/tb/test_top.py`` are strict expected failures, listed
-under Known issues by class.
+source EG.
+
+A miss does not stop the test. Each late response is written to ``response_bound_misses.txt`` in the
+run folder of the case, one JSON object a line with its delay and its class, the row of the timing
+bounds table of the interface specification that it falls under: ``vector destination``,
+``element trap``, ``vector sources``, ``store element trap``, ``csr or vset``, ``illegal``,
+``no element`` or ``vxsat or vcsr``. The case runner fails the case on that file after every other check
+of the test has passed. The cases in ``BOUND_MISSES`` of ``dv/tb/test_top.py`` are expected failures
+keyed by the worst delay of each class (Known issues). Such a case fails on a late response of another
+class, on a later one than listed, on any other failure, and when it meets the bound.
 
 The netlist testbench (``tb_netlist.v``) has the write-bus and kill probes but no read probe, so
 ``dv/gate/run_netlist.py`` prints the responses of stores, scalar results and ``vxsat`` or ``vcsr``
@@ -287,9 +294,15 @@ Top-level tests
 ~~~~~~~~~~~~~~~
 
 Every test below is checked as described under Testbench, and every one passes except the expected
-failures under Known issues, which are marked in ``KNOWN_ISSUES`` of ``dv/tb/test_top.py`` as strict
-expected failures (a test that starts to pass fails ``make test``). Seeds in hexadecimal are those of
-the program generators.
+failures under Known issues. Seeds in hexadecimal are those of the program generators.
+
+A rate or chaining figure is checked last, once every check of the data has passed. The test adds each
+figure and its target to a ``Rates`` object of ``dv/tb/checkers.py`` and calls its ``check``, which
+writes every figure to ``rate_figures.txt`` in the run folder, one JSON object a line, and raises
+``RateMiss`` on those that miss. ``KNOWN_ISSUES`` of ``dv/tb/test_top.py`` keys each expected failure by
+its missed figures. Such a case is expected to fail with ``RateMiss`` alone, on listed figures no worse
+than listed, and fails ``make test`` on any other failure, on a worse or unlisted figure, and when it
+meets every target.
 
 .. list-table::
    :header-rows: 1
@@ -1937,9 +1950,8 @@ This is the one list of failing tests, missed targets, weaknesses found and limi
 Expected failures
 ~~~~~~~~~~~~~~~~~
 
-The tests below are marked as strict expected failures in ``KNOWN_ISSUES`` of ``dv/tb/test_top.py``,
-so ``make test`` passes while they fail and fails when one of them passes. ``make pnr`` is expected to
-fail as well.
+The tests below are expected failures in ``KNOWN_ISSUES`` of ``dv/tb/test_top.py``, keyed by the
+figures given here, each against its target (Top-level tests). ``make pnr`` is expected to fail as well.
 
 .. list-table::
    :header-rows: 1
@@ -1947,30 +1959,35 @@ fail as well.
 
    * - Expected failure
      - Reason
-   * - ``alu_chain_timing_three_groups``: 6 cycles behind a head load and 64 with an instruction
-       between, against 3
+   * - ``alu_chain_timing_three_groups``: chaining against 3 cycles, ``m8 head`` 6, ``m8 between``
+       64 and ``m8 between head`` 64
      - At LMUL 8 the three groups need 24 registers against 16 shadow slots, so the consumer is renamed
        only after a release (Chaining beyond 3 cycles).
-   * - ``chain_random``: 6 to 67 cycles with three LMUL 8 groups in flight, and 4 or 5 cycles for load
-       producers (seeds 0xc4a10001 and 0xc4a10003, ``chain_9`` to ``chain_15``)
+   * - ``chain_random``: chaining against 3 cycles, with three LMUL 8 groups in flight
+       ``alu m8 behind load`` 6, ``alu m8 behind load between`` 65, ``alu m8 between`` 64,
+       ``alu m8 three-deep (third)`` 67 and ``alu older m8`` 67, and for load producers (seeds
+       0xc4a10001 and 0xc4a10003, ``chain_9`` to ``chain_15``) ``load m1 between``, ``load m2`` and
+       ``load m8`` 4 each at latency 0 and 40, ``load m8 between`` 5 at latency 0 and 4 at 40, and
+       ``load m4 between`` 5
      - The 24 registers as above, and an EG written by another unit is selected in the cycle after its
        capture, where the consumer's first write can then lose its bank to the load.
-   * - ``conv_throughput_reordering``: 82.2% of 32 MACs against 85%, trap enables clear
+   * - ``conv_throughput_reordering``: MAC use 0.822 against 0.85, trap enables clear
      - A weight load is renamed only once the dot product two ahead has read its weights, about 70 cycles
        before its data is needed, and a burst the memory holds back past that stalls the MAC. Meeting
        the target needs the weight reads to start ahead of rename, or more registers for the weights
        than the loop's four groups.
-   * - ``conv_throughput_traps_reordering``: 77.3%, trap enables set
+   * - ``conv_throughput_traps_reordering``: MAC use 0.773, trap enables set
      - The late weight bursts above, and each pixel end waits 24 to 26 cycles for the response of
        ``scp.vrq``, which comes after its last EG.
-   * - ``conv_pipelined_reordering``: 84.1%, trap enables clear
+   * - ``conv_pipelined_reordering``: MAC use 0.841, trap enables clear
      - The late weight bursts stretch the dot products that wait for them: 207 cycles lost inside dot
        products and 68 between them.
-   * - ``load_stream_rate_lat100_reordering``: 0.995 beats per cycle at LMUL 8 on a reordering memory
-       100 cycles away
+   * - ``load_stream_rate_lat100_reordering``: 0.995 beats per cycle against 1 at LMUL 8 on a
+       reordering memory 100 cycles away
      - From the seventh load on, each load waits 31 to 127 cycles for registers, because the 16 shadow
        slots hold two LMUL 8 groups and a superseded group is released only after its load has drained.
-   * - ``lsu_element_rate``: 0.960 (strided) and 0.955 (indexed) elements per cycle at latency 0
+   * - ``lsu_element_rate``: 0.960 (strided) and 0.955 (indexed) elements per cycle against 1 at
+       latency 0
      - The element engine takes the next access only after the last EG of the one before is written
        and its entry has retired, 16 and 18 idle cycles between loads.
    * - ``make pnr``: no layout of the tops of ``scp_perm``, ``scp_rq``, ``scp_mac``,
@@ -1979,35 +1996,89 @@ fail as well.
        that takes a macro and passes, the ``scp_vrf`` top is missed after two attempts, and the other
        tops and most of their pieces are not yet laid out (Layout runs).
 
-The cases below meet every other check but miss the response bound, and are strict expected failures
-in ``BOUND_MISSES`` of ``dv/tb/test_top.py``. Each class is one known issue. The figures are the worst
-responses counted as under Response bound check.
+The cases below meet every other check but miss the response bound, and are expected failures in
+``BOUND_MISSES`` of ``dv/tb/test_top.py``, keyed by the worst delay of each class of late response in
+cycles, counted as under Response bound check. Each class is one known issue.
 
 .. list-table::
    :header-rows: 1
    :widths: 32 68
 
-   * - Class and cases
+   * - Class
      - Reason
-   * - ``vset{i}vl{i}``, CSR accesses and instructions that update no element answer up to 504 cycles
-       after the later of their acceptance and the previous response (``lsu_strided``,
-       ``store_element_order``, ``write_log_memory``, ``random_stream_memory_forms_full``,
-       ``random_stream_memory_forms``, ``random_stream_mixed_buserr``, ``random_stream_rq``,
-       ``random_stream_perm``, ``random_stream_perm_traps``, ``random_stream_mask``,
-       ``random_stream_traps``, ``random_stream_mac``, ``random_stream_mac_chained``,
-       ``random_stream_memory``, ``random_stream_mixed_busy40``, ``random_stream_mixed_steady40``,
-       ``reduction_and_vl_zero``, ``bus_error_read_write_close``, ``alu_cover_mixed``,
-       ``perm_cover_e16``, ``write_log_alu``, ``write_log_mac_perm``, ``write_log_custom_mixed``,
-       ``soak_dense_buserr``, ``soak_dense_interleave``, ``soak_mixed_interleave``,
-       ``port_rules_traps``)
+   * - ``csr or vset`` and ``no element``: ``vset{i}vl{i}``, CSR accesses and instructions that
+       update no element answer late behind a full window
      - They are answered from decode but still pass through the decode register into the instruction
        window, where every instruction takes a tag, so behind an instruction that waits for room in the
        window they wait too. Answering them without a window entry changes the tag order that the
        window, the kill and the testbench rely on, and the attempt broke the assertions
        ``a_silent_bound`` and ``a_write_owner``, so it was not kept.
-   * - A store answers 16 cycles after its last source read (``region_sweep_lat40``)
+   * - ``store element trap``: a store that faults answers late after its last source read
      - A masked strided store that faults past element 0 is checked by the element engine at one
        element a cycle once it is at the head of the load-store table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Worst delay by class
+   * - ``alu_cover_mixed``
+     - ``csr or vset`` 64, ``no element`` 230
+   * - ``bus_error_read_write_close``
+     - ``csr or vset`` 116
+   * - ``lsu_strided``
+     - ``csr or vset`` 504, ``no element`` 252
+   * - ``perm_cover_e16``
+     - ``no element`` 15
+   * - ``port_rules_traps``
+     - ``csr or vset`` 32
+   * - ``random_stream_mac``
+     - ``csr or vset`` 23
+   * - ``random_stream_mac_chained``
+     - ``csr or vset`` 16
+   * - ``random_stream_mask``
+     - ``csr or vset`` 36, ``no element`` 95
+   * - ``random_stream_memory``
+     - ``no element`` 13
+   * - ``random_stream_memory_forms``
+     - ``no element`` 377
+   * - ``random_stream_memory_forms_full``
+     - ``csr or vset`` 476, ``no element`` 369
+   * - ``random_stream_mixed_buserr``
+     - ``no element`` 170
+   * - ``random_stream_mixed_busy40``
+     - ``csr or vset`` 97
+   * - ``random_stream_mixed_steady40``
+     - ``csr or vset`` 19, ``no element`` 25
+   * - ``random_stream_perm``
+     - ``no element`` 184
+   * - ``random_stream_perm_traps``
+     - ``csr or vset`` 119
+   * - ``random_stream_rq``
+     - ``csr or vset`` 152
+   * - ``random_stream_traps``
+     - ``csr or vset`` 83
+   * - ``reduction_and_vl_zero``
+     - ``csr or vset`` 85
+   * - ``region_sweep_lat40``
+     - ``store element trap`` 16
+   * - ``soak_dense_buserr``
+     - ``csr or vset`` 14
+   * - ``soak_dense_interleave``
+     - ``csr or vset`` 31, ``no element`` 153
+   * - ``soak_mixed_interleave``
+     - ``no element`` 24
+   * - ``store_element_order``
+     - ``csr or vset`` 499, ``no element`` 368
+   * - ``write_log_alu``
+     - ``csr or vset`` 55, ``no element`` 228
+   * - ``write_log_custom_mixed``
+     - ``csr or vset`` 92
+   * - ``write_log_mac_perm``
+     - ``no element`` 15
+   * - ``write_log_memory``
+     - ``csr or vset`` 487, ``no element`` 370
 
 Other known issues
 ~~~~~~~~~~~~~~~~~~

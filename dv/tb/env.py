@@ -1,3 +1,4 @@
+import json
 import logging
 import os
 
@@ -139,6 +140,20 @@ BOUND_MEASURES = {
     "illegal": "response_after_illegal",
     "vxsat": "response_after_vxsat_access",
     "acceptance": "response_after_acceptance",
+}
+
+# rows of the timing bounds table of the specification, the classes a late response is filed under
+TABLE_ROWS = {
+    "destination": "vector destination",
+    "element trap": "element trap",
+    "source read": "vector sources",
+    "no source read": "vector sources",
+    "scalar read": "vector sources",
+    "scalar without read": "vector sources",
+    "acceptance": "csr or vset",
+    "illegal": "illegal",
+    "no element": "no element",
+    "vxsat": "vxsat or vcsr",
 }
 
 # classes whose reference event is a register-file read, or is counted from one
@@ -426,6 +441,7 @@ class Env:
         worst = {}
         failures = []
         late = {}
+        records = []
         unmeasured = {}
         for entry in core.history:
             if entry.responded is None:
@@ -455,6 +471,8 @@ class Env:
             if delta > 12:
                 late.setdefault(kind, []).append(delta)
                 where = "preamble" if entry.pc is None else f"pc {entry.pc:#x}"
+                row = "store element trap" if entry.decoded.opcode == OPCODE_STORE and entry.seen is not None and entry.seen.trap else TABLE_ROWS[kind]
+                records.append({"class": row, "delay": delta, "instruction": f"{entry.decoded.insn:#010x}", "where": where, "rose": entry.rose})
                 failures.append(
                     f"{entry.decoded.insn:#010x} at {where} (tag {entry.tag}, {entry.seen}) rose at cycle {entry.rose}, "
                     f"{delta} cycles after cycle {max(starts)} ({kind} at {max(candidates)}, previous taken at {previous_taken})"
@@ -482,7 +500,8 @@ class Env:
         # behind the program still run
         self.log.error("response bound: %s", message)
         with open(self.bound_misses, "a") as misses:
-            misses.write(message + "\n")
+            for record in records:
+                misses.write(json.dumps(record) + "\n")
 
     def check_whole_groups(self, core):
         """Every register an instruction writes gets each of its four EGs exactly once."""

@@ -1,5 +1,6 @@
 import fcntl
 import hashlib
+import json
 import os
 import re
 import sys
@@ -28,74 +29,64 @@ TEST_FUNCTION = re.compile(r"^@cocotb\.test\(\)\s*\nasync def (\w+)", re.MULTILI
 CASES = [(module, case) for module in TEST_MODULES for case in TEST_FUNCTION.findall((TB / f"{module}.py").read_text())]
 
 
-# failing tests kept in the suite, each a line of the known-issues list in doc/verification.rst
+# failing tests kept in the suite, each a line of the known-issues list in doc/verification.rst. A case
+# is expected to fail only with RateMiss, on these figures and no worse ones, after every other check.
 KNOWN_ISSUES = {
-    "alu_chain_timing_three_groups": "6 cycles behind a head load and 64 with an instruction between: at LMUL 8 the head "
-    "load or the instruction between, the producer and the consumer need 24 registers against 16 shadow slots, so the "
-    "consumer is renamed only after the producer's first write, and with an instruction between only after the producer "
-    "has finished, when it waits for the older instruction in the ALU",
-    "chain_random": "6 to 67 cycles at LMUL 8 with three groups in flight, as in alu_chain_timing_three_groups; 4 or 5 "
-    "cycles for load producers (seeds 0xc4a10001 and 0xc4a10003, chain_9 to chain_15), where the ALU selects an EG "
-    "captured from another unit's write in the next cycle and the consumer's first write then loses its bank to the load",
-    "conv_throughput_reordering": "MAC use 0.822 against 0.85 with the trap enables clear on a memory that reorders bursts "
-    "across IDs: the weight loads are renamed only once the dot product two ahead has read its weights, about 70 cycles "
-    "before their data is needed, and a burst that the memory holds back past that stalls the MAC",
-    "conv_throughput_traps_reordering": "MAC use 0.773 against 0.85 with the trap enables set on a memory that reorders "
-    "bursts across IDs: late weight bursts as in conv_throughput_reordering, and the scalar core waiting at each pixel "
-    "end for the response of scp.vrq, which comes after its last element group",
-    "conv_pipelined_reordering": "MAC use 0.841 against 0.85 with the trap enables clear on a memory that reorders "
-    "bursts across IDs: late weight bursts as in conv_throughput_reordering stretch the dot products that wait for them, "
-    "207 cycles lost inside dot products and 68 between them",
-    "load_stream_rate_lat100_reordering": "0.995 beats per cycle at LMUL 8 on a memory 100 cycles away that reorders bursts "
-    "across IDs (1.000 at LMUL 4, and at both LMUL in order): from the seventh load on, each load waits 31 to 127 cycles for "
-    "registers, because the 16 shadow slots hold two LMUL 8 groups and a superseded group is released only after the load "
-    "that writes it has drained, so its bursts start too late to keep the R channel busy",
-    "lsu_element_rate": "0.960 elements per cycle for strided and 0.955 for indexed loads at latency 0 against one, because "
-    "the element engine takes the next access only after the last EG of the one before is written, 16 and 18 idle cycles",
+    "alu_chain_timing_three_groups": {"m8 between": 64, "m8 head": 6, "m8 between head": 64},
+    "chain_random": {
+        "alu m8 behind load": 6,
+        "alu m8 behind load between": 65,
+        "alu m8 between": 64,
+        "alu m8 three-deep (third)": 67,
+        "alu older m8": 67,
+        "load m1 between": 4,
+        "load m1 between at latency 40": 4,
+        "load m2": 4,
+        "load m2 at latency 40": 4,
+        "load m4 between": 5,
+        "load m8": 4,
+        "load m8 at latency 40": 4,
+        "load m8 between": 5,
+        "load m8 between at latency 40": 4,
+    },
+    "conv_throughput_reordering": {"MAC use": 0.822},
+    "conv_throughput_traps_reordering": {"MAC use": 0.773},
+    "conv_pipelined_reordering": {"MAC use": 0.841},
+    "load_stream_rate_lat100_reordering": {"m8 beats per cycle": 0.995},
+    "lsu_element_rate": {"strided elements per cycle": 0.960, "indexed elements per cycle": 0.955},
 }
 
-# cases whose responses miss the 12-cycle bound of the timing bounds while every other check passes,
-# each a line of the known-issues list in doc/verification.rst
+# cases that miss the 12-cycle response bound while every other check passes, with the worst delay of
+# each class (a row of the timing bounds table), each a line of the known-issues list in doc/verification.rst
 BOUND_MISSES = {
-    "alu_cover_mixed": "CSR accesses and vset{i}vl{i} answer up to 64 cycles after acceptance (5 responses); "
-    "instructions that update no element answer up to 230 cycles after acceptance (2 responses)",
-    "bus_error_read_write_close": "CSR accesses and vset{i}vl{i} answer up to 116 cycles after acceptance (18 "
-    "responses)",
-    "lsu_strided": "instructions that update no element answer up to 252 cycles after acceptance (3 responses); CSR "
-    "accesses and vset{i}vl{i} answer up to 504 cycles after acceptance (2 responses)",
-    "perm_cover_e16": "an instruction that updates no element answers 15 cycles after acceptance",
-    "port_rules_traps": "a CSR access or vset{i}vl{i} answers 32 cycles after acceptance",
-    "random_stream_mac": "a CSR access or vset{i}vl{i} answers 23 cycles after acceptance",
-    "random_stream_mac_chained": "a CSR access or vset{i}vl{i} answers 16 cycles after acceptance",
-    "random_stream_mask": "instructions that update no element answer up to 95 cycles after acceptance (5 "
-    "responses); a CSR access or vset{i}vl{i} answers 36 cycles after acceptance",
-    "random_stream_memory": "an instruction that updates no element answers 13 cycles after acceptance",
-    "random_stream_memory_forms": "an instruction that updates no element answers 377 cycles after acceptance",
-    "random_stream_memory_forms_full": "CSR accesses and vset{i}vl{i} answer up to 476 cycles after acceptance (4 "
-    "responses); instructions that update no element answer up to 369 cycles after acceptance (3 responses)",
-    "random_stream_mixed_buserr": "an instruction that updates no element answers 170 cycles after acceptance",
-    "random_stream_mixed_busy40": "a CSR access or vset{i}vl{i} answers 97 cycles after acceptance",
-    "random_stream_mixed_steady40": "a CSR access or vset{i}vl{i} answers 19 cycles after acceptance; an instruction "
-    "that updates no element answers 25 cycles after acceptance",
-    "random_stream_perm": "instructions that update no element answer up to 184 cycles after acceptance (3 "
-    "responses)",
-    "random_stream_perm_traps": "a CSR access or vset{i}vl{i} answers 119 cycles after acceptance",
-    "random_stream_rq": "CSR accesses and vset{i}vl{i} answer up to 152 cycles after acceptance (2 responses)",
-    "random_stream_traps": "a CSR access or vset{i}vl{i} answers 83 cycles after acceptance",
-    "reduction_and_vl_zero": "CSR accesses and vset{i}vl{i} answer up to 85 cycles after acceptance (2 responses)",
-    "region_sweep_lat40": "a store answers 16 cycles after its last source read",
-    "soak_dense_buserr": "a CSR access or vset{i}vl{i} answers 14 cycles after acceptance",
-    "soak_dense_interleave": "an instruction that updates no element answers 153 cycles after acceptance; CSR "
-    "accesses and vset{i}vl{i} answer up to 31 cycles after acceptance (2 responses)",
-    "soak_mixed_interleave": "an instruction that updates no element answers 24 cycles after acceptance",
-    "store_element_order": "instructions that update no element answer up to 368 cycles after acceptance (6 "
-    "responses); CSR accesses and vset{i}vl{i} answer up to 499 cycles after acceptance (6 responses)",
-    "write_log_alu": "CSR accesses and vset{i}vl{i} answer up to 55 cycles after acceptance (5 responses); "
-    "instructions that update no element answer up to 228 cycles after acceptance (2 responses)",
-    "write_log_custom_mixed": "a CSR access or vset{i}vl{i} answers 92 cycles after acceptance",
-    "write_log_mac_perm": "an instruction that updates no element answers 15 cycles after acceptance",
-    "write_log_memory": "CSR accesses and vset{i}vl{i} answer up to 487 cycles after acceptance (5 responses); "
-    "instructions that update no element answer up to 370 cycles after acceptance (3 responses)",
+    "alu_cover_mixed": {"csr or vset": 64, "no element": 230},
+    "bus_error_read_write_close": {"csr or vset": 116},
+    "lsu_strided": {"csr or vset": 504, "no element": 252},
+    "perm_cover_e16": {"no element": 15},
+    "port_rules_traps": {"csr or vset": 32},
+    "random_stream_mac": {"csr or vset": 23},
+    "random_stream_mac_chained": {"csr or vset": 16},
+    "random_stream_mask": {"csr or vset": 36, "no element": 95},
+    "random_stream_memory": {"no element": 13},
+    "random_stream_memory_forms": {"no element": 377},
+    "random_stream_memory_forms_full": {"csr or vset": 476, "no element": 369},
+    "random_stream_mixed_buserr": {"no element": 170},
+    "random_stream_mixed_busy40": {"csr or vset": 97},
+    "random_stream_mixed_steady40": {"csr or vset": 19, "no element": 25},
+    "random_stream_perm": {"no element": 184},
+    "random_stream_perm_traps": {"csr or vset": 119},
+    "random_stream_rq": {"csr or vset": 152},
+    "random_stream_traps": {"csr or vset": 83},
+    "reduction_and_vl_zero": {"csr or vset": 85},
+    "region_sweep_lat40": {"store element trap": 16},
+    "soak_dense_buserr": {"csr or vset": 14},
+    "soak_dense_interleave": {"csr or vset": 31, "no element": 153},
+    "soak_mixed_interleave": {"no element": 24},
+    "store_element_order": {"csr or vset": 499, "no element": 368},
+    "write_log_alu": {"csr or vset": 55, "no element": 228},
+    "write_log_custom_mixed": {"csr or vset": 92},
+    "write_log_mac_perm": {"no element": 15},
+    "write_log_memory": {"csr or vset": 487, "no element": 370},
 }
 
 BUILD_ARGS = ["--assert", "--coverage-user", "--coverage-line", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
@@ -141,15 +132,23 @@ def simulator():
     return sim
 
 
-@pytest.mark.parametrize(
-    "module, case",
-    [
-        pytest.param(module, case, id=case, marks=pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[case]))
-        if case in KNOWN_ISSUES
-        else pytest.param(module, case, id=case)
-        for module, case in CASES
-    ],
-)
+def read_records(path, case):
+    """The JSON lines of a file the test wrote in its run folder, none if it wrote no file."""
+    records = []
+    if path.is_file():
+        for number, line in enumerate(path.read_text().splitlines(), 1):
+            try:
+                records.append(json.loads(line))
+            except json.JSONDecodeError:
+                pytest.fail(f"{case}: line {number} of {path} does not parse: {line[:200]}")
+    return records
+
+
+def listing(figures):
+    return ", ".join(f"{name} {value}" for name, value in figures.items())
+
+
+@pytest.mark.parametrize("module, case", [pytest.param(module, case, id=case) for module, case in CASES])
 def test_case(simulator, module, case):
     from cocotb_tools.runner import get_results
 
@@ -161,8 +160,10 @@ def test_case(simulator, module, case):
     results.parent.mkdir(parents=True, exist_ok=True)
     results.unlink(missing_ok=True)
     misses = RUNS / "run" / case / "response_bound_misses.txt"
+    figures = RUNS / "run" / case / "rate_figures.txt"
     misses.parent.mkdir(parents=True, exist_ok=True)
     misses.unlink(missing_ok=True)
+    figures.unlink(missing_ok=True)
     try:
         simulator.test(
             hdl_toplevel="tb_top",
@@ -174,7 +175,7 @@ def test_case(simulator, module, case):
             test_dir=RUNS / "run" / case,
             results_xml=str(results),
             plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed % 1000000 + 1}"],
-            extra_env={"SCP_TB_BUILD": str(BUILD), "SCP_BOUND_MISSES": str(misses)},
+            extra_env={"SCP_TB_BUILD": str(BUILD), "SCP_BOUND_MISSES": str(misses), "SCP_RATE_FIGURES": str(figures)},
         )
     except SystemExit:
         pass
@@ -182,12 +183,38 @@ def test_case(simulator, module, case):
         pytest.fail(f"{case}: the simulation ended without results, see {RUNS / 'run' / case}")
     total, failed = get_results(results)
     assert total == 1, f"{case}: {total} cocotb tests ran"
-    reasons = [node.get("message", "") for node in ElementTree.parse(results).iter() if node.tag in ("failure", "error")]
-    assert failed == 0, f"{case} failed: {' '.join(reasons)[:400]}"
+    failures = [node for node in ElementTree.parse(results).iter() if node.tag in ("failure", "error")]
+    rate_missed = failed == 1 and [node.get("type") for node in failures] == ["RateMiss"]
+    if not (rate_missed and case in KNOWN_ISSUES):
+        assert failed == 0, f"{case} failed: {' '.join(node.get('message', '') for node in failures)[:400]}"
 
     # a response-bound miss fails the case only after every other check of the test has passed
-    missed = misses.read_text() if misses.is_file() else ""
+    late = {}
+    for record in read_records(misses, case):
+        late[record["class"]] = max(late.get(record["class"], 0), record["delay"])
+    expected = []
     if case in BOUND_MISSES:
-        assert missed, f"{case} is listed as missing the response bound but met it"
-        pytest.xfail(f"{BOUND_MISSES[case]} (seen: {missed[:300]})")
-    assert not missed, f"{case} failed: {missed[:400]}"
+        listed = BOUND_MISSES[case]
+        assert late, f"{case} is listed as missing the response bound ({listing(listed)}) but met it"
+        worse = {row: delay for row, delay in late.items() if delay > listed.get(row, 12)}
+        assert not worse, f"{case} failed: responses late by {listing(worse)} cycles, listed {listing(listed)}"
+        expected.append(f"responses late by {listing(late)} cycles")
+    else:
+        assert not late, f"{case} failed: responses late by {listing(late)} cycles"
+
+    # a listed rate case fails on its own figures, at most as far off as listed
+    if case in KNOWN_ISSUES:
+        listed = KNOWN_ISSUES[case]
+        assert rate_missed, f"{case} is listed as missing {listing(listed)} but met every target"
+        missed = [record for record in read_records(figures, case) if record["missed"]]
+        assert missed, f"{case} raised RateMiss but recorded no missed figure in {figures}"
+        worse = [
+            f"{record['figure']} {record['value']} (listed {listed.get(record['figure'], 'none')}, target {record['target']})"
+            for record in missed
+            if record["figure"] not in listed
+            or (record["value"] > listed[record["figure"]] if record["most"] else record["value"] < listed[record["figure"]])
+        ]
+        assert not worse, f"{case} failed: {'; '.join(worse)}"
+        expected.append(", ".join(f"{record['figure']} {record['value']} against {record['target']}" for record in missed))
+    if expected:
+        pytest.xfail("; ".join(expected))
