@@ -167,6 +167,7 @@ module scp_lsu
   logic [AXI_ADDR_W-1:0] res_last;
   logic res_empty;
   logic res_defer;
+  lsu_kept_t res_kept;
   logic chk_idle;
   logic st_valid;
   tag_t st_tag;
@@ -227,6 +228,7 @@ module scp_lsu
       .o_res_last   (res_last),
       .o_res_empty  (res_empty),
       .o_res_defer  (res_defer),
+      .o_res_kept   (res_kept),
       .o_st_valid   (st_valid),
       .o_st_tag     (st_tag),
       .o_st_trap    (st_trap),
@@ -693,6 +695,7 @@ module scp_lsu
       .i_ff         (el_entry.ff),
       .i_indexed    (el_entry.indexed),
       .i_defer      (el_entry.defer),
+      .i_kept       (el_entry.kept),
       .i_dshift     (el_entry.wshift),
       .i_ishift     (el_entry.ishift),
       .i_nf         (el_entry.nf),
@@ -919,6 +922,7 @@ module scp_lsu
       .i_res_last     (res_last),
       .i_res_empty    (res_empty),
       .i_res_defer    (res_defer),
+      .i_res_kept     (res_kept),
       .o_res_early    (res_early),
       .o_ar_view      (ar_view),
       .o_ar_take      (ar_take),

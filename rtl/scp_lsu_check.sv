@@ -1,60 +1,62 @@
 module scp_lsu_check
   import scp_pkg::*;
+  import scp_lsu_pkg::*;
 #(
     parameter int unsigned IDX_W = 3
 ) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic                                  i_valid,
-    input  logic     [     IDX_W-1:0]             i_idx,
-    input  tag_t                                  i_tag,
-    input  logic                                  i_store,
-    input  logic                                  i_ff,
-    input  logic     [           1:0]             i_wshift,
-    input  logic     [AXI_ADDR_W-1:0]             i_base,
-    input  vlen_t                                 i_vstart,
-    input  vlen_t                                 i_evl,
-    input  logic                                  i_vm,
-    input  preg_t                                 i_pv0,
-    input  logic     [AXI_ADDR_W-1:0]             i_lo,
-    input  logic     [AXI_ADDR_W-1:0]             i_last,
-    input  logic                                  i_lo_wrap,
-    input  logic                                  i_wrap,
-    input  logic                                  i_aligned,
-    input  logic                                  i_elem,
-    input  logic                                  i_indexed,
-    input  logic     [AXI_ADDR_W-1:0]             i_stride,
-    input  logic     [           5:0]             i_seg_bytes,
-    input  logic     [           1:0]             i_ishift,
-    input  logic     [   MAX_GRP-1:0][PREG_W-1:0] i_pvs2,
-    input  region_t  [   NREGION-1:0]             i_regions,
-    input  kill_t                                 i_kill,
-    output logic                                  o_advance,
-    output logic                                  o_fetch_push,
-    input  logic                                  i_fetch_ready,
-    output preg_t                                 o_fetch_preg,
-    output logic     [      EG_W-1:0]             o_fetch_eg,
-    output tag_t                                  o_fetch_tag,
-    input  logic                                  i_fetch_valid,
-    input  eg_data_t                              i_fetch_data,
-    output logic                                  o_fetch_pop,
-    output logic                                  o_res_valid,
-    output logic     [     IDX_W-1:0]             o_res_idx,
-    output logic                                  o_res_fault,
-    output logic                                  o_res_trap,
-    output vlen_t                                 o_res_cut,
-    output logic     [AXI_ADDR_W-1:0]             o_res_last,
-    output logic                                  o_res_empty,
-    output logic                                  o_res_defer,
-    output logic                                  o_st_valid,
-    output tag_t                                  o_st_tag,
-    output logic                                  o_st_trap,
-    output logic     [   CAUSE_W-1:0]             o_st_cause,
-    output vlen_t                                 o_st_elem,
-    output logic     [      XLEN-1:0]             o_st_data,
-    output logic                                  o_st_vl_valid,
-    output vlen_t                                 o_st_vl,
-    output logic                                  o_idle
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic                                   i_valid,
+    input  logic      [     IDX_W-1:0]             i_idx,
+    input  tag_t                                   i_tag,
+    input  logic                                   i_store,
+    input  logic                                   i_ff,
+    input  logic      [           1:0]             i_wshift,
+    input  logic      [AXI_ADDR_W-1:0]             i_base,
+    input  vlen_t                                  i_vstart,
+    input  vlen_t                                  i_evl,
+    input  logic                                   i_vm,
+    input  preg_t                                  i_pv0,
+    input  logic      [AXI_ADDR_W-1:0]             i_lo,
+    input  logic      [AXI_ADDR_W-1:0]             i_last,
+    input  logic                                   i_lo_wrap,
+    input  logic                                   i_wrap,
+    input  logic                                   i_aligned,
+    input  logic                                   i_elem,
+    input  logic                                   i_indexed,
+    input  logic      [AXI_ADDR_W-1:0]             i_stride,
+    input  logic      [           5:0]             i_seg_bytes,
+    input  logic      [           1:0]             i_ishift,
+    input  logic      [   MAX_GRP-1:0][PREG_W-1:0] i_pvs2,
+    input  region_t   [   NREGION-1:0]             i_regions,
+    input  kill_t                                  i_kill,
+    output logic                                   o_advance,
+    output logic                                   o_fetch_push,
+    input  logic                                   i_fetch_ready,
+    output preg_t                                  o_fetch_preg,
+    output logic      [      EG_W-1:0]             o_fetch_eg,
+    output tag_t                                   o_fetch_tag,
+    input  logic                                   i_fetch_valid,
+    input  eg_data_t                               i_fetch_data,
+    output logic                                   o_fetch_pop,
+    output logic                                   o_res_valid,
+    output logic      [     IDX_W-1:0]             o_res_idx,
+    output logic                                   o_res_fault,
+    output logic                                   o_res_trap,
+    output vlen_t                                  o_res_cut,
+    output logic      [AXI_ADDR_W-1:0]             o_res_last,
+    output logic                                   o_res_empty,
+    output logic                                   o_res_defer,
+    output lsu_kept_t                              o_res_kept,
+    output logic                                   o_st_valid,
+    output tag_t                                   o_st_tag,
+    output logic                                   o_st_trap,
+    output logic      [   CAUSE_W-1:0]             o_st_cause,
+    output vlen_t                                  o_st_elem,
+    output logic      [      XLEN-1:0]             o_st_data,
+    output logic                                   o_st_vl_valid,
+    output vlen_t                                  o_st_vl,
+    output logic                                   o_idle
 );
 
   typedef enum logic [2:0] {
@@ -176,12 +178,15 @@ module scp_lsu_check
   logic                  first_inside;
   logic                  next_inside;
   logic                  first_fault;
+  logic                  first_next;
   logic [AXI_ADDR_W-1:0] first_addr;
   logic                  first_fault_r;
   logic                  first_misaligned_r;
+  logic                  first_next_r;
   logic [AXI_ADDR_W-1:0] first_addr_r;
   logic                  early_trap;
   logic                  early_misaligned;
+  logic                  early_next;
   logic [AXI_ADDR_W-1:0] early_addr;
 
   // The element engine checks such a store only once it reaches the head of the table. Element 0
@@ -214,7 +219,8 @@ module scp_lsu_check
 
   assign first_fault = first_misaligned || !first_inside ||
       (first_cross && (next_wraps || !next_inside));
-  assign first_addr = (first_misaligned || !first_inside) ? i_base : {next_granule, 5'd0};
+  assign first_next = !first_misaligned && first_inside;
+  assign first_addr = first_next ? {next_granule, 5'd0} : i_base;
 
   // the bound check takes three cycles, so the result is kept from the idle cycle
   always_ff @(posedge i_clk) begin
@@ -228,12 +234,14 @@ module scp_lsu_check
   always_ff @(posedge i_clk) begin
     if (state_r == CHK_IDLE) begin
       first_misaligned_r <= first_misaligned;
+      first_next_r <= first_next;
       first_addr_r <= first_addr;
     end
   end
 
   assign early_trap = (state_r == CHK_IDLE) ? (first_check && first_fault) : first_fault_r;
   assign early_misaligned = (state_r == CHK_IDLE) ? first_misaligned : first_misaligned_r;
+  assign early_next = (state_r == CHK_IDLE) ? first_next : first_next_r;
   assign early_addr = (state_r == CHK_IDLE) ? first_addr : first_addr_r;
 
   // one step covers the elements up to the end of the granule, of the v0 eg and of the body
@@ -404,6 +412,11 @@ module scp_lsu_check
       end
       o_res_empty <= empty || (finish_fault ? first_granule_r : i_lo_wrap);
       o_res_defer <= finish_defer;
+      o_res_kept <= '{
+          valid: finish_defer && early_trap,
+          misaligned: early_misaligned,
+          next: early_next
+      };
       o_st_tag <= i_tag;
       o_st_trap <= finish_fault && (!i_ff || fault_elem == '0);
       o_st_cause <= i_store ? (finish_misalign ? CAUSE_ST_MISALIGN : CAUSE_ST_ACCESS) :
@@ -436,6 +449,11 @@ module scp_lsu_check
   early_only_deferred :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_advance && early_trap |-> finish_defer && !finish_fault);
+
+  // every early report marks its entry, so that the engine keeps the trap
+  early_marks_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_res_valid |-> o_res_kept.valid == (o_res_defer && o_st_valid && o_st_trap));
 
   index_finish_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,5 +1,6 @@
 module scp_lsu_elem
   import scp_pkg::*;
+  import scp_lsu_pkg::*;
 (
     input  logic                                   i_clk,
     input  logic                                   i_rst_n,
@@ -10,6 +11,7 @@ module scp_lsu_elem
     input  logic                                   i_ff,
     input  logic                                   i_indexed,
     input  logic                                   i_defer,
+    input  lsu_kept_t                              i_kept,
     input  logic      [           1:0]             i_dshift,
     input  logic      [           1:0]             i_ishift,
     input  logic      [           2:0]             i_nf,
@@ -548,7 +550,8 @@ module scp_lsu_elem
       end
       EL_MASK: begin
         if (v0_got_r == v0_need) begin
-          if (i_defer) state_nxt = EL_CHECK;
+          if (i_defer && i_kept.valid) state_nxt = EL_REPORT;
+          else if (i_defer) state_nxt = EL_CHECK;
           else if (i_store) state_nxt = EL_COMMIT;
           else state_nxt = EL_ACCESS;
         end
@@ -619,7 +622,17 @@ module scp_lsu_elem
             v0_got_r <= v0_got_r + 1'b1;
           end
           if (v0_got_r == v0_need) begin
-            if (i_defer) begin
+            // The check has already answered a trap at element 0, so the report repeats it
+            // instead of walking the access against regions that may have changed since.
+            if (i_defer && i_kept.valid) begin
+              fault_r <= 1'b1;
+              trap_r <= 1'b1;
+              cut_r <= '0;
+              cause_r <= i_store ?
+                  (i_kept.misaligned ? CAUSE_ST_MISALIGN : CAUSE_ST_ACCESS) :
+                  (i_kept.misaligned ? CAUSE_LD_MISALIGN : CAUSE_LD_ACCESS);
+              fault_addr_r <= i_kept.next ? {i_base[AXI_ADDR_W-1:5] + 1'b1, 5'd0} : i_base;
+            end else if (i_defer) begin
               pass_check_r <= 1'b1;
             end else if (!i_store) begin
               pass_load_r <= 1'b1;
@@ -768,6 +781,11 @@ module scp_lsu_elem
 
   eg_of_own_responses :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gq_pop |-> own_taken_r == g.count);
+
+  // an answered trap is neither checked again nor followed by any access
+  kept_trap_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r != EL_IDLE && i_defer && i_kept.valid |-> !check_go && !d_ar && !d_aw);
 
   no_write_after_kill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_killed |=> !wreq_r.valid);

@@ -15,6 +15,14 @@ package scp_lsu_pkg;
   typedef logic [LSU_ORDER_W-1:0] lsu_order_t;
   typedef logic [MAX_GRP-1:0][PREG_W-1:0] lsu_group_t;
 
+  // A trap at element 0 that the check has answered. The element engine keeps it and never checks
+  // the access again, because the regions may have changed since the answer.
+  typedef struct packed {
+    logic valid;
+    logic misaligned;
+    logic next;
+  } lsu_kept_t;
+
   // one accepted load or store
   typedef struct packed {
     tag_t                  tag;
@@ -43,6 +51,7 @@ package scp_lsu_pkg;
     logic                  elem;
     logic                  indexed;
     logic                  defer;
+    lsu_kept_t             kept;
     logic [2:0]            nf;
     logic [1:0]            rlog;
     logic [1:0]            ishift;

@@ -18,6 +18,7 @@ module scp_lsu_table_bank
     input  logic       [AXI_ADDR_W-1:0] i_res_last,
     input  logic                        i_res_empty,
     input  logic                        i_res_defer,
+    input  lsu_kept_t                   i_res_kept,
     output logic                        o_res_store,
     output logic                        o_res_early,
     input  logic                        i_el_chk_take,
@@ -76,6 +77,7 @@ module scp_lsu_table_bank
       entry_r[i_res_slot].last  <= i_res_last;
       entry_r[i_res_slot].empty <= i_res_empty;
       entry_r[i_res_slot].defer <= i_res_defer;
+      entry_r[i_res_slot].kept  <= i_res_kept;
     end
     if (i_el_chk_take) begin
       entry_r[i_head_slot].fault <= i_el_chk_fault;
