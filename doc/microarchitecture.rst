@@ -1086,9 +1086,12 @@ Early element-0 fault
   An unmasked strided or segment store that starts at element 0 and fails its bounding-range check is
   also checked at element 0, every field for alignment and for the region of both granules it can
   touch. A fault there is reported with the check, without waiting for the engine, because it depends
-  only on the base address and the regions. The entry still goes to the engine, which writes nothing
-  and whose own report is dropped, and the assertion ``early_trap_agrees`` checks that the engine finds
-  the same cause and address.
+  only on the base address and the regions. The entry keeps the answered trap in its ``kept`` field, as
+  its cause and whether the address is the base or the start of the next granule, because the handler
+  can change the regions before the engine reaches the entry. The engine then walks no
+  element of it. It repeats the kept trap at element 0 as its own report, which is dropped, and writes
+  nothing. The assertion ``early_trap_agrees`` compares that report with the one sent, and
+  ``kept_trap_holds`` checks that the engine neither checks nor sends an element of such an entry.
 Element engine
   The engine runs an element access only at the table head, from a copy taken one cycle before it
   starts, once the paths it shares have drained (the reorder buffer, the drain and the old-value queue
