@@ -59,6 +59,10 @@ module scp_mac
   preg_t          [         NRP-1:0]           fetch_preg;
   logic           [         NRP-1:0][EG_W-1:0] fetch_eg;
   logic                                        fetch_last;
+  logic                                        fetch_mask_valid_r;
+  logic           [        EG_W-1:0]           fetch_mask_eg_r;
+  logic                                        fetch_mask_reuse;
+  logic           [         NRP-1:0]           fetch_need;
   logic                                        push;
 
   // operand queue
@@ -74,6 +78,7 @@ module scp_mac
   mac_entry_t     [ QUEUE_DEPTH-1:0]           queue;
   operand_state_e [ QUEUE_DEPTH-1:0][ NRP-1:0] queue_state;
   eg_data_t       [ QUEUE_DEPTH-1:0][ NRP-1:0] queue_data;
+  logic           [ QUEUE_DEPTH-1:0][ NRP-1:0] queue_spare;
 
   // issue
   mac_entry_t                                  head;
@@ -85,6 +90,7 @@ module scp_mac
   eg_data_t       [         NRP-1:0]           head_data;
   eg_data_t                                    shared_a_r;
   eg_data_t                                    shared_b_r;
+  eg_data_t                                    mask_r;
   logic                                        head_ready;
   logic           [             1:0]           pass_r;
   logic           [             1:0]           pass_last;
@@ -227,15 +233,41 @@ module scp_mac
     end
   end
 
+  // one v0 eg covers several destination egs, so only the first of them reads it and the rest take
+  // it from the register that entry leaves at issue. A read per eg would lose to the sources in
+  // their bank and fall behind.
+  assign fetch_mask_reuse = fetch_step.need[SRC_V0] && fetch_mask_valid_r &&
+      fetch_mask_eg_r == fetch_eg[SRC_V0];
+
+  always_comb begin
+    fetch_need = fetch_step.need;
+    if (fetch_mask_reuse) fetch_need[SRC_V0] = 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_mask_valid_r <= 1'b0;
+      fetch_mask_eg_r <= '0;
+    end else if (i_kill.valid && fetch_valid && insn_killed[fetch_insn]) begin
+      fetch_mask_valid_r <= 1'b0;
+    end else if (push && fetch_last) begin
+      fetch_mask_valid_r <= 1'b0;
+    end else if (push && fetch_step.need[SRC_V0]) begin
+      fetch_mask_valid_r <= 1'b1;
+      fetch_mask_eg_r <= fetch_eg[SRC_V0];
+    end
+  end
+
   // operand queue
   assign push = fetch_valid && !i_kill.valid && (!queue_full || pop);
 
   always_comb begin
-    push_entry.insn  = fetch_insn;
-    push_entry.dest  = fetch_dest_r;
-    push_entry.body  = fetch_step.body;
+    push_entry.insn = fetch_insn;
+    push_entry.dest = fetch_dest_r;
+    push_entry.body = fetch_step.body;
     push_entry.reuse = fetch_step.reuse;
-    push_entry.last  = fetch_last;
+    push_entry.mask_reuse = fetch_mask_reuse;
+    push_entry.last = fetch_last;
     for (int i = 0; i < MAC_INSNS; i++) begin
       insn_tag[i] = insn_r[i].tag;
     end
@@ -248,7 +280,7 @@ module scp_mac
       .i_push_entry (push_entry),
       .i_push_preg  (fetch_preg),
       .i_push_eg    (fetch_eg),
-      .i_push_need  (fetch_step.need),
+      .i_push_need  (fetch_need),
       .i_pop        (pop),
       .i_insn_killed(insn_killed),
       .i_insn_tag   (insn_tag),
@@ -265,6 +297,7 @@ module scp_mac
       .o_queue      (queue),
       .o_state      (queue_state),
       .o_data       (queue_data),
+      .o_spare      (queue_spare),
       .o_reading    (queue_reading),
       .o_entry      (queue_entry)
   );
@@ -285,10 +318,13 @@ module scp_mac
       head_data[SRC_A] = shared_a_r;
       head_data[SRC_B] = shared_b_r;
     end
+    if (head.mask_reuse) head_data[SRC_V0] = mask_r;
 
     // read data arrives late, so it takes the last select
     for (int p = 0; p < NRP; p++) begin
-      if (queue_state[queue_head][p] == OPERAND_INFLIGHT) head_data[p] = i_rdata[p];
+      if (queue_state[queue_head][p] == OPERAND_INFLIGHT) begin
+        head_data[p] = queue_spare[queue_head][p] ? i_rdata[SRC_V0] : i_rdata[p];
+      end
     end
 
     if (head.body && !head_info.dot) begin
@@ -326,6 +362,11 @@ module scp_mac
       shared_a_r <= head_data[SRC_A];
       shared_b_r <= head_data[SRC_B];
     end
+  end
+
+  // mask of the destination egs that follow under the same v0 eg
+  always_ff @(posedge i_clk) begin
+    if (issue && head.body && !head.mask_reuse) mask_r <= head_data[SRC_V0];
   end
 
   assign operand_b = head_info.src1_scalar ? replicate(
@@ -587,6 +628,27 @@ module scp_mac
   a_reuse_partner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue && head.reuse |->
       shared_insn_r == head.insn && shared_dest_r == (head.dest ^ GEG_W'(1)));
+
+  insn_idx_t mask_insn_r;
+  logic [EG_W-1:0] mask_eg_r;
+  // the check looks at the v0 index alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  mac_step_t head_step;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign head_step = plan(head_info, head.dest);
+
+  always_ff @(posedge i_clk) begin
+    if (issue && head.body && !head.mask_reuse) begin
+      mask_insn_r <= head.insn;
+      mask_eg_r   <= head_step.index[SRC_V0][EG_W-1:0];
+    end
+  end
+
+  // a mask-reusing entry issues behind the entry of its instruction that read the same v0 eg
+  a_mask_partner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue && head.mask_reuse |->
+      head.body && mask_insn_r == head.insn && mask_eg_r == head_step.index[SRC_V0][EG_W-1:0]);
 `endif
 
 endmodule

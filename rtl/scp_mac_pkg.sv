@@ -58,6 +58,7 @@ package scp_mac_pkg;
     logic [GEG_W-1:0]  dest;
     logic              body;
     logic              reuse;
+    logic              mask_reuse;
     logic              last;
   } mac_entry_t;
 

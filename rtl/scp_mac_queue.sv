@@ -25,6 +25,7 @@ module scp_mac_queue
     output mac_entry_t     [     QUEUE_DEPTH-1:0]           o_queue,
     output operand_state_e [     QUEUE_DEPTH-1:0][ NRP-1:0] o_state,
     output eg_data_t       [     QUEUE_DEPTH-1:0][ NRP-1:0] o_data,
+    output logic           [     QUEUE_DEPTH-1:0][ NRP-1:0] o_spare,
     output logic           [     QUEUE_DEPTH-1:0]           o_reading,
     output mac_entry_t     [     QUEUE_DEPTH-1:0]           o_entry
 );
@@ -87,7 +88,8 @@ module scp_mac_queue
   end
 
   scp_unit_operands #(
-      .DEPTH(QUEUE_DEPTH)
+      .DEPTH(QUEUE_DEPTH),
+      .SPARE(1'b1)
   ) u_operands (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -107,6 +109,7 @@ module scp_mac_queue
       .o_requesting(requesting),
       .o_waiting   (waiting),
       .o_inflight  (inflight),
+      .o_spare     (o_spare),
       .o_full      (full),
       .o_data      (o_data)
   );

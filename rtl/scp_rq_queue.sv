@@ -40,6 +40,10 @@ module scp_rq_queue
   position_t [RQ_QUEUE_DEPTH-1:0]          order;
   tag_t      [RQ_QUEUE_DEPTH-1:0]          entry_tag;
   logic      [RQ_QUEUE_DEPTH-1:0][NRP-1:0] inflight;
+  // every port reads for its own operand
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [RQ_QUEUE_DEPTH-1:0][NRP-1:0] spare;
+  /* verilator lint_on UNUSEDSIGNAL */
   // rdone is reported from the popped steps, and a step is taken only once it is held
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [RQ_QUEUE_DEPTH-1:0][NRP-1:0] requesting;
@@ -129,6 +133,7 @@ module scp_rq_queue
       .o_requesting(requesting),
       .o_waiting   (waiting),
       .o_inflight  (inflight),
+      .o_spare     (spare),
       .o_full      (full),
       .o_data      (data)
   );

@@ -2,7 +2,8 @@ module scp_unit_operands
   import scp_pkg::*;
 #(
     parameter int unsigned DEPTH   = 4,
-    parameter int unsigned ENTRY_W = $clog2(DEPTH)
+    parameter int unsigned ENTRY_W = $clog2(DEPTH),
+    parameter bit          SPARE   = 1'b0
 ) (
     input  logic                                          i_clk,
     input  logic                                          i_rst_n,
@@ -22,11 +23,15 @@ module scp_unit_operands
     output logic      [           DEPTH-1:0][    NRP-1:0] o_requesting,
     output logic      [           DEPTH-1:0][    NRP-1:0] o_waiting,
     output logic      [           DEPTH-1:0][    NRP-1:0] o_inflight,
+    output logic      [           DEPTH-1:0][    NRP-1:0] o_spare,
     output logic      [           DEPTH-1:0][    NRP-1:0] o_full,
     output eg_data_t  [           DEPTH-1:0][    NRP-1:0] o_data
 );
 
   typedef logic [ENTRY_W-1:0] entry_t;
+  typedef logic [$clog2(NRP)-1:0] operand_t;
+
+  localparam int unsigned SPARE_PORT = NRP - 1;
 
   typedef enum logic [1:0] {
     OPERAND_WAIT,
@@ -43,12 +48,19 @@ module scp_unit_operands
   logic           [DEPTH-1:0][NRP-1:0][ EG_W-1:0] eg_nxt;
   logic           [DEPTH-1:0][NRP-1:0][NBANK-1:0] take_bus;
   logic           [DEPTH-1:0][NRP-1:0]            take_read;
+  logic           [DEPTH-1:0][NRP-1:0]            take_spare;
+  logic           [DEPTH-1:0][NRP-1:0]            spare_r;
+  logic           [DEPTH-1:0][NRP-1:0]            spare_nxt;
   logic           [DEPTH-1:0][NRP-1:0]            req_nxt;
 
   vrf_rreq_t      [  NRP-1:0]                     rreq_r;
   vrf_rreq_t      [  NRP-1:0]                     rreq_nxt;
   entry_t         [  NRP-1:0]                     rreq_entry_r;
   entry_t         [  NRP-1:0]                     rreq_entry_nxt;
+  logic                                           rreq_spare_r;
+  logic                                           rreq_spare_nxt;
+  operand_t                                       spare_operand_r;
+  operand_t                                       spare_operand_nxt;
 
   function automatic logic on_bus(preg_t preg, logic [EG_W-1:0] eg);
     logic [1:0] bank;
@@ -60,8 +72,18 @@ module scp_unit_operands
     return NBANK'(1) << vrf_bank(preg, eg);
   endfunction
 
+  function automatic logic granted_own(entry_t e, int unsigned p);
+    return rreq_r[p].valid && i_rgnt[p] && rreq_entry_r[p] == e &&
+        !(p == SPARE_PORT && rreq_spare_r);
+  endfunction
+
+  function automatic logic granted_spare(entry_t e, int unsigned p);
+    return SPARE && p != SPARE_PORT && rreq_r[SPARE_PORT].valid && i_rgnt[SPARE_PORT] &&
+        rreq_spare_r && rreq_entry_r[SPARE_PORT] == e && spare_operand_r == operand_t'(p);
+  endfunction
+
   function automatic logic granted(entry_t e, int unsigned p);
-    return rreq_r[p].valid && i_rgnt[p] && rreq_entry_r[p] == e;
+    return granted_own(e, p) || granted_spare(e, p);
   endfunction
 
   // operand states and captures
@@ -71,6 +93,8 @@ module scp_unit_operands
     eg_nxt    = eg_r;
     take_bus  = '0;
     take_read = '0;
+    take_spare = '0;
+    spare_nxt = spare_r;
 
     for (int e = 0; e < DEPTH; e++) begin
       for (int p = 0; p < NRP; p++) begin
@@ -83,10 +107,12 @@ module scp_unit_operands
           end
           OPERAND_REQ: begin
             if (granted(entry_t'(e), p)) state_nxt[e][p] = OPERAND_INFLIGHT;
+            spare_nxt[e][p] = granted_spare(entry_t'(e), p);
           end
           OPERAND_INFLIGHT: begin
-            state_nxt[e][p] = OPERAND_FULL;
-            take_read[e][p] = 1'b1;
+            state_nxt[e][p]  = OPERAND_FULL;
+            take_read[e][p]  = !spare_r[e][p];
+            take_spare[e][p] = spare_r[e][p];
           end
           default: ;
         endcase
@@ -116,8 +142,10 @@ module scp_unit_operands
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= {(DEPTH * NRP) {OPERAND_FULL}};
+      spare_r <= '0;
     end else begin
       state_r <= state_nxt;
+      spare_r <= spare_nxt;
     end
   end
 
@@ -142,12 +170,13 @@ module scp_unit_operands
     scp_unit_store #(
         .DEPTH(DEPTH)
     ) u_store (
-        .i_clk      (i_clk),
-        .i_bus_data (bus_data),
-        .i_read_data(read_data),
-        .i_take_bus (take_bus),
-        .i_take_read(take_read),
-        .o_data     (data)
+        .i_clk       (i_clk),
+        .i_bus_data  (bus_data),
+        .i_read_data (read_data),
+        .i_take_bus  (take_bus),
+        .i_take_read (take_read),
+        .i_take_spare(take_spare),
+        .o_data      (data)
     );
 
     for (genvar e = 0; e < DEPTH; e++) begin : g_entry
@@ -185,15 +214,40 @@ module scp_unit_operands
         end
       end
     end
+
+    rreq_spare_nxt = 1'b0;
+    spare_operand_nxt = '0;
+
+    // An idle last port reads for the oldest operand that its own port passed over. A port that
+    // loses a bank tie can catch up this way, so that a lag never builds up.
+    if (SPARE && !rreq_nxt[SPARE_PORT].valid) begin
+      for (int i = DEPTH - 1; i >= 0; i--) begin
+        for (int p = SPARE_PORT - 1; p >= 0; p--) begin
+          if (req_nxt[i_order[i]][p] && rreq_entry_nxt[p] != i_order[i]) begin
+            rreq_nxt[SPARE_PORT].valid = 1'b1;
+            rreq_nxt[SPARE_PORT].preg = preg_nxt[i_order[i]][p];
+            rreq_nxt[SPARE_PORT].eg = eg_nxt[i_order[i]][p];
+            rreq_nxt[SPARE_PORT].tag = i_tag[i_order[i]];
+            rreq_entry_nxt[SPARE_PORT] = i_order[i];
+            rreq_spare_nxt = 1'b1;
+            spare_operand_nxt = operand_t'(p);
+          end
+        end
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rreq_r <= '0;
       rreq_entry_r <= '0;
+      rreq_spare_r <= 1'b0;
+      spare_operand_r <= '0;
     end else begin
       rreq_r <= rreq_nxt;
       rreq_entry_r <= rreq_entry_nxt;
+      rreq_spare_r <= rreq_spare_nxt;
+      spare_operand_r <= spare_operand_nxt;
     end
   end
 
@@ -205,6 +259,7 @@ module scp_unit_operands
       for (int p = 0; p < NRP; p++) begin
         o_waiting[e][p]  = state_r[e][p] == OPERAND_WAIT;
         o_inflight[e][p] = state_r[e][p] == OPERAND_INFLIGHT;
+        o_spare[e][p]    = spare_r[e][p];
         o_full[e][p]     = state_r[e][p] == OPERAND_FULL;
       end
     end

@@ -8,6 +8,7 @@ module scp_unit_store
     input  logic [  NRP-1:0][LANE_W-1:0]             i_read_data,
     input  logic [DEPTH-1:0][   NRP-1:0][ NBANK-1:0] i_take_bus,
     input  logic [DEPTH-1:0][   NRP-1:0]             i_take_read,
+    input  logic [DEPTH-1:0][   NRP-1:0]             i_take_spare,
     output logic [DEPTH-1:0][   NRP-1:0][LANE_W-1:0] o_data
 );
 
@@ -24,6 +25,8 @@ module scp_unit_store
         end
         if (i_take_read[e][p]) begin
           data_nxt[e][p] = i_read_data[p];
+        end else if (i_take_spare[e][p]) begin
+          data_nxt[e][p] = i_read_data[NRP-1];
         end else if (i_take_bus[e][p] != '0) begin
           data_nxt[e][p] = captured;
         end else begin
@@ -43,7 +46,9 @@ module scp_unit_store
   for (genvar e = 0; e < DEPTH; e++) begin : g_entry_check
     for (genvar p = 0; p < NRP; p++) begin : g_operand_check
       a_one_source :
-      assert property (@(posedge i_clk) $onehot0({i_take_bus[e][p], i_take_read[e][p]}));
+      assert property (@(posedge i_clk) $onehot0(
+          {i_take_bus[e][p], i_take_read[e][p], i_take_spare[e][p]}
+      ));
     end
   end
 `endif
