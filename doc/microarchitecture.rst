@@ -337,7 +337,8 @@ and qualified with its valid before it reaches any select.
                                        ``vmv.x.s`` ahead of all       ``rd_vd`` is set, v0 of
                                        else                           masked instructions
    MAC    c: old vd, or vs2 for        a: vs2, or old vd for          b: vs1 (not for ``.vx``),
-          ``vmadd`` and ``vnmsub``     ``vmadd`` and ``vnmsub``       v0
+          ``vmadd`` and ``vnmsub``     ``vmadd`` and ``vnmsub``       v0, and a, b or c of a later
+                                                                      queue entry when v0 is idle
    RQ     accumulator (vs2)            multiplier (vs1)               shift (``pvs3``), v0 EG 0 and
                                                                       then the old destination
    PERM   vs2: reduction, gather and   vs1 EG 0 of a reduction,       old destination (and the
@@ -666,13 +667,16 @@ Operands
   body element, except the old destination, read whenever ``rd_vd`` is set. A widening form reads a and
   b once per source EG. The odd destination EG of a pair is queued with ``reuse`` set and issues with the
   a and b that the even one left in a register, unless vstart leaves the even EG without a body element.
+  A masked instruction reads each v0 EG once, for the first destination EG with a body element that it
+  covers (one v0 EG covers 8 destination EGs at SEW 8 and 16 for a widening form). The later ones are
+  queued with ``mask_reuse`` set and issue with the v0 EG that the first one left in a register.
 Bank conflicts
-  All three sources of a multiply-add can fall into one bank with two read ports. c is placed on port 0,
-  which wins within one tag. A widening form reads a and b only every other EG, so a loser is granted a
-  cycle later and the queue hides it. A non-widening multiply-add or dot product reads all three every
-  EG, so the losing port stays one EG behind until the unit runs dry, reading a different bank from then
-  on. A lag that arises after the first EG stalls the head once, and the entry the stall adds to the
-  queue hides one EG of lag.
+  All three sources of a multiply-add, or of a masked multiply that reads its old destination, can fall
+  into one bank with two read ports. c is placed on port 0, which wins within one tag. The v0 port
+  (port 3) is idle in most cycles, so it reads for the oldest operand that its own port has passed
+  over, and the data is taken from port 3 into that operand. A port that loses a bank tie, at the
+  first EG or where a source moves to its next register, is caught up this way within a few cycles,
+  while the queue hides the lag.
 Timing
   With the reads granted in cycle c the data arrives in c+1 and is multiplied, the sum stage runs in c+2
   and the write request leaves the buffer in c+3. A pass issues only when the write buffer can hold every
@@ -746,7 +750,10 @@ entries are ordered and dropped. ``scp_mac_queue`` keeps a valid bit per entry a
 ``scp_rq_queue`` keeps a head pointer and a count, since a killed slot's entries are always the
 youngest. Each gives the shared module the entry a push fills, the entries dropped in the cycle
 (popped, killed or empty), the order of its entries for the next cycle and their tags. A dropped entry
-returns its operands to ``OPERAND_FULL`` unless the push of the same cycle fills it.
+returns its operands to ``OPERAND_FULL`` unless the push of the same cycle fills it. With ``SPARE`` set
+(``scp_mac``) the last port, when no entry asks for it, reads for the oldest operand of another port
+that the request of its own port leaves out, and the operand records that its data comes from the
+last port. ``scp_rq`` leaves ``SPARE`` clear.
 
 .. table::
 
