@@ -676,12 +676,14 @@ Bank conflicts
   (port 3) is idle in most cycles, so it reads for the oldest operand that its own port has passed
   over, and the data is taken from port 3 into that operand. A port that loses a bank tie, at the
   first EG or where a source moves to its next register, is caught up this way within a few cycles,
-  while the queue hides the lag.
+  while the two entries held back at issue (see Timing) hide the lag.
 Timing
   With the reads granted in cycle c the data arrives in c+1 and is multiplied, the sum stage runs in c+2
   and the write request leaves the buffer in c+3. A pass issues only when the write buffer can hold every
-  final pass in flight, so the pipe never stalls after issue. Instructions follow each other without a
-  gap.
+  final pass in flight, so the pipe never stalls after issue. While destination EGs are still being
+  fetched, the head issues only from a full queue. An instruction that finds the unit empty therefore
+  issues its first EG two cycles later, and every read then has two cycles to lose bank ties before
+  the head needs it. Instructions follow each other without a gap.
 Reports
   ``rdone`` follows once every EG is in the queue and no operand still waits for a read grant. ``done``
   follows the grant of the last EG write.

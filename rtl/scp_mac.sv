@@ -97,6 +97,8 @@ module scp_mac
   logic                                        issue;
   logic                                        pop;
   logic           [          WB_W:0]           wb_commitments;
+  logic           [       QUEUE_W:0]           queue_count;
+  logic                                        queue_slack;
   eg_data_t                                    operand_b;
   eg_data_t                                    policy_new;
   eg_data_t                                    policy_ones;
@@ -343,7 +345,17 @@ module scp_mac
     wb_commitments = wb_count + (WB_W + 1)'(stage_valid_r && stage_r.final_pass);
   end
 
-  assign issue = head_ready && (wb_commitments < (WB_W + 1)'(WB_DEPTH));
+  // While egs are still being fetched the head issues only from a full queue. The two entries this
+  // holds back give a read that loses bank ties two cycles to retry without stalling the head.
+  always_comb begin
+    queue_count = '0;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      queue_count = queue_count + (QUEUE_W + 1)'(queue_valid[e]);
+    end
+    queue_slack = queue_count > (QUEUE_W + 1)'(3) || !fetch_valid;
+  end
+
+  assign issue = head_ready && queue_slack && (wb_commitments < (WB_W + 1)'(WB_DEPTH));
   assign pop   = issue && pass_r == pass_last;
 
   always_ff @(posedge i_clk) begin
