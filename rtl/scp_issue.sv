@@ -260,10 +260,11 @@ module scp_issue
   logic older_sat;
   logic csr_stall;
   logic hold_stall;
-  logic dec_free;
+  logic dec_open;
+  logic dec_room;
   logic dec_load;
+  logic dec_push;
   logic dec_take;
-  logic dec_silent;
   logic local_resp;
   logic lq_full;
   logic lq_busy;
@@ -274,15 +275,18 @@ module scp_issue
                                              (csr_wait_busy && older_sat));
   assign hold_stall = hold_r && older_unresp;
 
+  // An instruction answered locally goes to the local queue and never to the decode register, so it
+  // takes no window entry and does not wait for room in the window.
   assign dec_take = dec_valid_r && i_dec_ready && !rollback;
-  assign dec_free = head_valid && (!dec_valid_r || i_dec_ready) && !csr_stall && !hold_stall &&
-      !rollback;
-  assign dec_load = dec_free && !(local_resp && lq_full);
+  assign dec_open = head_valid && !csr_stall && !hold_stall && !rollback;
+  assign dec_room = !dec_valid_r || i_dec_ready;
+  assign dec_load = dec_open && (local_resp ? !lq_full : dec_room);
+  assign dec_push = dec_load && !local_resp;
   assign iq_pop = dec_load;
 
   // a legal CSR access always answers locally, so its write is gated here by the local-queue stall
   // without waiting for the vector legality checks behind local_resp
-  assign csr_exec = dec_free && is_csr && !(csr_legal && lq_full);
+  assign csr_exec = dec_open && is_csr && (csr_legal ? !lq_full : dec_room);
 
   // decoded uop
   uop_t uop;
@@ -315,21 +319,19 @@ module scp_issue
       dec_valid_r <= 1'b0;
       hold_r <= 1'b0;
     end else begin
-      if (dec_load) dec_valid_r <= 1'b1;
+      if (dec_push) dec_valid_r <= 1'b1;
       else if (dec_take) dec_valid_r <= 1'b0;
-      if (dec_load) hold_r <= uop.hold_vl;
+      if (dec_push) hold_r <= uop.hold_vl;
       else if (!older_unresp) hold_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (dec_load) dec_uop_r <= uop;
+    if (dec_push) dec_uop_r <= uop;
   end
 
-  // an instruction that goes to no unit and cannot trap is answered from decode, in order, and its
-  // window entry later commits without a response
+  // an instruction that goes to no unit and cannot trap is answered from decode, in order
   assign local_resp  = uop.unit == UNIT_NONE && !uop.ltrap;
-  assign dec_silent  = dec_uop_r.unit == UNIT_NONE && !dec_uop_r.ltrap;
 
   assign o_dec_valid = dec_valid_r;
   assign o_dec_uop   = dec_uop_r;
@@ -339,12 +341,11 @@ module scp_issue
 
   assign cmt_take = i_cmt.valid && o_cmt_ready;
 
-  // counts only instructions whose response comes from the window
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || rollback) begin
       unresp_r <= '0;
     end else begin
-      unresp_r <= unresp_r + UNRESP_W'(dec_take && !dec_silent) - UNRESP_W'(cmt_take);
+      unresp_r <= unresp_r + UNRESP_W'(dec_take) - UNRESP_W'(cmt_take);
     end
   end
 
@@ -361,7 +362,7 @@ module scp_issue
   assign lq_busy  = !lq_empty;
   assign lq_push  = dec_load && local_resp;
   assign lq_first = lq_busy && (lq_r[lq_head_ptr].ahead == '0);
-  assign lq_ahead = unresp_r + UNRESP_W'(dec_valid_r && !dec_silent) - UNRESP_W'(cmt_take);
+  assign lq_ahead = unresp_r + UNRESP_W'(dec_valid_r) - UNRESP_W'(cmt_take);
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < LQ_DEPTH; i++) begin
@@ -390,9 +391,9 @@ module scp_issue
   vlen_t vstart_nxt;
 
   // dec_load taken apart by class, so that only vector_load waits for the legality checks
-  assign vset_load = dec_free && is_vset && vset_legal && !lq_full;
-  assign vector_load = dec_free && is_vector && vec_legal &&
-      !(lq_full && (vec_uop.unit == UNIT_NONE));
+  assign vset_load = dec_open && is_vset && vset_legal && !lq_full;
+  assign vector_load = dec_open && is_vector && vec_legal &&
+      ((vec_uop.unit == UNIT_NONE) ? !lq_full : dec_room);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -562,6 +563,11 @@ module scp_issue
       dec_load && uop.ltrap |-> uop.lcause == CAUSE_ILLEGAL && uop.ldata == head_r.insn);
   a_unresp_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) unresp_r <= UNRESP_W'(WIN + 2));
+  a_dec_window_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_valid_r |-> dec_uop_r.unit != UNIT_NONE || dec_uop_r.ltrap);
+  a_local_one_path :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lq_push |-> !dec_push && !lq_full);
 `endif
 
 endmodule

@@ -108,7 +108,6 @@ module scp_shadow
   pmask_t alloc_mask;
 
   logic cand_none;
-  logic cand_silent;
   logic cand_known;
   logic cand_trap;
   logic cand_writes;
@@ -156,8 +155,6 @@ module scp_shadow
 
   // commit decision
   assign cand_none = i_cand_uop.u.unit == UNIT_NONE;
-  // scp_issue has already answered an instruction that goes to no unit and cannot trap
-  assign cand_silent = cand_none && !i_cand_uop.u.ltrap;
   assign cand_known = i_rst_n && i_cand_valid &&
       (cand_none || !(i_cand_uop.u.trappable || i_cand_uop.u.result) || i_cand_st_valid);
   assign cand_trap = cand_none ? i_cand_uop.u.ltrap : i_cand_st_valid && i_cand_st_trap;
@@ -165,7 +162,7 @@ module scp_shadow
 
   always_comb begin
     o_cmt = '0;
-    o_cmt.valid = cand_known && !cand_silent;
+    o_cmt.valid = cand_known;
     o_cmt.trap = cand_trap;
     if (cand_none) begin
       o_cmt.cause = i_cand_uop.u.ltrap ? i_cand_uop.u.lcause : '0;
@@ -178,7 +175,7 @@ module scp_shadow
     end
   end
 
-  assign o_cmt_fire = cand_known && (cand_silent || i_cmt_ready);
+  assign o_cmt_fire = cand_known && i_cmt_ready;
   assign o_cmt_kill = o_cmt_fire && cand_trap;
 
   always_comb begin
@@ -534,9 +531,10 @@ module scp_shadow
       o_cmt_kill |=> spec_map_r == cmt_map_r && speculative_r == '0);
   a_no_rename_after_kill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) kill_r |-> !ren_fire);
-  a_silent_quiet :
+  // scp_issue answers an instruction that goes to no unit and cannot trap itself
+  a_none_traps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cand_known && cand_silent |-> !o_cmt.valid && o_cmt_fire && !o_cmt_kill);
+      i_dec_valid && i_dec_uop.unit == UNIT_NONE |-> i_dec_uop.ltrap);
 
   // commit and rename of one architectural register in one cycle: each map takes its own instruction
   for (genvar r = 0; r < NARCH; r++) begin : g_assert_arch

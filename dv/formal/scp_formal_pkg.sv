@@ -17,7 +17,6 @@ package scp_formal_pkg;
     logic [1:0]                  dec_lmul;
     logic                        dec_write;
     logic                        dec_none;
-    logic                        dec_ltrap;
     logic                        dec_trappable;
     logic                        dec_result;
     logic                        dec_lsu;

@@ -27,7 +27,7 @@ module scp_formal_sim
   function automatic choice_t draw();
     choice_t c;
     c = choice_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
-    c.dec_ltrap = ($urandom_range(0, 31) == 0);
+    c.dec_none = ($urandom_range(0, 31) == 0);
     c.st_trap = '0;
     for (int u = 0; u < NUNIT; u++) c.st_trap[u] = ($urandom_range(0, 63) == 0);
     c.cmt_ready   = ($urandom_range(0, 7) != 0);

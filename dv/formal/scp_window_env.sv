@@ -87,7 +87,8 @@ module scp_window_env
     dec_uop.nreg_vs2 = count;
     dec_uop.trappable = !i_choice.dec_none && i_choice.dec_trappable;
     dec_uop.result = !i_choice.dec_none && i_choice.dec_result;
-    dec_uop.ltrap = i_choice.dec_none && i_choice.dec_ltrap;
+    // scp_issue answers every other instruction with no unit itself
+    dec_uop.ltrap = i_choice.dec_none;
     dec_uop.lcause = dec_uop.ltrap ? CAUSE_ILLEGAL : '0;
   end
 
@@ -280,7 +281,7 @@ module scp_window_env
           (entry_vd_r[w] & AREG_W'(entry_count_r[w] - 4'd1)) == '0 &&
           (entry_unit_r[w] inside {UNIT_ALU, UNIT_LSU} ||
            entry_unit_r[w] == UNIT_NONE && !entry_write_r[w] && !entry_status_r[w]) &&
-          (!entry_ltrap_r[w] || entry_unit_r[w] == UNIT_NONE) &&
+          entry_ltrap_r[w] == (entry_unit_r[w] == UNIT_NONE) &&
           (!entry_quiet_r[w] || entry_unit_r[w] == UNIT_LSU && entry_write_r[w]);
       for (int k = 0; k < MAX_GRP; k++) begin
         if (k < int'(entry_count_r[w])) begin

@@ -141,6 +141,10 @@ class ScalarCore:
         self.stopped = False
         self.next_tag = 0
         self.tags = {}
+        # Window tags are given in decode order to instructions that are not answered from decode, so
+        # where the decode probe exists each instruction takes its tag when it is decoded.
+        self.decode_probe = hasattr(self.dut, "probe_dec_valid")
+        self.undecoded = []
         self.history = []
         self.discarded = []
         self.early_offer = False
@@ -186,9 +190,10 @@ class ScalarCore:
     def _accept(self, cycle):
         entry = self.offer
         entry.accepted = cycle
-        entry.tag = self.next_tag
-        self.next_tag = (self.next_tag + 1) % TAGS
-        self.tags[entry.tag] = entry
+        if self.decode_probe:
+            self.undecoded.append(entry)
+        else:
+            self._give_tag(entry)
         self.history.append(entry)
         self.pending.append(entry)
         self.offer = None
@@ -202,6 +207,20 @@ class ScalarCore:
             if entry.sent == trap_cycle + 1:
                 self.env.measure("handler_accept", cycle - trap_cycle, bound=8, note=f"{entry.decoded.insn:#010x}")
             self.handler_wait = None
+
+    def _give_tag(self, entry):
+        entry.tag = self.next_tag
+        self.next_tag = (self.next_tag + 1) % TAGS
+        self.tags[entry.tag] = entry
+
+    def _decode(self, cycle):
+        if not int(self.dut.probe_dec_valid.value):
+            return
+        if not self.undecoded:
+            raise CheckFailure(f"cycle {cycle}: an instruction was decoded with none accepted and undecoded")
+        entry = self.undecoded.pop(0)
+        if not int(self.dut.probe_dec_local.value):
+            self._give_tag(entry)
 
     def _respond(self, cycle, seen):
         if not self.pending:
@@ -238,6 +257,9 @@ class ScalarCore:
             self.discarded.append(younger)
             younger.notes["killed_by"] = entry
         self.pending.clear()
+        self.undecoded.clear()
+        if entry.tag is None:
+            raise CheckFailure(f"cycle {cycle}: trap of {entry.decoded.insn:#010x}, which was answered from decode")
         self.next_tag = (entry.tag + 1) % TAGS
         self.offer = None
         self.withdraw = True
@@ -268,6 +290,8 @@ class ScalarCore:
             resp_valid = int(dut.resp_valid.value)
             if int(dut.idle.value) and self.pending:
                 raise CheckFailure(f"cycle {cycle}: o_idle high with {len(self.pending)} instructions awaiting a response")
+            if self.decode_probe:
+                self._decode(cycle)
             if self.offer is not None and issue_ready:
                 self._accept(cycle)
             if resp_valid and self.response_rise is None:

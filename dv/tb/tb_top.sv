@@ -95,6 +95,8 @@ module tb_top
   logic [NRREQ-1:0][ TAG_W-1:0] probe_read_tag;
   logic [NRREQ-1:0][  EG_W-1:0] probe_read_eg;
   logic [NRREQ-1:0][PREG_W-1:0] probe_read_preg;
+  logic                         probe_dec_valid;
+  logic                         probe_dec_local;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar bank = 0; bank < NBANK; bank++) begin : g_probe
@@ -106,6 +108,10 @@ module tb_top
   end
   assign probe_kill_valid = u_vpu.seq_kill.valid;
   assign probe_kill_tag   = u_vpu.seq_kill.tag;
+
+  // decode in program order, and whether the instruction is answered there without a window tag
+  assign probe_dec_valid  = u_vpu.u_issue.dec_load;
+  assign probe_dec_local  = u_vpu.u_issue.local_resp;
 
   for (genvar port = 0; port < NRREQ; port++) begin : g_probe_read
     assign probe_read_valid[port] = u_vpu.vrf_rreq[port].valid && u_vpu.vrf_rgnt[port];

@@ -59,7 +59,7 @@ async def release_resume_prestart(dut):
     resumed = [entry for entry in core.history if entry.pc == elf.symbols["trap_load"]]
     if not killed or len(resumed) != 2:
         raise CheckFailure("the second load was not killed, or the first did not run again")
-    killed_tags = sorted(entry.tag for entry in core.discarded)
+    killed_tags = sorted(entry.tag for entry in core.discarded if entry.tag is not None)
     env.log.info("trapping load tag %d, killed tags %s, resumed load tag %d", resumed[0].tag, killed_tags, resumed[1].tag)
     if resumed[1].tag not in killed_tags:
         raise CheckFailure(f"resumed load has tag {resumed[1].tag}, which no killed instruction held, so tags were not reused")

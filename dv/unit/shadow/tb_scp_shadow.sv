@@ -120,10 +120,11 @@ module tb_scp_shadow;
     uop  = base_uop();
     kind = $urandom_range(99);
     size = group_size();
-    if (kind < 10) begin
+    // decode answers every instruction with no unit itself unless it is illegal
+    if (allow_traps && kind < 3) begin
       uop.unit   = UNIT_NONE;
-      uop.ltrap  = 1'(allow_traps && chance(25));
-      uop.lcause = uop.ltrap ? CAUSE_ILLEGAL : '0;
+      uop.ltrap  = 1'b1;
+      uop.lcause = CAUSE_ILLEGAL;
       uop.ldata  = $urandom;
     end else if (kind < 65) begin
       uop.unit = UNIT_ALU;
@@ -351,13 +352,6 @@ module tb_scp_shadow;
       return;
     end
     entry = window[head];
-    if (entry.r.u.unit == UNIT_NONE && !entry.r.u.ltrap) begin
-      if (cmt.valid) fail("response offered for an instruction answered at decode");
-      committed++;
-      window[head].responded = 1'b1;
-      if (cand_rdone) release_group(head);
-      return;
-    end
     if (!cmt_ready) fail("commit while the response queue is not ready");
     if (entry.r.u.unit == UNIT_NONE) begin
       trap = entry.r.u.ltrap;

@@ -25,8 +25,8 @@ UNITS = (UNIT_ALU, UNIT_LSU)
 
 class Knobs:
     def __init__(self, **overrides):
-        self.local = 0.15
-        self.local_trap = 0.3
+        # decode answers every other instruction with no unit itself, so only illegal ones come here
+        self.local = 0.05
         self.lsu = 0.4
         self.writer = 0.7
         self.trappable = 0.4
@@ -163,9 +163,7 @@ class Bench:
     def random_item(self):
         rng, knobs = self.rng, self.knobs
         if rng.random() < knobs.local:
-            trap = rng.random() < knobs.local_trap
-            uop = self.make_uop(UNIT_NONE, wr_vd=0, ltrap=int(trap), lcause=CAUSE_ILLEGAL if trap else 0,
-                                ldata=rng.getrandbits(32))
+            uop = self.make_uop(UNIT_NONE, wr_vd=0, ltrap=1, lcause=CAUSE_ILLEGAL, ldata=rng.getrandbits(32))
             return uop, {}
         unit = UNIT_LSU if rng.random() < knobs.lsu else UNIT_ALU
         writer = rng.random() < knobs.writer
@@ -309,23 +307,14 @@ class Bench:
     def sample_commit(self, cmt_ready, head, renamed, kill):
         dut, model = self.dut, self.model
         cmt = unpack(CMT_FIELDS, self.value(dut.o_cmt))
-        silent = head is not None and head.silent
         fire = self.value(dut.o_cmt_fire)
-        self.check(fire == ((cmt["valid"] & cmt_ready) | int(silent)),
-                   "o_cmt_fire differs from o_cmt.valid & i_cmt_ready, or from a commit without a response")
+        self.check(fire == (cmt["valid"] & cmt_ready), "o_cmt_fire differs from o_cmt.valid & i_cmt_ready")
         self.check(self.value(dut.o_cmt_kill) == (fire & cmt["trap"]), "o_cmt_kill differs from a trap commit")
         rollback = unpack(ROLLBACK_FIELDS, self.value(dut.o_rollback))
-        if silent:
-            self.check(cmt["valid"] == 0, f"tag {head.tag} answered by decode offers a response")
         if cmt["valid"]:
             self.check(head is not None, "o_cmt valid with every instruction responded")
             self.check(head.response_known(), f"tag {head.tag} offered its response before its status report")
-        if fire and silent:
-            model.commit(head)
-            self.stats["committed"] += 1
-            self.log(f"commit tag {head.tag} without a response")
-            self.commit_wait = 0
-        elif fire:
+        if fire:
             expected = head.expected_cmt()
             for name in ("trap", "data", "vl_valid"):
                 self.check(cmt[name] == expected[name],

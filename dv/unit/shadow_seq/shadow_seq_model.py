@@ -110,11 +110,6 @@ class Entry:
         return self.uop["unit"] == UNIT_NONE
 
     @property
-    def silent(self):
-        """Answered by decode; its window entry commits without a response."""
-        return self.local and not self.uop["ltrap"]
-
-    @property
     def quiet(self):
         """A contiguous, unmasked load from element 0 with an agnostic tail, which reads nothing once clear."""
         uop = self.uop

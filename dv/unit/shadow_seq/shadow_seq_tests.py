@@ -23,10 +23,10 @@ SEEDS = {
 
 STREAM_KNOBS = {
     "steady_mix": {},
-    "trap_storm": {"trap": 0.6, "trappable": 0.6, "local_trap": 0.6},
+    "trap_storm": {"trap": 0.6, "trappable": 0.6, "local": 0.1},
     "pool_pressure": {"nreg": (4, 8, 8), "writer": 0.95, "local": 0.05, "disp_ready": 0.9},
     "narrow_handshakes": {"cmt_ready": 0.3, "disp_ready": 0.25, "write": 0.3, "dec_valid": 0.4},
-    "local_responses": {"local": 0.6, "local_trap": 0.2},
+    "local_responses": {"local": 0.3},
     "widening_stream": {"nreg": (8,), "writer": 0.9, "trap": 0.15, "dec_valid": 1.0, "cmt_ready": 1.0},
     "slow_units": {"write_delay": 30, "rdone_delay": 40, "status_delay": 50, "done_delay": 20, "write": 0.5},
     "response_stall": {"cmt_ready": 0.05, "trap": 0.4},
