@@ -18,9 +18,8 @@ held_store:
   vse32.v v1, (a0)
   vle32.v v2, (a1)
 
-  # enough instructions to wrap the window tags past the store
-  .rept FILLER / 2
-  vsetvli t0, s2, e32, m1, ta, ma
+  # enough window instructions to wrap the tags past the store
+  .rept FILLER
   vadd.vv v4, v4, v5
   .endr
 
