@@ -424,8 +424,8 @@ non-trappable instruction without a result (including a dot product made non-tra
 accumulator bound), and at its ``st`` report otherwise. Commit sends a ``cmt_t`` {valid, trap, cause,
 data, vl_valid, vl} to the four-entry response queue in ``scp_issue`` and moves the entry's new
 registers into the committed map. ``cmt_ready`` is low while the response queue is full or a local
-response is due first. An entry that goes to no unit and cannot trap commits without a ``cmt_t``,
-since ``scp_issue`` has answered it.
+response is due first. The only entries that go to no unit are illegal instructions, which commit with a
+trap.
 
 A superseded register returns to the pool when three conditions hold:
 
@@ -437,8 +437,8 @@ A superseded register returns to the pool when three conditions hold:
 Only instructions up to W can read a register that W supersedes, so the in-order pointer is all the read
 tracking needed. The writer condition covers a writer that committed early (a load after its address
 check, a divide) and is still writing when W commits. The pointer passes at most one entry per cycle,
-over entries that reported ``rdone`` in an earlier cycle. Entries that go to no unit are read-done when
-they enter the window.
+over entries that reported ``rdone`` in an earlier cycle. An illegal instruction goes to no unit and is
+read-done when it enters the window.
 
 A quiet load counts as read-done from the cycle after its clear ``st`` report, because it reads no
 register after its address check. A quiet load writes vd, is unmasked, has vstart 0, and is a mask
@@ -528,11 +528,14 @@ when there is none. A store sends nothing on AXI until ``cmt_tag`` is not older 
 
 An instruction that goes to no unit and cannot trap (``vset{i}vl{i}``, a CSR access, an instruction
 that updates no element) is answered by ``scp_issue`` itself. At decode its response enters the
-four-entry local queue with the number of older instructions that still owe a response from the window.
-Every response from the window lowers each local count, and the head entry goes to the response queue,
-ahead of the window, once its count is zero. The instruction still takes a window entry, which commits
-without a response. Decode stalls while the local queue is full, and a trap flushes it, since every
-entry waiting then is younger than the trap.
+four-entry local queue with the number of older instructions that still owe a response from the window,
+counting one in the decode register. Every response from the window lowers each local count, and the
+head entry goes to the response queue, ahead of the window, once its count is zero. Such an instruction
+never enters the decode register, so it takes no tag and no window entry and is decoded while the
+decode register waits for room in the window. Tags therefore number only the instructions that enter the
+window, in program order. Decode stalls while the local queue is full. A trap flushes it, since every
+entry waiting then is younger than the trap, and the restored vtype and vl undo a younger
+``vset{i}vl{i}`` that decode has already applied.
 
 A CSR write other than ``vset{i}vl{i}`` waits in decode until ``win_unresp`` is clear and the local queue
 is empty. An access to vxsat or vcsr also waits until ``sat_busy`` is clear, so every older
@@ -557,8 +560,10 @@ captures the report into ``scpbuserr`` and ``scpbusaddr`` while ERR is clear and
 ``o_idle`` is high when the issue queue, decode register, local queue and response queue are empty,
 ``win_busy`` is clear and ``scp_lsu`` is idle. The top-level tests observe these internal nets of
 ``scp_vpu`` to measure timing, and nothing else: ``vrf_wbus`` (``vrf_wr_t [NBANK]``), ``seq_kill``
-(``kill_t``), and the read requests and grants of the load-store unit (``vrf_rreq`` and ``vrf_rgnt`` at
-``UNIT_LSU``), whose granted reads are the source reads of stores.
+(``kill_t``), the read requests and grants of the load-store unit (``vrf_rreq`` and ``vrf_rgnt`` at
+``UNIT_LSU``), whose granted reads are the source reads of stores, and the decode of ``scp_issue``
+(``dec_load`` and ``local_resp``), from which the testbench gives each instruction that enters the
+window its tag.
 
 Functional units
 ----------------
