@@ -132,8 +132,9 @@ in a parameter, such as ``scp_seq_disp_alu``, exists because a layout macro is n
 Tags and age
 ------------
 
-Every instruction that leaves decode, including CSR accesses, ``vset{i}vl{i}`` and illegal
-instructions, takes the next window tag (``tag_t``). Tags are given in program order from 0 after reset,
+Every instruction that enters the window, illegal instructions included, takes the next window tag
+(``tag_t``). Instructions answered from decode (``vset{i}vl{i}``, CSR accesses and instructions that
+update no element) take none. Tags are given in program order from 0 after reset,
 and after a trap of the instruction tagged T the next instruction takes tag T + 1. At most 16
 instructions are in the window, so ``tag_older(a, b)`` compares two live tags by the sign of their
 difference. The register-file arbiters favour the older tag, and between requests of one tag the lower
@@ -173,9 +174,8 @@ units need is resolved at decode.
    Field                              Meaning
    ================================== ==========================================================
    ``unit``, ``op``                   Functional unit (``unit_e``) and its opcode. ``UNIT_NONE``
-                                      marks an instruction finished at decode (``vset{i}vl{i}``,
-                                      CSR access, illegal instruction, or one that updates no
-                                      element).
+                                      marks an instruction finished at decode. Only an illegal
+                                      one leaves decode, since the others are answered there.
    ``ltrap``, ``lcause``, ``ldata``   Response of a ``UNIT_NONE`` instruction
    ``vtype``, ``vl``, ``vstart``      State in force for this instruction in program order,
                                       with ``vxrm``, ``rqsat_en``, ``dotovf_en`` and ``vm``
