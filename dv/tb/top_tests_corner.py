@@ -1,0 +1,92 @@
+import random
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+import program
+from axi_memory import MemoryProfile
+from core import CheckFailure
+from env import PERM_R, PERM_W
+from top_tests import expect_traps, start
+
+RW = PERM_R | PERM_W
+
+# store faults that the handler answers by opening the faulting region
+LOAD_WINDOW = 0x40000
+FAULT_BASE = 0x50000
+FAULT_END = 0x51000
+STORE_REGIONS = [(0, 0, 0x3FFE0, RW), (3, LOAD_WINDOW, 0x40FE0, RW), (4, 0, 0, 0)]
+
+
+def watch_writes(env, first, end):
+    """Collect every AW handshake whose burst reaches into [first, end)."""
+    hits = []
+
+    async def watch():
+        dut = env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.axi_awvalid.value) and int(dut.axi_awready.value):
+                address, length, size = int(dut.axi_awaddr.value), int(dut.axi_awlen.value), int(dut.axi_awsize.value)
+                if address < end and address + (length + 1) * (1 << size) > first:
+                    hits.append((env.cycle, address, length, size))
+
+    cocotb.start_soon(watch())
+    return hits
+
+
+def fill(env, address, length, seed):
+    data = random.Random(seed).randbytes(length)
+    env.bus_memory.write(address, data)
+    env.model_memory.write(address, data)
+
+
+async def store_fault_reopened(env, defines):
+    """Run one store that faults at element 0 behind a long strided load, with a handler that skips it
+    and then opens its region, and expect no write to the store's addresses."""
+    elf = program.build("store_fault_reopen", defines)
+    fill(env, LOAD_WINDOW, 0x1000, env.seed)
+    hits = watch_writes(env, FAULT_BASE, FAULT_END)
+    core = await env.run_program(elf, regions=STORE_REGIONS, max_cycles=20000)
+
+    expect_traps(env, elf, [("trap_store", 7, FAULT_BASE, 0)])
+    by_pc = {entry.pc: entry for entry in core.history}
+    load, reopen = by_pc[elf.symbols["busy_load"]], by_pc[elf.symbols["reopen"]]
+    last_load_write = max((write[0] for write in load.writes), default=0)
+    trap_cycle = core.trap_cycles[0]
+
+    # only a trap answered while the load still runs leaves the element engine a stale entry to reach
+    if trap_cycle >= last_load_write:
+        env.log.info("trap answered at cycle %d, after the strided load's last write at %d", trap_cycle, last_load_write)
+    elif reopen.accepted >= last_load_write:
+        raise CheckFailure(f"region 4 was opened at cycle {reopen.accepted}, after the strided load had finished, so the case was not reached")
+    else:
+        env.log.info("trap answered at cycle %d, region 4 opened at %d, strided load written until %d", trap_cycle, reopen.accepted, last_load_write)
+    if hits:
+        listing = ", ".join(f"cycle {cycle} address {address:#x} len {length} size {size}" for cycle, address, length, size in hits)
+        raise CheckFailure(f"{' '.join(defines) or 'strided'} store trapped at element 0 but wrote after the handler: {listing}")
+    await env.reset()
+
+
+@cocotb.test()
+async def store_fault_reopen_strided(dut):
+    env = await start(dut, "store_fault_reopen_strided", profile="steady40")
+    await store_fault_reopened(env, [])
+
+
+@cocotb.test()
+async def store_fault_reopen_segment(dut):
+    env = await start(dut, "store_fault_reopen_segment", profile="steady40")
+    await store_fault_reopened(env, ["SEGMENT"])
+
+
+@cocotb.test()
+async def store_fault_reopen_unit_segment(dut):
+    env = await start(dut, "store_fault_reopen_unit_segment", profile="steady40")
+    await store_fault_reopened(env, ["UNIT_SEGMENT"])
+
+
+@cocotb.test()
+async def store_fault_reopen_masked(dut):
+    env = await start(dut, "store_fault_reopen_masked", profile="steady40")
+    await store_fault_reopened(env, ["MASKED"])
