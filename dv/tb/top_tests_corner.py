@@ -90,3 +90,44 @@ async def store_fault_reopen_unit_segment(dut):
 async def store_fault_reopen_masked(dut):
     env = await start(dut, "store_fault_reopen_masked", profile="steady40")
     await store_fault_reopened(env, ["MASKED"])
+
+
+# answers from decode behind a window held by a strided load on a 20-cycle memory
+WINDOW_PROBES = 24
+
+
+async def window_full_answers(dut, name, kind):
+    env = await start(dut, name)
+    env.axi.apply_profile(MemoryProfile(latency=20))
+    elf = program.build("window_full_answers", [f"KIND={kind}"])
+    core = await env.run_program(elf)
+
+    history = core.history
+    first = next(index for index, entry in enumerate(history) if entry.pc == elf.symbols["probes"])
+    probes = history[first : first + WINDOW_PROBES]
+    if [entry.pc for entry in probes] != list(range(elf.symbols["probes"], elf.symbols["probes_end"], 4)):
+        raise CheckFailure(f"the {WINDOW_PROBES} probes were not answered in a row")
+    load = next(entry for entry in history if entry.pc == elf.symbols["busy_load"])
+    last_load_write = max((write[0] for write in load.writes), default=0)
+    if probes[0].accepted >= last_load_write:
+        raise CheckFailure(f"the first probe was accepted at cycle {probes[0].accepted}, after the strided load had finished, so the window was not full")
+
+    # the runner fails the case on the response bound; this only logs the probes' share
+    delays = [entry.rose - max(entry.accepted, history[first + index - 1].responded) for index, entry in enumerate(probes)]
+    env.measure("worst probe response after acceptance", max(delays), note=f"strided load written until cycle {last_load_write}")
+
+
+@cocotb.test()
+async def window_full_vsetvli_avl_zero(dut):
+    await window_full_answers(dut, "window_full_vsetvli_avl_zero", 0)
+
+
+@cocotb.test()
+async def window_full_vadd_vl_zero(dut):
+    await window_full_answers(dut, "window_full_vadd_vl_zero", 1)
+
+
+@cocotb.test()
+async def window_full_csr_read(dut):
+    await window_full_answers(dut, "window_full_csr_read", 2)
+
