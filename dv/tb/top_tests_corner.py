@@ -131,3 +131,77 @@ async def window_full_vadd_vl_zero(dut):
 async def window_full_csr_read(dut):
     await window_full_answers(dut, "window_full_csr_read", 2)
 
+
+# masked multiplies at SEW 8: one destination EG per cycle, so 8 more instructions of G EGs take 8 x G cycles
+MASKED_RATE_FORMS = {
+    0: ("masked vmul.vv e8 m4", 16),
+    1: ("masked vmadd.vv e8 m4", 16),
+    2: ("masked vwmacc.vv e8 m2", 16),
+    3: ("masked vmul.vv e8 m8 ta ma", 32),
+}
+RUN_LENGTHS = {"short_run": 2, "long_run": 10}
+
+
+def watch_idle(env):
+    """Collect the cycle of every rise of o_idle."""
+    rises = []
+
+    async def watch():
+        previous = 1
+        while True:
+            await RisingEdge(env.dut.clk)
+            idle = int(env.dut.idle.value)
+            if idle and not previous:
+                rises.append(env.cycle)
+            previous = idle
+
+    cocotb.start_soon(watch())
+    return rises
+
+
+async def masked_rate(dut, name, form):
+    env = await start(dut, name)
+    rises = watch_idle(env)
+    elf = program.build("mac_masked_rate", [f"FORM={form}"])
+    core = await env.run_program(elf, qemu=True)
+
+    # each run starts and ends with the unit idle, so the difference leaves 8 instructions
+    spans = {}
+    for label, length in RUN_LENGTHS.items():
+        start_pc = elf.symbols[label]
+        run = [entry for entry in core.history if entry.pc is not None and start_pc <= entry.pc < start_pc + 4 * length]
+        if len(run) != length:
+            raise CheckFailure(f"{label}: {len(run)} multiplies answered, expected {length}")
+        accepted = run[0].accepted
+        idle = next((cycle for cycle in rises if cycle > accepted), None)
+        if idle is None:
+            raise CheckFailure(f"{label}: o_idle did not rise after the first multiply at cycle {accepted}")
+        spans[label] = idle - accepted
+        env.log.info("%s: %d multiplies accepted at %s, idle at %d", label, length, [entry.accepted - accepted for entry in run], idle - accepted)
+
+    figure, groups = MASKED_RATE_FORMS[form]
+    extra = spans["long_run"] - spans["short_run"]
+    required = (RUN_LENGTHS["long_run"] - RUN_LENGTHS["short_run"]) * groups
+    env.log.info("measure %s cycles for 8 more instructions = %d (bound %d)", figure, extra, required)
+    if extra > required:
+        raise CheckFailure(f"{figure} cycles for 8 more instructions {extra} against {required}")
+
+
+@cocotb.test()
+async def masked_rate_vmul_e8_m4(dut):
+    await masked_rate(dut, "masked_rate_vmul_e8_m4", 0)
+
+
+@cocotb.test()
+async def masked_rate_vmadd_e8(dut):
+    await masked_rate(dut, "masked_rate_vmadd_e8", 1)
+
+
+@cocotb.test()
+async def masked_rate_vwmacc_e8(dut):
+    await masked_rate(dut, "masked_rate_vwmacc_e8", 2)
+
+
+@cocotb.test()
+async def masked_rate_vmul_e8_m8(dut):
+    await masked_rate(dut, "masked_rate_vmul_e8_m8", 3)
