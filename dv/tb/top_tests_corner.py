@@ -42,8 +42,8 @@ def fill(env, address, length, seed):
 
 
 async def store_fault_reopened(env, defines):
-    """Run one store that faults at element 0 behind a long strided load, with a handler that skips it
-    and then opens its region, and expect no write to the store's addresses."""
+    """Run one store that faults at element 0 behind a long strided load, with a handler that opens its
+    region and skips it, and expect no write to the store's addresses."""
     elf = program.build("store_fault_reopen", defines)
     fill(env, LOAD_WINDOW, 0x1000, env.seed)
     hits = watch_writes(env, FAULT_BASE, FAULT_END)
