@@ -8,6 +8,8 @@ from axi_memory import MemoryProfile
 from core import CheckFailure
 from env import PERM_R, PERM_W
 from top_tests import expect_traps, start
+from top_tests_mixed import run_mixed
+from top_tests_soak import run_dense
 
 RW = PERM_R | PERM_W
 
@@ -205,3 +207,18 @@ async def masked_rate_vwmacc_e8(dut):
 @cocotb.test()
 async def masked_rate_vmul_e8_m8(dut):
     await masked_rate(dut, "masked_rate_vmul_e8_m8", 3)
+
+
+# fresh soak seeds that stopped on an assertion. The memory and the response-ready pauses draw their delays
+# from the name the soak ran them under, so each case starts under that name.
+@cocotb.test()
+async def soak_dense_early_trap(dut):
+    env = await start(dut, "soak_dense_interleave", profile="interleave40", resp_ready_pause=0.3)
+    env.resp_ready_hold = (0.005, 200)
+    await run_dense(env, 0x5C0A_0052, reset=True)
+
+
+@cocotb.test()
+async def soak_mixed_early_trap(dut):
+    env = await start(dut, "soak_mixed_interleave", profile="interleave_slow", resp_ready_pause=0.3)
+    await run_mixed(env, 0x5C0A_0060, length=40)
