@@ -59,34 +59,7 @@ KNOWN_ISSUES = {
 # cases that miss the 12-cycle response bound while every other check passes, with the worst delay of
 # each class (a row of the timing bounds table), each a line of the known-issues list in doc/verification.rst
 BOUND_MISSES = {
-    "alu_cover_mixed": {"csr or vset": 64, "no element": 230},
-    "bus_error_read_write_close": {"csr or vset": 116},
-    "lsu_strided": {"csr or vset": 504, "no element": 252},
-    "perm_cover_e16": {"no element": 15},
-    "port_rules_traps": {"csr or vset": 32},
-    "random_stream_mac": {"csr or vset": 23},
-    "random_stream_mac_chained": {"csr or vset": 16},
-    "random_stream_mask": {"csr or vset": 36, "no element": 95},
-    "random_stream_memory": {"no element": 13},
-    "random_stream_memory_forms": {"no element": 377},
-    "random_stream_memory_forms_full": {"csr or vset": 476, "no element": 369},
-    "random_stream_mixed_buserr": {"no element": 170},
-    "random_stream_mixed_busy40": {"csr or vset": 97},
-    "random_stream_mixed_steady40": {"csr or vset": 19, "no element": 25},
-    "random_stream_perm": {"no element": 184},
-    "random_stream_perm_traps": {"csr or vset": 119},
-    "random_stream_rq": {"csr or vset": 152},
-    "random_stream_traps": {"csr or vset": 83},
-    "reduction_and_vl_zero": {"csr or vset": 85},
     "region_sweep_lat40": {"store element trap": 16},
-    "soak_dense_buserr": {"csr or vset": 14},
-    "soak_dense_interleave": {"csr or vset": 31, "no element": 153},
-    "soak_mixed_interleave": {"no element": 24},
-    "store_element_order": {"csr or vset": 499, "no element": 368},
-    "write_log_alu": {"csr or vset": 55, "no element": 228},
-    "write_log_custom_mixed": {"csr or vset": 92},
-    "write_log_mac_perm": {"no element": 15},
-    "write_log_memory": {"csr or vset": 487, "no element": 370},
 }
 
 BUILD_ARGS = ["--assert", "--coverage-user", "--coverage-line", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
