@@ -619,7 +619,8 @@ loads may read before older instructions have received their responses. A segmen
 elements field by field, so its reads are not in element order. A strided, indexed or segment store
 writes its elements in element order, segment by segment, field 0 first.
 
-A store sends nothing on AW or W until the response of every older instruction has been decided.
+A store sends nothing on AW or W until the response of every older instruction that can trap has been
+decided.
 ``o_axi_wstrb`` is set for exactly the bytes of active body elements below the fault, so a beat inside a
 burst can carry no strobe at all. The data on unstrobed byte lanes is unspecified.
 
@@ -867,4 +868,4 @@ Collisions with a trap or a reset are given under `Traps`_ and `Reset`_.
        response queue of ``scp_issue`` is full and then the window or the four-entry local queue (the
        responses given at decode) fills, or a CSR write, a ``vxsat`` or ``vcsr`` access or an
        instruction behind a fault-only-first load waits for an older response. At least 9 instructions
-       are accepted, the one whose response is held included, and at most 25.
+       are accepted, the one whose response is held included, and at most 29.

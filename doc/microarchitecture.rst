@@ -538,8 +538,8 @@ window, in program order. Decode stalls while the local queue is full. A trap fl
 entry waiting then is younger than the trap, and the restored vtype and vl undo a younger
 ``vset{i}vl{i}`` that decode has already applied.
 
-A CSR write other than ``vset{i}vl{i}`` waits in decode until ``win_unresp`` is clear and the local queue
-is empty. An access to vxsat or vcsr also waits until ``sat_busy`` is clear, so every older
+A CSR write other than ``vset{i}vl{i}`` waits in decode until the decode register and the local queue
+are empty and ``win_unresp`` is clear. An access to vxsat or vcsr also waits until ``sat_busy`` is clear, so every older
 instruction has reported done, though not every one has retired. A read returns the CSR ORed with
 ``sat_pending``, and a write clears the saturation flags of the window entries as well as the CSR, and
 overrides a saturation merged from an entry that retires in the same cycle. Both flags lag the window by
