@@ -39,7 +39,7 @@ PNR_PENDING ?= scp_perm scp_rq scp_mac scp_alu scp_lsu scp_seq scp_vrf
 PNR_FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(FLOW_WORK) \
   DESIGN_NICKNAME=$(UNIT) FLOW_VARIANT=$(FLOW_VARIANT)
 
-.PHONY: all lint lint-verilator lint-slang lint-verible lint-format elab test coverage formal model synth sta pnr \
+.PHONY: all lint lint-verilator lint-slang lint-verible lint-format elab test coverage formal model synth sta sta-block pnr \
   netlist-test netlist-reset pnr-run mutants clean
 
 all: lint test elab
@@ -134,15 +134,37 @@ synth:
 	$(if $(FLOW_HOME),,$(error FLOW_HOME must point to the OpenROAD flow directory))
 	$(PNR_FLOW) synth
 
-# slow-corner setup timing of the netlist that synth leaves, with the timing models of the run's macros
+# setup and hold at both corners of the netlist that synth leaves (or NETLIST), with the timing models
+# of the run's macros
+NETLIST ?= $(FLOW_WORK)/results/asap7/$(UNIT)/$(FLOW_VARIANT)/1_2_yosys.v
+STA_RUN = PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 SDC=syn/constraint.sdc sta -no_init -exit scripts/sta.tcl
+
 sta:
 	$(if $(FLOW_HOME),,$(error FLOW_HOME must point to the OpenROAD flow directory))
 	design=$$($(PNR_FLOW) -s --no-print-directory print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: *//p'); \
 	  views=$$($(PNR_FLOW) -s --no-print-directory print-BLOCK_VIEWS | sed -n 's/^BLOCK_VIEWS: *//p'); \
 	  test -n "$$design" || { echo "error: no module for the run $(UNIT)" >&2; exit 1; }; \
-	  NETLIST=$(FLOW_WORK)/results/asap7/$(UNIT)/$(FLOW_VARIANT)/1_2_yosys.v SDC=syn/constraint.sdc \
-	  TOP=$$design BLOCK_VIEWS="$$views" PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
-	  sta -no_init -exit scripts/sta.tcl
+	  NETLIST=$(NETLIST) TOP=$$design BLOCK_VIEWS="$$views" RESET_IDEAL=1 $(STA_RUN)
+
+# The block top of the make synth netlist (or NETLIST) with each unit taken as the abstract of its
+# layout in LAYOUT_WORK, so every path between units is timed with the wires inside the units. The
+# wires of the block top are not, because the top is not laid out.
+UNITS := scp_issue scp_shadow scp_seq scp_vrf scp_alu scp_lsu scp_mac scp_rq scp_perm scp_mask
+LAYOUT_WORK ?= $(FLOW_WORK)
+UNIT_VIEWS := $(foreach unit,$(UNITS),$(LAYOUT_WORK)/results/asap7/$(unit)/base/$(unit))
+
+sta-block:
+	$(if $(FLOW_HOME),,$(error FLOW_HOME must point to the OpenROAD flow directory))
+	missing=$$(for view in $(UNIT_VIEWS); do \
+	    for file in $$view.lef $${view}_WC.lib $${view}_BC.lib; do \
+	      test -f $$file || { basename $$view; break; }; \
+	    done; \
+	  done); \
+	  test -z "$$missing" || { echo "error: no layout abstract of" $$missing >&2; exit 1; }
+	mkdir -p $(BUILD)/sta
+	sed -n -E '/^module $(TOP)\(/,/^endmodule/{s/^( *)\\(scp_[a-z]+)\$$$(TOP)\.u_[a-z]+ /\1\2 /;p}' $(NETLIST) \
+	  > $(BUILD)/sta/$(TOP).v
+	NETLIST=$(BUILD)/sta/$(TOP).v TOP=$(TOP) BLOCK_VIEWS="$(UNIT_VIEWS)" $(STA_RUN)
 
 # one layout at a time, each in its own folder under build/syn, then the figures of every run
 pnr:
@@ -160,7 +182,6 @@ pnr-run:
 
 # gate-level cases of dv/tb/top_tests_netlist.py on the netlist that synth leaves, in Icarus with the
 # ASAP7 cell models; both targets share one build
-NETLIST ?= $(FLOW_WORK)/results/asap7/$(TOP)/base/1_2_yosys.v
 NETLIST_RUN = python3 dv/gate/run_netlist.py --netlist $(NETLIST) \
   --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --build $(BUILD)/gate
 

@@ -1,5 +1,6 @@
-# setup at the slow corner and hold at the fast corner, on the synthesized netlist before placement
-suppress_msg 1140 1212
+# setup and hold at the slow and fast corners, on a netlist before placement or on the block top with
+# the laid-out units as abstracts
+suppress_msg 1140 1212 1111
 set lib_dir $::env(PLATFORM_DIR)/lib/NLDM
 set macro_libs [list $lib_dir/fakeregfile_64x64.lib $lib_dir/fakeregfile_128x64.lib]
 
@@ -16,7 +17,7 @@ foreach {corner process} {slow SS fast FF} {
   }
 }
 
-# abstracts of the macro runs of a unit top
+# abstracts of the macro runs of a unit top, or of the units under the block top
 if {[info exists ::env(BLOCK_VIEWS)]} {
   foreach view $::env(BLOCK_VIEWS) {
     read_liberty -corner slow ${view}_WC.lib
@@ -26,19 +27,45 @@ if {[info exists ::env(BLOCK_VIEWS)]} {
 
 read_verilog $::env(NETLIST)
 link_design $::env(TOP)
+
+# Before placement the reset is one net without buffers to every flop, so the constraints leave its
+# port without a driving cell and the gates behind it are timed with an ideal reset net.
+if {[info exists ::env(RESET_IDEAL)]} {
+  set reset_ideal 1
+}
 read_sdc $::env(SDC)
 
-# the reset is not buffered until placement, so only data pins are timed here
-set_false_path -from [get_ports i_rst_n]
-
-report_worst_slack -max -digits 1
-report_worst_slack -min -digits 1
+set failed 0
+foreach corner {slow fast} {
+  foreach {check delay} {setup max hold min} {
+    set slack [format %.1f [worst_slack -corner $corner -$delay]]
+    puts [format "%-5s %-5s worst slack %9s" $corner $check $slack]
+    if {$slack < 0} {
+      set failed 1
+    }
+  }
+}
 report_tns -digits 1
 
-# unit of a pin: the instance below the top, or the top itself for its own cells and ports
+set reset_port [get_ports -quiet i_rst_n]
+if {[llength $reset_port]} {
+  foreach {corner delay} {slow max fast min} {
+    set paths [find_timing_paths -from $reset_port -path_delay $delay -corner $corner]
+    if {[llength $paths] == 0} {
+      puts "error: no timed path from i_rst_n"
+      set failed 1
+    } else {
+      set path [lindex $paths 0]
+      puts [format "reset %-5s %s slack %.1f to %s" $corner [expr {$delay eq "max" ? "setup" : "hold"}] \
+        [get_property $path slack] [get_full_name [get_property $path endpoint]]]
+    }
+  }
+}
+
+# unit of a pin: the instance below the top whose name starts with u_, or the top itself
 proc unit_of {name} {
   set levels [split $name /]
-  if {[llength $levels] < 3} {
+  if {[llength $levels] < 2 || ![string match u_* [lindex $levels 0]]} {
     return top
   }
   return [lindex $levels 0]
@@ -75,5 +102,9 @@ dict for {pair worst} $pairs {
 }
 
 puts ""
-report_checks -path_delay max -corner slow -group_path_count 1 -fields {net fanout} -digits 1
-report_checks -path_delay min -corner fast -group_path_count 1 -digits 1
+foreach corner {slow fast} {
+  report_checks -path_delay max -corner $corner -group_path_count 1 -fields {net fanout} -digits 1
+  report_checks -path_delay min -corner $corner -group_path_count 1 -digits 1
+}
+
+exit $failed
