@@ -38,8 +38,19 @@ set_output_delay -min [expr {-$output_delay_min}] -clock i_clk {*}$reference [al
 # through scp_vrf included, adds up to at most one period. Ports at the edge of the block keep the
 # delays above.
 set units {scp_issue scp_shadow scp_seq scp_vrf scp_alu scp_lsu scp_mac scp_rq scp_perm scp_mask}
+# The times split the slack of each path of the whole-block synthesis between the runs on it, and the
+# reset reaches a unit 250 ps after the block port, for the buffer tree of the block top. The status
+# net sat_pending has a second port name, vxsat_pending.
 set boundary_time {
-  rst_n 1000
+  rreq 610 rgnt 1660 rvalid 1140 rdata 670 wreq 380 wgnt 1300 wbus 1050 eg_ready 430 kill 240
+  disp_valid 1400 disp_ready 1880 disp_uop 1080 rpt 1380 cmt_tag 640
+  dec_valid 710 dec_ready 1740 dec_uop 540 ren_valid 2030 ren_ready 1530 ren_uop 1720 ren_tag 770
+  cand_valid 850 cand_uop 930 cand_st_valid 890 cand_st_trap 850 cand_st_cause 1100
+  cand_st_elem 1010 cand_st_data 1100 cand_st_vl_valid 1110 cand_st_vl 1110 cand_rdone 1400
+  cmt 1770 cmt_ready 790 cmt_fire 1880 cmt_kill 1750 rollback 1660 release 1500 reg_written 1260
+  ret_valid 1090 ret_vxsat 1080
+  win_unresp 1340 seq_unresp 930 seq_busy 1070 sat_busy 990 sat_pending 1060 vxsat_pending 1060
+  vxsat_set 1740 vxsat_clear 2210 regions 610 buserr 1210 rst_n 1000
 }
 set boundary_min 20
 
