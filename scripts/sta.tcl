@@ -28,8 +28,8 @@ if {[info exists ::env(BLOCK_VIEWS)]} {
 read_verilog $::env(NETLIST)
 link_design $::env(TOP)
 
-# Before placement the reset is one net without buffers to every flop, so the constraints leave its
-# port without a driving cell and the gates behind it are timed with an ideal reset net.
+# Before placement the reset port drives every unit with no buffer of its own, so the constraints leave
+# it without a driving cell and the buffers and gates behind it are timed from an ideal net.
 if {[info exists ::env(RESET_IDEAL)]} {
   set reset_ideal 1
 }
@@ -62,13 +62,17 @@ if {[llength $reset_port]} {
   }
 }
 
-# unit of a pin: the instance below the top whose name starts with u_, or the top itself
+# unit of a pin: the hierarchical instance or macro below the top whose name starts with u_, or the top
 proc unit_of {name} {
   set levels [split $name /]
-  if {[llength $levels] < 2 || ![string match u_* [lindex $levels 0]]} {
+  set instance [lindex $levels 0]
+  if {[llength $levels] < 2 || ![string match u_* $instance]} {
     return top
   }
-  return [lindex $levels 0]
+  if {[llength $levels] == 2 && [string match *_ASAP7_* [get_property [get_cells $instance] ref_name]]} {
+    return top
+  }
+  return $instance
 }
 
 # worst paths, one per endpoint, and the worst of each pair of start and end units among them
@@ -91,14 +95,28 @@ foreach path_end [find_timing_paths -path_delay max -corner slow -group_path_cou
     incr listed
   }
   if {![dict exists $pairs $pair]} {
-    dict set pairs $pair [list $slack 0 $start $end]
+    dict set pairs $pair [list $slack 0 $start $end $path_end]
   }
   dict set pairs $pair [lreplace [dict get $pairs $pair] 1 1 [expr {[lindex [dict get $pairs $pair] 1] + 1}]]
 }
+# each pair's worst path with its arrival where it leaves a unit, for the boundary times of the
+# constraints
 puts "\nworst path of each start and end unit among the $pair_count worst endpoints"
 dict for {pair worst} $pairs {
-  lassign $worst slack count start end
+  lassign $worst slack count start end path_end
   puts [format "  %9.1f  %-24s %5d endpoints  %s -> %s" $slack $pair $count $start $end]
+  set crossings ""
+  set previous ""
+  foreach point [get_property $path_end points] {
+    set unit [unit_of [get_full_name [get_property $point pin]]]
+    if {$previous ne "" && $unit ne [lindex $previous 0]} {
+      append crossings [format " %s %.1f ->" {*}$previous]
+    }
+    set previous [list $unit [get_property $point arrival]]
+  }
+  if {$crossings ne ""} {
+    puts "             leaves$crossings [lindex $previous 0]"
+  }
 }
 
 puts ""

@@ -79,8 +79,8 @@ if {$design in $units} {
 }
 
 # drive and load of the unit and block ports
-# make sta times the netlist before placement, where the reset is one net without buffers to every flop
-# of the block, so it sets reset_ideal and the reset port is left without a driving cell
+# Before placement the reset port drives the buffers and gates of every unit with no buffer of its own,
+# so make sta sets reset_ideal and the port gets no driving cell.
 if {$design in $units || $design eq "scp_vpu"} {
   set driven_inputs $data_inputs
   if {[info exists reset_ideal]} {
