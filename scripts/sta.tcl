@@ -28,6 +28,18 @@ if {[info exists ::env(BLOCK_VIEWS)]} {
 read_verilog $::env(NETLIST)
 link_design $::env(TOP)
 
+# the link makes a black box of a cell with no Liberty view, and its paths would go untimed
+set black_boxes {}
+foreach cell [get_cells -hierarchical *] {
+  if {![get_property $cell is_hierarchical] && [get_property $cell liberty_cell] eq "NULL"} {
+    lappend black_boxes "[get_full_name $cell] ([get_property $cell ref_name])"
+  }
+}
+if {[llength $black_boxes]} {
+  puts "error: no timing model for [join $black_boxes {, }]"
+  exit 1
+}
+
 # Before placement the reset port drives every unit with no buffer of its own, so the constraints leave
 # it without a driving cell and the buffers and gates behind it are timed from an ideal net.
 if {[info exists ::env(RESET_IDEAL)]} {
