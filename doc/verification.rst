@@ -143,8 +143,10 @@ Make targets
                                        stopped after five minutes.
    ``synth``, ``sta``                  OpenROAD flow synthesis for ASAP7 from                outside CI
                                        ``syn/config.mk`` and ``syn/constraint.sdc``, then
-                                       OpenSTA on the netlist (setup at the slow corner,
-                                       hold at the fast corner).
+                                       OpenSTA on the netlist (setup and hold at the slow
+                                       and the fast corner).
+   ``sta-block``                       OpenSTA on the block top with each unit taken as the  outside CI
+                                       abstract of its layout in ``LAYOUT_WORK``.
    ``netlist-test``, ``netlist-reset`` ``netlist_smoke`` and ``netlist_reset`` on the        outside CI
                                        netlist that ``synth`` leaves, in Icarus Verilog.
    ``pnr``, ``pnr-run``                Layout of every run of ``PNR_RUNS`` (``pnr``) or of   outside CI
@@ -1331,27 +1333,40 @@ Synthesis and timing
 
 ``make synth`` runs the synthesis of the stock OpenROAD flow for ASAP7 (``FLOW_HOME``) with
 ``syn/config.mk`` and ``syn/constraint.sdc``: the slang front end, ``SYNTH_ARGS = -noabc -noshare``,
-and each unit mapped on its own (``SYNTH_HIERARCHICAL``). ``make sta`` times the netlist with OpenSTA,
-setup at the slow corner and hold at the fast corner, before placement. The reset is not buffered
-until placement, so paths from ``i_rst_n`` are not timed. The clock is 2,500 ps, and every port has
-750 ps of external delay (50 ps minimum on inputs, -20 ps on outputs). ``make synth UNIT=scp_<unit>
-FLOW_VARIANT=whole`` synthesizes one unit whole, and ``make synth UNIT=<run>`` one layout run.
+and each unit mapped on its own (``SYNTH_HIERARCHICAL``). ``make sta`` times the netlist with OpenSTA
+before placement, setup and hold at the slow and the fast corner, and fails on a negative slack. It
+takes the constraints of the layout runs (Port constraints), except that the reset port has no driving
+cell. Before placement the reset port drives every unit with no buffer between, so that net is timed
+as ideal, and the buffers and gates behind it inside the units are timed like any other path. ``make sta`` also lists the worst path of each pair of start and end
+units. ``make synth UNIT=scp_<unit> FLOW_VARIANT=whole`` synthesizes one unit whole, ``make synth
+UNIT=<run>`` one layout run, and ``make sta`` takes the same ``UNIT`` and ``FLOW_VARIANT``, or another
+netlist in ``NETLIST``.
 
 Whole block
 ~~~~~~~~~~~
 
-The whole block was synthesized with ``make synth`` and timed with ``make sta`` on the RTL of this tree
-before four fixes: the kill handling of the load drain write buffer, the overtaking rule of the ALU
-write buffer, the wait of a ``vxsat`` or ``vcsr`` access, and the early element-0 fault of element
-stores. It has 1,047,646 cells, each unit mapped on its own, and meets the 2,500 ps clock with 131.6 ps
-of setup slack at the slow corner and 1.7 ps of hold slack at the fast corner, with no failing
-endpoint. The worst path runs from the write buffer of ``scp_mask`` (``o_done_tag``) through the
-register-file write arbitration of ``scp_vrf`` to the next read requests of ``scp_alu``. The next pairs
-of start and end units have 149.9 ps (inside ``scp_lsu``, from the store pointer ``st_r`` of the
-load-store table), 190.1 ps (``scp_mac`` to the ALU read requests) and 211.1 ps (inside ``scp_mac``).
-The worst hold path runs from the write data register of a register-file bank to a macro data pin,
-whose hold time is 50 ps. ``make netlist-test`` and ``make netlist-reset`` pass on this netlist
-(Gate-level checks). The four fixes have not been synthesized as a whole.
+The whole block of this tree was synthesized with ``make synth`` (1,049,744 cells, each unit mapped on
+its own) and timed with ``make sta``. It meets the 2,500 ps clock with no failing endpoint:
+
+.. table:: ``make sta`` on the whole block (ps)
+
+   ====== ============ ===========
+   Corner Setup slack  Hold slack
+   ====== ============ ===========
+   Slow   149.9        52.1
+   Fast   914.7        1.7
+   ====== ============ ===========
+
+The worst setup path runs inside ``scp_lsu``, from the store pointer ``st_r`` of the load-store table.
+The worst path between units, with 209.0 ps, runs from the write buffer of ``scp_mask``
+(``o_done_tag``) through the write arbitration of ``scp_vrf`` to the next read requests of
+``scp_alu``. It leaves ``scp_mask`` at 140.5 ps against the 380 ps of ``wreq`` and ``scp_vrf`` at
+884.1 ps against the 1,050 ps of ``wbus``, so the register file takes 743.6 ps of its 670 ps here,
+because every unit that captures the write bus loads the net. The same path from the ALU write buffer
+has 196.0 ps. The paths from ``i_rst_n`` have 715.2 ps of setup slack at the slow corner (to ``st_r``
+of the load-store table) and 51.3 ps of hold slack at the fast corner. The worst hold path runs from
+the write data register of a register-file bank to a macro data pin, whose hold time is 50 ps.
+``make netlist-test`` and ``make netlist-reset`` have not been run on this netlist.
 
 Units alone
 ~~~~~~~~~~~
@@ -1436,14 +1451,58 @@ last iteration), and fails on a missing report or section. ``make pnr`` also fai
 Port constraints
 ~~~~~~~~~~~~~~~~
 
-The clock is 2,500 ps. Every input but ``i_clk`` has an input delay of 750 ps maximum and 50 ps
-minimum, and every output an output delay of 750 ps maximum and -20 ps minimum (the hold time of the
-receiving flop). A sub-module run is constrained like the block, so a path from an input to a flop, or
-from a flop to an output, has 1,750 ps, and a path from port to port 1,000 ps. A sub-module without a
-clock port (``scp_rq_clip``, ``scp_perm_plan``, ``scp_perm_exec``) is timed against a virtual clock
-``i_clk``, so every one of its paths has 1,000 ps. In the unit the same logic has the whole period
-between two registers, so a negative slack from port to port means that the logic takes more than
-1,000 ps, not that the unit misses the clock, but the run still fails.
+The clock is 2,500 ps. Every port of the block but ``i_clk`` has 750 ps of external delay, with a
+minimum of 50 ps on inputs and -20 ps on outputs (the hold time of the receiving flop). Every input of
+the block and of a unit top is driven by ``BUFx2_ASAP7_75t_R`` and every output drives 4 fF.
+
+A net between two units is valid at one boundary time after the clock edge, which
+``syn/constraint.sdc`` lists by the port name without its ``i_`` or ``o_`` (``wreq`` for ``o_wreq`` of
+a unit and ``i_wreq`` of ``scp_vrf``). The unit that drives the net has the period less that time as its
+output delay, and every unit that takes it has the time as its input delay, with a minimum of 20 ps on
+both sides. A path from a flop of one unit to a flop of another, through ``scp_vrf`` or ``scp_shadow``
+where it passes, is therefore given at most 2,500 ps by all the runs on it together. A unit port at the
+edge of the block keeps the delays of the block port, and ``i_rst_n`` reaches a unit at 1,000 ps, which
+leaves 250 ps for the reset buffer tree of the block top.
+
+The boundary times were set from the whole-block synthesis of this tree. Each unit was timed alone with
+zero port delays for the latest arrival at each output, the latest time each input can arrive, and the
+delay of every path from an input to an output. Each boundary time splits the slack of the longest
+chain through its net evenly between the runs on that chain. The chains with the least slack are:
+
+.. table:: Tightest chains between units (slow corner, before placement, ps)
+
+   ====================================================== ======== ======== ======== ======== ========
+   Chain                                                  Driver   Through  Receiver Total    Slack
+   ====================================================== ======== ======== ======== ======== ========
+   ALU write buffer, ``wreq`` to ``wbus`` in ``scp_vrf``, 346.5    646.2    1,417.4  2,410.1  89.9
+   capture into the next ALU read requests
+   ``scp_vrf`` bypass register to ``rdata``, MAC multiply 537.6             1,699.8  2,237.4  262.6
+   stage
+   ``kill`` from ``scp_seq``, ``kill`` to ``wbus`` in     106.9    577.0    1,417.4  2,101.3  398.6
+   ``scp_vrf``, ALU read requests
+   Reset at 1,000 ps, load-store table                    1,000.0           1,034.8  2,034.8  465.2
+   LSU read request, ``rreq`` to ``rgnt`` in ``scp_vrf``, 376.0    817.5    607.7    1,801.2  698.8
+   next read request of ``scp_perm``
+   ====================================================== ======== ======== ======== ======== ========
+
+The receiver figure includes the setup time of the capturing flop. The first chain gives each of its
+three runs about 30 ps beyond its synthesized delay (``wreq`` at 380 ps, ``wbus`` at 1,050 ps). It
+passes through the write bus, which ``scp_vrf`` does not register because of the chaining target
+(*Scarp-VPU microarchitecture*, section Register file), and the bus is a net to every unit that captures
+from it, which no run lays out. The figures were taken with no load on the unit outputs. In the
+whole-block netlist, where the write bus drives the gates of every capturing unit directly, the chain
+takes 743.6 ps in ``scp_vrf`` (Whole block), 73.6 ps over its budget. The run of ``scp_vrf`` sees 4 fF
+on ``wbus``, and ``make sta-block`` adds the input pins of the units but not the wire between them, so
+the wire of this net is timed nowhere.
+
+A sub-module run is constrained like the block, so a path from an input to a flop, or from a flop to an
+output, has 1,750 ps, and a path from port to port 1,000 ps. A sub-module without a clock port
+(``scp_rq_clip``, ``scp_perm_plan``, ``scp_perm_exec``) is timed against a virtual clock ``i_clk``, so
+every one of its paths has 1,000 ps. In the unit the same logic has the whole period between two
+registers, so a negative slack from port to port means that the logic takes more than 1,000 ps, not that
+the unit misses the clock, but the run still fails. The unit top times the paths through its sub-modules
+against its own budgets, with their abstracts. Sub-module ports have neither driving cell nor load,
+because the cells of the unit top drive them.
 
 ``syn/constraint.sdc`` counts the port delays from the clock at one flop of the run (``-reference_pin``,
 the first clock pin by name), which is the ideal edge before clock-tree synthesis and the propagated
@@ -1454,9 +1513,6 @@ every input that reaches a flop or a macro data pin with no logic between needs 
 whole clock latency of the run. On the placed ``scp_mask_fetch``, with a clock tree built through the
 flow's ``run`` target and timed both ways, the reference pin gave a worst hold slack of 33.2 ps and a
 worst setup slack of 448.1 ps, against -234.4 ps and 386.3 ps from the ideal edge.
-
-Every run in the table of results was laid out with the port delays counted from the ideal clock edge,
-so every one must be laid out again with ``syn/constraint.sdc`` as it stands.
 
 Split of the units
 ~~~~~~~~~~~~~~~~~~
@@ -1595,10 +1651,13 @@ Results
 
 Each run below was laid out with ``make pnr-run UNIT=<run>`` on the tree of its row and read with
 ``scripts/pnr_report.py`` (``--variant`` for a ``FLOW_VARIANT`` other than ``base``). Cells are as
-synthesized, and slack is in ps. The first group was laid out with ``syn/constraint.sdc`` as it stands,
-with the RTL of every run unchanged since. A run without flops (``scp_rq_clip``, ``scp_perm_plan``,
-``scp_vrf_return``, ``scp_mac_sum``) counts its port delays from the ideal edge either way. The second
-group passed with the port delays counted from the ideal clock edge and has not been laid out again.
+synthesized, and slack is in ps. The sub-module runs of the first group were laid out with
+``syn/constraint.sdc`` as it stands, with the RTL of every run unchanged since. A run without flops
+(``scp_rq_clip``, ``scp_perm_plan``, ``scp_vrf_return``, ``scp_mac_sum``) counts its port delays from
+the ideal edge either way. The ``scp_mask`` top was laid out with 750 ps on every port and without
+driving cells or loads, before the unit budgets, and must be laid out again. The second group passed
+with the port delays counted from the ideal clock edge and 750 ps on every port, and has not been laid
+out again.
 
 .. table:: Layout runs with the current port reference
 
@@ -1657,6 +1716,26 @@ The runs of ``PNR_RUNS`` not in the tables have not been laid out: ``scp_mac_que
 ``scp_seq``, ``scp_alu`` and ``scp_lsu``, and the tops of ``scp_rq``, ``scp_mac``, ``scp_perm``,
 ``scp_alu``, ``scp_lsu`` and ``scp_seq``. ``scp_mac_mul`` is above the 40,000 cells that one run is
 meant to hold.
+
+Block timing
+~~~~~~~~~~~~
+
+``make sta-block`` times the whole block over the laid-out units. It takes the top module of the
+``make synth`` netlist (or ``NETLIST``) and puts in place of each of the ten units the abstract of its
+layout in ``LAYOUT_WORK`` (``build/syn`` by default), which ``make pnr-run`` writes from the routed unit
+with its extracted parasitics: the Liberty timing model ``<unit>_WC.lib`` at the slow corner and
+``<unit>_BC.lib`` at the fast one. It times setup and hold at both corners with the constraints of the
+block, and fails on a negative slack and on a unit without its LEF or either timing model, naming the
+unit. Every path between units is timed with the cells and wires inside each unit and the clock
+insertion delay of each unit.
+
+The check does not time the wires and buffers of the block top, because the top is not laid out: the
+nets between units, from the block ports to the units, and the clock and reset distribution to the
+units. Each unit port sees only the 4 fF load and the ``BUFx2`` drive of the constraints, every unit
+gets the ideal clock at its ``i_clk`` pin, and the reset distribution has the 250 ps that the unit
+budgets leave it. The paths inside a unit are left to the run of that unit, whose timing model keeps
+only the paths that reach its ports. ``make sta-block`` has not been run on laid-out units yet, because
+no unit top has been laid out with the unit budgets.
 
 Gate-level checks
 -----------------
