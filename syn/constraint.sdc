@@ -35,8 +35,8 @@ set_output_delay -min [expr {-$output_delay_min}] -clock i_clk {*}$reference [al
 # Every net between two units is valid at one time after the clock edge, listed below by the port name
 # without its i_ or o_. The unit that drives the net has its output delay at the period less that
 # time, and every unit that takes it has the time as its input delay, so a path across several units,
-# through scp_vrf included, adds up to at most one period. Ports at the edge of the block keep the
-# delays above.
+# through scp_vrf or scp_shadow where it passes, adds up to at most one period. Ports at the edge of
+# the block keep the delays above.
 set units {scp_issue scp_shadow scp_seq scp_vrf scp_alu scp_lsu scp_mac scp_rq scp_perm scp_mask}
 # The times split the slack of each path of the whole-block synthesis between the runs on it, and the
 # reset reaches a unit 250 ps after the block port, for the buffer tree of the block top. The status
