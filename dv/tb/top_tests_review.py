@@ -1,0 +1,114 @@
+import cocotb
+
+import program
+from checkers import Rates
+from core import CheckFailure
+from env import PERM_R, PERM_W
+from top_tests import expect_traps, start
+from top_tests_release import entry_at, first_write
+
+RW = PERM_R | PERM_W
+
+RQ_CHAIN_BOUND = 9
+DOT_GROUPS = 4
+
+
+def guard_regions(elf, guard_perm):
+    """Region 0 holds only the guard page, regions 1 and 2 the memory on either side of it."""
+    guard, after = elf.symbols["guard"], elf.symbols["after_guard"]
+    return [(0, guard, guard + 4096 - 32, guard_perm), (1, 0, guard - 32, RW), (2, after, 0xFFFFFFE0, RW)]
+
+
+def buffer_words(env, elf, count):
+    data = env.bus_memory.read(elf.symbols["buffer"], 4 * count)
+    return [int.from_bytes(data[i : i + 4], "little") for i in range(0, 4 * count, 4)]
+
+
+@cocotb.test()
+async def rq_chain_after_short_dot(dut):
+    env = await start(dut, "rq_chain_after_short_dot")
+    rates = Rates(env)
+    for fillers in range(1, 9):
+        elf = program.build("rq_chain_short_dot", [f"FILLERS={fillers}"])
+        core = await env.run_program(elf)
+        dot = entry_at(core.history, elf, "dot")
+        requantize = entry_at(core.history, elf, "requantize")
+        multiply = entry_at(core.history, elf, "multiply")
+
+        # the multiply unit writes one vqdot EG per cycle
+        dot_cycles = sorted(write[0] for write in dot.writes)
+        if len(dot_cycles) != DOT_GROUPS:
+            raise CheckFailure(f"{fillers} fillers: the dot product wrote {len(dot_cycles)} EGs, expected {DOT_GROUPS}")
+        dot_span = dot_cycles[-1] - dot_cycles[0] + 1
+        distance = first_write(requantize) - first_write(dot)
+        env.measure(f"{fillers} fillers, requantize first EG after the vqdot's first EG", distance)
+        env.log.info("%d fillers: vqdot EGs at %s, requantize at %s, vmul at %s", fillers, dot_cycles,
+                     sorted(write[0] for write in requantize.writes), sorted(write[0] for write in multiply.writes))
+        rates.add(f"{fillers} fillers, requantize after vqdot", distance, RQ_CHAIN_BOUND, most=True, note=" cycles")
+        rates.add(f"{fillers} fillers, cycles for the vqdot's {DOT_GROUPS} EGs", dot_span, DOT_GROUPS, most=True, note=" cycles")
+        await env.reset()
+    rates.check()
+
+
+async def csr_write_behind(dut, name, variant, guard_perm):
+    env = await start(dut, name, profile="lat40")
+    elf = program.build("csr_write_behind_decode", [f"VARIANT={variant}"])
+    core = await env.run_program(elf, regions=guard_regions(elf, guard_perm))
+    return env, core, elf
+
+
+@cocotb.test()
+async def csr_write_behind_decode_region(dut):
+    env, core, elf = await csr_write_behind(dut, "csr_write_behind_decode_region", 0, RW)
+
+    # the older load uses the open region, the younger one the closed region
+    expect_traps(env, elf, [("younger_load", 5, elf.symbols["guard"], 0)])
+    older = entry_at(core.history, elf, "older_load")
+    close = entry_at(core.history, elf, "close_region")
+    env.log.info("older load accepted at %d, region write accepted at %d and answered at %d", older.accepted, close.accepted, close.responded)
+
+
+@cocotb.test()
+async def csr_write_behind_decode_discarded(dut):
+    env, core, elf = await csr_write_behind(dut, "csr_write_behind_decode_discarded", 1, 0)
+    expect_traps(env, elf, [("older_load", 5, elf.symbols["guard"], 0)])
+    _, vxrm_in_handler = buffer_words(env, elf, 2)
+    if vxrm_in_handler != 1:
+        raise CheckFailure(f"handler read vxrm {vxrm_in_handler}, expected 1, so the discarded vxrm write took effect")
+
+
+@cocotb.test()
+async def csr_write_behind_decode_vxsat(dut):
+    env, core, elf = await csr_write_behind(dut, "csr_write_behind_decode_vxsat", 2, RW)
+    expect_traps(env, elf, [])
+    vxsat, _ = buffer_words(env, elf, 2)
+    if vxsat != 1:
+        raise CheckFailure(f"vxsat read {vxsat} behind a saturating vsadd.vv, expected 1")
+    add = entry_at(core.history, elf, "saturating_add")
+    read = entry_at(core.history, elf, "vxsat_read")
+    divide_end = max(write[0] for write in entry_at(core.history, elf, "divide").writes)
+    env.log.info("vsadd accepted at %d, first EG at %d, divide written until %d, vxsat read answered at %d",
+                 add.accepted, first_write(add), divide_end, read.responded)
+
+
+@cocotb.test()
+async def vfirst_vl_zero_and_vmv_x_s(dut):
+    env = await start(dut, "vfirst_vl_zero_and_vmv_x_s")
+    elf = program.build("vl_zero_scalar")
+    core = await env.run_program(elf)
+
+    # vill out of reset makes the add illegal rather than an instruction with no element
+    word = int.from_bytes(env.bus_memory.read(elf.symbols["reset_vadd"], 4), "little")
+    expect_traps(env, elf, [("reset_vadd", 2, word, 0)])
+
+    first, move = buffer_words(env, elf, 2)
+    element = env.bus_memory.read(elf.symbols["pattern"] + 5 * 128, 1)[0]
+    expected_move = (element - 0x100 if element & 0x80 else element) & 0xFFFFFFFF
+    failures = []
+    if first != 0xFFFFFFFF:
+        failures.append(f"vfirst.m at vl 0 returned {first:#x}, expected 0xffffffff")
+    if move != expected_move:
+        failures.append(f"vmv.x.s at vl 0 returned {move:#x}, expected element 0 {expected_move:#x}")
+    if failures:
+        raise CheckFailure("; ".join(failures))
+    env.log.info("vfirst.m %#x, vmv.x.s %#x at vl 0", first, move)
