@@ -200,7 +200,7 @@ this version and have no tests.
        ``rq_trap_resume_mid_group``, ``perm_legality``, ``mask_legality``, ``vill_whole_register``
    * - Mask and tail policies, mask destinations, vl = 0
      - ``alu_cover_*``, ``mac_cover_*``, ``perm_cover_*``, ``mask_cover``, ``reduction_and_vl_zero``,
-       ``custom_sweep``
+       ``custom_sweep``, ``vfirst_vl_zero_and_vmv_x_s``
    * - Whole-register loads, stores and moves under vill
      - ``vill_whole_register``, ``config_sweep``
    * - Fixed-point rounding modes and vxsat
@@ -250,7 +250,7 @@ this version and have no tests.
      - ``alu_chain_timing``, ``alu_chain_timing_units``, ``alu_chain_timing_three_groups``,
        ``chain_random``
    * - Fused requantize within 9 cycles of the dot product
-     - ``rq_chain_timing``
+     - ``rq_chain_timing``, ``rq_chain_after_short_dot``
    * - 85% of 32 MACs in the 1x1 convolution loop
      - ``conv_throughput*``, ``conv_pipelined*``
    * - Requantize within one LSB of onnxruntime on 99.9% of outputs
@@ -268,7 +268,7 @@ this version and have no tests.
        behind instructions that may trap
      - ``memory_same_bytes``, ``memory_order_scalar``, ``csr_order``, ``region_race_lat40``,
        ``store_waits_for_older``, ``release_store_backpressure``, ``store_b_delay_tag_wrap``,
-       ``lsu_fault_only_first``
+       ``lsu_fault_only_first``, ``csr_write_behind_decode_*``
    * - AXI bursts, IDs, strobes and the limits of 16 reads and 8 writes outstanding
      - the port checker in every test, ``region_sweep_*`` (strobes), ``lsu_reads_outstanding``,
        ``lsu_reads_outstanding_split``, ``axi_aw_after_w``, the cover points
@@ -645,8 +645,8 @@ last column.
        ``chain_random``
    * - Fused requantize, first EG written after the dot product that feeds it
      - 9 cycles
-     - 8 cycles
-     - ``rq_chain_timing``
+     - 8 cycles, and 7 behind a dot product of four EGs with one to eight instructions after it
+     - ``rq_chain_timing``, ``rq_chain_after_short_dot``
    * - MAC use in the 1x1 convolution loop, 64 channels, LMUL 4, 40-cycle memory
      - 85% of 32 MACs per cycle
      - See the next table. Missed on the reordering memory except by the pipelined loop with the trap
