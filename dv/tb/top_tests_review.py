@@ -65,7 +65,10 @@ async def csr_write_behind_decode_region(dut):
     expect_traps(env, elf, [("younger_load", 5, elf.symbols["guard"], 0)])
     older = entry_at(core.history, elf, "older_load")
     close = entry_at(core.history, elf, "close_region")
-    env.log.info("older load accepted at %d, region write accepted at %d and answered at %d", older.accepted, close.accepted, close.responded)
+    env.log.info("older load accepted at %d and answered at %d, region write accepted at %d and answered at %d",
+                 older.accepted, older.responded, close.accepted, close.responded)
+    if close.accepted >= older.responded:
+        raise CheckFailure("the region write was accepted after the older load had been answered, so the case was not reached")
 
 
 @cocotb.test()
@@ -73,6 +76,9 @@ async def csr_write_behind_decode_discarded(dut):
     env, core, elf = await csr_write_behind(dut, "csr_write_behind_decode_discarded", 1, 0)
     expect_traps(env, elf, [("older_load", 5, elf.symbols["guard"], 0)])
     _, vxrm_in_handler = buffer_words(env, elf, 2)
+    write = elf.symbols["rounding_write"]
+    if not any(entry.pc == write for entry in core.discarded):
+        raise CheckFailure("the vxrm write was not accepted ahead of the load's trap, so the case was not reached")
     if vxrm_in_handler != 1:
         raise CheckFailure(f"handler read vxrm {vxrm_in_handler}, expected 1, so the discarded vxrm write took effect")
 
@@ -87,8 +93,11 @@ async def csr_write_behind_decode_vxsat(dut):
     add = entry_at(core.history, elf, "saturating_add")
     read = entry_at(core.history, elf, "vxsat_read")
     divide_end = max(write[0] for write in entry_at(core.history, elf, "divide").writes)
-    env.log.info("vsadd accepted at %d, first EG at %d, divide written until %d, vxsat read answered at %d",
-                 add.accepted, first_write(add), divide_end, read.responded)
+    last_add_write = max(write[0] for write in add.writes)
+    env.log.info("vsadd accepted at %d, EGs written %d to %d, divide written until %d, vxsat read accepted at %d and answered at %d",
+                 add.accepted, first_write(add), last_add_write, divide_end, read.accepted, read.responded)
+    if read.accepted >= last_add_write:
+        raise CheckFailure("the vxsat read was accepted after the vsadd.vv had finished, so the case was not reached")
 
 
 @cocotb.test()
