@@ -685,10 +685,12 @@ Bank conflicts
 Timing
   With the reads granted in cycle c the data arrives in c+1 and is multiplied, the sum stage runs in c+2
   and the write request leaves the buffer in c+3. A pass issues only when the write buffer can hold every
-  final pass in flight, so the pipe never stalls after issue. While destination EGs are still being
-  fetched, the head issues only from a full queue. An instruction that finds the unit empty therefore
-  issues its first EG two cycles later, and every read then has two cycles to lose bank ties before
-  the head needs it. Instructions follow each other without a gap.
+  final pass in flight, so the pipe never stalls after issue. While its own instruction still has
+  destination EGs to fetch, the head issues only from a full queue. An instruction that finds the unit
+  empty therefore issues its first EG two cycles later, and every read then has two cycles to lose bank
+  ties before the head needs it. A head whose instruction is fully fetched is never held, so the fetch
+  of a younger instruction cannot split the writes of an older one. In a stream the queue is full when
+  the fetch moves to the next instruction, and instructions follow each other without a gap.
 Reports
   ``rdone`` follows once every EG is in the queue and no operand still waits for a read grant. ``done``
   follows the grant of the last EG write.

@@ -345,14 +345,16 @@ module scp_mac
     wb_commitments = wb_count + (WB_W + 1)'(stage_valid_r && stage_r.final_pass);
   end
 
-  // While egs are still being fetched the head issues only from a full queue. The two entries this
-  // holds back give a read that loses bank ties two cycles to retry without stalling the head.
+  // While its own instruction still has egs to fetch, the head issues only from a full queue. The
+  // two entries this holds back give a read that loses bank ties two cycles to retry without
+  // stalling the head. A fully fetched head is never held, so a younger fetch does not split its
+  // writes.
   always_comb begin
     queue_count = '0;
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       queue_count = queue_count + (QUEUE_W + 1)'(queue_valid[e]);
     end
-    queue_slack = queue_count > (QUEUE_W + 1)'(3) || !fetch_valid;
+    queue_slack = queue_count > (QUEUE_W + 1)'(3) || insn_fetched_r[head.insn];
   end
 
   assign issue = head_ready && queue_slack && (wb_commitments < (WB_W + 1)'(WB_DEPTH));
@@ -625,6 +627,11 @@ module scp_mac
       head_info.sew != SEW32 && head_info.eew_vd == sew_e'(head_info.sew + 1'b1));
   a_issue_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !killed(head_info.tag));
+
+  // the queue count holds back only a head whose instruction is still being fetched
+  a_fetched_head_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_ready && !(fetch_valid && fetch_insn == head.insn) |-> queue_slack);
 
   insn_idx_t shared_insn_r;
   logic [GEG_W-1:0] shared_dest_r;
