@@ -134,6 +134,38 @@ async def window_full_csr_read(dut):
     await window_full_answers(dut, "window_full_csr_read", 2)
 
 
+# vmv.v.v v1, v3 with vs2 = v2, a field the vector specification reserves
+RESERVED_WORD = (0x17 << 26) | (1 << 25) | (2 << 20) | (3 << 15) | (1 << 7) | 0x57
+WINDOW_FILLERS = 15
+
+
+@cocotb.test()
+async def window_full_illegal(dut):
+    env = await start(dut, "window_full_illegal")
+    env.axi.apply_profile(MemoryProfile(latency=20))
+    elf = program.build("window_full_illegal", [f"WORD={RESERVED_WORD:#x}"])
+    core = await env.run_program(elf)
+
+    expect_traps(env, elf, [("illegal", 2, RESERVED_WORD, 0)])
+    history = core.history
+    index = next(index for index, entry in enumerate(history) if entry.pc == elf.symbols["illegal"])
+    illegal, previous = history[index], history[index - 1]
+    load = next(entry for entry in history if entry.pc == elf.symbols["busy_load"])
+    last_load_write = max((write[0] for write in load.writes), default=0)
+    fillers = history[index - WINDOW_FILLERS : index]
+    if load.tag is None or any(entry.tag is None for entry in fillers):
+        raise CheckFailure("the strided load or a mask count behind it took no window entry, so the window was not full")
+    if illegal.accepted >= last_load_write:
+        raise CheckFailure(f"the illegal instruction was accepted at cycle {illegal.accepted}, after the strided load had finished, so the window was not full")
+
+    # the runner fails the case on the response bound; this only logs the delay
+    delay = illegal.rose - max(illegal.accepted, previous.responded)
+    env.measure(
+        "illegal response after acceptance", delay,
+        note=f"accepted at {illegal.accepted}, previous response taken at {previous.responded}, strided load written until cycle {last_load_write}",
+    )
+
+
 # masked multiplies at SEW 8: one destination EG per cycle, so 8 more instructions of G EGs take 8 x G cycles
 MASKED_RATE_FORMS = {
     0: ("masked vmul.vv e8 m4", 16),
