@@ -55,6 +55,16 @@ requests of every unit (``vrf_rreq`` with ``vrf_rgnt``, all 24 ports). Each writ
 to the instruction that carries its tag, except a read in the cycle the instruction is accepted. The
 worst response of each class is logged under the name in the table.
 
+Tags go only to the instructions that enter the window, in program order. The testbench core steps its
+own copy of the reference model as each instruction is accepted, so it knows the vl, vstart and response
+in force for it. ``vset{i}vl{i}``, CSR accesses and instructions that update no element are answered
+from decode and take no tag. Illegal instructions, ``vmv.x.s``, ``vcpop.m``, ``vfirst.m`` and
+whole-register forms with vstart below their own element count take one. A trap returns the copy to the
+state after the trapping instruction. In ``tb_top.sv`` the tag is given at decode from ``probe_dec_valid`` and
+``probe_dec_local`` of ``scp_issue``, and a test fails when an answered instruction was or was not
+answered from decode against that rule. The netlist has neither net, so there the tag is given at
+acceptance from the model alone, as it is in ``tb_top.sv`` with ``SCP_TB_NO_DECODE_PROBE=1``.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 40 26
@@ -414,7 +424,8 @@ meets every target.
    * - Response bound
      - ``response_bound_window_full``, ``response_bound_scalar_results`` (stores, scalar results and CSR
        accesses alone and behind their source, counted from the latest of acceptance, source writes and
-       the previous response), ``response_bound_vxsat_busy`` (counted from the older add's last EG),
+       the previous response), ``window_full_illegal`` (a reserved encoding behind a strided load and
+       fifteen ``vcpop.m`` that fill the window), ``response_bound_vxsat_busy`` (counted from the older add's last EG),
        ``response_without_execution`` (on a memory 100 cycles away, accesses answer before their data
        and ``vdivu.vv``, ``scp.vqdot.vx`` and ``scp.vrq`` with their traps disabled before their last EG)
    * - Response bound of indexed stores
@@ -1698,7 +1709,14 @@ trap disabled, stores the output and dumps every vector register and the vector 
 ``tb_netlist.v`` takes the write-bus and kill probes from the ports of ``u_vrf`` (``o_wbus``) and
 ``u_seq`` (``o_kill``), which synthesis keeps, with the bit offsets of ``vrf_wr_t`` and ``kill_t``
 written out. Both cases run on the RTL in ``make test``, and both pass on the RTL under
-``tb_netlist.v`` in Verilator, which checks those offsets.
+``tb_netlist.v`` in Verilator, which checks those offsets. The netlist has no decode probe, so window
+tags are given from the program-order model (Response bound check). On the RTL with
+``SCP_TB_NO_DECODE_PROBE=1``, ``netlist_smoke``, the 20 cases with ``kill`` in their name,
+``random_stream_traps``, the four ``window_full_*`` cases, ``response_bound_window_full`` and
+``reduction_and_vl_zero`` end exactly as with the probe. Every one passes but ``window_full_illegal``,
+which misses the bound (Known issues), and ``kill_ahead_sweep_issue``, ``kill_ahead_reuse_issue`` and
+``kill_ahead_sweep_hold``, which leave sweep points unreached with the probe too. The netlist has not
+yet been run with this tag rule.
 
 Both targets pass on the whole-block netlist of 1,047,646 cells (Synthesis and timing), whose RTL
 predates the fixes of the load drain, the ALU write buffer, the vxsat access wait and the early
@@ -2016,6 +2034,9 @@ cycles, counted as under Response bound check. Each class is one known issue.
    * - ``store element trap``: a store that faults answers late after its last source read
      - A masked strided store that faults past element 0 is checked by the element engine at one
        element a cycle once it is at the head of the load-store table.
+   * - ``illegal``: an illegal instruction answers late behind a full window
+     - It takes a window entry and commits there with its trap, so it waits for room in the window, which
+       a load at the head holds until its last write.
 
 .. list-table::
    :header-rows: 1
@@ -2071,6 +2092,8 @@ cycles, counted as under Response bound check. Each class is one known issue.
      - ``no element`` 24
    * - ``store_element_order``
      - ``csr or vset`` 499, ``no element`` 368
+   * - ``window_full_illegal``
+     - ``illegal`` 1745
    * - ``write_log_alu``
      - ``csr or vset`` 55, ``no element`` 228
    * - ``write_log_custom_mixed``
