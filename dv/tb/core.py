@@ -102,9 +102,9 @@ def answered_at_decode(decoded, response, vl, vstart, sew):
     if decoded.is_csr or (opcode == OPCODE_OPV and funct3 == FUNCT3_CONFIG):
         return True
 
-    # scalar results: vmv.x.s, vcpop.m, vfirst.m
+    # vmv.x.s returns element 0 whatever vl and vstart are
     funct6 = insn >> 26
-    if opcode == OPCODE_OPV and funct3 == FUNCT3_OPMVV and funct6 == FUNCT6_WXUNARY and decoded.rs1 in (0, 0x10, 0x11):
+    if opcode == OPCODE_OPV and funct3 == FUNCT3_OPMVV and funct6 == FUNCT6_WXUNARY and decoded.rs1 == 0:
         return False
 
     # whole-register forms ignore vl and count their own elements
