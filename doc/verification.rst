@@ -60,9 +60,10 @@ own copy of the reference model as each instruction is accepted, so it knows the
 in force for it. ``vset{i}vl{i}``, CSR accesses and instructions that update no element are answered
 from decode and take no tag, ``vcpop.m`` and ``vfirst.m`` at vl = 0 included. Illegal instructions,
 ``vmv.x.s`` (which returns element 0 at any vl) and whole-register forms with vstart below their own
-element count take one. A trap returns the copy to the state after the trapping instruction. In ``tb_top.sv`` the tag is given at decode from ``probe_dec_valid`` and
-``probe_dec_local`` of ``scp_issue``, and a test fails when an answered instruction was or was not
-answered from decode against that rule. The netlist has neither net, so there the tag is given at
+element count take one. A trap returns the copy to the state after the trapping instruction. In
+``tb_top.sv`` the tag is given at decode from ``probe_dec_valid`` and ``probe_dec_local`` of
+``scp_issue``, and a test fails when an answered instruction was or was not answered from decode
+against that rule. The netlist has neither net, so there the tag is given at
 acceptance from the model alone, as it is in ``tb_top.sv`` with ``SCP_TB_NO_DECODE_PROBE=1``.
 
 .. list-table::
