@@ -5,6 +5,7 @@ from cocotb.triggers import RisingEdge
 
 import program
 from axi_memory import MemoryProfile
+from bus_status import use_status_model
 from core import CheckFailure
 from env import PERM_R, PERM_W
 from top_tests import expect_traps, start
@@ -210,12 +211,22 @@ async def masked_rate_vmul_e8_m8(dut):
 
 
 # fresh soak seeds that stopped on an assertion. The memory and the response-ready pauses draw their delays
-# from the name the soak ran them under, so each case starts under that name.
+# from the name the soak ran them under, so each case starts under that name. The bus-error seed stops only
+# behind the two seeds that ran before it, which leave the memory's random state where the soak had it.
 @cocotb.test()
 async def soak_dense_early_trap(dut):
     env = await start(dut, "soak_dense_interleave", profile="interleave40", resp_ready_pause=0.3)
     env.resp_ready_hold = (0.005, 200)
     await run_dense(env, 0x5C0A_0052, reset=True)
+
+
+@cocotb.test()
+async def soak_dense_buserr_early_trap(dut):
+    env = await start(dut, "soak_dense_buserr", profile="interleave_stale", resp_ready_pause=0.3)
+    env.resp_ready_hold = (0.005, 200)
+    use_status_model(env)
+    for seed in (0x5C0A_00F0, 0x5C0A_00F1, 0x5C0A_00F2):
+        await run_dense(env, seed, status=True)
 
 
 @cocotb.test()
