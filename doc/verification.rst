@@ -482,21 +482,21 @@ acceptance of the first younger load.
    ======================================= ==========================================================================
    Test                                    Reached (``make test``)
    ======================================= ==========================================================================
-   ``kill_ahead_sweep_issue``              kill at +2 to +25, 24 distinct offsets
-   ``kill_ahead_sweep_burst``              kill at +22 to +39, 18 distinct, against R beats at +31 to +38 and drain
-                                           writes at +37 to +44 in the episode without a trap
-   ``kill_ahead_sweep_drain``              kill at +34 to +53, 20 distinct
-   ``kill_ahead_sweep_drain_late``         kill at +51 to +72, 22 distinct. Over the four sweeps the kill lands on
-                                           every cycle from +2 to +72 after the first younger load's acceptance, +2
-                                           to +70 after the second's and +1 to +68 after the third's, against last
-                                           drain writes at +44, +53 to +58 and +62 to +67 without a trap.
-   ``kill_ahead_sweep_hold``               the late burst ended on 17 distinct cycles, from 22 before the kill to 17
+   ``kill_ahead_sweep_issue``              kill at +2 to +27, 26 distinct offsets
+   ``kill_ahead_sweep_burst``              kill at +24 to +41, 18 distinct, against R beats at +31 to +38 and drain
+                                           writes at +38 to +45 in the episode without a trap
+   ``kill_ahead_sweep_drain``              kill at +36 to +55, 20 distinct
+   ``kill_ahead_sweep_drain_late``         kill at +53 to +74, 22 distinct. Over the four sweeps the kill lands on
+                                           every cycle from +2 to +74 after the first younger load's acceptance, +1
+                                           to +72 after the second's and +1 to +70 after the third's, against last
+                                           drain writes at +45, +53 and +62 without a trap.
+   ``kill_ahead_sweep_hold``               the late burst ended on 22 distinct cycles, from 24 before the kill to 15
                                            after it
-   ``kill_ahead_reuse_issue``              kill at +2 to +39, 38 distinct, a handler load written ahead of the late
+   ``kill_ahead_reuse_issue``              kill at +2 to +40, 39 distinct, a handler load written ahead of the late
                                            load after all 39 kills
-   ``kill_ahead_reuse_drain``              kill at +34 to +72, 39 distinct, a handler load ahead of the late load
+   ``kill_ahead_reuse_drain``              kill at +36 to +74, 39 distinct, a handler load ahead of the late load
                                            after all 42 kills, a register of a killed load written by the handler
-                                           after 13
+                                           after 27
    ``kill_ahead_reuse_random``             24 of 30 episodes trapped, kill at +1 to +82 (40 distinct), 5 younger
                                            loads killed after their first write, a handler load ahead of the late
                                            load after 14 kills, a register of a killed load written by the handler

@@ -239,6 +239,15 @@ def fault_in_group(group):
     return 8 * group + (5 * group) % 8
 
 
+def sweep_fillers(count):
+    """Instructions that each delay the younger loads by a cycle."""
+    # Fillers take window entries. A run of instructions answered from decode stops the younger loads
+    # from being accepted in the last cycles before the kill, so vset fillers cannot reach them.
+    if not count:
+        return []
+    return ["vsetvli x0, s11, e32, m1, ta, ma"] + ["vadd.vi v1, v1, 0"] * (count - 1)
+
+
 def sweep_episode(group, fillers=0, delay=0, hold=SWEEP_HOLD, late_after=False):
     return Episode(
         kind="dot",
@@ -247,7 +256,7 @@ def sweep_episode(group, fillers=0, delay=0, hold=SWEEP_HOLD, late_after=False):
         late_after=late_after,
         hold=hold,
         delay=delay,
-        fillers=["vsetvl x0, s7, s8"] * fillers,
+        fillers=sweep_fillers(fillers),
         young=[Load(8, 32, 8, 24 + 2 * number, 256 * number) for number in range(3)],
     )
 
@@ -308,7 +317,7 @@ async def kill_sweep(dut, name, points, target, handler="late", per_program=13, 
 @cocotb.test()
 async def kill_ahead_sweep_issue(dut):
     # from the third cycle after the first younger load is accepted to 15 cycles after its AR
-    points = [sweep_episode(0, fillers) for fillers in range(7, 0, -1)]
+    points = [sweep_episode(0, fillers) for fillers in range(8, 0, -1)]
     points += [sweep_episode(group) for group in range(18)]
     await kill_sweep(dut, "kill_ahead_sweep_issue", points, lambda lives: (3, lives[0].ar + 15))
 
@@ -358,8 +367,8 @@ def check_reuse(env, name, outcomes, registers):
 @cocotb.test()
 async def kill_ahead_reuse_issue(dut):
     # from the third cycle after the first younger load is accepted to its first drain write
-    points = [sweep_episode(0, fillers, hold=REUSE_HOLD) for fillers in range(7, 0, -1)]
-    points += [sweep_episode(group, hold=REUSE_HOLD) for group in range(32)]
+    points = [sweep_episode(0, fillers, hold=REUSE_HOLD) for fillers in range(8, 0, -1)]
+    points += [sweep_episode(group, hold=REUSE_HOLD) for group in range(31)]
     env, outcomes = await kill_sweep(dut, "kill_ahead_reuse_issue", points, lambda lives: (3, lives[0].first_write), handler="reuse",
                                      hold=REUSE_HOLD)
     check_reuse(env, "kill_ahead_reuse_issue", outcomes, registers=False)
@@ -480,6 +489,9 @@ async def kill_ahead_sweep_hold(dut):
     env = await start(dut, "kill_ahead_sweep_hold")
     runner = KillRunner(env, seed=sum(b"kill_ahead_sweep_hold"))
     points = [sweep_episode(28, hold=hold, late_after=bool(hold % 2)) for hold in range(36)]
+    # the younger bursts move the late burst's end in steps of about eight cycles around the kill, so
+    # a few earlier kills fill the step across it
+    points += [sweep_episode(group, hold=hold, late_after=bool(hold % 2)) for hold in (12, 13, 14) for group in range(24, 28)]
     reached = set()
     for first in range(0, len(points), 12):
         part = points[first : first + 12]
