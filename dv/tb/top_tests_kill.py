@@ -241,8 +241,8 @@ def fault_in_group(group):
 
 def sweep_fillers(count):
     """Instructions that each delay the younger loads by a cycle."""
-    # Fillers take window entries. A run of instructions answered from decode stops the younger loads
-    # from being accepted in the last cycles before the kill, so vset fillers cannot reach them.
+    # A load behind seven or more instructions answered from decode is not accepted in the last three
+    # cycles before the kill, so the fillers after the first take window entries.
     if not count:
         return []
     return ["vsetvli x0, s11, e32, m1, ta, ma"] + ["vadd.vi v1, v1, 0"] * (count - 1)
