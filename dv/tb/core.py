@@ -19,6 +19,7 @@ FUNCT3_CONFIG = 7
 FUNCT6_WHOLE_MOVE = 0x27
 FUNCT6_WXUNARY = 0x10
 LUMOP_WHOLE = 0b01000
+LUMOP_MASK = 0b01011
 EEW_OF_WIDTH = {0: 8, 5: 16, 6: 32, 7: 64}
 VLEN = 1024
 
@@ -113,6 +114,10 @@ def answered_at_decode(decoded, response, vl, vstart, sew):
         if opcode == OPCODE_STORE:
             return vstart >= registers * VLEN // 8
         return vstart >= registers * VLEN // EEW_OF_WIDTH.get(funct3, 8)
+    # mask loads and stores count ceil(vl / 8) bytes
+    if decoded.is_memory and funct6 & 3 == 0 and decoded.rs2 == LUMOP_MASK:
+        elements = (vl + 7) // 8
+        return elements == 0 or vstart >= elements
     if opcode == OPCODE_OPV and funct3 == FUNCT3_OPIVI and funct6 == FUNCT6_WHOLE_MOVE:
         return vstart >= (decoded.rs1 + 1) * VLEN // sew
 
