@@ -669,10 +669,10 @@ last column.
    * - Clear-or-trap response after the reference event of the interface specification (or the
        previous response)
      - 12 cycles
-     - Met by every response measured (Response bound check) except in the 28 cases of
-       ``BOUND_MISSES``: ``vset{i}vl{i}``, CSR accesses and instructions that update no element behind
-       a full window, up to 504 cycles, and a masked strided store checked element by element, 16
-       cycles after its last source read (Known issues)
+     - Met by every response measured (Response bound check) except in the two cases of
+       ``BOUND_MISSES``: an illegal instruction behind a full window, 1,745 cycles after acceptance, and
+       a masked strided store checked element by element, 16 cycles after its last source read (Known
+       issues)
      - every top-level test, ``trap_timing_older_load``, ``response_bound_*``
    * - First handler instruction accepted after a trap response
      - 8 cycles
@@ -2104,13 +2104,6 @@ cycles, counted as under Response bound check. Each class is one known issue.
 
    * - Class
      - Reason
-   * - ``csr or vset`` and ``no element``: ``vset{i}vl{i}``, CSR accesses and instructions that
-       update no element answer late behind a full window
-     - They are answered from decode but still pass through the decode register into the instruction
-       window, where every instruction takes a tag, so behind an instruction that waits for room in the
-       window they wait too. Answering them without a window entry changes the tag order that the
-       window, the kill and the testbench rely on, and the attempt broke the assertions
-       ``a_silent_bound`` and ``a_write_owner``, so it was not kept.
    * - ``store element trap``: a store that faults answers late after its last source read
      - A masked strided store that faults past element 0 is checked by the element engine at one
        element a cycle once it is at the head of the load-store table.
@@ -2124,64 +2117,10 @@ cycles, counted as under Response bound check. Each class is one known issue.
 
    * - Case
      - Worst delay by class
-   * - ``alu_cover_mixed``
-     - ``csr or vset`` 64, ``no element`` 230
-   * - ``bus_error_read_write_close``
-     - ``csr or vset`` 116
-   * - ``lsu_strided``
-     - ``csr or vset`` 504, ``no element`` 252
-   * - ``perm_cover_e16``
-     - ``no element`` 15
-   * - ``port_rules_traps``
-     - ``csr or vset`` 32
-   * - ``random_stream_mac``
-     - ``csr or vset`` 23
-   * - ``random_stream_mac_chained``
-     - ``csr or vset`` 16
-   * - ``random_stream_mask``
-     - ``csr or vset`` 36, ``no element`` 95
-   * - ``random_stream_memory``
-     - ``no element`` 13
-   * - ``random_stream_memory_forms``
-     - ``no element`` 377
-   * - ``random_stream_memory_forms_full``
-     - ``csr or vset`` 476, ``no element`` 369
-   * - ``random_stream_mixed_buserr``
-     - ``no element`` 170
-   * - ``random_stream_mixed_busy40``
-     - ``csr or vset`` 97
-   * - ``random_stream_mixed_steady40``
-     - ``csr or vset`` 19, ``no element`` 25
-   * - ``random_stream_perm``
-     - ``no element`` 184
-   * - ``random_stream_perm_traps``
-     - ``csr or vset`` 119
-   * - ``random_stream_rq``
-     - ``csr or vset`` 152
-   * - ``random_stream_traps``
-     - ``csr or vset`` 83
-   * - ``reduction_and_vl_zero``
-     - ``csr or vset`` 85
    * - ``region_sweep_lat40``
      - ``store element trap`` 16
-   * - ``soak_dense_buserr``
-     - ``csr or vset`` 14
-   * - ``soak_dense_interleave``
-     - ``csr or vset`` 31, ``no element`` 153
-   * - ``soak_mixed_interleave``
-     - ``no element`` 24
-   * - ``store_element_order``
-     - ``csr or vset`` 499, ``no element`` 368
    * - ``window_full_illegal``
      - ``illegal`` 1745
-   * - ``write_log_alu``
-     - ``csr or vset`` 55, ``no element`` 228
-   * - ``write_log_custom_mixed``
-     - ``csr or vset`` 92
-   * - ``write_log_mac_perm``
-     - ``no element`` 15
-   * - ``write_log_memory``
-     - ``csr or vset`` 487, ``no element`` 370
 
 Other known issues
 ~~~~~~~~~~~~~~~~~~
