@@ -165,6 +165,10 @@ endif
 scp_mask_fetch_UTILIZATION = 25
 scp_mask_fetch_DENSITY = 0.45
 scp_mask_fetch_ROUTE_HOLD_MARGIN = 5
+# the operand fetch of the permute unit is the same module with wider info and takes the same floorplan
+scp_perm_fetch_UTILIZATION = 25
+scp_perm_fetch_DENSITY = 0.45
+scp_perm_fetch_ROUTE_HOLD_MARGIN = 5
 # The cells of the mask top gather at the pins of the fetch macro, so they get the same density. The
 # fetch has pins on all four edges, about five per um. The macro placer put it in a corner 11 um from
 # the die edge, and global routing up to M7 ended with 20,233 overflows, so the fetch sits in the
