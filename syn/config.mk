@@ -149,6 +149,8 @@ scp_vrf_ROUTE_HOLD_MARGIN = 5
 
 # 1,791 ports need a die perimeter of at least 172 um, where 40% gives this board 110 um
 scp_seq_board_UTILIZATION = 12
+# 5,251 ports need a die perimeter of at least 504 um, where 40% gives the ALU slot 352 um
+scp_alu_slot_UTILIZATION = 18
 
 # the shared utilization left 12,722 violations after the first detailed-routing iteration
 scp_shadow_UTILIZATION = 25
