@@ -132,8 +132,9 @@ in a parameter, such as ``scp_seq_disp_alu``, exists because a layout macro is n
 Tags and age
 ------------
 
-Every instruction that leaves decode, including CSR accesses, ``vset{i}vl{i}`` and illegal
-instructions, takes the next window tag (``tag_t``). Tags are given in program order from 0 after reset,
+Every instruction that enters the window, illegal instructions included, takes the next window tag
+(``tag_t``). Instructions answered from decode (``vset{i}vl{i}``, CSR accesses and instructions that
+update no element) take none. Tags are given in program order from 0 after reset,
 and after a trap of the instruction tagged T the next instruction takes tag T + 1. At most 16
 instructions are in the window, so ``tag_older(a, b)`` compares two live tags by the sign of their
 difference. The register-file arbiters favour the older tag, and between requests of one tag the lower
@@ -173,9 +174,8 @@ units need is resolved at decode.
    Field                              Meaning
    ================================== ==========================================================
    ``unit``, ``op``                   Functional unit (``unit_e``) and its opcode. ``UNIT_NONE``
-                                      marks an instruction finished at decode (``vset{i}vl{i}``,
-                                      CSR access, illegal instruction, or one that updates no
-                                      element).
+                                      marks an instruction finished at decode. Only an illegal
+                                      one leaves decode, since the others are answered there.
    ``ltrap``, ``lcause``, ``ldata``   Response of a ``UNIT_NONE`` instruction
    ``vtype``, ``vl``, ``vstart``      State in force for this instruction in program order,
                                       with ``vxrm``, ``rqsat_en``, ``dotovf_en`` and ``vm``
@@ -337,7 +337,8 @@ and qualified with its valid before it reaches any select.
                                        ``vmv.x.s`` ahead of all       ``rd_vd`` is set, v0 of
                                        else                           masked instructions
    MAC    c: old vd, or vs2 for        a: vs2, or old vd for          b: vs1 (not for ``.vx``),
-          ``vmadd`` and ``vnmsub``     ``vmadd`` and ``vnmsub``       v0
+          ``vmadd`` and ``vnmsub``     ``vmadd`` and ``vnmsub``       v0, and a, b or c of a later
+                                                                      queue entry when v0 is idle
    RQ     accumulator (vs2)            multiplier (vs1)               shift (``pvs3``), v0 EG 0 and
                                                                       then the old destination
    PERM   vs2: reduction, gather and   vs1 EG 0 of a reduction,       old destination (and the
@@ -424,8 +425,8 @@ non-trappable instruction without a result (including a dot product made non-tra
 accumulator bound), and at its ``st`` report otherwise. Commit sends a ``cmt_t`` {valid, trap, cause,
 data, vl_valid, vl} to the four-entry response queue in ``scp_issue`` and moves the entry's new
 registers into the committed map. ``cmt_ready`` is low while the response queue is full or a local
-response is due first. An entry that goes to no unit and cannot trap commits without a ``cmt_t``,
-since ``scp_issue`` has answered it.
+response is due first. The only entries that go to no unit are illegal instructions, which commit with a
+trap.
 
 A superseded register returns to the pool when three conditions hold:
 
@@ -437,8 +438,8 @@ A superseded register returns to the pool when three conditions hold:
 Only instructions up to W can read a register that W supersedes, so the in-order pointer is all the read
 tracking needed. The writer condition covers a writer that committed early (a load after its address
 check, a divide) and is still writing when W commits. The pointer passes at most one entry per cycle,
-over entries that reported ``rdone`` in an earlier cycle. Entries that go to no unit are read-done when
-they enter the window.
+over entries that reported ``rdone`` in an earlier cycle. An illegal instruction goes to no unit and is
+read-done when it enters the window.
 
 A quiet load counts as read-done from the cycle after its clear ``st`` report, because it reads no
 register after its address check. A quiet load writes vd, is unmasked, has vstart 0, and is a mask
@@ -528,11 +529,14 @@ when there is none. A store sends nothing on AXI until ``cmt_tag`` is not older 
 
 An instruction that goes to no unit and cannot trap (``vset{i}vl{i}``, a CSR access, an instruction
 that updates no element) is answered by ``scp_issue`` itself. At decode its response enters the
-four-entry local queue with the number of older instructions that still owe a response from the window.
-Every response from the window lowers each local count, and the head entry goes to the response queue,
-ahead of the window, once its count is zero. The instruction still takes a window entry, which commits
-without a response. Decode stalls while the local queue is full, and a trap flushes it, since every
-entry waiting then is younger than the trap.
+four-entry local queue with the number of older instructions that still owe a response from the window,
+counting one in the decode register. Every response from the window lowers each local count, and the
+head entry goes to the response queue, ahead of the window, once its count is zero. Such an instruction
+never enters the decode register, so it takes no tag and no window entry and is decoded while the
+decode register waits for room in the window. Tags therefore number only the instructions that enter the
+window, in program order. Decode stalls while the local queue is full. A trap flushes it, since every
+entry waiting then is younger than the trap, and the restored vtype and vl undo a younger
+``vset{i}vl{i}`` that decode has already applied.
 
 A CSR write other than ``vset{i}vl{i}`` waits in decode until ``win_unresp`` is clear and the local queue
 is empty. An access to vxsat or vcsr also waits until ``sat_busy`` is clear, so every older
@@ -557,8 +561,10 @@ captures the report into ``scpbuserr`` and ``scpbusaddr`` while ERR is clear and
 ``o_idle`` is high when the issue queue, decode register, local queue and response queue are empty,
 ``win_busy`` is clear and ``scp_lsu`` is idle. The top-level tests observe these internal nets of
 ``scp_vpu`` to measure timing, and nothing else: ``vrf_wbus`` (``vrf_wr_t [NBANK]``), ``seq_kill``
-(``kill_t``), and the read requests and grants of the load-store unit (``vrf_rreq`` and ``vrf_rgnt`` at
-``UNIT_LSU``), whose granted reads are the source reads of stores.
+(``kill_t``), the read requests and grants of the load-store unit (``vrf_rreq`` and ``vrf_rgnt`` at
+``UNIT_LSU``), whose granted reads are the source reads of stores, and the decode of ``scp_issue``
+(``dec_load`` and ``local_resp``), from which the testbench gives each instruction that enters the
+window its tag.
 
 Functional units
 ----------------
@@ -666,18 +672,23 @@ Operands
   body element, except the old destination, read whenever ``rd_vd`` is set. A widening form reads a and
   b once per source EG. The odd destination EG of a pair is queued with ``reuse`` set and issues with the
   a and b that the even one left in a register, unless vstart leaves the even EG without a body element.
+  A masked instruction reads each v0 EG once, for the first destination EG with a body element that it
+  covers (one v0 EG covers 8 destination EGs at SEW 8 and 16 for a widening form). The later ones are
+  queued with ``mask_reuse`` set and issue with the v0 EG that the first one left in a register.
 Bank conflicts
-  All three sources of a multiply-add can fall into one bank with two read ports. c is placed on port 0,
-  which wins within one tag. A widening form reads a and b only every other EG, so a loser is granted a
-  cycle later and the queue hides it. A non-widening multiply-add or dot product reads all three every
-  EG, so the losing port stays one EG behind until the unit runs dry, reading a different bank from then
-  on. A lag that arises after the first EG stalls the head once, and the entry the stall adds to the
-  queue hides one EG of lag.
+  All three sources of a multiply-add, or of a masked multiply that reads its old destination, can fall
+  into one bank with two read ports. c is placed on port 0, which wins within one tag. The v0 port
+  (port 3) is idle in most cycles, so it reads for the oldest operand that its own port has passed
+  over, and the data is taken from port 3 into that operand. A port that loses a bank tie, at the
+  first EG or where a source moves to its next register, is caught up this way within a few cycles,
+  while the two entries held back at issue (see Timing) hide the lag.
 Timing
   With the reads granted in cycle c the data arrives in c+1 and is multiplied, the sum stage runs in c+2
   and the write request leaves the buffer in c+3. A pass issues only when the write buffer can hold every
-  final pass in flight, so the pipe never stalls after issue. Instructions follow each other without a
-  gap.
+  final pass in flight, so the pipe never stalls after issue. While destination EGs are still being
+  fetched, the head issues only from a full queue. An instruction that finds the unit empty therefore
+  issues its first EG two cycles later, and every read then has two cycles to lose bank ties before
+  the head needs it. Instructions follow each other without a gap.
 Reports
   ``rdone`` follows once every EG is in the queue and no operand still waits for a read grant. ``done``
   follows the grant of the last EG write.
@@ -746,7 +757,10 @@ entries are ordered and dropped. ``scp_mac_queue`` keeps a valid bit per entry a
 ``scp_rq_queue`` keeps a head pointer and a count, since a killed slot's entries are always the
 youngest. Each gives the shared module the entry a push fills, the entries dropped in the cycle
 (popped, killed or empty), the order of its entries for the next cycle and their tags. A dropped entry
-returns its operands to ``OPERAND_FULL`` unless the push of the same cycle fills it.
+returns its operands to ``OPERAND_FULL`` unless the push of the same cycle fills it. With ``SPARE`` set
+(``scp_mac``) the last port, when no entry asks for it, reads for the oldest operand of another port
+that the request of its own port leaves out, and the operand records that its data comes from the
+last port. ``scp_rq`` leaves ``SPARE`` clear.
 
 .. table::
 
