@@ -2,11 +2,13 @@ Scarp-VPU design review
 =======================
 
 The architecture plan was reviewed before any RTL was written, from the requirements and the plan
-alone, and three later changes (the amended release rule, the accumulator bound rule and the
-out-of-order drain of plain loads) were reviewed the same way. Only faults shown by a concrete case are
+alone, and four later changes (the amended release rule, the accumulator bound rule, the out-of-order
+drain of plain loads, and the answers at decode with the multiply unit's v0 reuse) were reviewed the
+same way. Only faults shown by a concrete case are
 listed. Findings 1 to 8 come from the review of the plan, 9 to 13 from the review of the revised plan,
-14 to 16 from the amended release rule, 17 to 21 from the accumulator bound rule and 22 to 27 from the
-out-of-order drain. Test names are cases of ``dv/tb/test_top.py::test_case`` unless a unit testbench or a
+14 to 16 from the amended release rule, 17 to 21 from the accumulator bound rule, 22 to 27 from the
+out-of-order drain and 32 to 36 from the answers given at decode without a window entry and the v0 reuse
+of the multiply unit. Test names are cases of ``dv/tb/test_top.py::test_case`` unless a unit testbench or a
 make target is named.
 
 Findings
@@ -259,10 +261,79 @@ Findings
        per cycle, without a register-file grant.
      - ``soak_kill_late_hang``. Assertions ``wb_kill_complete`` and ``wb_dead_not_granted`` of
        ``scp_lsu_drain``.
+   * - 29
+     - Region 4 is disabled. Behind a long ``vlse32.v`` on a 40-cycle memory, ``vsse16.v v16, (0x50000)``
+       (stride 0x2A, vl 40, unmasked, vstart 0) is answered at once with cause 7 and tval 0x50000, and the
+       handler opens region 4. When the element engine reached the store, it checked it again against
+       the new regions and wrote its body. Segment stores were exposed the same way.
+     - High (memory written by a trapped store)
+     - The address check writes the answered element-0 trap into the table entry, and the element engine
+       repeats it as its own report and accesses no element.
+     - ``store_fault_reopen_strided``, ``store_fault_reopen_segment``, ``store_fault_reopen_unit_segment``,
+       ``store_fault_reopen_masked``. Assertions ``early_trap_agrees`` of ``scp_lsu_report``,
+       ``early_marks_entry`` of ``scp_lsu_check`` and ``kept_trap_holds`` of ``scp_lsu_elem``.
+   * - 30
+     - ``vsetvli e8, m8`` (AVL 1024), ``vlse8.v`` with stride 5 on a 20-cycle memory, then 24
+       ``vsetvli`` with AVL 0, ``vadd.vi`` at vl 0 or ``csrr vtype``. Each answer from decode took a window
+       tag and waited for room behind the load, up to 1,751 cycles after acceptance against 12.
+     - High
+     - Instructions answered from decode go only to the local queue and take no decode register, tag or
+       window entry. The count of older unanswered window instructions keeps their responses in order,
+       and a trap flushes the queue and restores vtype and vl.
+     - ``window_full_vsetvli_avl_zero``, ``window_full_vadd_vl_zero``, ``window_full_csr_read``.
+       ``make formal``. Assertions ``a_dec_window_only`` and ``a_local_one_path`` of ``scp_issue`` and
+       ``a_none_traps`` of ``scp_shadow``.
+   * - 31
+     - At e8 m4, back-to-back masked ``vmul.vv`` read v0 for every destination EG and, under mu, the old
+       destination too. A port that lost a three-way bank tie stayed behind, so each instruction of 16
+       EGs took 19 cycles, and 39 per 32 EGs at m8.
+     - Medium (rate)
+     - Each v0 EG is read once and held for the destination EGs it covers. The v0 port reads for the
+       oldest operand that another port passed over when no entry needs v0, and the head of an
+       instruction still being fetched issues only from a full queue.
+     - ``masked_rate_vmul_e8_m4``, ``masked_rate_vmadd_e8``, ``masked_rate_vwmacc_e8``,
+       ``masked_rate_vmul_e8_m8``, ``mac_rate``.
+   * - 32
+     - A CSR write, or an access to vxsat or vcsr, is decoded while an older instruction waits in the
+       decode register for room in the window. A write of ``scprperm0`` would then remove the permission
+       of an older load, a ``vxrm`` write would survive the older load's trap, and a vxsat read would miss
+       an older saturation.
+     - High
+     - None needed in the RTL, since the wait of ``scp_issue`` already counts the decode register. The
+       microarchitecture now states it.
+     - ``csr_write_behind_decode_region``, ``csr_write_behind_decode_discarded``,
+       ``csr_write_behind_decode_vxsat``.
+   * - 33
+     - An illegal instruction accepted behind a full window still takes a window entry, so its trap
+       response waits for room, though its reference event is its acceptance.
+     - Medium (response bound)
+     - Not fixed. Answering it from decode, with decode stopped behind it, would need no kill. Listed as a
+       known issue.
+     - ``window_full_illegal`` (expected failure).
+   * - 34
+     - With a response held by ``i_resp_ready``, the local queue no longer shares the window, so up to 29
+       instructions are accepted, not 25.
+     - Low (specification figure)
+     - The interface specification gives 29.
+     - Not measured.
+   * - 35
+     - The full-queue hold of the multiply unit applied while any instruction was being fetched. An
+       ``scp.vqdot.vv`` at LMUL 1 whose last EG was queued when a younger multiply started fetching waited
+       for the queue to fill, which delays its last write and a chained ``scp.vrq``.
+     - Medium (chaining target)
+     - The head is held only while its own instruction still has EGs to fetch.
+     - ``rq_chain_after_short_dot``.
+   * - 36
+     - A store that waits only for older window instructions could write while an older instruction
+       answered from decode still waits in the local queue, which disagreed with the interface text.
+     - Low (wording, no data harm because such an instruction cannot trap)
+     - The interface specification says that a store waits for every older instruction that can trap.
+     - None, since no result can differ.
 
 Findings 22 to 27 are cases that the description of the out-of-order drain left open. The RTL already
 handled each of them, and each rule is stated in the load-store section of the microarchitecture.
-Finding 28 was found later, by a seed soak, and its fix is in the RTL.
+Finding 28 was found later, by a seed soak, and findings 29 to 31 by tests of the specification. Their
+fixes are in the RTL.
 That review also found that the out-of-order sequencer gives the stage back at each missing beat of its
 own load when R interleaves two IDs, costing a cycle per switch, which is a performance limit only.
 

@@ -1692,6 +1692,7 @@ out again.
    ``scp_vrf_bank``   4,998 + 8 macros 10,146 of 10,146 0   18.9     57.9    535.5    5.6     pass
    ``scp_vrf_return`` 12,644           16,838 of 16,838 0   307.5    140.8   636.3    82.1    pass
    ``scp_mask_fetch`` 23,196           25,258 of 25,258 0   450.6    73.9    742.8    40.6    pass
+   ``scp_perm_fetch`` 25,792           28,107 of 28,107 0   457.8    75.4    749.5    42.0    pass
    ``scp_rq_queue``   32,525 (flat)    35,329 of 35,329 0   215.6    84.2    875.8    31.7    pass
    ``scp_rq_mul``     6,840            6,866 of 6,866   0   302.3    85.3    1,083.7  36.9    pass
    ``scp_rq_sum``     1,130            1,402 of 1,402   0   694.4    85.0    1,275.8  39.6    pass
@@ -1710,6 +1711,12 @@ out again.
    ``scp_issue``      11,085           11,883 of 11,883 0   590.6    26.6    867.3    22.1    pass
    ``scp_shadow``     33,365           32,841 of 32,841 0   113.3    30.0    569.1    30.0    pass
    ================== ================ ================ === ======== ======= ======== ======= ======
+
+``scp_perm_fetch`` is the module of ``scp_mask_fetch`` with wider information and takes its floorplan.
+``scp_rq_mul``, ``scp_rq_sum``, ``scp_rq_clip``, ``scp_perm_plan``, ``scp_perm_wbuf`` and ``scp_mac_sum``
+were laid out again on this version's RTL and gave the figures of their rows. ``scp_alu_slot`` (26,851
+cells, 5,251 ports) needs a utilization of 18% for its ports to fit on the die edge and passed global
+routing with no overflow there, but has not been routed.
 
 Every run taken as a macro routes up to M6. The worst setup path of ``scp_vrf_bank`` runs from port to
 port (``i_write_request`` to ``o_wbus``) against the 1,000 ps between ports, and its worst fast-corner
@@ -1737,7 +1744,7 @@ setup path runs into the ``i_pop`` pin of the fetch macro, and its worst hold pa
 ``o_rpt`` outputs.
 
 The runs of ``PNR_RUNS`` not in the tables have not been laid out: ``scp_mac_queue``, ``scp_mac_mul``,
-``scp_perm_reduce``, ``scp_perm_fetch``, ``scp_perm_gather``, ``scp_perm_exec``, the pieces of
+``scp_perm_reduce``, ``scp_perm_gather``, ``scp_perm_exec``, the pieces of
 ``scp_seq``, ``scp_alu`` and ``scp_lsu``, and the tops of ``scp_rq``, ``scp_mac``, ``scp_perm``,
 ``scp_alu``, ``scp_lsu`` and ``scp_seq``. ``scp_mac_mul`` is above the 40,000 cells that one run is
 meant to hold.
@@ -2141,15 +2148,13 @@ Other known issues
    * - The layout of the ``scp_vrf`` top is missed after two attempts, with no routed figures.
      - Global placement stayed congested (8.5% of the routing tiles over capacity at best), because every
        read return takes all 2,048 read-data bits on pins spread over its four edges (Layout runs).
-   * - ``scp_issue`` and ``scp_shadow`` passed layout with the port delays counted from the ideal clock
-       edge and have not been laid out with ``syn/constraint.sdc`` as it stands.
-     - Both passed with that reference, which only adds hold buffers at the inputs. The detailed route
-       of ``scp_shadow`` needs 13 GB and one and a half hours, so it was left behind the unit tops.
-   * - The whole-block synthesis, its timing and the netlist checks predate four RTL fixes (the load
-       drain kill, the ALU write-buffer overtaking rule, the ``vxsat`` access wait and the early
-       element-0 store fault).
-     - The fixes came from the seed soak and the response-bound check after the synthesis had started.
-       Each fix is small and registered, but the block has not been synthesized with them.
+   * - No unit top has been laid out with the unit port budgets of ``syn/constraint.sdc``, so
+       ``make sta-block`` cannot run, and the wires of the block top between units are timed by no
+       check.
+     - The budgets were set from the whole-block synthesis at the start of this version. The earlier
+       passing layouts of ``scp_issue``, ``scp_shadow`` and the ``scp_mask`` top used the earlier port
+       delays and were lost with the machine that held them.
+   * - SYNTH_FIGURES_ROW
    * - The assertion ``killed_in_order`` of ``scp_lsu_wbuf`` assumes that killed writes are the
        youngest in the buffer. With a plain load drained ahead of an older one, a killed write can sit
        in the output register with a live older write in the skid entry behind it.
@@ -2189,19 +2194,21 @@ Other known issues
      - Each element is a single transfer with its own read ID, and 16 IDs cover about 45 cycles of round
        trip, two of them in the registers of the AXI ports.
    * - Strided accesses that fail the bounding-range check, and indexed accesses that fail the range
-       check of an index EG, respond only at the head of the load-store table.
+       check of an index EG, respond only at the head of the load-store table. Fresh soak programs on
+       the bus-error memory (seeds 0x5C0A0020 to 0x5C0A01C4, not in the suite) saw such stores trap 41 to
+       316 cycles after acceptance with no source read, which misses the response bound.
      - The element check runs in the element engine, which takes one access at a time from the head.
+       Only the element-0 fault of an unmasked strided or segment store at vstart 0 is answered by the
+       address check.
    * - The range check of a masked indexed access includes inactive body elements, so an inactive index
        outside every region sends the access to the element check.
      - The check reads no v0 EG, to keep one register read per index EG.
-   * - A multiply-add or dot product at SEW 8 or 32 that reads three groups per EG, or a masked multiply
-       that reads v0, can lose a cycle against the stated rate. Pairs run outside the suite wrote 16 EGs
-       in 17 cycles (``vnmsac.vv`` at SEW 8 and LMUL 4, ``scp.vqdotu.vv`` at LMUL 4, masked
-       ``vwmacc.vv`` at SEW 8 and LMUL 2) and left a 2-cycle gap behind a masked ``vmadd.vv``.
-       ``mac_rate`` holds no such pair.
-     - A port that loses a three-way bank tie after the first EG stays one EG behind, and the operand
-       queue has no spare entry when the unit starts from idle (*Scarp-VPU microarchitecture*, section
-       Multiply unit).
+   * - A multiply-add or dot product at SEW 8 or 32 that reads three groups per EG can lose a cycle
+       against the stated rate. Pairs run outside the suite before the v0 reuse wrote 16 EGs in 17
+       cycles (``vnmsac.vv`` at SEW 8 and LMUL 4, ``scp.vqdotu.vv`` at LMUL 4), and these have not been
+       measured since. ``mac_rate`` holds no such pair.
+     - A port that loses a three-way bank tie after the first EG stays one EG behind until the spare
+       v0 port catches it up (*Scarp-VPU microarchitecture*, section Multiply unit).
    * - ``vcompress.vm`` takes the source EGs plus the destination EGs that the packed elements did not
        fill, plus about four cycles, near two cycles per EG for a sparse selection, against one.
      - The tail EGs are known only after the sweep over the source.

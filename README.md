@@ -89,7 +89,8 @@ make formal          # SymbiYosys proofs of scp_shadow with scp_seq, and a simul
 make mutants         # the deliberate test bugs of dv/mutants.tsv, each in a copy of the RTL
 make model           # Murphi models of commit and rollback, and of load-store ordering (outside CI)
 make synth           # OpenROAD flow synthesis, whole block or one run UNIT=<run> (outside CI)
-make sta             # slow-corner timing of the synthesized netlist (outside CI)
+make sta             # setup and hold at both corners of the synthesized netlist (outside CI)
+make sta-block       # the block top over the unit layouts in LAYOUT_WORK (outside CI)
 make netlist-test    # the synthesized netlist on one top-level case in Icarus (outside CI)
 make netlist-reset   # the same netlist from X: control outputs known after reset (outside CI)
 make pnr             # layout of every run in PNR_RUNS and the report of their figures (outside CI)
@@ -108,9 +109,9 @@ brackets, and misses are in the known-issues list of doc/verification.rst.
 | target | required | measured |
 |---|---|---|
 | dependent ALU instruction, first EG after the producer's | 3 cycles | 2 (`alu_chain_timing`), 3 behind the other units (`alu_chain_timing_units`); missed with three LMUL 8 groups in flight, 6 to 67 (`alu_chain_timing_three_groups`, `chain_random`) |
-| `scp.vrq`, first EG after the dot product's | 9 cycles | 8 (`rq_chain_timing`) |
+| `scp.vrq`, first EG after the dot product's | 9 cycles | 8 (`rq_chain_timing`), 7 behind a dot product of four EGs (`rq_chain_after_short_dot`) |
 | MAC use, 1x1 convolution, 64 channels, LMUL 4, 40-cycle memory | 85% | 89.9% in order (`conv_throughput`), 85.6% with the trap enables set (`conv_throughput_traps`); pipelined loop 94.0% and 93.8% (`conv_pipelined`, `conv_pipelined_traps`), 91.1% and 92.5% on a bounded reordering memory (`conv_pipelined_bounded`, `conv_pipelined_traps_bounded`); missed on an unbounded reordering memory, 82.2% and 77.3% (`conv_throughput_reordering`, `conv_throughput_traps_reordering`), 84.1% and 85.9% (`conv_pipelined_reordering`, `conv_pipelined_traps_reordering`) |
-| clear-or-trap response after the reference event | 12 cycles | checked in every top-level test (Response bound check in doc/verification.rst) and met except in the 28 cases of `BOUND_MISSES`: `vset{i}vl{i}`, CSR accesses and instructions that update no element behind a full window (up to 504 cycles), and a store checked element by element (16) |
+| clear-or-trap response after the reference event | 12 cycles | checked in every top-level test (Response bound check in doc/verification.rst) and met except in the two cases of `BOUND_MISSES`: an illegal instruction behind a full window (1,745 cycles, `window_full_illegal`) and a store checked element by element (16, `region_sweep_lat40`) |
 | first handler instruction after a trap response | 8 cycles | 2 (every trap test) |
 | `scp.vrq` within one LSB of onnxruntime's QLinearMatMul | 99.9% | 100% of 1,024 outputs, 1,023 exact (`rq_accuracy_onnx`) |
 | unit-stride load stream, 40-cycle memory | 1 beat per cycle | 1.000 at LMUL 4 and 8 on the unbounded and the bounded reordering memory (`load_stream_rate_target`, `load_stream_rate`, `load_stream_rate_bounded_m4`, `load_stream_rate_bounded_m8`) |
@@ -136,18 +137,20 @@ The four fixes have not been synthesized as a whole.
 `syn/constraint.sdc` at 2,500 ps, with minimum and maximum delays on every port. A unit past about 35,000
 cells is laid out by sub-module, and its top takes the pieces as macros. A run passes with every net
 routed, no DRC violation and no negative slack at the slow and fast corners (doc/verification.rst,
-Layout runs).
+Layout runs). The ports of each unit top have budgets that add up to one clock along every path between
+units, and `make sta-block` times the block top over the unit layouts. The wires of the block top are
+not timed.
 
-| unit | pieces laid out, with the port delays counted from a flop of the run | top |
+| unit | pieces laid out | top |
 |---|---|---|
-| scp_issue | whole, passed with the earlier port reference (from the ideal clock edge) | passes (earlier reference) |
-| scp_shadow | whole, passed with the earlier port reference | passes (earlier reference) |
+| scp_issue, scp_shadow | whole, passed with the earlier port delays (750 ps on every port) | to be laid out again with the unit budgets |
 | scp_vrf | `scp_vrf_bank` and `scp_vrf_return` pass | missed after two attempts, neither routed: global placement stayed congested, because every read return takes all 2,048 read-data bits on pins spread over its four edges |
-| scp_mask | `scp_mask_fetch` passes | passes with the fetch macro in the middle of the core, routed up to M9 (WC setup 81.6 ps, BC hold 24.9 ps) |
+| scp_mask | `scp_mask_fetch` passes | passed with the earlier port delays (WC setup 81.6 ps, BC hold 24.9 ps), to be laid out again with the unit budgets |
 | scp_rq | `scp_rq_queue` (flat, with its stores), `scp_rq_mul`, `scp_rq_sum` and `scp_rq_clip` pass | not laid out |
 | scp_mac | `scp_mac_sum` passes, the other pieces not laid out | not laid out |
-| scp_perm | `scp_perm_plan` and `scp_perm_wbuf` pass, the other pieces not laid out | not laid out |
-| scp_alu, scp_lsu, scp_seq | not laid out | not laid out |
+| scp_perm | `scp_perm_plan`, `scp_perm_wbuf` and `scp_perm_fetch` pass, the other pieces not laid out | not laid out |
+| scp_alu | `scp_alu_slot` passed global routing, not routed | not laid out |
+| scp_lsu, scp_seq | not laid out | not laid out |
 
 ## Checks run for this version
 
