@@ -55,16 +55,10 @@ requests of every unit (``vrf_rreq`` with ``vrf_rgnt``, all 24 ports). Each writ
 to the instruction that carries its tag, except a read in the cycle the instruction is accepted. The
 worst response of each class is logged under the name in the table.
 
-Tags go only to the instructions that enter the window, in program order. The testbench core steps its
-own copy of the reference model as each instruction is accepted, so it knows the vl, vstart and response
-in force for it. ``vset{i}vl{i}``, CSR accesses and instructions that update no element are answered
-from decode and take no tag, ``vcpop.m`` and ``vfirst.m`` at vl = 0 included. Illegal instructions,
-``vmv.x.s`` (which returns element 0 at any vl) and whole-register forms with vstart below their own
-element count take one. A trap returns the copy to the state after the trapping instruction. In
-``tb_top.sv`` the tag is given at decode from ``probe_dec_valid`` and ``probe_dec_local`` of
-``scp_issue``, and a test fails when an answered instruction was or was not answered from decode
-against that rule. The netlist has neither net, so there the tag is given at
-acceptance from the model alone, as it is in ``tb_top.sv`` with ``SCP_TB_NO_DECODE_PROBE=1``.
+Tags go only to the instructions that enter the window, in program order. In ``tb_top.sv`` the core
+gives each instruction its tag at decode, from ``probe_dec_valid`` and ``probe_dec_local`` of
+``scp_issue``. The netlist has neither net, so ``tb_netlist.v`` still gives a tag at acceptance to every
+instruction, which misattributes writes after any instruction answered from decode (Known issues).
 
 .. list-table::
    :header-rows: 1
@@ -1796,14 +1790,8 @@ trap disabled, stores the output and dumps every vector register and the vector 
 ``tb_netlist.v`` takes the write-bus and kill probes from the ports of ``u_vrf`` (``o_wbus``) and
 ``u_seq`` (``o_kill``), which synthesis keeps, with the bit offsets of ``vrf_wr_t`` and ``kill_t``
 written out. Both cases run on the RTL in ``make test``, and both pass on the RTL under
-``tb_netlist.v`` in Verilator, which checks those offsets. The netlist has no decode probe, so window
-tags are given from the program-order model (Response bound check). On the RTL with
-``SCP_TB_NO_DECODE_PROBE=1``, ``netlist_smoke``, the 20 cases with ``kill`` in their name,
-``random_stream_traps``, the four ``window_full_*`` cases, ``response_bound_window_full`` and
-``reduction_and_vl_zero`` end exactly as with the probe. Every one passes but ``window_full_illegal``,
-which misses the bound (Known issues), and ``kill_ahead_sweep_issue``, ``kill_ahead_reuse_issue`` and
-``kill_ahead_sweep_hold``, which leave sweep points unreached with the probe too. The netlist has not
-yet been run with this tag rule.
+``tb_netlist.v`` in Verilator, which checks those offsets. The netlist has no decode probe, so its
+window tags are given at acceptance (Response bound check).
 
 Both targets pass on the whole-block netlist of 1,047,646 cells (Synthesis and timing), whose RTL
 predates the fixes of the load drain, the ALU write buffer, the vxsat access wait and the early
@@ -2155,6 +2143,13 @@ Other known issues
        passing layouts of ``scp_issue``, ``scp_shadow`` and the ``scp_mask`` top used the earlier port
        delays and were lost with the machine that held them.
    * - SYNTH_FIGURES_ROW
+   * - The gate-level harness gives a window tag at acceptance to every instruction, though
+       ``vset{i}vl{i}``, CSR accesses and instructions that update no element take none, so
+       ``make netlist-test`` misattributes writes and responses after such an instruction.
+     - A tag rule taken from the specification and a program-order copy of the model fixed it, but the
+       copy made ``store_element_order``, ``region_sweep_fast``, ``region_race_lat40`` and
+       ``region_sweep_lat40`` fail on the model's side, so it was withdrawn. The RTL testbench takes the
+       tag from the decode probes.
    * - The assertion ``killed_in_order`` of ``scp_lsu_wbuf`` assumes that killed writes are the
        youngest in the buffer. With a plain load drained ahead of an older one, a killed write can sit
        in the output register with a live older write in the skid entry behind it.

@@ -1,5 +1,3 @@
-import copy
-import os
 import random
 from dataclasses import dataclass, field as dataclass_field
 
@@ -10,18 +8,6 @@ from scalar_iss import MASK32, ExitProgram, Rv32Iss, VectorInsn, goes_to_unit
 
 SCALAR_BURST = 64
 TAGS = 64
-
-OPCODE_OPV = 0x57
-OPCODE_STORE = 0x27
-FUNCT3_OPMVV = 2
-FUNCT3_OPIVI = 3
-FUNCT3_CONFIG = 7
-FUNCT6_WHOLE_MOVE = 0x27
-FUNCT6_WXUNARY = 0x10
-LUMOP_WHOLE = 0b01000
-LUMOP_MASK = 0b01011
-EEW_OF_WIDTH = {0: 8, 5: 16, 6: 32, 7: 64}
-VLEN = 1024
 
 
 @dataclass(frozen=True)
@@ -94,61 +80,6 @@ class CheckFailure(AssertionError):
     pass
 
 
-def answered_at_decode(decoded, response, vl, vstart, sew):
-    """Whether the unit answers the instruction without a window entry, from the vl, vstart and SEW in
-    force for it in program order (SEW 8 while vill is set) and its response."""
-    if response.trap:
-        return False
-    insn, opcode, funct3 = decoded.insn, decoded.opcode, decoded.funct3
-    if decoded.is_csr or (opcode == OPCODE_OPV and funct3 == FUNCT3_CONFIG):
-        return True
-
-    # vmv.x.s returns element 0 whatever vl and vstart are
-    funct6 = insn >> 26
-    if opcode == OPCODE_OPV and funct3 == FUNCT3_OPMVV and funct6 == FUNCT6_WXUNARY and decoded.rs1 == 0:
-        return False
-
-    # whole-register forms ignore vl and count their own elements
-    registers = (insn >> 29) + 1
-    if decoded.is_memory and funct6 & 3 == 0 and decoded.rs2 == LUMOP_WHOLE:
-        if opcode == OPCODE_STORE:
-            return vstart >= registers * VLEN // 8
-        return vstart >= registers * VLEN // EEW_OF_WIDTH.get(funct3, 8)
-    # mask loads and stores count ceil(vl / 8) bytes
-    if decoded.is_memory and funct6 & 3 == 0 and decoded.rs2 == LUMOP_MASK:
-        elements = (vl + 7) // 8
-        return elements == 0 or vstart >= elements
-    if opcode == OPCODE_OPV and funct3 == FUNCT3_OPIVI and funct6 == FUNCT6_WHOLE_MOVE:
-        return vstart >= (decoded.rs1 + 1) * VLEN // sew
-
-    return vl == 0 or vstart >= vl
-
-
-def program_order_model(model, memory):
-    """A reference model of its own, with its own memory, stepped as instructions are accepted."""
-    from scpmodel import VectorModel
-
-    base = model if isinstance(model, VectorModel) else getattr(model, "model", None)
-    if isinstance(base, VectorModel):
-        return copy.deepcopy(base)
-    return VectorModel(memory=memory.copy())
-
-
-class MirroredMemory:
-    """The scalar core's memory, whose stores also reach the program-order model."""
-
-    def __init__(self, memory, core):
-        self.memory = memory
-        self.core = core
-
-    def read(self, address, length):
-        return self.memory.read(address, length)
-
-    def write(self, address, data):
-        self.memory.write(address, data)
-        self.core.ahead.memory.write(address, data)
-
-
 class ReferenceRun:
     """Run a program with the model answering every unit instruction directly."""
 
@@ -192,11 +123,8 @@ class ScalarCore:
     def __init__(self, env, elf, model, memory, preamble=(), resp_ready_pause=0.0, seed=0):
         self.env = env
         self.dut = env.dut
+        self.iss = Rv32Iss(memory, elf.entry)
         self.model = model
-        # Scalar instructions run only while no vector instruction awaits its response, so the program-order
-        # model stands where the model does whenever a scalar store reaches it.
-        self.ahead = program_order_model(model, env.model_memory)
-        self.iss = Rv32Iss(MirroredMemory(memory, self), elf.entry)
         self.preamble = list(preamble)
         self.pending = []
         self.offer = None
@@ -213,12 +141,9 @@ class ScalarCore:
         self.stopped = False
         self.next_tag = 0
         self.tags = {}
-        # Window tags go in program order to the instructions not answered from decode. Where the decode
-        # probe exists each one takes its tag at decode and the probe is checked against the program-order
-        # model. Elsewhere (the netlist) the model alone decides, at acceptance.
-        self.decode_probe = hasattr(self.dut, "probe_dec_valid") and not os.environ.get("SCP_TB_NO_DECODE_PROBE")
-        if hasattr(self.dut, "probe_dec_valid") and not self.decode_probe:
-            env.log.info("decode probe ignored, window tags given at acceptance from the program-order model")
+        # Window tags are given in decode order to instructions that are not answered from decode, so
+        # where the decode probe exists each instruction takes its tag when it is decoded.
+        self.decode_probe = hasattr(self.dut, "probe_dec_valid")
         self.undecoded = []
         self.history = []
         self.discarded = []
@@ -265,10 +190,9 @@ class ScalarCore:
     def _accept(self, cycle):
         entry = self.offer
         entry.accepted = cycle
-        self._predict(entry)
         if self.decode_probe:
             self.undecoded.append(entry)
-        elif not entry.notes["at_decode"]:
+        else:
             self._give_tag(entry)
         self.history.append(entry)
         self.pending.append(entry)
@@ -284,19 +208,6 @@ class ScalarCore:
                 self.env.measure("handler_accept", cycle - trap_cycle, bound=8, note=f"{entry.decoded.insn:#010x}")
             self.handler_wait = None
 
-    def _predict(self, entry):
-        ahead = self.ahead
-        vl, vstart = ahead.vl, ahead.vstart
-        sew = 8 if ahead.vill else ahead.sew
-        predicted = normalize(ahead.step(entry.decoded.insn, entry.opa, entry.opb))
-        entry.notes["predicted"] = predicted
-        entry.notes["at_decode"] = answered_at_decode(entry.decoded, predicted, vl, vstart, sew)
-        if predicted.trap:
-            # The handler starts from the state after the trap. The younger instructions accepted until then
-            # are discarded, and they are tagged as decode sees them, with vstart 0.
-            entry.notes["after_trap"] = copy.deepcopy(ahead)
-            ahead.vstart = 0
-
     def _give_tag(self, entry):
         entry.tag = self.next_tag
         self.next_tag = (self.next_tag + 1) % TAGS
@@ -308,8 +219,7 @@ class ScalarCore:
         if not self.undecoded:
             raise CheckFailure(f"cycle {cycle}: an instruction was decoded with none accepted and undecoded")
         entry = self.undecoded.pop(0)
-        entry.notes["decoded_local"] = bool(int(self.dut.probe_dec_local.value))
-        if not entry.notes["decoded_local"]:
+        if not int(self.dut.probe_dec_local.value):
             self._give_tag(entry)
 
     def _respond(self, cycle, seen):
@@ -327,14 +237,6 @@ class ScalarCore:
             entry.notes["lmul8"] = getattr(self.model, "lmul8", None)
         entry.responded = cycle
         where = "preamble" if entry.pc is None else f"pc {entry.pc:#x}"
-        predicted = entry.notes["predicted"]
-        if (predicted.trap, predicted.cause) != (expected.trap, expected.cause):
-            raise CheckFailure(
-                f"cycle {cycle}: {where} insn {entry.decoded.insn:#010x}: the program-order model answered {predicted} "
-                f"at acceptance and the model {expected}, so window tags cannot be told"
-            )
-        if self.decode_probe:
-            self._check_decode(cycle, entry, where)
         self.responses.append((cycle, entry, seen))
         self.env.log.debug("cycle %d: %s insn %#010x -> %s", cycle, where, entry.decoded.insn, seen)
         if not expected.matches(seen):
@@ -354,10 +256,8 @@ class ScalarCore:
             self.history.remove(younger)
             self.discarded.append(younger)
             younger.notes["killed_by"] = entry
-            younger.notes.pop("after_trap", None)
         self.pending.clear()
         self.undecoded.clear()
-        self.ahead = entry.notes.pop("after_trap")
         if entry.tag is None:
             raise CheckFailure(f"cycle {cycle}: trap of {entry.decoded.insn:#010x}, which was answered from decode")
         self.next_tag = (entry.tag + 1) % TAGS
@@ -367,18 +267,6 @@ class ScalarCore:
         self.env.log.info("cycle %d: trap at pc %#x %s, %d younger discarded", cycle, entry.pc, seen, discarded)
         self.iss.take_trap(seen.cause, seen.data, entry.pc)
         self.handler_wait = cycle
-
-    def _check_decode(self, cycle, entry, where):
-        local = entry.notes.get("decoded_local")
-        if local is None:
-            raise CheckFailure(f"cycle {cycle}: {where} insn {entry.decoded.insn:#010x} answered before the decode probe saw it")
-        if local != entry.notes["at_decode"]:
-            seen = "answered from decode" if local else "given a window entry"
-            wanted = "answer from decode" if entry.notes["at_decode"] else "window entry"
-            raise CheckFailure(
-                f"cycle {cycle}: {where} insn {entry.decoded.insn:#010x} was {seen}, where the specification asks for a "
-                f"{wanted} (vl {entry.notes['vl']}, vstart {entry.notes['vstart_before']}, {entry.expected})"
-            )
 
     async def run(self, max_cycles):
         dut = self.dut
