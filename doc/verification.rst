@@ -697,9 +697,9 @@ last column.
    ===================================== ============ ============ ====== ==============
    Test                                  Trap enables Memory       Cycles MAC use
    ===================================== ============ ============ ====== ==============
-   ``conv_throughput``                   clear        in order     2,277  89.9%
-   ``conv_throughput_traps``             set          in order     2,393  85.6%
-   ``conv_throughput_reordering``        clear        reordering   2,493  82.2%, missed
+   ``conv_throughput``                   clear        in order     2,286  89.6%
+   ``conv_throughput_traps``             set          in order     2,396  85.5%
+   ``conv_throughput_reordering``        clear        reordering   2,422  84.6%, missed
    ``conv_throughput_traps_reordering``  set          reordering   2,648  77.3%, missed
    ``conv_pipelined``                    clear        in order     2,178  94.0%
    ``conv_pipelined_traps``              set          in order     2,183  93.8%
@@ -848,8 +848,8 @@ empty, and a listed miss that is met again fails the report.
    * - ``rtl/ram/sim/*.v``
      - Simulation models of the register-file macros, which belong to the PDK.
 
-In the ``.ci/run`` of this tree ``make coverage`` reported 97.3% of the line points (1,430 of 1,469)
-and 99.5% of the branch points (1,452 of 1,460) of the whole design and hit all 26 cover points. The table per unit below was taken on an
+On this tree ``make coverage`` reported 97.4% of the line points (1,445 of 1,484) and 99.3% of the
+branch points (1,473 of 1,484) of the whole design and hit all 26 cover points. The table per unit below was taken on an
 earlier tree with 146 top-level cases, in which the exclusions removed 51 line and 62 branch points and
 all 24 cover points were hit as well. Its whole-design row includes the RAM wrapper (1 line point and 2
 branch points), which has no row of its own.
@@ -2064,7 +2064,7 @@ figures given here, each against its target (Top-level tests). ``make pnr`` is e
        ``load m4 between`` 5
      - The 24 registers as above, and an EG written by another unit is selected in the cycle after its
        capture, where the consumer's first write can then lose its bank to the load.
-   * - ``conv_throughput_reordering``: MAC use 0.822 against 0.85, trap enables clear
+   * - ``conv_throughput_reordering``: MAC use 0.846 against 0.85, trap enables clear
      - A weight load is renamed only once the dot product two ahead has read its weights, about 70 cycles
        before its data is needed, and a burst the memory holds back past that stalls the MAC. Meeting
        the target needs the weight reads to start ahead of rename, or more registers for the weights
@@ -2142,7 +2142,12 @@ Other known issues
      - The budgets were set from the whole-block synthesis at the start of this version. The earlier
        passing layouts of ``scp_issue``, ``scp_shadow`` and the ``scp_mask`` top used the earlier port
        delays and were lost with the machine that held them.
-   * - SYNTH_FIGURES_ROW
+   * - The whole block has not been synthesized with the fixes of this version (the trapped strided
+       store, the answers from decode and the masked multiply rate), and ``make netlist-test`` and
+       ``make netlist-reset`` have not been run on it.
+     - The synthesis of the fixed RTL takes about 95 minutes on the shared machine. ``scp_mac``, whose
+       request and issue logic changed most, was synthesized alone with its final RTL and meets the
+       clock with the unit budgets (21.3 ps setup, 26.9 ps hold).
    * - The gate-level harness gives a window tag at acceptance to every instruction, though
        ``vset{i}vl{i}``, CSR accesses and instructions that update no element take none, so
        ``make netlist-test`` misattributes writes and responses after such an instruction.

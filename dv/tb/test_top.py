@@ -49,7 +49,7 @@ KNOWN_ISSUES = {
         "load m8 between": 5,
         "load m8 between at latency 40": 4,
     },
-    "conv_throughput_reordering": {"MAC use": 0.822},
+    "conv_throughput_reordering": {"MAC use": 0.846},
     "conv_throughput_traps_reordering": {"MAC use": 0.773},
     "conv_pipelined_reordering": {"MAC use": 0.841},
     "load_stream_rate_lat100_reordering": {"m8 beats per cycle": 0.995},

@@ -7,7 +7,8 @@ datapath, with precise traps through 16 shadow registers, a four-way int8 dot pr
 core sends committed instructions over an issue port and gets one response per instruction, in program
 order. Memory is reached through one 256-bit AXI4 master.
 
-This is version 0.9. Release 1.0 needs a passing layout of every unit (see Layout below).
+This is version 0.9. Release 1.0 needs a passing layout of every unit top with the unit budgets (see
+Layout below).
 
 ## Block diagram
 
@@ -110,7 +111,7 @@ brackets, and misses are in the known-issues list of doc/verification.rst.
 |---|---|---|
 | dependent ALU instruction, first EG after the producer's | 3 cycles | 2 (`alu_chain_timing`), 3 behind the other units (`alu_chain_timing_units`); missed with three LMUL 8 groups in flight, 6 to 67 (`alu_chain_timing_three_groups`, `chain_random`) |
 | `scp.vrq`, first EG after the dot product's | 9 cycles | 8 (`rq_chain_timing`), 7 behind a dot product of four EGs (`rq_chain_after_short_dot`) |
-| MAC use, 1x1 convolution, 64 channels, LMUL 4, 40-cycle memory | 85% | 89.9% in order (`conv_throughput`), 85.6% with the trap enables set (`conv_throughput_traps`); pipelined loop 94.0% and 93.8% (`conv_pipelined`, `conv_pipelined_traps`), 91.1% and 92.5% on a bounded reordering memory (`conv_pipelined_bounded`, `conv_pipelined_traps_bounded`); missed on an unbounded reordering memory, 82.2% and 77.3% (`conv_throughput_reordering`, `conv_throughput_traps_reordering`), 84.1% and 85.9% (`conv_pipelined_reordering`, `conv_pipelined_traps_reordering`) |
+| MAC use, 1x1 convolution, 64 channels, LMUL 4, 40-cycle memory | 85% | 89.6% in order (`conv_throughput`), 85.5% with the trap enables set (`conv_throughput_traps`); pipelined loop 94.0% and 93.8% (`conv_pipelined`, `conv_pipelined_traps`), 91.1% and 92.5% on a bounded reordering memory (`conv_pipelined_bounded`, `conv_pipelined_traps_bounded`); missed on an unbounded reordering memory, 84.6% and 77.3% (`conv_throughput_reordering`, `conv_throughput_traps_reordering`), 84.1% and 85.9% (`conv_pipelined_reordering`, `conv_pipelined_traps_reordering`) |
 | clear-or-trap response after the reference event | 12 cycles | checked in every top-level test (Response bound check in doc/verification.rst) and met except in the two cases of `BOUND_MISSES`: an illegal instruction behind a full window (1,745 cycles, `window_full_illegal`) and a store checked element by element (16, `region_sweep_lat40`) |
 | first handler instruction after a trap response | 8 cycles | 2 (every trap test) |
 | `scp.vrq` within one LSB of onnxruntime's QLinearMatMul | 99.9% | 100% of 1,024 outputs, 1,023 exact (`rq_accuracy_onnx`) |
@@ -125,11 +126,13 @@ waits. On it the 40-cycle load stream still runs at 1.000, but the 100-cycle str
 of the four convolution cases miss, so these figures do not hold on a memory that can leave a burst
 waiting without bound.
 
-`make synth` and `make sta` on this version's RTL before its last four fixes (the load-drain kill, the
-ALU write-buffer overtaking rule, the `vxsat` access wait and the early element-0 store fault) give
-1,047,646 cells and meet the 2,500 ps clock with 131.6 ps of setup slack at the slow corner and 1.7 ps
-of hold slack at the fast corner. `make netlist-test` and `make netlist-reset` pass on that netlist.
-The four fixes have not been synthesized as a whole.
+`make synth` and `make sta` ran on the RTL at the start of this version, before the fixes of the
+trapped strided store, the answers from decode and the masked multiply rate: 1,049,744 cells, meeting the
+2,500 ps clock with 149.9 ps of setup slack at the slow corner and 1.7 ps of hold slack at the fast
+corner, and 715.2 ps and 51.3 ps on the reset paths. `scp_mac` with its final RTL, synthesized alone
+(`make synth UNIT=scp_mac FLOW_VARIANT=whole`, then `make sta` with the unit budgets), has 21.3 ps of
+setup slack and 26.9 ps of hold slack. The whole block has not been synthesized with the fixes, and
+`make netlist-test` and `make netlist-reset` have not been run on this version.
 
 ## Layout
 
@@ -154,14 +157,15 @@ not timed.
 
 ## Checks run for this version
 
-`.ci/run` ran on this tree on a clean clone with an empty HOME, in 26 min 47 s on 8 cores beside layout
-runs (6,715 CPU seconds). `make lint`, `make elab` and `make formal` (eleven proof tasks and the
-simulation of their properties) passed. `make test` gave 541 passed, 35 expected failures (each in the
-known-issues list of doc/verification.rst) and 5 failures of cases listed as missing the response
-bound that met it. Those five were taken off the list and pass when run again. `make coverage` gave
-97.3% of lines, 99.5% of branches and 26 of 26 cover points, and `make mutants` 25 killed, 3 proved
-equivalent by eqy and 2 waived. `make model` passed on this tree. `make synth`, `make sta`,
-`make netlist-test` and `make netlist-reset` ran on the RTL before the last four fixes, as above.
-`make pnr` fails, because seven units have no passing layout of their top. A seed soak of 927 fresh
-programs found the two faults that the load-drain and ALU write-buffer fixes correct, and has not been
-run on the fixed RTL.
+On the final tree, `make lint`, `make elab` and `make formal` (eleven proof tasks and the simulation of
+their properties) passed. `make test` on the tree before its last testbench change gave 589 passed and
+8 expected failures, each in the known-issues list of doc/verification.rst, and 4 failures that the
+withdrawn tag rule of the testbench caused; those four and the cases around the change pass on the
+final tree. `make coverage` on that run gave 97.4% of lines, 99.3% of branches and 26 of 26 cover points.
+`make mutants` was started on this version and had not finished when it was recorded, and `.ci/run`
+has not been run on it as a whole. `make model` was not run, because neither
+Murphi model covers the answers from decode. `make pnr` fails, because no unit top has been laid out
+with the unit budgets. A seed soak of fresh programs on the RTL before the store fix stopped only on
+the trapped-store fault that this version fixes (`soak_dense_early_trap`, `soak_mixed_early_trap`,
+`soak_dense_buserr_early_trap`), and saw late responses of faulting stores and illegal instructions,
+which the known-issues list gives.
