@@ -2142,12 +2142,13 @@ Other known issues
      - The budgets were set from the whole-block synthesis at the start of this version. The earlier
        passing layouts of ``scp_issue``, ``scp_shadow`` and the ``scp_mask`` top used the earlier port
        delays and were lost with the machine that held them.
-   * - The whole block has not been synthesized with the fixes of this version (the trapped strided
-       store, the answers from decode and the masked multiply rate), and ``make netlist-test`` and
-       ``make netlist-reset`` have not been run on it.
-     - The synthesis of the fixed RTL takes about 95 minutes on the shared machine. ``scp_mac``, whose
-       request and issue logic changed most, was synthesized alone with its final RTL and meets the
-       clock with the unit budgets (21.3 ps setup, 26.9 ps hold).
+   * - The whole block misses the 2,500 ps clock by 122.7 ps at the slow corner (``make synth``,
+       ``make sta``, 1,061,971 cells, total -610.1 ps) on five paths of ``scp_lsu_table`` from its
+       ``st_r`` state register back to itself. Every other path has 150.5 ps or more.
+     - The synthesized RTL has every fix of this version but the one-line change of the multiply head
+       hold, and the miss follows the kept element-0 trap that the table now carries. ``scp_mac`` with
+       its final RTL, synthesized alone, meets the clock with the unit budgets (21.3 ps setup, 26.9 ps
+       hold). ``make netlist-test`` and ``make netlist-reset`` have not been run on this version.
    * - The gate-level harness gives a window tag at acceptance to every instruction, though
        ``vset{i}vl{i}``, CSR accesses and instructions that update no element take none, so
        ``make netlist-test`` misattributes writes and responses after such an instruction.

@@ -131,8 +131,11 @@ trapped strided store, the answers from decode and the masked multiply rate: 1,0
 2,500 ps clock with 149.9 ps of setup slack at the slow corner and 1.7 ps of hold slack at the fast
 corner, and 715.2 ps and 51.3 ps on the reset paths. `scp_mac` with its final RTL, synthesized alone
 (`make synth UNIT=scp_mac FLOW_VARIANT=whole`, then `make sta` with the unit budgets), has 21.3 ps of
-setup slack and 26.9 ps of hold slack. The whole block has not been synthesized with the fixes, and
-`make netlist-test` and `make netlist-reset` have not been run on this version.
+setup slack and 26.9 ps of hold slack. The whole block with every fix but the last one-line change
+of the multiply head hold gives 1,061,971 cells and misses the clock by 122.7 ps at the slow corner
+(total -610.1 ps), on five paths inside `scp_lsu_table` from its `st_r` state register back to itself.
+Every other path has 150.5 ps or more, hold has 1.7 ps at the fast corner, and the reset paths have
+552.4 ps and 51.3 ps. `make netlist-test` and `make netlist-reset` have not been run on this version.
 
 ## Layout
 
@@ -162,8 +165,8 @@ their properties) passed. `make test` on the tree before its last testbench chan
 8 expected failures, each in the known-issues list of doc/verification.rst, and 4 failures that the
 withdrawn tag rule of the testbench caused; those four and the cases around the change pass on the
 final tree. `make coverage` on that run gave 97.4% of lines, 99.3% of branches and 26 of 26 cover points.
-`make mutants` was started on this version and had not finished when it was recorded, and `.ci/run`
-has not been run on it as a whole. `make model` was not run, because neither
+`make mutants` on the final RTL gave 25 killed and 3 proved equivalent by eqy, with the two waived rows,
+and `.ci/run` has not been run on this version as a whole. `make model` was not run, because neither
 Murphi model covers the answers from decode. `make pnr` fails, because no unit top has been laid out
 with the unit budgets. A seed soak of fresh programs on the RTL before the store fix stopped only on
 the trapped-store fault that this version fixes (`soak_dense_early_trap`, `soak_mixed_early_trap`,
