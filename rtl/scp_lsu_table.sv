@@ -405,13 +405,20 @@ module scp_lsu_table
       (!st_view.e.store || (st_done_r[st_view.idx] && b_done_r[st_view.idx])) :
       (!st_view.e.store || i_st_next));
 
+  // The move comes late from the store and read pipelines, so both outcomes are clamped first and
+  // the move selects between them last.
   function automatic ptr_t clamp(ptr_t ptr, logic move, ptr_t head, ptr_t kept, logic kill);
-    ptr_t moved;
-    moved = ptr + ptr_t'(move);
-    if (kill && moved - head > kept) begin
-      moved = head + kept;
+    ptr_t stay;
+    ptr_t step;
+    stay = ptr;
+    step = ptr + 1'b1;
+    if (kill && stay - head > kept) begin
+      stay = head + kept;
     end
-    return moved;
+    if (kill && step - head > kept) begin
+      step = head + kept;
+    end
+    return move ? step : stay;
   endfunction
 
   always_comb begin
