@@ -52,6 +52,7 @@ module scp_issue
 
   // response given at decode, with the count of older instructions still to respond from the window
   typedef struct packed {
+    logic                trap;
     logic [XLEN-1:0]     data;
     logic [UNRESP_W-1:0] ahead;
   } local_resp_t;
@@ -70,6 +71,7 @@ module scp_issue
   logic iq_pop;
   logic block_r;
   logic release_r;
+  logic iq_clear;
 
   assign o_issue_ready = i_rst_n && !block_r && !iq_full;
   assign iq_push = i_issue_valid && o_issue_ready;
@@ -83,7 +85,7 @@ module scp_issue
   ) u_iq_ptr (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_clear(rollback),
+      .i_clear(iq_clear),
       .i_push (iq_push),
       .i_pop  (iq_pop),
       .o_head (iq_head_ptr),
@@ -92,16 +94,20 @@ module scp_issue
       .o_full (iq_full)
   );
 
-  // issue is blocked from a rollback until the cycle after its trap response is taken
+  // Issue is blocked from a rollback, or from the decode of an illegal instruction, until the cycle
+  // after the trap response is taken. Everything younger than the illegal instruction is flushed as
+  // it is decoded, since its trap will discard it whatever the older instructions do.
   logic trap_taken;
+  logic illegal_load;
 
   assign trap_taken = o_resp_valid && i_resp_ready && o_resp_trap;
+  assign iq_clear   = rollback || illegal_load;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       block_r   <= 1'b0;
       release_r <= 1'b0;
-    end else if (rollback) begin
+    end else if (rollback || illegal_load) begin
       block_r   <= 1'b1;
       release_r <= 1'b0;
     end else if (release_r) begin
@@ -276,17 +282,18 @@ module scp_issue
   assign hold_stall = hold_r && older_unresp;
 
   // An instruction answered locally goes to the local queue and never to the decode register, so it
-  // takes no window entry and does not wait for room in the window.
+  // takes no window entry and does not wait for room in the window. Illegal instructions are among them.
   assign dec_take = dec_valid_r && i_dec_ready && !rollback;
   assign dec_open = head_valid && !csr_stall && !hold_stall && !rollback;
   assign dec_room = !dec_valid_r || i_dec_ready;
   assign dec_load = dec_open && (local_resp ? !lq_full : dec_room);
   assign dec_push = dec_load && !local_resp;
   assign iq_pop = dec_load;
+  assign illegal_load = dec_load && !legal;
 
-  // a legal CSR access always answers locally, so its write is gated here by the local-queue stall
-  // without waiting for the vector legality checks behind local_resp
-  assign csr_exec = dec_open && is_csr && (csr_legal ? !lq_full : dec_room);
+  // a CSR access always answers locally, so its write is gated here by the local-queue stall without
+  // waiting for the vector legality checks behind local_resp
+  assign csr_exec = dec_open && is_csr && !lq_full;
 
   // decoded uop
   uop_t uop;
@@ -330,8 +337,8 @@ module scp_issue
     if (dec_push) dec_uop_r <= uop;
   end
 
-  // an instruction that goes to no unit and cannot trap is answered from decode, in order
-  assign local_resp  = uop.unit == UNIT_NONE && !uop.ltrap;
+  // an instruction that goes to no unit is answered from decode, in order
+  assign local_resp  = uop.unit == UNIT_NONE;
 
   assign o_dec_valid = dec_valid_r;
   assign o_dec_uop   = dec_uop_r;
@@ -368,7 +375,7 @@ module scp_issue
     for (int i = 0; i < LQ_DEPTH; i++) begin
       if (cmt_take && lq_r[i].ahead != '0) lq_r[i].ahead <= lq_r[i].ahead - 1'b1;
     end
-    if (lq_push) lq_r[lq_tail_ptr] <= '{data: uop.ldata, ahead: lq_ahead};
+    if (lq_push) lq_r[lq_tail_ptr] <= '{trap: uop.ltrap, data: uop.ldata, ahead: lq_ahead};
   end
 
   scp_issue_ptr #(
@@ -442,12 +449,20 @@ module scp_issue
   assign rq_push = cmt_take || lq_pop;
   assign rq_pop = o_resp_valid && i_resp_ready;
 
+  resp_t local_head;
+
+  always_comb begin
+    local_head.trap  = lq_r[lq_head_ptr].trap;
+    local_head.cause = local_head.trap ? CAUSE_ILLEGAL : '0;
+    local_head.data  = lq_r[lq_head_ptr].data;
+  end
+
   // entries are reset so that the response outputs are known from reset on
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) rq_r <= '0;
     else if (cmt_take)
       rq_r[rq_tail_ptr] <= '{trap: i_cmt.trap, cause: i_cmt.cause, data: i_cmt.data};
-    else if (lq_pop) rq_r[rq_tail_ptr] <= '{trap: 1'b0, cause: '0, data: lq_r[lq_head_ptr].data};
+    else if (lq_pop) rq_r[rq_tail_ptr] <= local_head;
   end
 
   scp_issue_ptr #(
@@ -565,9 +580,32 @@ module scp_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) unresp_r <= UNRESP_W'(WIN + 2));
   a_dec_window_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      dec_valid_r |-> dec_uop_r.unit != UNIT_NONE || dec_uop_r.ltrap);
+      dec_valid_r |-> dec_uop_r.unit != UNIT_NONE && !dec_uop_r.ltrap);
   a_local_one_path :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lq_push |-> !dec_push && !lq_full);
+
+  // illegal instructions
+  logic check_illegal_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || rollback || trap_taken) check_illegal_r <= 1'b0;
+    else if (illegal_load) check_illegal_r <= 1'b1;
+  end
+
+  a_illegal_local :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_load && !legal |-> lq_push && !dec_push && uop.ltrap);
+  a_illegal_stops_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_illegal_r |-> !head_valid && !dec_load && block_r);
+  a_illegal_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lq_pop && lq_r[lq_head_ptr].trap |-> (unresp_r == '0) && !dec_valid_r &&
+      (lq_head_ptr + 1'b1 == lq_tail_ptr));
+  a_illegal_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) illegal_load |=> $stable(
+      {vstart_r, vl_r, vtype_r}
+  ));
 `endif
 
 endmodule

@@ -5,6 +5,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from scalar_iss import MASK32, ExitProgram, Rv32Iss, VectorInsn, goes_to_unit
+from scpmodel.isa import CAUSE_ILLEGAL
 
 SCALAR_BURST = 64
 TAGS = 64
@@ -252,15 +253,21 @@ class ScalarCore:
         if entry.pc is None:
             raise CheckFailure(f"preamble instruction {entry.decoded.insn:#010x} trapped: {seen}")
         discarded = len(self.pending) + (self.offer is not None)
+        if entry.tag is None:
+            # an illegal instruction is answered from decode, and nothing younger may reach the window
+            if seen.cause != CAUSE_ILLEGAL:
+                raise CheckFailure(f"cycle {cycle}: cause {seen.cause} of {entry.decoded.insn:#010x}, which was answered from decode")
+            tagged = [younger for younger in self.pending if younger.tag is not None]
+            if tagged:
+                raise CheckFailure(f"cycle {cycle}: {tagged[0].decoded.insn:#010x} entered the window behind the illegal {entry.decoded.insn:#010x}")
+        else:
+            self.next_tag = (entry.tag + 1) % TAGS
         for younger in self.pending:
             self.history.remove(younger)
             self.discarded.append(younger)
             younger.notes["killed_by"] = entry
         self.pending.clear()
         self.undecoded.clear()
-        if entry.tag is None:
-            raise CheckFailure(f"cycle {cycle}: trap of {entry.decoded.insn:#010x}, which was answered from decode")
-        self.next_tag = (entry.tag + 1) % TAGS
         self.offer = None
         self.withdraw = True
         self.trap_cycles.append(cycle)

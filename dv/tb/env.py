@@ -520,6 +520,11 @@ class Env:
         """A trap broadcasts a kill with the trapping tag, and no discarded instruction writes after it."""
         for entry in core.discarded:
             trap = entry.notes["killed_by"]
+            if trap.tag is None:
+                # a trap answered from decode sends no kill, because nothing younger was handed on
+                if entry.writes:
+                    raise CheckFailure(f"discarded instruction {entry.decoded.insn:#010x} wrote behind the illegal {trap.decoded.insn:#010x}: {entry.writes}")
+                continue
             kills = [cycle for cycle, tag in self.probe.kills if tag == trap.tag and trap.accepted <= cycle <= trap.responded + 8]
             if not kills:
                 raise CheckFailure(f"no kill with tag {trap.tag} seen for the trap at cycle {trap.responded}")

@@ -60,7 +60,6 @@ KNOWN_ISSUES = {
 # each class (a row of the timing bounds table), each a line of the known-issues list in doc/verification.rst
 BOUND_MISSES = {
     "region_sweep_lat40": {"store element trap": 16},
-    "window_full_illegal": {"illegal": 1745},
 }
 
 BUILD_ARGS = ["--assert", "--coverage-user", "--coverage-line", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
