@@ -185,8 +185,9 @@ the taking of the previous response. The reference event is:
 
 EG writes are observed on the register-file write bus (``vrf_wbus``), and source reads as the granted
 read requests of the units (``vrf_rreq`` with ``vrf_rgnt``), both of which the top-level testbench
-probes. ``vset{i}vl{i}``, CSR accesses and instructions that update no element are answered without
-waiting for room in the instruction window, so their bound holds behind a full window.
+probes. ``vset{i}vl{i}``, CSR accesses, instructions that update no element and illegal instructions
+are answered without waiting for room in the instruction window, so their bound holds behind a full
+window.
 
 Outside a trap, ``o_issue_ready`` may be low for any number of cycles while the issue queue or the
 instruction window is full. Every accepted instruction is answered or discarded by a trap, provided that
@@ -789,7 +790,9 @@ be the cycle in which the response of T is taken.
 
 * ``o_issue_ready`` is low from the cycle in which ``o_resp_valid`` rises with ``o_resp_trap`` high, or
   earlier, through cycle t+1. The instructions discarded without a response are therefore exactly
-  those accepted after T and before ``o_resp_valid`` rose for T.
+  those accepted after T and before ``o_resp_valid`` rose for T. For an illegal instruction
+  ``o_issue_ready`` falls once T is decoded, which can be long before the older instructions have been
+  answered.
 * In cycle t+1 the core must drop ``i_issue_valid``, withdrawing any instruction it was offering. The
   withdrawn instruction was younger than T, and the core re-sends it, if at all, after the trap handler.
 * The first instruction of the trap handler, offered from cycle t+2 on, is accepted no later than cycle
@@ -868,4 +871,5 @@ Collisions with a trap or a reset are given under `Traps`_ and `Reset`_.
        response queue of ``scp_issue`` is full and then the window or the four-entry local queue (the
        responses given at decode) fills, or a CSR write, a ``vxsat`` or ``vcsr`` access or an
        instruction behind a fault-only-first load waits for an older response. At least 9 instructions
-       are accepted, the one whose response is held included, and at most 29.
+       are accepted, the one whose response is held included, and at most 29, unless one of them is
+       illegal (see `Trap responses`_).

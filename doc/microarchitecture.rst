@@ -132,10 +132,11 @@ in a parameter, such as ``scp_seq_disp_alu``, exists because a layout macro is n
 Tags and age
 ------------
 
-Every instruction that enters the window, illegal instructions included, takes the next window tag
-(``tag_t``). Instructions answered from decode (``vset{i}vl{i}``, CSR accesses and instructions that
-update no element) take none. Tags are given in program order from 0 after reset,
-and after a trap of the instruction tagged T the next instruction takes tag T + 1. At most 16
+Every instruction that enters the window takes the next window tag (``tag_t``). Instructions answered
+from decode (``vset{i}vl{i}``, CSR accesses, instructions that update no element and illegal
+instructions) take none. Tags are given in program order from 0 after reset, and after a trap of the
+instruction tagged T the next instruction takes tag T + 1. The trap of an illegal instruction leaves
+the next tag unchanged. At most 16
 instructions are in the window, so ``tag_older(a, b)`` compares two live tags by the sign of their
 difference. The register-file arbiters favour the older tag, and between requests of one tag the lower
 port index. Inside the ALU, chained work goes ahead of older work.
@@ -174,8 +175,8 @@ units need is resolved at decode.
    Field                              Meaning
    ================================== ==========================================================
    ``unit``, ``op``                   Functional unit (``unit_e``) and its opcode. ``UNIT_NONE``
-                                      marks an instruction finished at decode. Only an illegal
-                                      one leaves decode, since the others are answered there.
+                                      marks an instruction finished at decode, which
+                                      ``scp_issue`` answers itself and never hands on.
    ``ltrap``, ``lcause``, ``ldata``   Response of a ``UNIT_NONE`` instruction
    ``vtype``, ``vl``, ``vstart``      State in force for this instruction in program order,
                                       with ``vxrm``, ``rqsat_en``, ``dotovf_en`` and ``vm``
@@ -425,8 +426,9 @@ non-trappable instruction without a result (including a dot product made non-tra
 accumulator bound), and at its ``st`` report otherwise. Commit sends a ``cmt_t`` {valid, trap, cause,
 data, vl_valid, vl} to the four-entry response queue in ``scp_issue`` and moves the entry's new
 registers into the committed map. ``cmt_ready`` is low while the response queue is full or a local
-response is due first. The only entries that go to no unit are illegal instructions, which commit with a
-trap.
+response is due first. ``scp_issue`` hands on no instruction that goes to no unit. The window still
+accepts such an entry, which only the unit testbenches send, and commits it at once with its ``ltrap``
+response.
 
 A superseded register returns to the pool when three conditions hold:
 
@@ -438,8 +440,8 @@ A superseded register returns to the pool when three conditions hold:
 Only instructions up to W can read a register that W supersedes, so the in-order pointer is all the read
 tracking needed. The writer condition covers a writer that committed early (a load after its address
 check, a divide) and is still writing when W commits. The pointer passes at most one entry per cycle,
-over entries that reported ``rdone`` in an earlier cycle. An illegal instruction goes to no unit and is
-read-done when it enters the window.
+over entries that reported ``rdone`` in an earlier cycle. An entry that goes to no unit is read-done
+when it enters the window.
 
 A quiet load counts as read-done from the cycle after its clear ``st`` report, because it reads no
 register after its address check. A quiet load writes vd, is unmasked, has vstart 0, and is a mask
@@ -460,7 +462,7 @@ A trap at the commit point T commits T as partly written, sends the trap respons
 ``rollback`` in the same cycle. The speculative map is reloaded from the committed map, the registers
 allocated by killed entries return to the pool as one bitmap OR, and the window tail moves back to
 T + 1. ``scp_issue`` flushes its issue queue, decode stage and local queue and restores T's vtype and
-vl, with vstart at the offending element (unchanged for an illegal instruction). Because tags after T
+vl, with vstart at the offending element. Because tags after T
 are given out again, a reads-done pointer past T + 1 moves back to T + 1. Left ahead, it would count a
 resumed instruction as read-done and free its old destination under its prestart merge. T's destination
 EGs are all written, so nothing of T is left in the pending bitmap.
@@ -527,8 +529,8 @@ Window status towards decode
 ``cmt_tag`` is the tag of the oldest instruction that has not committed, or the next tag to be given
 when there is none. A store sends nothing on AXI until ``cmt_tag`` is not older than its own tag.
 
-An instruction that goes to no unit and cannot trap (``vset{i}vl{i}``, a CSR access, an instruction
-that updates no element) is answered by ``scp_issue`` itself. At decode its response enters the
+An instruction that goes to no unit (``vset{i}vl{i}``, a CSR access, an instruction that updates no
+element, an illegal instruction) is answered by ``scp_issue`` itself. At decode its response enters the
 four-entry local queue with the number of older instructions that still owe a response from the window,
 counting one in the decode register. Every response from the window lowers each local count, and the
 head entry goes to the response queue, ahead of the window, once its count is zero. Such an instruction
@@ -537,6 +539,14 @@ decode register waits for room in the window. Tags therefore number only the ins
 window, in program order. Decode stalls while the local queue is full. A trap flushes it, since every
 entry waiting then is younger than the trap, and the restored vtype and vl undo a younger
 ``vset{i}vl{i}`` that decode has already applied.
+
+An illegal instruction enters the local queue with its trap response (cause 2, tval the instruction
+word). In the cycle it is decoded the issue queue is flushed, and issue stays blocked until the cycle
+after its trap response is taken, as after a rollback. Nothing younger is decoded, so the illegal
+instruction needs no kill and no rollback, and vtype, vl and vstart keep their values. The flush is
+safe before the older instructions have answered, because whichever trap comes first discards every
+instruction younger than the illegal one. An older trap flushes the local queue and the illegal
+instruction with it.
 
 A CSR write other than ``vset{i}vl{i}`` waits in decode until the decode register and the local queue
 are empty and ``win_unresp`` is clear. An access to vxsat or vcsr also waits until ``sat_busy`` is clear, so every older

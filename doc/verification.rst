@@ -27,7 +27,8 @@ Besides the model, every top-level test runs these checks:
   offered instructions after a trap response and ``o_issue_ready`` low in every cycle of a trap
   response.
 - Each written register receives each of its four EGs exactly once, and a discarded instruction writes
-  nothing after the kill. Both are read from the write-bus and kill probes of *Scarp-VPU
+  nothing after the kill. An illegal instruction sends no kill, so an instruction it discards must
+  write nothing at all. These are read from the write-bus and kill probes of *Scarp-VPU
   microarchitecture*, section Testbench probes.
 - The response bound (12 cycles, below) and the handler-acceptance bound (8 cycles) are measured and
   enforced.
@@ -57,7 +58,8 @@ worst response of each class is logged under the name in the table.
 
 Tags go only to the instructions that enter the window, in program order. In ``tb_top.sv`` the core
 gives each instruction its tag at decode, from ``probe_dec_valid`` and ``probe_dec_local`` of
-``scp_issue``. The netlist has neither net, so ``tb_netlist.v`` still gives a tag at acceptance to every
+``scp_issue``. A trap of an instruction without a tag must have cause 2, and no younger instruction may
+have taken a tag before it. The netlist has neither net, so ``tb_netlist.v`` still gives a tag at acceptance to every
 instruction, which misattributes writes after any instruction answered from decode (Known issues).
 
 .. list-table::
@@ -663,10 +665,10 @@ last column.
    * - Clear-or-trap response after the reference event of the interface specification (or the
        previous response)
      - 12 cycles
-     - Met by every response measured (Response bound check) except in the two cases of
-       ``BOUND_MISSES``: an illegal instruction behind a full window, 1,745 cycles after acceptance, and
-       a masked strided store checked element by element, 16 cycles after its last source read (Known
-       issues)
+     - Met by every response measured (Response bound check) except in the one case of
+       ``BOUND_MISSES``, a masked strided store checked element by element, 16 cycles after its last
+       source read (Known issues). An illegal instruction behind a full window answers 1 cycle after the
+       previous response is taken (``window_full_illegal``).
      - every top-level test, ``trap_timing_older_load``, ``response_bound_*``
    * - First handler instruction accepted after a trap response
      - 8 cycles
@@ -2089,7 +2091,7 @@ figures given here, each against its target (Top-level tests). ``make pnr`` is e
        that takes a macro and passes, the ``scp_vrf`` top is missed after two attempts, and the other
        tops and most of their pieces are not yet laid out (Layout runs).
 
-The cases below meet every other check but miss the response bound, and are expected failures in
+The case below meets every other check but misses the response bound, and is an expected failure in
 ``BOUND_MISSES`` of ``dv/tb/test_top.py``, keyed by the worst delay of each class of late response in
 cycles, counted as under Response bound check. Each class is one known issue.
 
@@ -2102,9 +2104,6 @@ cycles, counted as under Response bound check. Each class is one known issue.
    * - ``store element trap``: a store that faults answers late after its last source read
      - A masked strided store that faults past element 0 is checked by the element engine at one
        element a cycle once it is at the head of the load-store table.
-   * - ``illegal``: an illegal instruction answers late behind a full window
-     - It takes a window entry and commits there with its trap, so it waits for room in the window, which
-       a load at the head holds until its last write.
 
 .. list-table::
    :header-rows: 1
@@ -2114,8 +2113,6 @@ cycles, counted as under Response bound check. Each class is one known issue.
      - Worst delay by class
    * - ``region_sweep_lat40``
      - ``store element trap`` 16
-   * - ``window_full_illegal``
-     - ``illegal`` 1745
 
 Other known issues
 ~~~~~~~~~~~~~~~~~~
