@@ -160,15 +160,22 @@ not timed.
 
 ## Checks run for this version
 
-On the final tree, `make lint`, `make elab` and `make formal` (eleven proof tasks and the simulation of
-their properties) passed. `make test` on the tree before its last testbench change gave 589 passed and
-8 expected failures, each in the known-issues list of doc/verification.rst, and 4 failures that the
-withdrawn tag rule of the testbench caused; those four and the cases around the change pass on the
-final tree. `make coverage` on that run gave 97.4% of lines, 99.3% of branches and 26 of 26 cover points.
-`make mutants` on the final RTL gave 25 killed and 3 proved equivalent by eqy, with the two waived rows,
+Before illegal instructions were answered from decode, `make lint`, `make elab` and `make formal`
+(eleven proof tasks and the simulation of their properties) passed. `make test` on the tree before its
+last testbench change gave 589 passed and 8 expected failures, each in the known-issues list of
+doc/verification.rst, and 4 failures that the withdrawn tag rule of the testbench caused; those four
+and the cases around the change passed after it. `make coverage` on that run gave 97.4% of lines, 99.3% of branches and 26 of 26 cover points.
+`make mutants` on that RTL gave 25 killed and 3 proved equivalent by eqy, with the two waived rows,
 and `.ci/run` has not been run on this version as a whole. `make model` was not run, because neither
 Murphi model covers the answers from decode. `make pnr` fails, because no unit top has been laid out
 with the unit budgets. A seed soak of fresh programs on the RTL before the store fix stopped only on
 the trapped-store fault that this version fixes (`soak_dense_early_trap`, `soak_mixed_early_trap`,
-`soak_dense_buserr_early_trap`), and saw late responses of faulting stores and illegal instructions,
-which the known-issues list gives.
+`soak_dense_buserr_early_trap`), and saw late responses of faulting stores, which the known-issues
+list gives, and of illegal instructions, which the final RTL answers from decode.
+
+On the final tree, with illegal instructions answered from decode, `make lint`, `make elab` and
+`make formal` passed again. The 94 top-level cases whose names contain illegal, trap, window_full, csr,
+vset, rollback, kill, response_bound, legality, decode_sweep, config_sweep, vill, soak or random gave
+92 passed and 2 expected failures (`chain_random` and `conv_throughput_traps_reordering`, both in the
+known-issues list). The other cases, `make coverage`, `make mutants`, the unit testbenches and
+`.ci/run` were not run on it.
