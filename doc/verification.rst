@@ -1425,8 +1425,9 @@ Each unit was synthesized whole with ``make synth UNIT=scp_<unit> FLOW_VARIANT=w
                                       because the same ``vd`` selects the superseded registers from the
                                       speculative map. Worst hold slack 23.6 ps, from ``pick_r`` to
                                       ``o_ren_uop``.
-   ``scp_issue``  11,091  1,131.1 ps  This tree. From the registered head class through the legality checks to
-                                      ``lq_r``.
+   ``scp_issue``  11,177  189.4 ps    This tree. From ``i_rollback`` through the CSR write enable to
+                                      ``o_vxsat_clear``, port to port under the unit budgets. Worst hold
+                                      slack 27.3 ps.
    ============== ======= =========== =========================================================================
 
 .. table:: Sub-modules alone (``make synth UNIT=<run>``, then ``make sta UNIT=<run>``)
