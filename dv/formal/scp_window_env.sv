@@ -87,7 +87,7 @@ module scp_window_env
     dec_uop.nreg_vs2 = count;
     dec_uop.trappable = !i_choice.dec_none && i_choice.dec_trappable;
     dec_uop.result = !i_choice.dec_none && i_choice.dec_result;
-    // scp_issue answers every other instruction with no unit itself
+    // scp_issue hands on no entry with no unit, but the window path for one stays under proof as a trap
     dec_uop.ltrap = i_choice.dec_none;
     dec_uop.lcause = dec_uop.ltrap ? CAUSE_ILLEGAL : '0;
   end
