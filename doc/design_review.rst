@@ -310,8 +310,8 @@ Findings
      - The illegal instruction is answered from decode through the local queue and takes no window
        entry. The issue queue is flushed as it is decoded and issue stays blocked until its trap response
        is taken, so nothing younger is handed on and no kill is needed.
-     - ``window_full_illegal``. Assertions ``a_illegal_local``, ``a_illegal_stops_decode``,
-       ``a_illegal_last`` and ``a_illegal_state`` of ``scp_issue``.
+     - ``window_full_illegal``, ``illegal_behind_fault``. Assertions ``a_illegal_local``,
+       ``a_illegal_stops_decode``, ``a_illegal_last`` and ``a_illegal_state`` of ``scp_issue``.
    * - 34
      - With a response held by ``i_resp_ready``, the local queue no longer shares the window, so up to 29
        instructions are accepted, not 25.

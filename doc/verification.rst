@@ -419,7 +419,9 @@ meets every target.
    * - CSRs and decode
      - ``csr_order``, ``reduction_and_vl_zero``, ``config_sweep`` (0xc5f60001 to 0xc5f60003: every
        vtype encoding, AVLs from 0 to 2^32 - 1, every CSR in all six access forms), ``decode_sweep``
-       (0xdec00001, 0xdec00002: 260 random words each in the vector opcodes, about 60% illegal)
+       (0xdec00001, 0xdec00002: 260 random words each in the vector opcodes, about 60% illegal),
+       ``illegal_behind_fault`` (a reserved encoding decoded behind a load that faults at element 0,
+       discarded by the load's trap and trapping itself after the handler)
    * - Response bound
      - ``response_bound_window_full``, ``response_bound_scalar_results`` (stores, scalar results and CSR
        accesses alone and behind their source, counted from the latest of acceptance, source writes and

@@ -8,7 +8,7 @@ from axi_memory import MemoryProfile
 from bus_status import use_status_model
 from core import CheckFailure
 from env import PERM_R, PERM_W
-from top_tests import expect_traps, start
+from top_tests import expect_traps, guarded, start
 from top_tests_mixed import run_mixed
 from top_tests_soak import run_dense
 
@@ -165,6 +165,22 @@ async def window_full_illegal(dut):
         "illegal response after acceptance", delay,
         note=f"accepted at {illegal.accepted}, previous response taken at {previous.responded}, strided load written until cycle {last_load_write}",
     )
+
+
+@cocotb.test()
+async def illegal_behind_fault(dut):
+    env = await start(dut, "illegal_behind_fault", profile="lat40")
+    elf = program.build("illegal_behind_fault", [f"WORD={RESERVED_WORD:#x}"])
+    core = await env.run_program(elf, regions=guarded(elf))
+
+    expect_traps(env, elf, [("trap_load", 5, elf.symbols["guard"], 0), ("illegal", 2, RESERVED_WORD, 0)])
+    load = next(entry for entry in core.history if entry.pc == elf.symbols["trap_load"] and entry.responded is not None)
+    dropped = [entry for entry in core.discarded if entry.pc == elf.symbols["illegal"]]
+    if not dropped:
+        raise CheckFailure("the illegal instruction was not accepted before the load trapped")
+    # decode takes an instruction one cycle after it reaches an empty issue queue
+    if dropped[0].accepted + 2 > load.rose:
+        raise CheckFailure(f"the illegal instruction was accepted at cycle {dropped[0].accepted}, too late to be decoded before the load's trap response at {load.rose}")
 
 
 # masked multiplies at SEW 8: one destination EG per cycle, so 8 more instructions of G EGs take 8 x G cycles

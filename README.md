@@ -177,6 +177,6 @@ On the final tree, with illegal instructions answered from decode, `make lint`, 
 `make formal` passed again. The 94 top-level cases whose names contain illegal, trap, window_full, csr,
 vset, rollback, kill, response_bound, legality, decode_sweep, config_sweep, vill, soak or random gave
 92 passed and 2 expected failures (`chain_random` and `conv_throughput_traps_reordering`, both in the
-known-issues list). `scp_issue` alone was synthesized and timed again, with 189.4 ps of setup slack
-(Units alone in doc/verification.rst). The other cases, `make coverage`, `make mutants`, the unit
-testbenches and `.ci/run` were not run on it.
+known-issues list), and the new case `illegal_behind_fault` passed. `scp_issue` alone was synthesized
+and timed again, with 189.4 ps of setup slack (Units alone in doc/verification.rst). The other cases,
+`make coverage`, `make mutants`, the unit testbenches and `.ci/run` were not run on it.
