@@ -536,7 +536,7 @@ counting one in the decode register. Every response from the window lowers each 
 head entry goes to the response queue, ahead of the window, once its count is zero. Such an instruction
 never enters the decode register, so it takes no tag and no window entry and is decoded while the
 decode register waits for room in the window. Tags therefore number only the instructions that enter the
-window, in program order. Decode stalls while the local queue is full. A trap flushes it, since every
+window, in program order. Decode stalls while the local queue is full. A rollback flushes it, since every
 entry waiting then is younger than the trap, and the restored vtype and vl undo a younger
 ``vset{i}vl{i}`` that decode has already applied.
 
