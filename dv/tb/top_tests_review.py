@@ -1,6 +1,7 @@
 import cocotb
 
 import program
+from axi_memory import MemoryProfile
 from checkers import Rates
 from core import CheckFailure
 from env import PERM_R, PERM_W
@@ -121,3 +122,44 @@ async def vfirst_vl_zero_and_vmv_x_s(dut):
     if failures:
         raise CheckFailure("; ".join(failures))
     env.log.info("vfirst.m %#x, vmv.x.s %#x at vl 0", first, move)
+
+
+@cocotb.test()
+async def decode_answer_behind_decode_register(dut):
+    env = await start(dut, "decode_answer_behind_decode_register")
+    env.axi.apply_profile(MemoryProfile(latency=20))
+    elf = program.build("decode_answer_order", ["VARIANT=0"])
+    core = await env.run_program(elf)
+
+    # the core checks every response against the model in program order, so a vsetvli answered ahead of
+    # the add fails there; this only checks that the add was held out of a full window meanwhile
+    load = entry_at(core.history, elf, "busy_load")
+    older = entry_at(core.history, elf, "older")
+    probe = entry_at(core.history, elf, "probe")
+    last_load_write = max((write[0] for write in load.writes), default=0)
+    env.log.info("strided load written until %d, add first written at %d and answered at %d, vsetvli accepted at %d and answered at %d",
+                 last_load_write, first_write(older), older.responded, probe.accepted, probe.responded)
+    if probe.accepted >= last_load_write:
+        raise CheckFailure(f"the vsetvli was accepted at cycle {probe.accepted}, after the strided load had finished, so the window was not full")
+    if first_write(older) <= last_load_write:
+        raise CheckFailure("the add wrote before the strided load had finished, so it never waited in the decode register")
+
+
+@cocotb.test()
+async def decode_answer_discarded_by_trap(dut):
+    env = await start(dut, "decode_answer_discarded_by_trap", profile="lat40")
+    elf = program.build("decode_answer_order", ["VARIANT=1"])
+    core = await env.run_program(elf)
+    expect_traps(env, elf, [("dot", 25, 0, 200)])
+
+    dot = entry_at(core.history, elf, "dot")
+    younger = [entry for entry in core.discarded if entry.pc == elf.symbols["younger_vset"]]
+    if not younger or younger[0].accepted + 2 > dot.responded:
+        raise CheckFailure("the vsetvli behind the dot product was not decoded before the trap, so the case was not reached")
+
+    # e32 m8 with AVL 256, as the dot product ran
+    vl, vtype = buffer_words(env, elf, 2)
+    if (vl, vtype) != (256, 0x13):
+        raise CheckFailure(f"handler read vl {vl} and vtype {vtype:#x}, expected 256 and 0x13, so the discarded vsetvli took effect")
+    env.log.info("vsetvli accepted at %d, dot product answered with its trap at %d, handler read vl %d and vtype %#x",
+                 younger[0].accepted, dot.responded, vl, vtype)
