@@ -351,12 +351,12 @@ they enter the window, which the window does.
 Model checking
 --------------
 
-The trap, commit, release and rollback protocol and the load-store ordering are model-checked in
-Murphi with Rumur (``make model``). The message model and the pipeline model are cycle by cycle, and the
-pipeline model picks the register-file grants and trap verdict of a cycle in one step and runs the cycle
-in the next. Each rule that a model covers is shown to be needed by a counterexample, found with a copy
-of the pipeline model under ``build/`` from which the rule is removed, or with a constant of the other
-two models.
+The trap, commit, release and rollback protocol, the answers from decode and the load-store ordering
+are model-checked in Murphi with Rumur (``make model``). The message model and the two pipeline models
+are cycle by cycle. The commit pipeline model picks the register-file grants and trap verdict of a cycle
+in one step and runs the cycle in the next. Each rule that a model covers is shown to be needed by a
+counterexample, found with a copy of a pipeline model under ``build/`` from which the rule is removed, or
+with a constant of the other two models.
 
 .. list-table:: Models
    :header-rows: 1
@@ -373,6 +373,24 @@ two models.
        Core and unit agree on the outstanding instructions. No instruction offered before a trap is
        accepted after it or in the trap handshake cycle. The first handler instruction is accepted by
        t+8. Every instruction is answered.
+   * - ``dv/murphi/scp_issue_pipe.m``
+     - The core and ``scp_issue`` with an issue queue of 2, the decode register, a local queue of 2
+       whose entries carry the count of older unanswered window instructions, a window of 2 and a
+       response queue of 2. The core offers window instructions, ``vset{i}vl{i}`` and CSR writes in any
+       mix, takes responses with any backpressure and withdraws its offer in t+1. The window takes the
+       decode register when it has room and rename is not stalled, commits its oldest unanswered entry
+       with a clear or trap verdict at any time, and retires committed entries at any later time. A
+       ``vset{i}vl{i}`` changes vl at decode and a CSR write changes one CSR at decode, and both are
+       answered from the local queue. A trap flushes the issue queue, decode register and local queue,
+       restores T's vl, sets the next tag to T + 1 and holds issue until the cycle after its response is
+       taken.
+     - Responses leave in program order, and the unit holds every outstanding instruction exactly
+       once, none of them after a queued trap response. Tags number the window instructions only, in
+       program order. A local answer is presented at most 3 cycles after the later of its acceptance
+       and the taking of the previous response, however full the window is. Decode sees the vl of
+       program order, a window instruction sees the CSR value of program order at its response, and a
+       drained unit holds the core's vl, CSR and next tag. The first handler instruction is accepted by
+       t+8, and every instruction is answered.
    * - ``dv/murphi/scp_commit_pipe.m``
      - Speculative and committed maps, free pool, pending bitmap, ready bits and register contents, a
        window of 3 whose slots are given again after a kill, the reads-done pointer, and writers with or
@@ -397,7 +415,7 @@ two models.
        No killed load writes a register, and every bus error is recorded. Without new work the machine
        drains, and memory holds the youngest surviving store to each address.
 
-.. list-table:: Results of ``make model JOBS=2`` on this tree, beside layout runs
+.. list-table:: Results of ``make model JOBS=2`` on this tree, at a load average of about 13
    :header-rows: 1
 
    * - Model
@@ -410,16 +428,23 @@ two models.
      - 496
      - under 1 s
      - No error
+   * - ``scp_issue_pipe``
+     - Issue, local and response queues of 2, window of 2
+     - 55,797
+     - 23 s
+     - No error
    * - ``scp_commit_pipe``
      - 2 architectural registers, 2 shadow slots, window of 3, no stores
      - 511,440
-     - 99 s
+     - 24 s
      - No error
    * - ``scp_lsu_order``
      - 2 addresses, 2 table entries, 2 read IDs, 1 write outstanding
      - 209,540
-     - 10 s
+     - 5 s
      - No error
+
+The times are Rumur's own, and the whole target took 69 s.
 
 .. list-table:: Counterexamples
    :header-rows: 1
@@ -475,6 +500,32 @@ two models.
        would take the slot and send the same ARID while the killed burst is outstanding.
      - Assertions ``r_id_owned`` and ``drain_slot_live`` of ``scp_lsu_rob`` in every test, and
        ``random_stream_traps``
+   * - Decode register counted in the local count (copy)
+     - A window instruction waits in the decode register while rename is stalled. A ``vsetvli`` behind
+       it enters the local queue with a count of 0, and its response is queued ahead of the older
+       instruction.
+     - ``decode_answer_behind_decode_register``, ``decode_answer_discarded_by_trap``
+   * - CSR write waits for older responses (copy)
+     - A window instruction waits in the decode register, and a CSR write behind it is applied at decode.
+       The older instruction then sees the new value at its response (finding 32).
+     - ``csr_write_behind_decode_region``, ``csr_write_behind_decode_discarded``
+   * - Local answers go around the window (copy, in which they wait for room at rename)
+     - A ``vsetvli`` accepted into an empty unit waits while rename is stalled and is not presented by
+       the third cycle (finding 30).
+     - ``window_full_vsetvli_avl_zero``, ``window_full_vadd_vl_zero``, ``window_full_csr_read``
+   * - Local answers take no tag (copy, in which a ``vsetvli`` advances the tag)
+     - The drained unit's next tag is one past the core's count, so every later window instruction
+       carries the wrong tag.
+     - Assertions ``a_local_one_path`` and ``a_dec_window_only`` of ``scp_issue`` in every test, which
+       keep local answers out of the decode register and so out of rename
+   * - vl restored on a trap (copy)
+     - A ``vsetvli`` behind T is applied at decode, T traps, and the drained unit keeps the vl of the
+       discarded ``vsetvli``.
+     - ``decode_answer_discarded_by_trap``
+   * - Local queue flushed on a trap (copy)
+     - A ``vsetvli`` behind T waits in the local queue when T traps, so the unit still holds an
+       instruction behind the queued trap response.
+     - ``decode_answer_discarded_by_trap``
 
 Decisions taken while writing the models:
 
@@ -491,6 +542,14 @@ Decisions taken while writing the models:
   the second cycle keeps reused tags out of the window until every unit has dropped the killed ones.
 * Holding ``o_issue_ready`` low in t+1 is not needed by the message protocol once the core withdraws its
   offer. The unit uses that cycle for the rollback.
+* In the decode-answer model, a window instruction uses the CSR up to its response, since regions are
+  read at the address check, so the CSR value is checked when it commits. Each instruction's label is
+  its position in the core's list of outstanding instructions, tags are counted from the oldest tag still
+  needed, and vl and the CSR are kept relative to the core's values, which keeps the state space small.
+  The class of an offered instruction is chosen when it is accepted, since nothing sees it earlier.
+* A local answer's bound is counted from the later of its acceptance and the taking of the previous
+  response, as in the timing bounds. It is presented in the third cycle at the latest, and the model
+  fails with a limit of two cycles.
 * In the load-store model, a load younger than a faulted entry is left out of the data check, because the
   trap kills it and its write goes to a discarded shadow copy. A store starts only after its own response
   (the unit may start it when it is the oldest instruction without a response, when nothing can kill
@@ -512,15 +571,23 @@ What the models leave out:
 * The functional units' own pipelines. The model assumes that a killed instruction can still write in
   the trap-response cycle and leaves every unit in the next one.
 * More than one read per instruction, so an early ``rdone`` report (finding 14) is not modelled.
-* vl, vtype and vstart restore, CSR ordering, fault-only-first and AXI in the pipeline model. The
+* vl, vtype and vstart restore, CSR ordering, fault-only-first and AXI in the commit pipeline model. The
   message model checks only the protocol's own bound, not the response and handler bounds of the RTL.
-* Stores in the pipeline model, which with them reached 2,593,952 states and took 169 s on an idle
+* In the decode-answer model: vtype and vstart (vl stands for the state that ``vset{i}vl{i}`` sets),
+  CSR reads and instructions that update no element (answered from decode like ``vset{i}vl{i}`` but
+  changing nothing), the wait of a ``vxsat`` or ``vcsr`` access for ``sat_busy``, the decode stall behind
+  a fault-only-first load and its vl update at commit, the rename stall in the two cycles after a trap
+  (nothing reaches rename then, because issue is held and decode is flushed), the unit pipelines behind
+  the window, and reset. An illegal instruction takes a window entry that commits with a trap, which
+  the model's window instructions cover, so an illegal instruction answered from decode is not modelled.
+  The queues hold 2 entries each and the window 2, against 4, 4, 4 and 16 in the RTL.
+* Stores in the commit pipeline model, which with them reached 2,593,952 states and took 169 s on an idle
   machine and 315 s at a load average of 17, past the five-minute limit. A store's read and trap are
   still modelled by the trap-capable writers, but no entry commits without a write, so the window is
   full only while the pool can give every speculative writer a register. The store case of finding 1 is
   covered by ``release_store_backpressure``.
-* A third architectural register in the pipeline model. Two are enough for every collision of findings
-  1, 9 and 15 (a producer, a reader of its register and a younger writer that supersedes it).
+* A third architectural register in the commit pipeline model. Two are enough for every collision of
+  findings 1, 9 and 15 (a producer, a reader of its register and a younger writer that supersedes it).
 * The RTL's one-entry-per-cycle pointer and start-of-cycle ready bits. In the model the pointer passes
   every entry that has read, including reads of the same cycle, and a released register enters the pool
   in the cycle its last EG is written. Both release no later than the RTL.

@@ -417,7 +417,10 @@ meets every target.
    * - CSRs and decode
      - ``csr_order``, ``reduction_and_vl_zero``, ``config_sweep`` (0xc5f60001 to 0xc5f60003: every
        vtype encoding, AVLs from 0 to 2^32 - 1, every CSR in all six access forms), ``decode_sweep``
-       (0xdec00001, 0xdec00002: 260 random words each in the vector opcodes, about 60% illegal)
+       (0xdec00001, 0xdec00002: 260 random words each in the vector opcodes, about 60% illegal),
+       ``decode_answer_behind_decode_register`` (a ``vsetvli`` decoded while an add waits in the decode
+       register behind a full window), ``decode_answer_discarded_by_trap`` (a ``vsetvli`` decoded behind
+       a dot product that traps at element 200, with vl and vtype read in the handler)
    * - Response bound
      - ``response_bound_window_full``, ``response_bound_scalar_results`` (stores, scalar results and CSR
        accesses alone and behind their source, counted from the latest of acceptance, source writes and
@@ -1043,6 +1046,23 @@ Model checking.
      - as above
      - Both top-level tests, ``dv/unit/shadow`` and ``dv/unit/shadow_seq`` fail on
        ``a_owner_disjoint``. Without assertions both top-level tests stop on their watchdog.
+   * - Decode register left out of the local count (copy)
+     - ``rtl/scp_issue.sv``: ``unresp_r + UNRESP_W'(dec_valid_r) - UNRESP_W'(cmt_take)`` in ``lq_ahead``
+       becomes ``unresp_r - UNRESP_W'(cmt_take)``
+     - ``decode_answer_behind_decode_register``, ``decode_answer_discarded_by_trap``
+     - Both fail. In the first the ``vsetvli`` behind the strided load is answered while the load waits
+       in the decode register, so at cycle 62 the load's response carries vl 128. In the second the
+       ``vsetvli`` is answered ahead of the dot product, whose trap the model expects at cycle 80.
+   * - vl kept on a trap (copy)
+     - ``rtl/scp_issue.sv``: ``vl_r <= i_rollback.vl;`` becomes ``vl_r <= vl_r;``
+     - ``decode_answer_discarded_by_trap``
+     - Fails. The handler reads vl 16, set by the discarded ``vsetvli``, at cycle 364 where the model
+       expects 256.
+   * - Local queue kept on a trap (copy)
+     - ``rtl/scp_issue.sv``: ``.i_clear(rollback)`` of the local-queue pointers becomes ``.i_clear(1'b0)``
+     - ``decode_answer_discarded_by_trap``
+     - Fails. The discarded ``vsetvli`` is answered at cycle 354, after the trap response, with no
+       instruction outstanding.
 
 Every fault is caught by a test of ``make test``. Without assertions ``reset_release_pending`` misses
 ``reset_pointer`` and ``bitmap_drop``, which is listed under Known issues.
@@ -1327,6 +1347,11 @@ those counterexamples became are in *Scarp-VPU design review*, section Model che
    =================== ================================= ======= =============================================
    ``scp_issue_msg``   3 instructions in flight          496     the response and handler bounds of the RTL
                                                                  (only the protocol's own bound is checked)
+   ``scp_issue_pipe``  issue, local and response queues  55,797  vtype, vstart, CSR reads, ``vxsat`` and
+                       of 2, a window of 2                       ``vcsr`` waits, fault-only-first loads, the
+                                                                 unit pipelines and reset. Illegal
+                                                                 instructions are window instructions that
+                                                                 trap, as in the RTL.
    ``scp_commit_pipe`` 2 architectural registers, 2      511,440 Stores. With them the model has 2,593,952
                        shadow slots, a window of 3               states and runs past the five-minute limit.
                                                                  Every window entry therefore holds a new
@@ -1345,7 +1370,7 @@ those counterexamples became are in *Scarp-VPU design review*, section Model che
                                                                  reset are not modelled.
    =================== ================================= ======= =============================================
 
-Every model reports no error in ``make model``.
+Every model reports no error in ``make model JOBS=2``.
 
 Synthesis and timing
 --------------------

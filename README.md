@@ -88,7 +88,7 @@ make coverage        # line, branch and cover-point coverage from the data of ma
 make elab            # Yosys: no latch, loop, undriven or multiply driven net
 make formal          # SymbiYosys proofs of scp_shadow with scp_seq, and a simulation of their properties
 make mutants         # the deliberate test bugs of dv/mutants.tsv, each in a copy of the RTL
-make model           # Murphi models of commit and rollback, and of load-store ordering (outside CI)
+make model           # Murphi models of issue, decode answers, commit and load-store order (outside CI)
 make synth           # OpenROAD flow synthesis, whole block or one run UNIT=<run> (outside CI)
 make sta             # setup and hold at both corners of the synthesized netlist (outside CI)
 make sta-block       # the block top over the unit layouts in LAYOUT_WORK (outside CI)
@@ -164,11 +164,13 @@ On the final tree, `make lint`, `make elab` and `make formal` (eleven proof task
 their properties) passed. `make test` on the tree before its last testbench change gave 589 passed and
 8 expected failures, each in the known-issues list of doc/verification.rst, and 4 failures that the
 withdrawn tag rule of the testbench caused; those four and the cases around the change pass on the
-final tree. `make coverage` on that run gave 97.4% of lines, 99.3% of branches and 26 of 26 cover points.
+final tree, as do the two decode-answer tests added with the Murphi model of the answers from decode
+(`decode_answer_behind_decode_register`, `decode_answer_discarded_by_trap`). `make coverage` on that
+run gave 97.4% of lines, 99.3% of branches and 26 of 26 cover points.
 `make mutants` on the final RTL gave 25 killed and 3 proved equivalent by eqy, with the two waived rows,
-and `.ci/run` has not been run on this version as a whole. `make model` was not run, because neither
-Murphi model covers the answers from decode. `make pnr` fails, because no unit top has been laid out
-with the unit budgets. A seed soak of fresh programs on the RTL before the store fix stopped only on
+and `.ci/run` has not been run on this version as a whole. `make model JOBS=2` passed, each of its four
+models reporting no error, the answers from decode included. `make pnr` fails, because no unit top has
+been laid out with the unit budgets. A seed soak of fresh programs on the RTL before the store fix stopped only on
 the trapped-store fault that this version fixes (`soak_dense_early_trap`, `soak_mixed_early_trap`,
 `soak_dense_buserr_early_trap`), and saw late responses of faulting stores and illegal instructions,
 which the known-issues list gives.
