@@ -376,21 +376,24 @@ with a constant of the other two models.
    * - ``dv/murphi/scp_issue_pipe.m``
      - The core and ``scp_issue`` with an issue queue of 2, the decode register, a local queue of 2
        whose entries carry the count of older unanswered window instructions, a window of 2 and a
-       response queue of 2. The core offers window instructions, ``vset{i}vl{i}`` and CSR writes in any
-       mix, takes responses with any backpressure and withdraws its offer in t+1. The window takes the
-       decode register when it has room and rename is not stalled, commits its oldest unanswered entry
-       with a clear or trap verdict at any time, and retires committed entries at any later time. A
-       ``vset{i}vl{i}`` changes vl at decode and a CSR write changes one CSR at decode, and both are
-       answered from the local queue. A trap flushes the issue queue, decode register and local queue,
-       restores T's vl, sets the next tag to T + 1 and holds issue until the cycle after its response is
-       taken.
-     - Responses leave in program order, and the unit holds every outstanding instruction exactly
-       once, none of them after a queued trap response. Tags number the window instructions only, in
-       program order. A local answer is presented at most 3 cycles after the later of its acceptance
-       and the taking of the previous response, however full the window is. Decode sees the vl of
-       program order, a window instruction sees the CSR value of program order at its response, and a
-       drained unit holds the core's vl, CSR and next tag. The first handler instruction is accepted by
-       t+8, and every instruction is answered.
+       response queue of 2. The core offers window instructions, ``vset{i}vl{i}``, CSR writes and
+       illegal instructions in any mix, takes responses with any backpressure and withdraws its offer in
+       t+1. The window takes the decode register when it has room and rename is not stalled, commits its
+       oldest unanswered entry with a clear or trap verdict at any time, and retires committed entries
+       at any later time. A ``vset{i}vl{i}`` changes vl at decode and a CSR write changes one CSR at
+       decode, and both are answered from the local queue. An illegal instruction enters the local queue
+       with its trap, flushes the issue queue as it is decoded and holds issue
+       (``ILLEGAL_FROM_DECODE``). A trap of a window instruction flushes the issue queue, decode
+       register and local queue, restores T's vl, sets the next tag to T + 1 and holds issue. Issue
+       resumes in the cycle after the trap response is taken.
+     - Responses leave in program order, and the unit holds every outstanding instruction exactly once,
+       none of them after a queued trap response or an illegal instruction in the local queue. Tags
+       number the window instructions only, in program order, and the trap of an illegal instruction
+       leaves the next tag unchanged. A local answer is presented at most 3 cycles after the later of
+       its acceptance and the taking of the previous response, however full the window is. Decode sees
+       the vl of program order, a window instruction sees the CSR value of program order at its
+       response, and a drained unit holds the core's vl, CSR and next tag. The first handler instruction
+       is accepted by t+8, and every instruction is answered.
    * - ``dv/murphi/scp_commit_pipe.m``
      - Speculative and committed maps, free pool, pending bitmap, ready bits and register contents, a
        window of 3 whose slots are given again after a kill, the reads-done pointer, and writers with or
@@ -415,7 +418,7 @@ with a constant of the other two models.
        No killed load writes a register, and every bus error is recorded. Without new work the machine
        drains, and memory holds the youngest surviving store to each address.
 
-.. list-table:: Results of ``make model JOBS=2`` on this tree, at a load average of about 13
+.. list-table:: Results of ``make model JOBS=2`` on this tree, at a load average of about 14
    :header-rows: 1
 
    * - Model
@@ -430,13 +433,13 @@ with a constant of the other two models.
      - No error
    * - ``scp_issue_pipe``
      - Issue, local and response queues of 2, window of 2
-     - 55,797
-     - 23 s
+     - 99,241
+     - 53 s
      - No error
    * - ``scp_commit_pipe``
      - 2 architectural registers, 2 shadow slots, window of 3, no stores
      - 511,440
-     - 24 s
+     - 27 s
      - No error
    * - ``scp_lsu_order``
      - 2 addresses, 2 table entries, 2 read IDs, 1 write outstanding
@@ -444,7 +447,7 @@ with a constant of the other two models.
      - 5 s
      - No error
 
-The times are Rumur's own, and the whole target took 69 s.
+The times are Rumur's own, and the whole target took 104 s.
 
 .. list-table:: Counterexamples
    :header-rows: 1
@@ -526,6 +529,15 @@ The times are Rumur's own, and the whole target took 69 s.
      - A ``vsetvli`` behind T waits in the local queue when T traps, so the unit still holds an
        instruction behind the queued trap response.
      - ``decode_answer_discarded_by_trap``
+   * - Issue queue flushed at the decode of an illegal instruction (copy)
+     - Two ``vsetvli`` fill the local queue behind a window instruction, and an illegal instruction is
+       accepted behind them. An instruction accepted before the illegal one is decoded stays in the issue
+       queue behind its trap.
+     - ``window_full_illegal``, which stops on assertion ``a_illegal_stops_decode`` of ``scp_issue``
+   * - Issue held from the decode of an illegal instruction (copy)
+     - An instruction accepted after the illegal one has been decoded, while its trap response waits,
+       is kept in the issue queue.
+     - ``window_full_illegal``, which stops on assertion ``a_illegal_stops_decode`` of ``scp_issue``
 
 Decisions taken while writing the models:
 
@@ -578,9 +590,9 @@ What the models leave out:
   changing nothing), the wait of a ``vxsat`` or ``vcsr`` access for ``sat_busy``, the decode stall behind
   a fault-only-first load and its vl update at commit, the rename stall in the two cycles after a trap
   (nothing reaches rename then, because issue is held and decode is flushed), the unit pipelines behind
-  the window, and reset. An illegal instruction takes a window entry that commits with a trap, which
-  the model's window instructions cover, so an illegal instruction answered from decode is not modelled.
-  The queues hold 2 entries each and the window 2, against 4, 4, 4 and 16 in the RTL.
+  the window, and reset. The queues hold 2 entries each and the window 2, against 4, 4, 4 and 16 in the
+  RTL. With ``ILLEGAL_FROM_DECODE`` cleared, an illegal instruction is a window instruction that traps,
+  which the window instructions already cover.
 * Stores in the commit pipeline model, which with them reached 2,593,952 states and took 169 s on an idle
   machine and 315 s at a load average of 17, past the five-minute limit. A store's read and trap are
   still modelled by the trap-capable writers, but no entry commits without a write, so the window is

@@ -1347,11 +1347,9 @@ those counterexamples became are in *Scarp-VPU design review*, section Model che
    =================== ================================= ======= =============================================
    ``scp_issue_msg``   3 instructions in flight          496     the response and handler bounds of the RTL
                                                                  (only the protocol's own bound is checked)
-   ``scp_issue_pipe``  issue, local and response queues  55,797  vtype, vstart, CSR reads, ``vxsat`` and
+   ``scp_issue_pipe``  issue, local and response queues  99,241  vtype, vstart, CSR reads, ``vxsat`` and
                        of 2, a window of 2                       ``vcsr`` waits, fault-only-first loads, the
-                                                                 unit pipelines and reset. Illegal
-                                                                 instructions are window instructions that
-                                                                 trap, as in the RTL.
+                                                                 unit pipelines and reset
    ``scp_commit_pipe`` 2 architectural registers, 2      511,440 Stores. With them the model has 2,593,952
                        shadow slots, a window of 3               states and runs past the five-minute limit.
                                                                  Every window entry therefore holds a new

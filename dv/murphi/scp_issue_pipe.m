@@ -8,6 +8,10 @@ const
   LOCAL_WAIT_MAX: 2;
   HANDLER_LIMIT: 6;
 
+  -- Answer an illegal instruction from decode with a trap. Without it an illegal instruction takes a
+  -- window entry that traps, which the window instructions already cover.
+  ILLEGAL_FROM_DECODE: true;
+
 type
   label_t: 0..NOUT-1;
   out_count_t: 0..NOUT;
@@ -17,7 +21,7 @@ type
   rq_count_t: 0..RQ_DEPTH;
   win_count_t: 0..WIN;
   ahead_t: 0..WIN + 1;
-  class_t: enum { VEC, VSET, CSRW };
+  class_t: enum { VEC, VSET, CSRW, ILL };
   phase_t: enum { NORMAL, WITHDRAW, HANDLER };
   decide_t: enum { DEFER, GIVE_CLEAR, GIVE_TRAP };
 
@@ -135,6 +139,11 @@ begin
       if rq[i].trap then return rq[i].label + 1; endif;
     endif;
   endfor;
+  for i: 0..LQ_DEPTH-1 do
+    if i < lq_n then
+      if lq[i].cls = ILL then return lq[i].label + 1; endif;
+    endif;
+  endfor;
   return core_n;
 end;
 
@@ -176,7 +185,7 @@ begin
   found := false;
   for i: label_t do
     if !found & i < core_n then
-      if core_out[i].cls = VEC then
+      if core_out[i].cls = VEC | core_out[i].cls = ILL then
         base := core_out[i].tag;
         found := true;
       endif;
@@ -184,7 +193,7 @@ begin
   endfor;
   for i: label_t do
     if i < core_n then
-      if core_out[i].cls = VEC then
+      if core_out[i].cls = VEC | core_out[i].cls = ILL then
         core_out[i].tag := (core_out[i].tag + NTAG - base) % NTAG;
       endif;
     endif;
@@ -242,7 +251,7 @@ begin
   for i: label_t do
     if i >= core_n then
       undefine core_out[i];
-    elsif core_out[i].cls != VEC then
+    elsif core_out[i].cls = VSET | core_out[i].cls = CSRW then
       undefine core_out[i].tag;
     endif;
   endfor;
@@ -308,6 +317,7 @@ ruleset insn: class_t; offer: boolean; take: boolean; decide: decide_t; rename: 
         retire: boolean do
 rule "cycle"
   (insn = VEC | core_valid & !block_r & iq_n < IQ_DEPTH) &
+  (insn != ILL | ILLEGAL_FROM_DECODE) &
   (!offer | !core_valid & core_phase != WITHDRAW) &
   (!take | rq_n > 0) &
   (decide = DEFER | unanswered() > 0) &
@@ -332,6 +342,7 @@ var
   dec_ready: boolean;
   dec_take: boolean;
   dec_load: boolean;
+  flush: boolean;
   local: boolean;
   cls: class_t;
   label: label_t;
@@ -394,9 +405,10 @@ begin
     assert head.label = 0 "response out of program order";
     assert core_n > 0 "response with no instruction outstanding";
     if head.trap then
-      assert core_out[0].cls = VEC "trap response for an instruction answered at decode";
+      assert core_out[0].cls = VEC | core_out[0].cls = ILL "trap response for a legal local answer";
       trap_taken := true;
     else
+      assert core_out[0].cls != ILL "illegal instruction answered clear";
       switch core_out[0].cls
       case VSET:
         assert head.data = core_out[0].vl "vsetvl response differs from the program-order vl";
@@ -406,7 +418,13 @@ begin
     endif;
     core_vl := core_out[0].vl;
     core_csr := core_out[0].csr;
-    if trap_taken then core_tag := (core_out[0].tag + 1) % NTAG; endif;
+    if trap_taken then
+      if core_out[0].cls = ILL then
+        core_tag := core_out[0].tag;
+      else
+        core_tag := (core_out[0].tag + 1) % NTAG;
+      endif;
+    endif;
     for i: 0..RQ_DEPTH-2 do
       if i + 1 < rq_n then rq[i] := rq[i + 1]; endif;
     endfor;
@@ -438,8 +456,8 @@ begin
     assert !cmt_take "two responses queued in one cycle";
     rq[rq_n].label := lq[0].label;
     rq[rq_n].cls := lq[0].cls;
-    rq[rq_n].trap := false;
-    rq[rq_n].data := lq[0].data;
+    rq[rq_n].trap := lq[0].cls = ILL;
+    if lq[0].cls != ILL then rq[rq_n].data := lq[0].data; endif;
     rq_n := rq_n + 1;
     for i: 0..LQ_DEPTH-2 do
       if i + 1 < lq_n then lq[i] := lq[i + 1]; endif;
@@ -496,12 +514,19 @@ begin
       lq[lq_n].ahead := ahead;
       lq_n := lq_n + 1;
       csr_r := !csr_r;
+    case ILL:
+      lq[lq_n].label := label;
+      lq[lq_n].cls := cls;
+      lq[lq_n].ahead := ahead;
+      lq_n := lq_n + 1;
     endswitch;
     for i: 0..IQ_DEPTH-2 do
       if i + 1 < iq_n then iq[i] := iq[i + 1]; endif;
     endfor;
     iq_n := iq_n - 1;
+    if cls = ILL then iq_n := 0; endif;
   endif;
+  flush := rollback | dec_load & cls = ILL;
 
   -- issue transfer, into the core's list in program order
   if accept then
@@ -525,9 +550,11 @@ begin
       core_out[arrival].vl := !prev_vl;
     case CSRW:
       core_out[arrival].csr := !prev_csr;
+    case ILL:
+      core_out[arrival].tag := core_tag;
     endswitch;
     core_n := core_n + 1;
-    if !rollback then
+    if !flush then
       iq[iq_n].label := arrival;
       iq[iq_n].cls := insn;
       iq_n := iq_n + 1;
@@ -542,7 +569,7 @@ begin
   endif;
 
   -- issue held from the trap until the cycle after its response is taken
-  if rollback then
+  if flush then
     block_r := true;
     release_r := false;
   elsif release_r then
