@@ -8,8 +8,7 @@ const
   LOCAL_WAIT_MAX: 2;
   HANDLER_LIMIT: 6;
 
-  -- Answer an illegal instruction from decode with a trap. Without it an illegal instruction takes a
-  -- window entry that traps, which the window instructions already cover.
+  -- when false, an illegal instruction takes a window entry that traps, which VEC already covers
   ILLEGAL_FROM_DECODE: true;
 
 type
@@ -131,7 +130,7 @@ begin
   return n;
 end;
 
--- instructions after a queued trap response are discarded, so the unit holds none of them
+-- the unit holds nothing behind a queued trap response or an illegal instruction in the local queue
 function kept(): out_count_t;
 begin
   for i: 0..RQ_DEPTH-1 do
@@ -155,7 +154,7 @@ begin
   l := l - 1;
 end;
 
--- labels are positions in the core's outstanding list, so they move down as responses are taken
+-- labels are positions in the core's outstanding list and move down as responses are taken
 procedure shift_labels();
 begin
   for i: 0..IQ_DEPTH-1 do
@@ -175,7 +174,7 @@ begin
   endfor;
 end;
 
--- only tag differences matter, so every tag is counted from the oldest one the core still needs
+-- tags are counted from the oldest one the core still needs, since only their differences matter
 procedure rebase_tags();
 var
   base: tag_t;
@@ -209,7 +208,7 @@ begin
   endfor;
 end;
 
--- vl and the CSR are toggles, so both are kept relative to the core's architectural values
+-- vl and the CSR are toggles and are kept relative to the core's architectural values
 procedure flip_values(which: class_t);
 begin
   for i: label_t do
@@ -311,8 +310,8 @@ begin
   tidy();
 end;
 
--- Choices that cannot matter in a cycle are fixed, to keep duplicate successors out. The class of an
--- offered instruction is chosen when it is accepted, since nothing sees it earlier.
+-- choices that cannot matter in a cycle are fixed to keep duplicate successors out, and the class of
+-- an offered instruction is chosen when it is accepted, since nothing sees it earlier
 ruleset insn: class_t; offer: boolean; take: boolean; decide: decide_t; rename: boolean;
         retire: boolean do
 rule "cycle"
@@ -568,7 +567,7 @@ begin
     core_wait := core_wait + 1;
   endif;
 
-  -- issue held from the trap until the cycle after its response is taken
+  -- issue held from a trap or an illegal decode until the cycle after the trap response is taken
   if flush then
     block_r := true;
     release_r := false;
