@@ -560,8 +560,8 @@ Decisions taken while writing the models:
   needed, and vl and the CSR are kept relative to the core's values, which keeps the state space small.
   The class of an offered instruction is chosen when it is accepted, since nothing sees it earlier.
 * A local answer's bound is counted from the later of its acceptance and the taking of the previous
-  response, as in the timing bounds. It is presented in the third cycle at the latest, and the model
-  fails with a limit of two cycles.
+  response, as in the timing bounds. It is presented in the third cycle at the latest, and a copy that
+  demands the second cycle fails.
 * In the load-store model, a load younger than a faulted entry is left out of the data check, because the
   trap kills it and its write goes to a discarded shadow copy. A store starts only after its own response
   (the unit may start it when it is the oldest instruction without a response, when nothing can kill
