@@ -8,7 +8,7 @@ from axi_memory import MemoryProfile
 from bus_status import use_status_model
 from core import CheckFailure
 from env import PERM_R, PERM_W
-from top_tests import expect_traps, start
+from top_tests import expect_traps, start, trap_log
 from top_tests_mixed import run_mixed
 from top_tests_soak import run_dense
 
@@ -93,6 +93,51 @@ async def store_fault_reopen_unit_segment(dut):
 async def store_fault_reopen_masked(dut):
     env = await start(dut, "store_fault_reopen_masked", profile="steady40")
     await store_fault_reopened(env, ["MASKED"])
+
+
+# stores whose first active element, at a nonzero vstart, faults behind a long strided load
+VSTART_STARTS = [4, 17, 4, 17, 4]
+VSTART_REGIONS = [(0, 0, 0x3FFE0, RW), (3, LOAD_WINDOW, 0x40FE0, RW), (5, 0x4F000, 0x4FFE0, RW)]
+
+
+async def store_fault_at_vstart(env, defines):
+    """Run strided stores at vstart 4 and 17, with stride 0, positive and negative, each behind a long
+    strided load, and expect every one to trap at its vstart while the load is still being written.
+    The model decides each trap, and the runner checks the response bound."""
+    elf = program.build("store_fault_vstart", defines)
+    fill(env, LOAD_WINDOW, 0x1000, env.seed)
+    core = await env.run_program(elf, regions=VSTART_REGIONS, max_cycles=40000)
+
+    by_pc = {entry.pc: entry for entry in core.history}
+    for index, start in enumerate(VSTART_STARTS):
+        store = by_pc.get(elf.symbols[f"fault_{index}"])
+        load = by_pc.get(elf.symbols[f"busy_{index}"])
+        if store is None or load is None or store.expected is None:
+            raise CheckFailure(f"case {index}: the store or its strided load was not answered")
+        if not store.expected.trap or store.notes.get("vstart") != start:
+            raise CheckFailure(f"case {index}: the model gives {store.expected}, not a trap at element {start}, so the case was not reached")
+        last_load_write = max((write[0] for write in load.writes), default=0)
+        if store.accepted >= last_load_write:
+            raise CheckFailure(f"case {index}: store accepted at cycle {store.accepted}, after the strided load had finished")
+        env.log.info(
+            "case %d: store accepted at %d, answered at %d (vstart %s), strided load written until %d",
+            index, store.accepted, store.rose, store.notes.get("vstart"), last_load_write,
+        )
+    if len(trap_log(env, elf)) != len(VSTART_STARTS):
+        raise CheckFailure(f"{len(trap_log(env, elf))} traps logged, expected {len(VSTART_STARTS)}")
+    await env.reset()
+
+
+@cocotb.test()
+async def store_fault_vstart_strided(dut):
+    env = await start(dut, "store_fault_vstart_strided", profile="steady40")
+    await store_fault_at_vstart(env, [])
+
+
+@cocotb.test()
+async def store_fault_vstart_segment(dut):
+    env = await start(dut, "store_fault_vstart_segment", profile="steady40")
+    await store_fault_at_vstart(env, ["SEGMENT"])
 
 
 # answers from decode behind a window held by a strided load on a 20-cycle memory
