@@ -114,34 +114,42 @@ module scp_lsu_check
   logic                        index_take;
   logic                        index_drained;
   logic                        index_bad;
+  logic       [AXI_ADDR_W-1:0] first_addr;
+  logic                        first_outside;
+  logic       [AXI_ADDR_W-6:0] first_end_granule;
+  logic                        first_end_outside;
 
   scp_lsu_check_range u_range_check (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_idle         (state_r == CHK_IDLE),
-      .i_product      (state_r == CHK_PRODUCT),
-      .i_sum          (state_r == CHK_SUM),
-      .i_index        (state_r == CHK_INDEX),
-      .i_store        (i_store),
-      .i_wshift       (i_wshift),
-      .i_base         (i_base),
-      .i_vstart       (i_vstart),
-      .i_evl          (i_evl),
-      .i_stride       (i_stride),
-      .i_seg_bytes    (i_seg_bytes),
-      .i_ishift       (i_ishift),
-      .i_pvs2         (i_pvs2),
-      .i_regions      (i_regions),
-      .o_bound_ok     (bound_ok),
-      .o_index_push   (index_push),
-      .i_index_pushed (o_fetch_push && i_fetch_ready && state_r == CHK_INDEX),
-      .o_index_preg   (index_preg),
-      .o_index_eg     (index_eg),
-      .i_fetch_valid  (i_fetch_valid),
-      .i_fetch_data   (i_fetch_data),
-      .o_index_take   (index_take),
-      .o_index_drained(index_drained),
-      .o_index_bad    (index_bad)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_idle             (state_r == CHK_IDLE),
+      .i_product          (state_r == CHK_PRODUCT),
+      .i_sum              (state_r == CHK_SUM),
+      .i_index            (state_r == CHK_INDEX),
+      .i_store            (i_store),
+      .i_wshift           (i_wshift),
+      .i_base             (i_base),
+      .i_vstart           (i_vstart),
+      .i_evl              (i_evl),
+      .i_stride           (i_stride),
+      .i_seg_bytes        (i_seg_bytes),
+      .i_ishift           (i_ishift),
+      .i_pvs2             (i_pvs2),
+      .i_regions          (i_regions),
+      .o_bound_ok         (bound_ok),
+      .o_first_addr       (first_addr),
+      .o_first_outside    (first_outside),
+      .o_first_end_granule(first_end_granule),
+      .o_first_end_outside(first_end_outside),
+      .o_index_push       (index_push),
+      .i_index_pushed     (o_fetch_push && i_fetch_ready && state_r == CHK_INDEX),
+      .o_index_preg       (index_preg),
+      .o_index_eg         (index_eg),
+      .i_fetch_valid      (i_fetch_valid),
+      .i_fetch_data       (i_fetch_data),
+      .o_index_take       (index_take),
+      .o_index_drained    (index_drained),
+      .o_index_bad        (index_bad)
   );
 
   assign killed  = i_kill.valid && tag_older(i_kill.tag, i_tag);
@@ -167,82 +175,52 @@ module scp_lsu_check
 
   assign mask_missing = !i_vm && !(mask_ok_r && mask_eg_r == elem_r[9:8]);
 
-  // first segment of an element store
+  // first active segment of an element store
   logic                  first_check;
   logic [           1:0] first_align;
   logic                  first_misaligned;
   logic                  first_cross;
-  logic [AXI_ADDR_W-6:0] first_granule;
-  logic [AXI_ADDR_W-6:0] next_granule;
-  logic                  next_wraps;
   logic                  first_inside;
   logic                  next_inside;
   logic                  first_fault;
-  logic                  first_next;
-  logic [AXI_ADDR_W-1:0] first_addr;
-  logic                  first_fault_r;
-  logic                  first_misaligned_r;
-  logic                  first_next_r;
-  logic [AXI_ADDR_W-1:0] first_addr_r;
   logic                  early_trap;
   logic                  early_misaligned;
   logic                  early_next;
   logic [AXI_ADDR_W-1:0] early_addr;
 
-  // The element engine checks such a store only once it reaches the head of the table. Element 0
-  // is checked here as well, so that a trap on it is reported without waiting for older accesses.
-  // The fields of one segment are aligned and at most 32 bytes long, so they touch the granule of
-  // the base and at most the next one, and the first faulting field starts one of the two.
-  assign first_check = i_store && i_elem && !i_indexed && i_vm && (i_vstart == '0) && !empty;
+  // The element engine checks such a store only once it reaches the head of the table. Its first
+  // active element, at vstart, is checked here as well from the bound check's own sum, so that a
+  // trap on it is reported without waiting for older accesses. The fields of one segment are
+  // aligned and at most 32 bytes long, so they touch the granule of the element and at most the
+  // next one, which holds the last byte, and the first faulting field starts one of the two.
+  assign first_check = i_store && i_elem && !i_indexed && i_vm && !empty;
   assign first_align = 2'((3'd1 << i_wshift) - 3'd1);
-  assign first_misaligned = (i_base[1:0] & first_align) != '0;
-  assign first_cross = (7'(i_base[4:0]) + 7'(i_seg_bytes)) > 7'd32;
-  assign first_granule = i_base[AXI_ADDR_W-1:5];
-  assign next_granule = first_granule + 1'b1;
-  assign next_wraps = &first_granule;
+  assign first_misaligned = (first_addr[1:0] & first_align) != '0;
+  assign first_cross = (7'(first_addr[4:0]) + 7'(i_seg_bytes)) > 7'd32;
 
   scp_lsu_region u_first (
       .i_regions(i_regions),
-      .i_first  (first_granule),
-      .i_last   (first_granule),
+      .i_first  (first_addr[AXI_ADDR_W-1:5]),
+      .i_last   (first_addr[AXI_ADDR_W-1:5]),
       .i_write  (i_store),
       .o_inside (first_inside)
   );
 
   scp_lsu_region u_next (
       .i_regions(i_regions),
-      .i_first  (next_granule),
-      .i_last   (next_granule),
+      .i_first  (first_end_granule),
+      .i_last   (first_end_granule),
       .i_write  (i_store),
       .o_inside (next_inside)
   );
 
-  assign first_fault = first_misaligned || !first_inside ||
-      (first_cross && (next_wraps || !next_inside));
-  assign first_next = !first_misaligned && first_inside;
-  assign first_addr = first_next ? {next_granule, 5'd0} : i_base;
+  assign first_fault = first_misaligned || first_outside || !first_inside ||
+      (first_cross && (first_end_outside || !next_inside));
 
-  // the bound check takes three cycles, so the result is kept from the idle cycle
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      first_fault_r <= 1'b0;
-    end else if (state_r == CHK_IDLE) begin
-      first_fault_r <= first_check && first_fault;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == CHK_IDLE) begin
-      first_misaligned_r <= first_misaligned;
-      first_next_r <= first_next;
-      first_addr_r <= first_addr;
-    end
-  end
-
-  assign early_trap = (state_r == CHK_IDLE) ? (first_check && first_fault) : first_fault_r;
-  assign early_misaligned = (state_r == CHK_IDLE) ? first_misaligned : first_misaligned_r;
-  assign early_next = (state_r == CHK_IDLE) ? first_next : first_next_r;
-  assign early_addr = (state_r == CHK_IDLE) ? first_addr : first_addr_r;
+  assign early_trap = state_r == CHK_BOUND && first_check && first_fault;
+  assign early_misaligned = first_misaligned;
+  assign early_next = !first_misaligned && !first_outside && first_inside;
+  assign early_addr = early_next ? {first_end_granule, 5'd0} : first_addr;
 
   // one step covers the elements up to the end of the granule, of the v0 eg and of the body
   assign granule_left = (5'd31 - addr_r[4:0]) >> i_wshift;
@@ -291,7 +269,7 @@ module scp_lsu_check
         if (i_valid && !killed) begin
           // an element access outside the fast checks is checked element by element at the head
           if (i_elem) begin
-            if (empty || !aligned) begin
+            if (empty || (!aligned && !first_check)) begin
               finish = 1'b1;
               finish_defer = !empty;
             end else if (i_indexed) begin
@@ -328,7 +306,7 @@ module scp_lsu_check
       CHK_SUM: state_nxt = CHK_BOUND;
       CHK_BOUND: begin
         finish = 1'b1;
-        finish_defer = !bound_ok;
+        finish_defer = !bound_ok || !aligned;
       end
       CHK_INDEX: begin
         o_fetch_push = index_push;
@@ -415,7 +393,7 @@ module scp_lsu_check
       o_res_kept <= '{
           valid: finish_defer && early_trap,
           misaligned: early_misaligned,
-          next: early_next
+          addr: early_addr
       };
       o_st_tag <= i_tag;
       o_st_trap <= finish_fault && (!i_ff || fault_elem == '0);
@@ -428,7 +406,7 @@ module scp_lsu_check
       if (finish_defer && early_trap) begin
         o_st_trap <= 1'b1;
         o_st_cause <= early_misaligned ? CAUSE_ST_MISALIGN : CAUSE_ST_ACCESS;
-        o_st_elem <= '0;
+        o_st_elem <= i_vstart;
         o_st_data <= early_addr;
         o_st_vl_valid <= 1'b0;
       end
@@ -449,6 +427,18 @@ module scp_lsu_check
   early_only_deferred :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_advance && early_trap |-> finish_defer && !finish_fault);
+
+  // a faulting first element also fails the bound, so its trap is never left to the engine
+  first_fault_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == CHK_BOUND && !killed && first_check && first_fault |-> finish && finish_defer);
+
+  early_at_vstart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_advance && early_trap |=> o_st_valid && o_st_trap && o_res_kept.valid &&
+      o_st_elem == $past(
+      i_vstart
+  ) && o_st_data == o_res_kept.addr);
 
   // every early report marks its entry, so that the engine keeps the trap
   early_marks_entry :

@@ -18,6 +18,10 @@ module scp_lsu_check_range
     input  logic     [   MAX_GRP-1:0][PREG_W-1:0] i_pvs2,
     input  region_t  [   NREGION-1:0]             i_regions,
     output logic                                  o_bound_ok,
+    output logic     [AXI_ADDR_W-1:0]             o_first_addr,
+    output logic                                  o_first_outside,
+    output logic     [AXI_ADDR_W-6:0]             o_first_end_granule,
+    output logic                                  o_first_end_outside,
     output logic                                  o_index_push,
     input  logic                                  i_index_pushed,
     output preg_t                                 o_index_preg,
@@ -313,6 +317,10 @@ module scp_lsu_check_range
   end
 
   assign o_bound_ok = bound_ok;
+  assign o_first_addr = first_addr_r[AXI_ADDR_W-1:0];
+  assign o_first_outside = first_addr_r[WIDE_W-1:AXI_ADDR_W] != '0;
+  assign o_first_end_granule = first_end_r[AXI_ADDR_W-1:5];
+  assign o_first_end_outside = first_end_r[WIDE_W-1:AXI_ADDR_W] != '0;
   assign o_index_push = !req_done_r;
   assign o_index_preg = pvs2_r[req_geg_r[GEG_W-1:EG_W]];
   assign o_index_eg = req_geg_r[EG_W-1:0];

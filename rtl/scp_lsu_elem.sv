@@ -622,16 +622,16 @@ module scp_lsu_elem
             v0_got_r <= v0_got_r + 1'b1;
           end
           if (v0_got_r == v0_need) begin
-            // The check has already answered a trap at element 0, so the report repeats it
-            // instead of walking the access against regions that may have changed since.
+            // The check has already answered a trap at the first element, so the report repeats
+            // it instead of walking the access against regions that may have changed since.
             if (i_defer && i_kept.valid) begin
               fault_r <= 1'b1;
               trap_r <= 1'b1;
-              cut_r <= '0;
+              cut_r <= i_vstart;
               cause_r <= i_store ?
                   (i_kept.misaligned ? CAUSE_ST_MISALIGN : CAUSE_ST_ACCESS) :
                   (i_kept.misaligned ? CAUSE_LD_MISALIGN : CAUSE_LD_ACCESS);
-              fault_addr_r <= i_kept.next ? {i_base[AXI_ADDR_W-1:5] + 1'b1, 5'd0} : i_base;
+              fault_addr_r <= i_kept.addr;
             end else if (i_defer) begin
               pass_check_r <= 1'b1;
             end else if (!i_store) begin

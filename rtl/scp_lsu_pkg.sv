@@ -15,12 +15,12 @@ package scp_lsu_pkg;
   typedef logic [LSU_ORDER_W-1:0] lsu_order_t;
   typedef logic [MAX_GRP-1:0][PREG_W-1:0] lsu_group_t;
 
-  // A trap at element 0 that the check has answered. The element engine keeps it and never checks
-  // the access again, because the regions may have changed since the answer.
+  // A trap at the first active element that the check has answered. The element engine keeps it
+  // and never checks the access again, because the regions may have changed since the answer.
   typedef struct packed {
-    logic valid;
-    logic misaligned;
-    logic next;
+    logic                  valid;
+    logic                  misaligned;
+    logic [AXI_ADDR_W-1:0] addr;
   } lsu_kept_t;
 
   // one accepted load or store

@@ -207,7 +207,7 @@ module scp_lsu_report
     o_rpt.st_data = i_st_data;
     o_rpt.st_vl_valid = i_st_vl_valid;
     o_rpt.st_vl = i_st_vl;
-    // a store whose trap at element 0 was reported by the check is not reported again by the engine
+    // a store whose trap at its first element was reported by the check is not reported again by the engine
     if (!i_st_valid && i_el_chk_valid && !st_early_r[i_head_idx]) begin
       o_rpt.st_valid = 1'b1;
       o_rpt.st_tag = i_head_tag;
@@ -250,18 +250,20 @@ module scp_lsu_report
   // the engine finds the same trap as the check
   logic [DEPTH-1:0][CAUSE_W-1:0] early_cause;
   logic [DEPTH-1:0][XLEN-1:0] early_data;
+  vlen_t [DEPTH-1:0] early_elem;
 
   always_ff @(posedge i_clk) begin
     if (i_res_valid && i_res_defer && i_st_valid) begin
       early_cause[i_res_idx] <= i_st_cause;
       early_data[i_res_idx]  <= i_st_data;
+      early_elem[i_res_idx]  <= i_st_elem;
     end
   end
 
   early_trap_agrees :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_el_chk_valid && st_early_r[i_head_idx] |-> i_el_chk_fault && i_el_chk_trap &&
-      i_el_chk_elem == '0 && i_el_chk_cause == early_cause[i_head_idx] &&
+      i_el_chk_elem == early_elem[i_head_idx] && i_el_chk_cause == early_cause[i_head_idx] &&
       i_el_chk_data == early_data[i_head_idx]);
 
   early_trap_once :
