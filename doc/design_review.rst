@@ -267,8 +267,8 @@ Findings
        handler opens region 4. When the element engine reached the store, it checked it again against
        the new regions and wrote its body. Segment stores were exposed the same way.
      - High (memory written by a trapped store)
-     - The address check writes the answered element-0 trap into the table entry, and the element engine
-       repeats it as its own report and accesses no element.
+     - The address check writes the answered trap of the first active element into the table entry,
+       and the element engine repeats it as its own report and accesses no element.
      - ``store_fault_reopen_strided``, ``store_fault_reopen_segment``, ``store_fault_reopen_unit_segment``,
        ``store_fault_reopen_masked``. Assertions ``early_trap_agrees`` of ``scp_lsu_report``,
        ``early_marks_entry`` of ``scp_lsu_check`` and ``kept_trap_holds`` of ``scp_lsu_elem``.

@@ -1098,16 +1098,20 @@ Indexed check
   size. The mask is not read, so inactive body elements take part. An access of n index EGs reports
   ``st`` about n + 9 cycles after the checker takes it. Any other element access is checked element by
   element in the engine.
-Early element-0 fault
-  An unmasked strided or segment store that starts at element 0 and fails its bounding-range check is
-  also checked at element 0, every field for alignment and for the region of both granules it can
-  touch. A fault there is reported with the check, without waiting for the engine, because it depends
-  only on the base address and the regions. The entry keeps the answered trap in its ``kept`` field, as
-  its cause and whether the address is the base or the start of the next granule, because the handler
-  can change the regions before the engine reaches the entry. The engine then walks no
-  element of it. It repeats the kept trap at element 0 as its own report, which is dropped, and writes
-  nothing. The assertion ``early_trap_agrees`` compares that report with the one sent, and
-  ``kept_trap_holds`` checks that the engine neither checks nor sends an element of such an entry.
+Early first-element fault
+  An unmasked strided or segment store that fails its bounding-range check is also checked at its
+  first active element, element vstart, every field for alignment and for the region of both granules
+  it can touch. The address base + vstart x stride and the last byte of that segment are the first sum
+  of the bounding-range check, so this check adds only two region compares beside the range compare,
+  and a fault there is reported with the check, without waiting for the engine. A store whose base or
+  stride is not a multiple of the element size takes the same three steps and is sent to the engine
+  unless element vstart faults. The entry keeps the answered trap in its ``kept`` field, as its cause
+  and address, because the handler can change the regions before the engine reaches the entry. The
+  engine then walks no element of it. It repeats the kept trap at element vstart as its own report,
+  which is dropped, and writes nothing. The assertion ``early_trap_agrees`` compares that report with
+  the one sent, ``kept_trap_holds`` checks that the engine neither checks nor sends an element of such
+  an entry, ``first_fault_early`` that a faulting first element is never left to the engine, and
+  ``early_at_vstart`` that the report names element vstart and the kept address.
 Element engine
   The engine runs an element access only at the table head, from a copy taken one cycle before it
   starts, once the paths it shares have drained (the reorder buffer, the drain and the old-value queue

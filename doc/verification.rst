@@ -435,6 +435,12 @@ meets every target.
        the instruction of its tag, every index EG up to the faulting element and every data EG below it
        must be among them, and the bound counts from the later of the last such read and the taking of
        the previous response.
+   * - Response bound of strided stores faulting at vstart
+     - ``store_fault_vstart_strided`` and ``store_fault_vstart_segment``: ``vsse16.v`` and
+       ``vssseg2e16.v`` at vl 40, vstart 4 and 17, strides 0, 0x4000, 0x1000 and -0x40, each right behind
+       a ``vlse32.v`` of 256 elements on a 40-cycle memory. Element vstart lies on 0x50000 in a page no
+       region opens (the segment store's second field, under the segment test), and every store must
+       be accepted before the load's last write and trap at element vstart as the model gives.
    * - Bus errors
      - ``bus_error``, ``bus_error_data``, ``bus_error_read_write_close`` (the B error from 3 cycles before
        to 3 cycles after the R error, with 32 status reads while they arrive), ``bus_error_clear_read``,
@@ -2100,8 +2106,9 @@ cycles, counted as under Response bound check. Each class is one known issue.
    * - Class
      - Reason
    * - ``store element trap``: a store that faults answers late after its last source read
-     - A masked strided store that faults past element 0 is checked by the element engine at one
-       element a cycle once it is at the head of the load-store table.
+     - A masked strided store is checked by the element engine at one element a cycle after it reads
+       v0 at the head of the load-store table, so a fault more than a few elements past vstart answers
+       late.
    * - ``illegal``: an illegal instruction answers late behind a full window
      - It takes a window entry and commits there with its trap, so it waits for room in the window, which
        a load at the head holds until its last write.
@@ -2195,12 +2202,17 @@ Other known issues
      - Each element is a single transfer with its own read ID, and 16 IDs cover about 45 cycles of round
        trip, two of them in the registers of the AXI ports.
    * - Strided accesses that fail the bounding-range check, and indexed accesses that fail the range
-       check of an index EG, respond only at the head of the load-store table. Fresh soak programs on
-       the bus-error memory (seeds 0x5C0A0020 to 0x5C0A01C4, not in the suite) saw such stores trap 41 to
-       316 cycles after acceptance with no source read, which misses the response bound.
+       check of an index EG, respond only at the head of the load-store table, unless the access is an
+       unmasked strided or segment store whose first active element faults. An unmasked store that
+       faults past its first active element reads no source and misses the response bound. Fresh soak
+       programs on the bus-error memory (seeds 0x5C0A0020 to 0x5C0A01C4, not in the suite) saw faulting
+       stores trap 41 to 316 cycles after acceptance with no source read. They ran before the check of
+       the first active element, which answers one of them (0x5C0A0081) within the bound, and the others
+       have not been run again.
      - The element check runs in the element engine, which takes one access at a time from the head.
-       Only the element-0 fault of an unmasked strided or segment store at vstart 0 is answered by the
-       address check.
+       The address check answers only a fault of the first active element. A later faulting element is
+       found only by walking the elements before it, one a cycle, or by dividing the distance to each
+       region bound by the stride, and neither fits in the bound.
    * - The range check of a masked indexed access includes inactive body elements, so an inactive index
        outside every region sends the access to the element check.
      - The check reads no v0 EG, to keep one register read per index EG.
