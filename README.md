@@ -172,3 +172,10 @@ with the unit budgets. A seed soak of fresh programs on the RTL before the store
 the trapped-store fault that this version fixes (`soak_dense_early_trap`, `soak_mixed_early_trap`,
 `soak_dense_buserr_early_trap`), and saw late responses of faulting stores and illegal instructions,
 which the known-issues list gives.
+
+The check of the first active element of a faulting strided or segment store at any vstart was added
+after those runs. On it, `make lint`, `make elab` and `make formal` passed, and the 61 top-level cases
+that select store, region, early, trap, segment, strided or soak gave 59 passed and 2 expected failures
+(`region_sweep_lat40`, `conv_throughput_traps_reordering`). Soak seed 0x5C0A0081, whose store at
+vstart 4 answered 175 cycles late before, meets the response bound. The other top-level cases,
+`make coverage`, `make mutants`, synthesis and layout have not been run on it.
