@@ -79,7 +79,7 @@ module tb_netlist (
 
   assign unit_rst_n = rst_n & reset_seen;
 
-  // write-bus and kill probes taken from the unit ports of scp_vrf and scp_seq, which synthesis
+  // write-bus, kill and rename probes taken from the unit ports of scp_vrf and scp_seq, which synthesis
   // keeps. The offsets follow vrf_wr_t and kill_t of scp_pkg. The fields of an idle bank are forced to
   // zero because they may hold X, which the testbench cannot read as a number.
   localparam integer NBANK = 4;
@@ -100,8 +100,11 @@ module tb_netlist (
   wire [  NBANK*TAG_W-1:0] probe_write_tag;
   wire [   NBANK*EG_W-1:0] probe_write_eg;
   wire [ NBANK*PREG_W-1:0] probe_write_preg;
+  wire [   NBANK*DLEN-1:0] probe_write_data;
   wire                     probe_kill_valid;
   wire [        TAG_W-1:0] probe_kill_tag;
+  wire                     probe_ren_valid;
+  wire [        TAG_W-1:0] probe_ren_tag;
 
   assign write_bus = u_vpu.u_vrf.o_wbus;
   assign kill      = u_vpu.u_seq.o_kill;
@@ -115,11 +118,16 @@ module tb_netlist (
       assign probe_write_tag[bank*TAG_W+:TAG_W] = valid ? write_bus[bank*WRITE_W+TAG_AT+:TAG_W] : {TAG_W{1'b0}};
       assign probe_write_eg[bank*EG_W+:EG_W] = valid ? write_bus[bank*WRITE_W+EG_AT+:EG_W] : {EG_W{1'b0}};
       assign probe_write_preg[bank*PREG_W+:PREG_W] = valid ? write_bus[bank*WRITE_W+PREG_AT+:PREG_W] : {PREG_W{1'b0}};
+      assign probe_write_data[bank*DLEN+:DLEN] = valid ? write_bus[bank*WRITE_W+:DLEN] : {DLEN{1'b0}};
     end
   endgenerate
 
   assign probe_kill_valid = kill[TAG_W];
   assign probe_kill_tag   = probe_kill_valid ? kill[TAG_W-1:0] : {TAG_W{1'b0}};
+
+  // window entries as the sequencer takes them, each with the tag it gives
+  assign probe_ren_valid  = u_vpu.u_seq.i_ren_valid & u_vpu.u_seq.o_ren_ready;
+  assign probe_ren_tag    = probe_ren_valid ? u_vpu.u_seq.o_ren_tag : {TAG_W{1'b0}};
 
   scp_vpu u_vpu (
       .i_clk        (clk),

@@ -9,6 +9,21 @@ from scalar_iss import MASK32, ExitProgram, Rv32Iss, VectorInsn, goes_to_unit
 SCALAR_BURST = 64
 TAGS = 64
 
+OPCODE_OPV = 0x57
+OPCODE_LOAD = 0x07
+OPCODE_STORE = 0x27
+FUNCT3_OPMVV = 2
+FUNCT3_OPIVI = 3
+FUNCT3_CONFIG = 7
+FUNCT6_WHOLE_MOVE = 0x27
+FUNCT6_WXUNARY = 0x10
+LUMOP_WHOLE = 0b01000
+LUMOP_MASK = 0b01011
+LUMOP_FAULT_FIRST = 0b10000
+EEW_OF_WIDTH = {0: 8, 5: 16, 6: 32, 7: 64}
+VLEN = 1024
+CAUSE_ILLEGAL = 2
+
 
 @dataclass(frozen=True)
 class Response:
@@ -80,6 +95,96 @@ class CheckFailure(AssertionError):
     pass
 
 
+def architectural(model):
+    """The object that holds vtype, vl and vstart, in the model or in a wrapper around it."""
+    for candidate in (model, getattr(model, "model", None), getattr(model, "state", None)):
+        if candidate is not None and all(hasattr(candidate, name) for name in ("vtype", "vl", "vstart")):
+            return candidate
+    raise CheckFailure(f"{type(model).__name__} shows no vtype, vl and vstart")
+
+
+def fault_only_first(decoded):
+    insn = decoded.insn
+    return decoded.opcode == OPCODE_LOAD and (insn >> 26) & 3 == 0 and decoded.rs2 == LUMOP_FAULT_FIRST
+
+
+@dataclass
+class WindowEntry:
+    """A window entry seen on the rename port and not yet matched to an instruction."""
+
+    tag: int
+    accepted: int
+    writes: list = dataclass_field(default_factory=list)
+    reads: list = dataclass_field(default_factory=list)
+
+
+class DecodeRule:
+    """Which instructions decode answers without a window entry, in program order.
+
+    It keeps its own vtype, vl and vstart. Legality and the effect of vset{i}vl{i} and CSR writes come
+    from a second instance of the reference model with an empty memory, loaded with that state before
+    each instruction, so nothing is shared with the model that checks the responses. Illegal
+    instructions enter the window, as decode hands them on to be answered in order.
+    """
+
+    def __init__(self):
+        from scpmodel import VectorModel
+
+        self.scratch = VectorModel()
+        self.vtype, self.vl, self.vstart = 0, 0, 0
+        self.waiting = None
+
+    def follow(self, model):
+        state = architectural(model)
+        self.vtype, self.vl, self.vstart = int(state.vtype), int(state.vl), int(state.vstart)
+        self.waiting = None
+
+    def answered_at_decode(self, entry):
+        decoded = entry.decoded
+        scratch = self.scratch
+        scratch.reset()
+        scratch.vtype, scratch.vl, scratch.vstart = self.vtype, self.vl, self.vstart
+        vl, vstart = self.vl, self.vstart
+        sew = 8 if scratch.vill else scratch.sew
+        response = normalize(scratch.step(decoded.insn, entry.opa, entry.opb))
+
+        if response.trap and response.cause == CAUSE_ILLEGAL:
+            return False
+        if decoded.is_csr or (decoded.opcode == OPCODE_OPV and decoded.funct3 == FUNCT3_CONFIG):
+            self.vtype, self.vl, self.vstart = scratch.vtype, scratch.vl, scratch.vstart
+            return True
+
+        # a trap makes the core follow the model again, so every other instruction clears vstart
+        self.vstart = 0
+        at_decode = self._updates_nothing(decoded, vl, vstart, sew)
+        if not at_decode and fault_only_first(decoded):
+            self.waiting = entry
+        return at_decode
+
+    @staticmethod
+    def _updates_nothing(decoded, vl, vstart, sew):
+        insn, opcode, funct3 = decoded.insn, decoded.opcode, decoded.funct3
+        funct6 = insn >> 26
+
+        # vmv.x.s returns element 0 whatever vl and vstart are
+        if opcode == OPCODE_OPV and funct3 == FUNCT3_OPMVV and funct6 == FUNCT6_WXUNARY and decoded.rs1 == 0:
+            return False
+
+        # whole-register forms ignore vl and count their own elements
+        registers = (insn >> 29) + 1
+        if decoded.is_memory and funct6 & 3 == 0 and decoded.rs2 == LUMOP_WHOLE:
+            if opcode == OPCODE_STORE:
+                return vstart >= registers * VLEN // 8
+            return vstart >= registers * VLEN // EEW_OF_WIDTH.get(funct3, 8)
+        if decoded.is_memory and funct6 & 3 == 0 and decoded.rs2 == LUMOP_MASK:
+            elements = (vl + 7) // 8
+            return elements == 0 or vstart >= elements
+        if opcode == OPCODE_OPV and funct3 == FUNCT3_OPIVI and funct6 == FUNCT6_WHOLE_MOVE:
+            return vstart >= (decoded.rs1 + 1) * VLEN // sew
+
+        return vl == 0 or vstart >= vl
+
+
 class ReferenceRun:
     """Run a program with the model answering every unit instruction directly."""
 
@@ -141,9 +246,17 @@ class ScalarCore:
         self.stopped = False
         self.next_tag = 0
         self.tags = {}
-        # Window tags are given in decode order to instructions that are not answered from decode, so
-        # where the decode probe exists each instruction takes its tag when it is decoded.
+        # Window tags number the instructions that decode does not answer, in program order. With the
+        # decode probe each instruction takes its tag when it is decoded, and the decode rule is checked
+        # against it. With only the rename probe of the netlist, each window entry takes the tag that the
+        # sequencer gave it and goes to the next instruction that the decode rule puts in the window.
         self.decode_probe = hasattr(self.dut, "probe_dec_valid")
+        self.rename_probe = hasattr(self.dut, "probe_ren_valid")
+        self.rule = DecodeRule() if self.rename_probe else None
+        if self.rule:
+            self.rule.follow(model)
+        self.entered = []
+        self.unmatched = []
         self.undecoded = []
         self.history = []
         self.discarded = []
@@ -190,9 +303,11 @@ class ScalarCore:
     def _accept(self, cycle):
         entry = self.offer
         entry.accepted = cycle
+        if self.rename_probe:
+            self.unmatched.append(entry)
         if self.decode_probe:
             self.undecoded.append(entry)
-        else:
+        elif not self.rename_probe:
             self._give_tag(entry)
         self.history.append(entry)
         self.pending.append(entry)
@@ -219,13 +334,62 @@ class ScalarCore:
         if not self.undecoded:
             raise CheckFailure(f"cycle {cycle}: an instruction was decoded with none accepted and undecoded")
         entry = self.undecoded.pop(0)
-        if not int(self.dut.probe_dec_local.value):
+        entry.notes["decoded_local"] = bool(int(self.dut.probe_dec_local.value))
+        if not entry.notes["decoded_local"]:
             self._give_tag(entry)
+
+    def _rename(self, cycle):
+        if int(self.dut.probe_ren_valid.value):
+            window = WindowEntry(tag=int(self.dut.probe_ren_tag.value), accepted=cycle)
+            if not self.decode_probe:
+                self.tags[window.tag] = window
+            self.entered.append(window)
+        self._match()
+
+    def _match(self):
+        while self.unmatched:
+            entry = self.unmatched[0]
+            if self.decode_probe and "decoded_local" not in entry.notes:
+                return
+            if "at_decode" not in entry.notes:
+                # a fault-only-first load sets vl only at its response
+                if self.rule.waiting is not None:
+                    return
+                entry.notes["at_decode"] = self.rule.answered_at_decode(entry)
+            where = "preamble" if entry.pc is None else f"pc {entry.pc:#x}"
+            if self.decode_probe and entry.notes["at_decode"] != entry.notes["decoded_local"]:
+                raise CheckFailure(
+                    f"{where} insn {entry.decoded.insn:#010x}: the decode rule says "
+                    f"{'answered at decode' if entry.notes['at_decode'] else 'window entry'}, the decode probe the opposite"
+                )
+            if not entry.notes["at_decode"]:
+                if not self.entered:
+                    return
+                window = self.entered.pop(0)
+                if self.decode_probe:
+                    if window.tag != entry.tag:
+                        raise CheckFailure(
+                            f"{where} insn {entry.decoded.insn:#010x} took tag {entry.tag} at decode and window tag "
+                            f"{window.tag} at cycle {window.accepted}"
+                        )
+                else:
+                    entry.tag = window.tag
+                    entry.writes[:0] = window.writes
+                    entry.reads[:0] = window.reads
+                    self.tags[window.tag] = entry
+            self.unmatched.pop(0)
 
     def _respond(self, cycle, seen):
         if not self.pending:
             raise CheckFailure(f"cycle {cycle}: response {seen} with no instruction outstanding")
         entry = self.pending.pop(0)
+        if self.rename_probe:
+            self._match()
+            if entry in self.unmatched:
+                raise CheckFailure(
+                    f"cycle {cycle}: insn {entry.decoded.insn:#010x} was answered, but the decode rule put it in the "
+                    f"window and no window entry was left for it"
+                )
         entry.notes["vstart_before"] = model_vstart(self.model)
         entry.notes["vl"] = getattr(self.model, "vl", None)
         expected = normalize(self.model.step(entry.decoded.insn, entry.opa, entry.opb))
@@ -248,6 +412,8 @@ class ScalarCore:
         if not seen.trap:
             if entry.decoded.writes_rd:
                 self.iss.set_x(entry.decoded.rd, seen.data)
+            if self.rename_probe and self.rule.waiting is entry:
+                self.rule.follow(self.model)
             return
         if entry.pc is None:
             raise CheckFailure(f"preamble instruction {entry.decoded.insn:#010x} trapped: {seen}")
@@ -258,6 +424,10 @@ class ScalarCore:
             younger.notes["killed_by"] = entry
         self.pending.clear()
         self.undecoded.clear()
+        if self.rename_probe:
+            self.unmatched.clear()
+            self.entered.clear()
+            self.rule.follow(self.model)
         if entry.tag is None:
             raise CheckFailure(f"cycle {cycle}: trap of {entry.decoded.insn:#010x}, which was answered from decode")
         self.next_tag = (entry.tag + 1) % TAGS
@@ -292,6 +462,8 @@ class ScalarCore:
                 raise CheckFailure(f"cycle {cycle}: o_idle high with {len(self.pending)} instructions awaiting a response")
             if self.decode_probe:
                 self._decode(cycle)
+            if self.rename_probe:
+                self._rename(cycle)
             if self.offer is not None and issue_ready:
                 self._accept(cycle)
             if resp_valid and self.response_rise is None:
@@ -323,6 +495,8 @@ class ScalarCore:
                 raise CheckFailure(f"program still running after {max_cycles} cycles at pc {self.iss.pc:#x}")
         dut.issue_valid.value = 0
         dut.resp_ready.value = 1
+        if self.entered:
+            raise CheckFailure(f"window entries with tags {[window.tag for window in self.entered]} matched no instruction")
         return self.iss
 
     def stop(self):

@@ -97,6 +97,8 @@ module tb_top
   logic [NRREQ-1:0][PREG_W-1:0] probe_read_preg;
   logic                         probe_dec_valid;
   logic                         probe_dec_local;
+  logic                         probe_ren_valid;
+  logic [TAG_W-1:0]             probe_ren_tag;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar bank = 0; bank < NBANK; bank++) begin : g_probe
@@ -112,6 +114,10 @@ module tb_top
   // decode in program order, and whether the instruction is answered there without a window tag
   assign probe_dec_valid  = u_vpu.u_issue.dec_load;
   assign probe_dec_local  = u_vpu.u_issue.local_resp;
+
+  // window entries as the netlist harness sees them, so that its decode rule is checked here
+  assign probe_ren_valid  = u_vpu.u_seq.i_ren_valid && u_vpu.u_seq.o_ren_ready;
+  assign probe_ren_tag    = u_vpu.u_seq.o_ren_tag;
 
   for (genvar port = 0; port < NRREQ; port++) begin : g_probe_read
     assign probe_read_valid[port] = u_vpu.vrf_rreq[port].valid && u_vpu.vrf_rgnt[port];
