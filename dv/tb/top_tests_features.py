@@ -352,22 +352,35 @@ class WriteLog:
             tags = int(dut.probe_write_tag.value)
             egs = int(dut.probe_write_eg.value)
             pregs = int(dut.probe_write_preg.value)
-            data = int(dut.probe_write_data.value)
+            data, unknown = self.read_data(dut.probe_write_data.value)
             for bank in range(4):
                 if not valid >> bank & 1:
                     continue
                 entry = core.tags.get((tags >> (bank * TAG_WIDTH)) & 0x3F)
                 if entry is not None:
-                    write = ((egs >> (2 * bank)) & 3, (pregs >> (6 * bank)) & 0x3F, (data >> (8 * EG_BYTES * bank)) & EG_MASK)
+                    shift = 8 * EG_BYTES * bank
+                    write = ((egs >> (2 * bank)) & 3, (pregs >> (6 * bank)) & 0x3F, (data >> shift) & EG_MASK, (unknown >> shift) & EG_MASK)
                     entry.notes.setdefault("write_data", []).append(write)
 
     @staticmethod
-    def differs(data, registers, known, register, eg):
-        """Index of the first known byte of the EG that differs from data, or None."""
+    def read_data(value):
+        """The write data and a mask of its unknown bits, which only a netlist in Icarus shows."""
+        if value.is_resolvable:
+            return int(value), 0
+        text = str(value)
+        data = int("".join(bit if bit in "01" else "0" for bit in text), 2)
+        unknown = int("".join("0" if bit in "01" else "1" for bit in text), 2)
+        return data, unknown
+
+    @staticmethod
+    def differs(data, registers, known, register, eg, unknown=0):
+        """Index of the first byte of the EG that the model knows and that differs from data or is
+        unknown in it, or None."""
         offset = register * REGISTER_BYTES + eg * EG_BYTES
         written = data.to_bytes(EG_BYTES, "little")
+        unresolved = unknown.to_bytes(EG_BYTES, "little")
         for index in range(EG_BYTES):
-            if known[offset + index] and written[index] != registers[offset + index]:
+            if known[offset + index] and (unresolved[index] or written[index] != registers[offset + index]):
                 return index
         return None
 
@@ -380,11 +393,11 @@ class WriteLog:
                 raise CheckFailure(f"{entry.decoded.insn:#010x} (tag {entry.tag}) wrote registers but has no model state")
             registers, known = entry.notes["model_registers"]
             physical = {}
-            for eg, preg, data in writes:
-                physical.setdefault(preg, {})[eg] = data
+            for eg, preg, data, unknown in writes:
+                physical.setdefault(preg, {})[eg] = (data, unknown)
             group = list(range(entry.decoded.rd, entry.decoded.rd + len(physical)))
             candidates = {
-                preg: [r for r in group if all(self.differs(data, registers, known, r, eg) is None for eg, data in values.items())]
+                preg: [r for r in group if all(self.differs(data, registers, known, r, eg, unknown) is None for eg, (data, unknown) in values.items())]
                 for preg, values in physical.items()
             }
             if not self.match(list(physical), candidates, set()):
@@ -405,12 +418,13 @@ class WriteLog:
         lines = [f"register writes of {entry.decoded.insn:#010x} at {where} (tag {entry.tag}) differ from the model"]
         for position, (preg, values) in enumerate(physical.items()):
             register = group[position]
-            for eg, data in sorted(values.items()):
-                index = self.differs(data, registers, known, register, eg)
+            for eg, (data, unknown) in sorted(values.items()):
+                index = self.differs(data, registers, known, register, eg, unknown)
                 if index is not None:
                     expected = registers[register * REGISTER_BYTES + eg * EG_BYTES + index]
                     seen = data.to_bytes(EG_BYTES, "little")[index]
-                    lines.append(f"p{preg} as v{register} EG {eg} byte {index}: written {seen:#04x}, model {expected:#04x}")
+                    shown = "X" if unknown.to_bytes(EG_BYTES, "little")[index] else f"{seen:#04x}"
+                    lines.append(f"p{preg} as v{register} EG {eg} byte {index}: written {shown}, model {expected:#04x}")
                     break
         return "; ".join(lines[:5])
 

@@ -6,6 +6,7 @@ import program
 from core import CheckFailure
 from env import PERIOD_NS
 from top_tests import expect_traps, start
+from top_tests_features import WriteLog, write_log_run
 
 FAULT_INDEX = 45
 CYCLES_AFTER_RESET = 64
@@ -70,6 +71,7 @@ async def netlist_reset(dut):
 @cocotb.test()
 async def netlist_smoke(dut):
     env = await start(dut, "netlist_smoke")
+    log = WriteLog(env)
     elf = program.build("netlist_smoke", [f"FAULT_INDEX={FAULT_INDEX}"])
-    await env.run_program(elf)
+    await write_log_run(env, log, elf)
     expect_traps(env, elf, [("requantize", 24, 0, FAULT_INDEX)])
