@@ -75,7 +75,7 @@ elab:
 
 # the cases run in parallel, and the cover points are collected from all of them afterwards
 test:
-	rm -rf $(BUILD)/tb/run $(BUILD)/tb/results
+	rm -rf $(BUILD)/tb/run $(BUILD)/tb/results $(BUILD)/tb/harness
 	mkdir -p $(BUILD)/tb
 	touch $(BUILD)/tb/started
 	status=0; \

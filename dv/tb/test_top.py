@@ -28,6 +28,12 @@ TEST_FUNCTION = re.compile(r"^@cocotb\.test\(\)\s*\nasync def (\w+)", re.MULTILI
 
 CASES = [(module, case) for module in TEST_MODULES for case in TEST_FUNCTION.findall((TB / f"{module}.py").read_text())]
 
+# the gate-level cases also run on the RTL under the netlist harness, which has only the probes that
+# the netlist keeps
+HARNESS = ROOT / "dv" / "gate" / "tb_netlist.v"
+HARNESS_MODULE = "top_tests_netlist"
+HARNESS_CASES = [case for module, case in CASES if module == HARNESS_MODULE]
+
 
 # failing tests kept in the suite, each a line of the known-issues list in doc/verification.rst. A case
 # is expected to fail only with RateMiss, on these figures and no worse ones, after every other check.
@@ -64,20 +70,20 @@ BOUND_MISSES = {
 }
 
 BUILD_ARGS = ["--assert", "--coverage-user", "--coverage-line", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
+HARNESS_BUILD_ARGS = ["--assert", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
 
 
-def source_digest():
-    """Hash of every source of the top-level simulator and of its build arguments."""
-    digest = hashlib.sha256(" ".join(BUILD_ARGS).encode())
+def source_digest(top=TB / "tb_top.sv", build_args=BUILD_ARGS):
+    """Hash of every source of a top-level simulator and of its build arguments."""
+    digest = hashlib.sha256(" ".join(build_args).encode())
     sources = [ROOT / line.strip() for line in FILELIST.read_text().splitlines() if line.strip()]
-    for path in [*sources, TB / "tb_top.sv"]:
+    for path in [*sources, top]:
         digest.update(str(path).encode())
         digest.update(path.read_bytes())
     return digest.hexdigest()
 
 
-@pytest.fixture(scope="session")
-def simulator():
+def build_simulator(top, build_dir, build_args):
     from cocotb_tools import runner as cocotb_runner
 
     if not FILELIST.is_file():
@@ -87,23 +93,33 @@ def simulator():
 
     # parallel workers share one build: the first one builds, the others wait on the lock and reuse it
     BUILD.mkdir(parents=True, exist_ok=True)
-    stamp = BUILD / "sim" / "sources.sha256"
-    with open(BUILD / "sim.lock", "w") as lock:
+    stamp = build_dir / "sources.sha256"
+    with open(build_dir.parent / f"{build_dir.name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        digest = source_digest()
+        digest = source_digest(top, build_args)
         if not stamp.is_file() or stamp.read_text() != digest:
             stamp.unlink(missing_ok=True)
             sim.build(
-                sources=[TB / "tb_top.sv"],
+                sources=[top],
                 cwd=ROOT,
-                hdl_toplevel="tb_top",
-                build_dir=BUILD / "sim",
-                build_args=["-f", str(FILELIST), *BUILD_ARGS],
+                hdl_toplevel=top.stem,
+                build_dir=build_dir,
+                build_args=["-f", str(FILELIST), *build_args],
                 timescale=("1ns", "1ps"),
                 always=True,
             )
             stamp.write_text(digest)
     return sim
+
+
+@pytest.fixture(scope="session")
+def simulator():
+    return build_simulator(TB / "tb_top.sv", BUILD / "sim", BUILD_ARGS)
+
+
+@pytest.fixture(scope="session")
+def harness_simulator():
+    return build_simulator(HARNESS, BUILD / "harness_sim", HARNESS_BUILD_ARGS)
 
 
 def read_records(path, case):
@@ -192,3 +208,40 @@ def test_case(simulator, module, case):
         expected.append(", ".join(f"{record['figure']} {record['value']} against {record['target']}" for record in missed))
     if expected:
         pytest.xfail("; ".join(expected))
+
+
+@pytest.mark.parametrize("case", HARNESS_CASES)
+def test_harness_case(harness_simulator, case):
+    from cocotb_tools.runner import get_results
+
+    if os.environ.get("SCP_BUILD_ONLY"):
+        pytest.skip("simulator built, test not run")
+    seed = zlib.crc32(case.encode()) & 0x7FFFFFFF
+    runs = RUNS / "harness"
+    results = runs / "results" / f"{case}.xml"
+    results.parent.mkdir(parents=True, exist_ok=True)
+    results.unlink(missing_ok=True)
+    unmeasured = runs / "run" / case / "response_bound_unmeasured.txt"
+    unmeasured.parent.mkdir(parents=True, exist_ok=True)
+    unmeasured.unlink(missing_ok=True)
+    try:
+        harness_simulator.test(
+            hdl_toplevel=HARNESS.stem,
+            hdl_toplevel_lang="verilog",
+            test_module=HARNESS_MODULE,
+            testcase=case,
+            seed=seed,
+            build_dir=BUILD / "harness_sim",
+            test_dir=runs / "run" / case,
+            results_xml=str(results),
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed % 1000000 + 1}"],
+            extra_env={"SCP_TB_BUILD": str(BUILD), "SCP_BOUND_UNMEASURED": str(unmeasured)},
+        )
+    except SystemExit:
+        pass
+    if not results.is_file():
+        pytest.fail(f"{case}: the simulation ended without results, see {runs / 'run' / case}")
+    total, failed = get_results(results)
+    assert total == 1, f"{case}: {total} cocotb tests ran"
+    failures = [node for node in ElementTree.parse(results).iter() if node.tag in ("failure", "error")]
+    assert failed == 0, f"{case} failed: {' '.join(node.get('message', '') for node in failures)[:400]}"
