@@ -124,7 +124,7 @@ class DecodeRule:
     It keeps its own vtype, vl and vstart. Legality and the effect of vset{i}vl{i} and CSR writes come
     from a second instance of the reference model with an empty memory, loaded with that state before
     each instruction, so nothing is shared with the model that checks the responses. Illegal
-    instructions enter the window, as decode hands them on to be answered in order.
+    instructions enter the window, since decode passes them on as UNIT_NONE.
     """
 
     def __init__(self):
@@ -154,7 +154,7 @@ class DecodeRule:
             self.vtype, self.vl, self.vstart = scratch.vtype, scratch.vl, scratch.vstart
             return True
 
-        # a trap makes the core follow the model again, so every other instruction clears vstart
+        # every other instruction leaves vstart at 0, since a trap sets the rule from the model again
         self.vstart = 0
         at_decode = self._updates_nothing(decoded, vl, vstart, sew)
         if not at_decode and fault_only_first(decoded):
