@@ -37,7 +37,9 @@ Besides the model, every top-level test runs these checks:
 Each top-level test is one case of ``dv/tb/test_top.py::test_case``, run in its own simulation with a
 fixed seed derived from its name (the CRC-32 of the name). All cases share one build of the simulator
 in ``build/tb``, built again only when the digest of its sources and build arguments changes. The
-build has line and user coverage enabled (``--coverage-line``, ``--coverage-user``).
+build has line and user coverage enabled (``--coverage-line``, ``--coverage-user``). The gate-level
+cases also run as ``test_harness_case`` on a second build without coverage, of the netlist harness
+(Gate-level checks).
 
 QEMU (``qemu-riscv32`` with ``v=true,vlen=1024`` and agnostic elements written as all ones) stands in
 for Spike, which no package registry available to the project serves. Programs of standard
@@ -54,11 +56,6 @@ are taken from the probes of ``tb_top.sv``: the bank write buses (``vrf_wbus``) 
 requests of every unit (``vrf_rreq`` with ``vrf_rgnt``, all 24 ports). Each write and read is credited
 to the instruction that carries its tag, except a read in the cycle the instruction is accepted. The
 worst response of each class is logged under the name in the table.
-
-Tags go only to the instructions that enter the window, in program order. In ``tb_top.sv`` the core
-gives each instruction its tag at decode, from ``probe_dec_valid`` and ``probe_dec_local`` of
-``scp_issue``. The netlist has neither net, so ``tb_netlist.v`` still gives a tag at acceptance to every
-instruction, which misattributes writes after any instruction answered from decode (Known issues).
 
 .. list-table::
    :header-rows: 1
@@ -115,8 +112,31 @@ of the test has passed. The cases in ``BOUND_MISSES`` of ``dv/tb/test_top.py`` a
 keyed by the worst delay of each class (Known issues). Such a case fails on a late response of another
 class, on a later one than listed, on any other failure, and when it meets the bound.
 
-The netlist testbench (``tb_netlist.v``) has the write-bus and kill probes but no read probe, so
-``dv/gate/run_netlist.py`` prints the responses of stores, scalar results and ``vxsat`` or ``vcsr``
+Tags go only to the instructions that enter the window, in program order. In ``tb_top.sv`` the core
+gives each instruction its tag at decode, from ``probe_dec_valid`` and ``probe_dec_local`` of
+``scp_issue``. The netlist has neither net, so ``tb_netlist.v`` takes each window entry from the rename
+port of ``scp_seq`` (``i_ren_valid`` with ``o_ren_ready``) with the tag that the sequencer gives it
+(``o_ren_tag``). The core hands the entry and its tag to the oldest instruction that the decode rule
+puts in the window and that has no entry yet. Writes that arrive before that match are kept with the
+entry.
+
+The decode rule answers an instruction at decode when it is a ``vset{i}vl{i}`` or a CSR access, or when
+it updates no element (vl = 0, or vstart at or past vl). ``vlm.v`` and ``vsm.v`` count ceil(vl / 8)
+elements for this, whole-register loads, stores and moves count the elements given by *Scarp-VPU
+interface specification* under Loads and stores, and ``vmv.x.s`` always enters the window. An illegal
+instruction enters the window. The rule keeps its own vtype, vl and vstart in program order. Legality
+and the effect of ``vset{i}vl{i}`` and of CSR writes come from a second instance of the reference model
+with an empty memory, loaded with that state before each instruction. After a trap, and after a
+fault-only-first load that entered the window, the rule takes vtype, vl and vstart from the reference
+model, which has then stepped exactly the instructions older than the next one.
+
+``tb_top.sv`` has the same rename probe, and there the rule runs beside the decode probes. Every
+top-level test fails where the two disagree on whether an instruction enters the window or on its tag.
+In both testbenches a response of an instruction that the rule puts in the window with no entry left
+for it fails, and so does a window entry that no instruction has taken when the program ends.
+
+The netlist testbench (``tb_netlist.v``) has the write-bus, kill and rename probes but no read probe,
+so ``dv/gate/run_netlist.py`` prints the responses of stores, scalar results and ``vxsat`` or ``vcsr``
 accesses as not measured in its closing lines.
 
 Make targets
@@ -475,7 +495,8 @@ meets every target.
        on in-order, bounded-wait and reordering memories, checked against NumPy exactly and onnxruntime
        within one LSB
    * - Gate-level cases
-     - ``netlist_smoke``, ``netlist_reset`` (Gate-level checks), also run on the RTL
+     - ``netlist_smoke``, ``netlist_reset`` (Gate-level checks), also run on the RTL under ``tb_top.sv``
+       and under ``tb_netlist.v``
 
 Figures logged by the tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1786,16 +1807,23 @@ the valid outputs and ``o_irq_buserr`` 0. An X or Z on any of them fails.
 ``netlist_smoke`` runs ``dv/tests/cases/netlist_smoke.S`` with the reference model, port checker and
 watchdog. It loads 64 int32 accumulators, adds a dot product with ``scp.vqdot.vx`` at e32 m2,
 requantizes with the saturation trap enabled, saturates at element 45, resumes from vstart 45 with the
-trap disabled, stores the output and dumps every vector register and the vector CSRs.
-``tb_netlist.v`` takes the write-bus and kill probes from the ports of ``u_vrf`` (``o_wbus``) and
-``u_seq`` (``o_kill``), which synthesis keeps, with the bit offsets of ``vrf_wr_t`` and ``kill_t``
-written out. Both cases run on the RTL in ``make test``, and both pass on the RTL under
-``tb_netlist.v`` in Verilator, which checks those offsets. The netlist has no decode probe, so its
-window tags are given at acceptance (Response bound check).
+trap disabled, stores the output and dumps every vector register and the vector CSRs. As in the
+``write_log_*`` tests, the data of every register-file write is compared with the model's registers
+after the instruction that its tag names, so a wrong window tag fails the case. A write data bit that is
+X in Icarus fails the comparison in every byte that the model knows.
+
+``tb_netlist.v`` takes its probes from the ports of ``u_vrf`` (``o_wbus``) and ``u_seq`` (``o_kill``,
+``i_ren_valid``, ``o_ren_ready``, ``o_ren_tag``), which synthesis keeps, with the bit offsets of
+``vrf_wr_t`` and ``kill_t`` written out. Its window tags come from the rename probe (Response bound
+check). ``make test`` runs both cases under ``tb_top.sv`` and again on the RTL under ``tb_netlist.v`` in
+Verilator (``test_harness_case`` of ``dv/tb/test_top.py``, built in ``build/tb/harness_sim``), which
+checks those offsets and the rename probe. In a copy of ``tb_netlist.v`` that adds one to the rename
+tag, ``netlist_smoke`` fails in the write comparison.
 
 Both targets pass on the whole-block netlist of 1,047,646 cells (Synthesis and timing), whose RTL
 predates the fixes of the load drain, the ALU write buffer, the vxsat access wait and the early
-element-0 store fault. ``netlist_smoke`` took 213 s in Icarus after an 88 s build, and the build of
+element-0 store fault, with a harness that gave every instruction a window tag at acceptance and did
+not compare write data. ``netlist_smoke`` took 213 s in Icarus after an 88 s build, and the build of
 a whole-block netlist needs 10.2 to 10.5 GB. The netlist check was also shown to fail on a small stand-in
 for ``scp_vpu`` whose ``o_axi_arvalid`` comes from a flop without reset: ``netlist_reset`` fails with
 that output at X from the first cycle after reset.
@@ -2149,13 +2177,6 @@ Other known issues
        hold, and the miss follows the kept element-0 trap that the table now carries. ``scp_mac`` with
        its final RTL, synthesized alone, meets the clock with the unit budgets (21.3 ps setup, 26.9 ps
        hold). ``make netlist-test`` and ``make netlist-reset`` have not been run on this version.
-   * - The gate-level harness gives a window tag at acceptance to every instruction, though
-       ``vset{i}vl{i}``, CSR accesses and instructions that update no element take none, so
-       ``make netlist-test`` misattributes writes and responses after such an instruction.
-     - A tag rule taken from the specification and a program-order copy of the model fixed it, but the
-       copy made ``store_element_order``, ``region_sweep_fast``, ``region_race_lat40`` and
-       ``region_sweep_lat40`` fail on the model's side, so it was withdrawn. The RTL testbench takes the
-       tag from the decode probes.
    * - The assertion ``killed_in_order`` of ``scp_lsu_wbuf`` assumes that killed writes are the
        youngest in the buffer. With a plain load drained ahead of an older one, a killed write can sit
        in the output register with a live older write in the skid entry behind it.

@@ -165,6 +165,11 @@ their properties) passed. `make test` on the tree before its last testbench chan
 8 expected failures, each in the known-issues list of doc/verification.rst, and 4 failures that the
 withdrawn tag rule of the testbench caused; those four and the cases around the change pass on the
 final tree. `make coverage` on that run gave 97.4% of lines, 99.3% of branches and 26 of 26 cover points.
+In the final tree the netlist harness takes its window tags from the rename port of `scp_seq`, and every
+top-level test checks the decode rule behind them against the decode probes. On it all 214 top-level
+cases and the two gate-level cases on the RTL under the netlist harness were run, and every
+one passed but the nine expected failures of the known-issues list. The unit tests and the cover
+points were not run on it.
 `make mutants` on the final RTL gave 25 killed and 3 proved equivalent by eqy, with the two waived rows,
 and `.ci/run` has not been run on this version as a whole. `make model` was not run, because neither
 Murphi model covers the answers from decode. `make pnr` fails, because no unit top has been laid out
