@@ -466,7 +466,7 @@ meets every target.
        (every unit, every access form, trap enables and guard-page faults, with ``SCP_SEED`` replacing the
        seeds). ``soak_dense_interleave``, ``soak_dense_buserr`` (0x50a10001, 0x50a10002, 0x50a20001,
        0x50a20002), ``soak_mixed_interleave`` (0x50a30001, 0x50a30002), ``soak_kill_interleave``
-       (0x63100012), described under Seed soaks
+       (0x63100012), and the soak seeds kept as tests, described under Seed soaks
    * - Convolution loop
      - ``conv_throughput``, ``conv_throughput_traps``, ``conv_throughput_reordering``,
        ``conv_throughput_traps_reordering``, ``conv_pipelined``, ``conv_pipelined_traps``,
@@ -2099,9 +2099,11 @@ cycles, counted as under Response bound check. Each class is one known issue.
 
    * - Class
      - Reason
-   * - ``store element trap``: a store that faults answers late after its last source read
-     - A masked strided store that faults past element 0 is checked by the element engine at one
-       element a cycle once it is at the head of the load-store table.
+   * - ``store element trap``: a store that faults answers late after its last source read, or after
+       its acceptance when it reads none
+     - A strided store that faults anywhere but at element 0 of an unmasked access from vstart 0 is
+       checked by the element engine, one element a cycle, and only once it is at the head of the
+       load-store table, behind every older access.
    * - ``illegal``: an illegal instruction answers late behind a full window
      - It takes a window entry and commits there with its trap, so it waits for room in the window, which
        a load at the head holds until its last write.
@@ -2114,6 +2116,8 @@ cycles, counted as under Response bound check. Each class is one known issue.
      - Worst delay by class
    * - ``region_sweep_lat40``
      - ``store element trap`` 16
+   * - ``soak_dense_buserr_late_store``
+     - ``store element trap`` 175
    * - ``window_full_illegal``
      - ``illegal`` 1745
 
@@ -2195,9 +2199,10 @@ Other known issues
      - Each element is a single transfer with its own read ID, and 16 IDs cover about 45 cycles of round
        trip, two of them in the registers of the AXI ports.
    * - Strided accesses that fail the bounding-range check, and indexed accesses that fail the range
-       check of an index EG, respond only at the head of the load-store table. Fresh soak programs on
-       the bus-error memory (seeds 0x5C0A0020 to 0x5C0A01C4, not in the suite) saw such stores trap 41 to
-       316 cycles after acceptance with no source read, which misses the response bound.
+       check of an index EG, respond only at the head of the load-store table. A faulting store that
+       reads no source then misses the response bound, which counts from its acceptance. Fresh soak
+       programs on the bus-error memory (seeds 0x5c0a0020 to 0x5c0a01c4) saw such stores answered 41 to
+       316 cycles after acceptance, and seed 0x5c0a0081 of them is ``soak_dense_buserr_late_store``.
      - The element check runs in the element engine, which takes one access at a time from the head.
        Only the element-0 fault of an unmasked strided or segment store at vstart 0 is answered by the
        address check.

@@ -60,6 +60,7 @@ KNOWN_ISSUES = {
 # each class (a row of the timing bounds table), each a line of the known-issues list in doc/verification.rst
 BOUND_MISSES = {
     "region_sweep_lat40": {"store element trap": 16},
+    "soak_dense_buserr_late_store": {"store element trap": 175},
     "window_full_illegal": {"illegal": 1745},
 }
 

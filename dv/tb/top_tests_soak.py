@@ -168,3 +168,13 @@ async def soak_kill_late_hang(dut):
     interleave_kill_memory()
     top_tests_kill.RANDOM_SEEDS["kill_late_interleave"] = [0x7FBE_0010]
     await top_tests_kill.kill_random(dut, "kill_late_interleave")
+
+
+# a vsse32.v from vstart 4 at stride 0 into the closed guard page, so the fault is at element 4 and the
+# store reads no source. The soak ran it under soak_dense_buserr, whose name sets the memory delays.
+@cocotb.test()
+async def soak_dense_buserr_late_store(dut):
+    env = await start(dut, "soak_dense_buserr", profile="interleave_stale", resp_ready_pause=0.3)
+    env.resp_ready_hold = (0.005, 200)
+    use_status_model(env)
+    await run_dense(env, 0x5C0A_0081, status=True)
