@@ -2118,6 +2118,8 @@ cycles, counted as under Response bound check. Each class is one known issue.
      - ``store element trap`` 16
    * - ``soak_dense_buserr_late_store``
      - ``store element trap`` 175
+   * - ``soak_dense_late_masked_store``
+     - ``store element trap`` 42
    * - ``window_full_illegal``
      - ``illegal`` 1745
 

@@ -61,6 +61,7 @@ KNOWN_ISSUES = {
 BOUND_MISSES = {
     "region_sweep_lat40": {"store element trap": 16},
     "soak_dense_buserr_late_store": {"store element trap": 175},
+    "soak_dense_late_masked_store": {"store element trap": 42},
     "window_full_illegal": {"illegal": 1745},
 }
 

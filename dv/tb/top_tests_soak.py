@@ -60,8 +60,8 @@ async def cut_by_reset(env, elf, seed):
     env.early_offer = True
 
 
-async def run_dense(env, seed, status=False, reset=False):
-    path, lines = soak_streams.dense_stream(seed, soak_length(60), status)
+async def run_dense(env, seed, status=False, reset=False, length=None):
+    path, lines = soak_streams.dense_stream(seed, length or soak_length(60), status)
     elf = program.build(str(path))
     env.log.info("soak seed %#x mix %s", seed, dict(sorted(stream_mix(lines).items())))
     if reset:
@@ -178,3 +178,12 @@ async def soak_dense_buserr_late_store(dut):
     env.resp_ready_hold = (0.005, 200)
     use_status_model(env)
     await run_dense(env, 0x5C0A_0081, status=True)
+
+
+# a masked vsse32.v at stride 12 into the closed guard page whose first active element, element 32,
+# faults. The program has 150 steps and is reset once after 443 cycles, as in the soak.
+@cocotb.test()
+async def soak_dense_late_masked_store(dut):
+    env = await start(dut, "soak_dense_interleave", profile="interleave40", resp_ready_pause=0.3)
+    env.resp_ready_hold = (0.005, 200)
+    await run_dense(env, 0x5D3E_0507, reset=True, length=150)
