@@ -434,7 +434,10 @@ meets every target.
        a 40-cycle memory. Every granted read of the load-store unit's register-file ports is credited to
        the instruction of its tag, every index EG up to the faulting element and every data EG below it
        must be among them, and the bound counts from the later of the last such read and the taking of
-       the previous response.
+       the previous response. ``store_inactive_outside`` runs, each in an idle unit, a masked
+       ``vsoxseg2ei16.v`` with no active element and again with elements 0 to 15 active, a masked
+       ``vsse32.v`` with no active element, and an unmasked ``vsoxseg2ei16.v``. Offsets 16 to 31 of the
+       masked stores fall in the closed guard page, and every store must answer clear.
    * - Bus errors
      - ``bus_error``, ``bus_error_data``, ``bus_error_read_write_close`` (the B error from 3 cycles before
        to 3 cycles after the R error, with 32 status reads while they arrive), ``bus_error_clear_read``,
@@ -2104,6 +2107,11 @@ cycles, counted as under Response bound check. Each class is one known issue.
      - A strided store that faults anywhere but at element 0 of an unmasked access from vstart 0 is
        checked by the element engine, one element a cycle, and only once it is at the head of the
        load-store table, behind every older access.
+   * - ``vector sources``: a masked strided or indexed store with no active element answers late
+       after its last source read
+     - Its range check fails on inactive elements in a closed region, so the element check walks
+       every body element at the head of the load-store table after the store has read v0 and its
+       indices, and makes no read that a later response could count from.
    * - ``illegal``: an illegal instruction answers late behind a full window
      - It takes a window entry and commits there with its trap, so it waits for room in the window, which
        a load at the head holds until its last write.
@@ -2120,6 +2128,10 @@ cycles, counted as under Response bound check. Each class is one known issue.
      - ``store element trap`` 175
    * - ``soak_dense_late_masked_store``
      - ``store element trap`` 42
+   * - ``soak_mixed_late_clear_store``
+     - ``vector sources`` 40
+   * - ``store_inactive_outside``
+     - ``vector sources`` 40
    * - ``window_full_illegal``
      - ``illegal`` 1745
 

@@ -62,6 +62,8 @@ BOUND_MISSES = {
     "region_sweep_lat40": {"store element trap": 16},
     "soak_dense_buserr_late_store": {"store element trap": 175},
     "soak_dense_late_masked_store": {"store element trap": 42},
+    "soak_mixed_late_clear_store": {"vector sources": 40},
+    "store_inactive_outside": {"vector sources": 40},
     "window_full_illegal": {"illegal": 1745},
 }
 

@@ -270,6 +270,16 @@ async def response_bound_indexed_store_busy(dut):
     await response_bound_indexed_store(dut, "response_bound_indexed_store_busy", busy=True)
 
 
+# masked stores whose inactive elements reach into the closed guard page
+@cocotb.test()
+async def store_inactive_outside(dut):
+    env = await start(dut, "store_inactive_outside")
+    elf = program.build("store_inactive_outside")
+    core = await env.run_program(elf, regions=guarded(elf))
+    if core.iss.traps:
+        raise CheckFailure(f"no store may trap, the handler saw {core.iss.traps}")
+
+
 @cocotb.test()
 async def response_bound_vxsat_busy(dut):
     env = await start(dut, "response_bound_vxsat_busy")

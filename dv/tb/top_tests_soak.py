@@ -187,3 +187,10 @@ async def soak_dense_late_masked_store(dut):
     env = await start(dut, "soak_dense_interleave", profile="interleave40", resp_ready_pause=0.3)
     env.resp_ready_hold = (0.005, 200)
     await run_dense(env, 0x5D3E_0507, reset=True, length=150)
+
+
+# a masked vsoxseg2ei16.v with no active element, half of whose offsets fall in the closed guard page
+@cocotb.test()
+async def soak_mixed_late_clear_store(dut):
+    env = await start(dut, "soak_mixed_interleave", profile="interleave_slow", resp_ready_pause=0.3)
+    await run_mixed(env, 0x5D3E_0813, length=150)
