@@ -435,9 +435,10 @@ meets every target.
        the instruction of its tag, every index EG up to the faulting element and every data EG below it
        must be among them, and the bound counts from the later of the last such read and the taking of
        the previous response. ``store_inactive_outside`` runs, each in an idle unit, a masked
-       ``vsoxseg2ei16.v`` with no active element and again with elements 0 to 15 active, a masked
-       ``vsse32.v`` with no active element, and an unmasked ``vsoxseg2ei16.v``. Offsets 16 to 31 of the
-       masked stores fall in the closed guard page, and every store must answer clear.
+       ``vsoxseg2ei16.v`` with no active element, with elements 0 to 15 active and with element 0
+       alone active, a masked ``vsse32.v`` with no active element, and an unmasked ``vsoxseg2ei16.v``.
+       Elements 16 to 31 of the masked stores fall in the closed guard page, and every store must answer
+       clear.
    * - Bus errors
      - ``bus_error``, ``bus_error_data``, ``bus_error_read_write_close`` (the B error from 3 cycles before
        to 3 cycles after the R error, with 32 status reads while they arrive), ``bus_error_clear_read``,
@@ -2027,7 +2028,7 @@ and is ``soak_kill_late_hang``, which no longer hangs and misses only the respon
 ``vxsat`` reads. The soak stopped when the hang was found. It ran no convolution loop, rate, timing or
 kill-offset sweep, unit testbench or gate-level simulation, no ALU, memory, multiply, dot-product,
 permutation or mask stream, no ``chain_random``, and no ``kill_ahead_random_a`` to ``d`` on their own
-memory, and no soak has run on the RTL with the two fixes.
+memory.
 
 Lint waivers
 ------------
@@ -2215,8 +2216,10 @@ Other known issues
    * - Strided accesses that fail the bounding-range check, and indexed accesses that fail the range
        check of an index EG, respond only at the head of the load-store table. A faulting store that
        reads no source then misses the response bound, which counts from its acceptance. Fresh soak
-       programs on the bus-error memory (seeds 0x5c0a0020 to 0x5c0a01c4) saw such stores answered 41 to
-       316 cycles after acceptance, and seed 0x5c0a0081 of them is ``soak_dense_buserr_late_store``.
+       programs on the bus-error memory (seeds 0x5c0a0020 to 0x5c0a01c4), run on the RTL before the
+       element-0 trap was kept in the table, saw such stores answered 41 to 316 cycles after
+       acceptance. On this tree, 35 programs from those seeds at 60 and 150 steps gave one such miss,
+       seed 0x5c0a0081, which is ``soak_dense_buserr_late_store``.
      - The element check runs in the element engine, which takes one access at a time from the head.
        Only the element-0 fault of an unmasked strided or segment store at vstart 0 is answered by the
        address check.

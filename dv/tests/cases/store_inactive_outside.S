@@ -31,6 +31,13 @@ store_none_active:
 store_low_active:
   vsoxseg2ei16.v v2, (s3), v30, v0.t
 
+  # only element 0 active
+  li t1, 1
+  vmv.s.x v0, t1
+  lw t3, 0(s5)
+store_first_active:
+  vsoxseg2ei16.v v2, (s3), v30, v0.t
+
   # strided at 64 bytes with every element inactive, elements 16 to 31 in the guard page
   vmclr.m v0
   li t4, 64
