@@ -436,9 +436,9 @@ meets every target.
        must be among them, and the bound counts from the later of the last such read and the taking of
        the previous response. ``store_inactive_outside`` runs, each in an idle unit, a masked
        ``vsoxseg2ei16.v`` with no active element, with elements 0 to 15 active and with element 0
-       alone active, a masked ``vsse32.v`` with no active element, and an unmasked ``vsoxseg2ei16.v``.
-       Elements 16 to 31 of the masked stores fall in the closed guard page, and every store must answer
-       clear.
+       alone active, a masked ``vsse32.v`` and ``vsseg2e32.v`` with no active element, and an unmasked
+       ``vsoxseg2ei16.v``. Elements 16 to 31 of the masked indexed and strided stores and elements 8 to
+       31 of the segment store fall in the closed guard page, and every store must answer clear.
    * - Bus errors
      - ``bus_error``, ``bus_error_data``, ``bus_error_read_write_close`` (the B error from 3 cycles before
        to 3 cycles after the R error, with 32 status reads while they arrive), ``bus_error_clear_read``,
@@ -2108,8 +2108,8 @@ cycles, counted as under Response bound check. Each class is one known issue.
      - A strided store that faults anywhere but at element 0 of an unmasked access from vstart 0 is
        checked by the element engine, one element a cycle, and only once it is at the head of the
        load-store table, behind every older access.
-   * - ``vector sources``: a masked strided or indexed store with no active element answers late
-       after its last source read
+   * - ``vector sources``: a masked strided, segment or indexed store with no active element answers
+       late after its last source read
      - Its range check fails on inactive elements in a closed region, so the element check walks
        every body element at the head of the load-store table after the store has read v0 and its
        indices, and makes no read that a later response could count from.

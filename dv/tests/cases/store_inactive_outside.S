@@ -45,6 +45,12 @@ store_first_active:
 store_strided_none_active:
   vsse32.v v2, (s3), t4, v0.t
 
+  # unit-stride segment store with every element inactive, reaching 192 bytes into the guard page
+  addi s4, s0, -64
+  lw t3, 0(s5)
+store_segment_none_active:
+  vsseg2e32.v v2, (s4), v0.t
+
   # unmasked, every offset below the guard page
   lw t3, 0(s5)
 store_inside:
