@@ -2030,6 +2030,41 @@ kill-offset sweep, unit testbench or gate-level simulation, no ALU, memory, mult
 permutation or mask stream, no ``chain_random``, and no ``kill_ahead_random_a`` to ``d`` on their own
 memory.
 
+The fourth soak ran the four soak tests on 384 fresh seeds, numbered from 0x5d3e0100, on this tree in
+the build of ``make test``, with ``SCP_SOAK_SEED``, ``SCP_SOAK_COUNT`` and ``SCP_SOAK_LENGTH`` and 6 to
+20 programs to a simulation. Seeds are counted as in the third soak.
+
+.. list-table:: Fourth soak (seeds from 0x5d3e0100)
+   :header-rows: 1
+   :widths: 46 14 40
+
+   * - Test and program length
+     - Seeds
+     - Failing seeds
+   * - ``soak_dense_interleave`` with reset cut, 60, 150 and 300 steps
+     - 38, 42, 8
+     - 0x5d3e0507 (150 steps)
+   * - ``soak_dense_buserr``, 60, 150 and 300 steps
+     - 54, 48, 8
+     - 0x5d3e0205 (60 steps), 0x5d3e0e04 (300 steps)
+   * - ``soak_mixed_interleave``, 40 and 150 steps
+     - 78, 60
+     - 0x5d3e0813 (150 steps)
+   * - ``soak_kill_interleave``
+     - 48
+     - none
+
+Every program matched the model and no assertion fired. The four failing seeds missed only the
+response bound, each at a masked store. Seed 0x5d3e0507 is ``soak_dense_late_masked_store``, a
+``vsse32.v`` into the closed guard page that faults at element 32, its first active element, 42 cycles
+after its last source read. Seeds 0x5d3e0205 and 0x5d3e0e04 are the same class at 13 and 25 cycles
+and are not in the suite, the first with a misaligned first active element. Seed 0x5d3e0813 is
+``soak_mixed_late_clear_store``, a ``vsoxseg2ei16.v`` with no active element that answers clear 40
+cycles after its last source read, and ``store_inactive_outside`` is that case made directed. The
+kill programs 0x5d3e0100 to 0x5d3e0105 failed only the reach check of their test. The fourth soak ran
+no other generator, no reset in the programs with bus errors, and no rate, timing, unit or gate-level
+run.
+
 Lint waivers
 ------------
 
@@ -2105,14 +2140,14 @@ cycles, counted as under Response bound check. Each class is one known issue.
      - Reason
    * - ``store element trap``: a store that faults answers late after its last source read, or after
        its acceptance when it reads none
-     - A strided store that faults anywhere but at element 0 of an unmasked access from vstart 0 is
-       checked by the element engine, one element a cycle, and only once it is at the head of the
-       load-store table, behind every older access.
+     - Apart from an element-0 fault of an unmasked store at vstart 0, the fault is found by the
+       element engine, one element a cycle, once the store is at the head of the load-store table
+       behind every older access.
    * - ``vector sources``: a masked strided, segment or indexed store with no active element answers
        late after its last source read
-     - Its range check fails on inactive elements in a closed region, so the element check walks
-       every body element at the head of the load-store table after the store has read v0 and its
-       indices, and makes no read that a later response could count from.
+     - Its address range reaches a closed region only through inactive elements, so the element
+       engine walks every body element at the head of the load-store table after the store has read
+       v0 and its indices, and makes no later read that the bound could count from.
    * - ``illegal``: an illegal instruction answers late behind a full window
      - It takes a window entry and commits there with its trap, so it waits for room in the window, which
        a load at the head holds until its last write.
