@@ -436,9 +436,11 @@ meets every target.
        must be among them, and the bound counts from the later of the last such read and the taking of
        the previous response. ``store_inactive_outside`` runs, each in an idle unit, a masked
        ``vsoxseg2ei16.v`` with no active element, with elements 0 to 15 active and with element 0
-       alone active, a masked ``vsse32.v`` and ``vsseg2e32.v`` with no active element, and an unmasked
-       ``vsoxseg2ei16.v``. Elements 16 to 31 of the masked indexed and strided stores and elements 8 to
-       31 of the segment store fall in the closed guard page, and every store must answer clear.
+       alone active, the same store from vstart 20 with no active element, a masked ``vsse32.v`` and
+       ``vsseg2e32.v`` with no active element, and a masked ``vsoxseg2ei16.v`` with no active element and
+       an unmasked one, both with every offset below the guard page. Elements 16 to 31 of the other
+       indexed and strided stores and elements 8 to 31 of the segment store fall in the closed guard
+       page, and every store must answer clear.
    * - Bus errors
      - ``bus_error``, ``bus_error_data``, ``bus_error_read_write_close`` (the B error from 3 cycles before
        to 3 cycles after the R error, with 32 status reads while they arrive), ``bus_error_clear_read``,

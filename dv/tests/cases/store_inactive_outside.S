@@ -51,6 +51,17 @@ store_strided_none_active:
 store_segment_none_active:
   vsseg2e32.v v2, (s4), v0.t
 
+  # every element inactive, every offset below the guard page
+  lw t3, 0(s5)
+store_none_active_inside:
+  vsoxseg2ei16.v v2, (s3), v28, v0.t
+
+  # from vstart 20 with every element inactive, elements 20 to 31 in the guard page
+  csrwi vstart, 20
+  lw t3, 0(s5)
+store_resumed_none_active:
+  vsoxseg2ei16.v v2, (s3), v30, v0.t
+
   # unmasked, every offset below the guard page
   lw t3, 0(s5)
 store_inside:
