@@ -2032,7 +2032,7 @@ kill-offset sweep, unit testbench or gate-level simulation, no ALU, memory, mult
 permutation or mask stream, no ``chain_random``, and no ``kill_ahead_random_a`` to ``d`` on their own
 memory.
 
-The fourth soak ran the four soak tests on 384 fresh seeds, numbered from 0x5d3e0100, on this tree in
+The fourth soak ran the four soak tests on 446 fresh seeds, numbered from 0x5d3e0100, on this tree in
 the build of ``make test``, with ``SCP_SOAK_SEED``, ``SCP_SOAK_COUNT`` and ``SCP_SOAK_LENGTH`` and 6 to
 20 programs to a simulation. Seeds are counted as in the third soak.
 
@@ -2044,28 +2044,29 @@ the build of ``make test``, with ``SCP_SOAK_SEED``, ``SCP_SOAK_COUNT`` and ``SCP
      - Seeds
      - Failing seeds
    * - ``soak_dense_interleave`` with reset cut, 60, 150 and 300 steps
-     - 38, 42, 8
+     - 58, 42, 8
      - 0x5d3e0507 (150 steps)
    * - ``soak_dense_buserr``, 60, 150 and 300 steps
-     - 54, 48, 8
+     - 74, 48, 8
      - 0x5d3e0205 (60 steps), 0x5d3e0e04 (300 steps)
    * - ``soak_mixed_interleave``, 40 and 150 steps
-     - 78, 60
-     - 0x5d3e0813 (150 steps)
+     - 78, 72
+     - 0x5d3e0813, 0x5d3e1505, 0x5d3e1509 (150 steps)
    * - ``soak_kill_interleave``
-     - 48
+     - 58
      - none
 
-Every program matched the model and no assertion fired. The four failing seeds missed only the
-response bound, each at a masked store. Seed 0x5d3e0507 is ``soak_dense_late_masked_store``, a
-``vsse32.v`` into the closed guard page that faults at element 32, its first active element, 42 cycles
-after its last source read. Seeds 0x5d3e0205 and 0x5d3e0e04 are the same class at 13 and 25 cycles
-and are not in the suite, the first with a misaligned first active element. Seed 0x5d3e0813 is
-``soak_mixed_late_clear_store``, a ``vsoxseg2ei16.v`` with no active element that answers clear 40
-cycles after its last source read, and ``store_inactive_outside`` is that case made directed. The
-kill programs 0x5d3e0100 to 0x5d3e0105 failed only the reach check of their test. The fourth soak ran
-no other generator, no reset in the programs with bus errors, and no rate, timing, unit or gate-level
-run.
+Every program matched the model and no assertion fired. The six failing seeds missed only the
+response bound, each at a masked store. Four are of the ``store element trap`` class. Seed 0x5d3e0507
+is ``soak_dense_late_masked_store``, a ``vsse32.v`` into the closed guard page that faults at element
+32, its first active element, 42 cycles after its last source read. Seeds 0x5d3e0205, 0x5d3e0e04 and
+0x5d3e1505 answer 13, 25 and 16 cycles after their last source read and are not in the suite, the
+first with a misaligned first active element. The other two are stores with no active element that answer clear 40 cycles
+after their last source read. Seed 0x5d3e0813 is ``soak_mixed_late_clear_store``, a
+``vsoxseg2ei16.v``, and ``store_inactive_outside`` is that case made directed. Seed 0x5d3e1509, a
+``vsoxei16.v``, is not in the suite. The kill programs 0x5d3e0100 to 0x5d3e0105 failed only the reach
+check of their test. The fourth soak ran no other generator, no reset in the programs with bus
+errors, and no rate, timing, unit or gate-level run.
 
 Lint waivers
 ------------

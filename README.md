@@ -171,7 +171,7 @@ Murphi model covers the answers from decode. `make pnr` fails, because no unit t
 with the unit budgets. A seed soak of fresh programs on the RTL before the store fix stopped only on
 the trapped-store fault that this version fixes (`soak_dense_early_trap`, `soak_mixed_early_trap`,
 `soak_dense_buserr_early_trap`), and saw late responses of faulting stores and illegal instructions,
-which the known-issues list gives. The fourth soak of doc/verification.rst, 384 fresh programs on
-this tree, saw no data or assertion failure and four late responses of masked stores. Two are kept as
+which the known-issues list gives. The fourth soak of doc/verification.rst, 446 fresh programs on
+this tree, saw no data or assertion failure and six late responses of masked stores. Two are kept as
 expected failures (`soak_dense_late_masked_store`, `soak_mixed_late_clear_store`), and
 `store_inactive_outside` is the second made directed.
