@@ -461,7 +461,13 @@ meets every target.
        a 40-cycle memory. Every granted read of the load-store unit's register-file ports is credited to
        the instruction of its tag, every index EG up to the faulting element and every data EG below it
        must be among them, and the bound counts from the later of the last such read and the taking of
-       the previous response.
+       the previous response. ``store_inactive_outside`` runs, each in an idle unit, a masked
+       ``vsoxseg2ei16.v`` with no active element, with elements 0 to 15 active and with element 0
+       alone active, the same store from vstart 20 with no active element, a masked ``vsse32.v`` and
+       ``vsseg2e32.v`` with no active element, and a masked ``vsoxseg2ei16.v`` with no active element and
+       an unmasked one, both with every offset below the guard page. Elements 16 to 31 of the other
+       indexed and strided stores and elements 8 to 31 of the segment store fall in the closed guard
+       page, and every store must answer clear.
    * - Response bound of strided stores faulting at vstart
      - ``store_fault_vstart_strided`` and ``store_fault_vstart_segment``: ``vsse16.v`` and
        ``vssseg2e16.v`` at vl 40, vstart 4 and 17, strides 0, 0x4000, 0x1000 and -0x40, each right behind
@@ -499,7 +505,7 @@ meets every target.
        (every unit, every access form, trap enables and guard-page faults, with ``SCP_SEED`` replacing the
        seeds). ``soak_dense_interleave``, ``soak_dense_buserr`` (0x50a10001, 0x50a10002, 0x50a20001,
        0x50a20002), ``soak_mixed_interleave`` (0x50a30001, 0x50a30002), ``soak_kill_interleave``
-       (0x63100012), described under Seed soaks
+       (0x63100012), and the soak seeds kept as tests, described under Seed soaks
    * - Convolution loop
      - ``conv_throughput``, ``conv_throughput_traps``, ``conv_throughput_reordering``,
        ``conv_throughput_traps_reordering``, ``conv_pipelined``, ``conv_pipelined_traps``,
@@ -2086,7 +2092,43 @@ and is ``soak_kill_late_hang``, which no longer hangs and misses only the respon
 ``vxsat`` reads. The soak stopped when the hang was found. It ran no convolution loop, rate, timing or
 kill-offset sweep, unit testbench or gate-level simulation, no ALU, memory, multiply, dot-product,
 permutation or mask stream, no ``chain_random``, and no ``kill_ahead_random_a`` to ``d`` on their own
-memory, and no soak has run on the RTL with the two fixes.
+memory.
+
+The fourth soak ran the four soak tests on 446 fresh seeds, numbered from 0x5d3e0100, on this tree in
+the build of ``make test``, with ``SCP_SOAK_SEED``, ``SCP_SOAK_COUNT`` and ``SCP_SOAK_LENGTH`` and 6 to
+20 programs to a simulation. Seeds are counted as in the third soak.
+
+.. list-table:: Fourth soak (seeds from 0x5d3e0100)
+   :header-rows: 1
+   :widths: 46 14 40
+
+   * - Test and program length
+     - Seeds
+     - Failing seeds
+   * - ``soak_dense_interleave`` with reset cut, 60, 150 and 300 steps
+     - 58, 42, 8
+     - 0x5d3e0507 (150 steps)
+   * - ``soak_dense_buserr``, 60, 150 and 300 steps
+     - 74, 48, 8
+     - 0x5d3e0205 (60 steps), 0x5d3e0e04 (300 steps)
+   * - ``soak_mixed_interleave``, 40 and 150 steps
+     - 78, 72
+     - 0x5d3e0813, 0x5d3e1505, 0x5d3e1509 (150 steps)
+   * - ``soak_kill_interleave``
+     - 58
+     - none
+
+Every program matched the model and no assertion fired. The six failing seeds missed only the
+response bound, each at a masked store. Four are of the ``store element trap`` class. Seed 0x5d3e0507
+is ``soak_dense_late_masked_store``, a ``vsse32.v`` into the closed guard page that faults at element
+32, its first active element, 42 cycles after its last source read. Seeds 0x5d3e0205, 0x5d3e0e04 and
+0x5d3e1505 answer 13, 25 and 16 cycles after their last source read and are not in the suite, the
+first with a misaligned first active element. The other two are stores with no active element that answer clear 40 cycles
+after their last source read. Seed 0x5d3e0813 is ``soak_mixed_late_clear_store``, a
+``vsoxseg2ei16.v``, and ``store_inactive_outside`` is that case made directed. Seed 0x5d3e1509, a
+``vsoxei16.v``, is not in the suite. The kill programs 0x5d3e0100 to 0x5d3e0105 failed only the reach
+check of their test. The fourth soak ran no other generator, no reset in the programs with bus
+errors, and no rate, timing, unit or gate-level run.
 
 Lint waivers
 ------------
@@ -2161,10 +2203,16 @@ cycles, counted as under Response bound check. Each class is one known issue.
 
    * - Class
      - Reason
-   * - ``store element trap``: a store that faults answers late after its last source read
-     - A masked strided store is checked by the element engine at one element a cycle after it reads
-       v0 at the head of the load-store table, so a fault more than a few elements past vstart answers
-       late.
+   * - ``store element trap``: a store that faults answers late after its last source read, or after
+       its acceptance when it reads none
+     - Apart from a fault of the first active element of an unmasked strided or segment store, the fault
+       is found by the element engine, one element a cycle, once the store is at the head of the
+       load-store table behind every older access. A masked store reads v0 there first.
+   * - ``vector sources``: a masked strided, segment or indexed store with no active element answers
+       late after its last source read
+     - Its address range reaches a closed region only through inactive elements, so the element
+       engine walks every body element at the head of the load-store table after the store has read
+       v0 and its indices, and makes no later read that the bound could count from.
 
 .. list-table::
    :header-rows: 1
@@ -2174,6 +2222,12 @@ cycles, counted as under Response bound check. Each class is one known issue.
      - Worst delay by class
    * - ``region_sweep_lat40``
      - ``store element trap`` 16
+   * - ``soak_dense_late_masked_store``
+     - ``store element trap`` 42
+   * - ``soak_mixed_late_clear_store``
+     - ``vector sources`` 40
+   * - ``store_inactive_outside``
+     - ``vector sources`` 40
 
 Other known issues
 ~~~~~~~~~~~~~~~~~~
@@ -2248,11 +2302,12 @@ Other known issues
    * - Strided accesses that fail the bounding-range check, and indexed accesses that fail the range
        check of an index EG, respond only at the head of the load-store table, unless the access is an
        unmasked strided or segment store whose first active element faults. An unmasked store that
-       faults past its first active element reads no source and misses the response bound. Fresh soak
-       programs on the bus-error memory (seeds 0x5C0A0020 to 0x5C0A01C4, not in the suite) saw faulting
-       stores trap 41 to 316 cycles after acceptance with no source read. They ran before the check of
-       the first active element, which answers one of them (0x5C0A0081) within the bound, and the others
-       have not been run again.
+       faults past its first active element reads no source and misses the response bound, which counts
+       from its acceptance. Fresh soak programs on the bus-error memory (seeds 0x5c0a0020 to 0x5c0a01c4),
+       run on the RTL before the element-0 trap was kept in the table, saw such stores answered 41 to 316
+       cycles after acceptance. Of 35 programs from those seeds at 60 and 150 steps on the RTL before the
+       check of the first active element, one missed (seed 0x5c0a0081, ``soak_dense_buserr_late_store``,
+       a store whose first active element faults), and it meets the bound since that check.
      - The element check runs in the element engine, which takes one access at a time from the head.
        The address check answers only a fault of the first active element. A later faulting element is
        found only by walking the elements before it, one a cycle, or by dividing the distance to each

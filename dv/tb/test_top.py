@@ -66,6 +66,9 @@ KNOWN_ISSUES = {
 # each class (a row of the timing bounds table), each a line of the known-issues list in doc/verification.rst
 BOUND_MISSES = {
     "region_sweep_lat40": {"store element trap": 16},
+    "soak_dense_late_masked_store": {"store element trap": 42},
+    "soak_mixed_late_clear_store": {"vector sources": 40},
+    "store_inactive_outside": {"vector sources": 40},
 }
 
 BUILD_ARGS = ["--assert", "--coverage-user", "--coverage-line", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"]

@@ -60,8 +60,8 @@ async def cut_by_reset(env, elf, seed):
     env.early_offer = True
 
 
-async def run_dense(env, seed, status=False, reset=False):
-    path, lines = soak_streams.dense_stream(seed, soak_length(60), status)
+async def run_dense(env, seed, status=False, reset=False, length=None):
+    path, lines = soak_streams.dense_stream(seed, length or soak_length(60), status)
     elf = program.build(str(path))
     env.log.info("soak seed %#x mix %s", seed, dict(sorted(stream_mix(lines).items())))
     if reset:
@@ -168,3 +168,29 @@ async def soak_kill_late_hang(dut):
     interleave_kill_memory()
     top_tests_kill.RANDOM_SEEDS["kill_late_interleave"] = [0x7FBE_0010]
     await top_tests_kill.kill_random(dut, "kill_late_interleave")
+
+
+# a vsse32.v from vstart 4 at stride 0 into the closed guard page, so the fault is at element 4 and the
+# store reads no source. The soak ran it under soak_dense_buserr, whose name sets the memory delays.
+@cocotb.test()
+async def soak_dense_buserr_late_store(dut):
+    env = await start(dut, "soak_dense_buserr", profile="interleave_stale", resp_ready_pause=0.3)
+    env.resp_ready_hold = (0.005, 200)
+    use_status_model(env)
+    await run_dense(env, 0x5C0A_0081, status=True)
+
+
+# a masked vsse32.v at stride 12 into the closed guard page whose first active element, element 32,
+# faults. The program has 150 steps and is reset once after 443 cycles, as in the soak.
+@cocotb.test()
+async def soak_dense_late_masked_store(dut):
+    env = await start(dut, "soak_dense_interleave", profile="interleave40", resp_ready_pause=0.3)
+    env.resp_ready_hold = (0.005, 200)
+    await run_dense(env, 0x5D3E_0507, reset=True, length=150)
+
+
+# a masked vsoxseg2ei16.v with no active element, half of whose offsets fall in the closed guard page
+@cocotb.test()
+async def soak_mixed_late_clear_store(dut):
+    env = await start(dut, "soak_mixed_interleave", profile="interleave_slow", resp_ready_pause=0.3)
+    await run_mixed(env, 0x5D3E_0813, length=150)
