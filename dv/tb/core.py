@@ -220,6 +220,7 @@ class ScalarCore:
         if not self.undecoded:
             raise CheckFailure(f"cycle {cycle}: an instruction was decoded with none accepted and undecoded")
         entry = self.undecoded.pop(0)
+        entry.notes["decoded"] = cycle
         if not int(self.dut.probe_dec_local.value):
             self._give_tag(entry)
 
