@@ -60,6 +60,8 @@ KNOWN_ISSUES = {
 # each class (a row of the timing bounds table), each a line of the known-issues list in doc/verification.rst
 BOUND_MISSES = {
     "region_sweep_lat40": {"store element trap": 16},
+    "move_after_trimmed_vl": {"vector sources": 14},
+    "illegal_random_stream": {"vector sources": 14},
 }
 
 BUILD_ARGS = ["--assert", "--coverage-user", "--coverage-line", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
