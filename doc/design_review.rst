@@ -8,7 +8,8 @@ same way. Only faults shown by a concrete case are
 listed. Findings 1 to 8 come from the review of the plan, 9 to 13 from the review of the revised plan,
 14 to 16 from the amended release rule, 17 to 21 from the accumulator bound rule, 22 to 27 from the
 out-of-order drain and 32 to 36 from the answers given at decode without a window entry and the v0 reuse
-of the multiply unit. Test names are cases of ``dv/tb/test_top.py::test_case`` unless a unit testbench or a
+of the multiply unit. Finding 37 comes from top-level tests of the answers given at decode, illegal
+instructions included, written from the specification. Test names are cases of ``dv/tb/test_top.py::test_case`` unless a unit testbench or a
 make target is named.
 
 Findings
@@ -331,6 +332,16 @@ Findings
      - Low (wording, no data harm because such an instruction cannot trap)
      - The interface specification says that a store waits for every older instruction that can trap.
      - None, since no result can differ.
+   * - 37
+     - At e32 m2 and vl 32 on a 40-cycle memory, ``vdivu.vv v12, v10, v14``, then ``vle32ff.v v24``
+       whose element 12 is the first in a closed region, so vl is trimmed to 12, then
+       ``vadd.vv v10, v12, v14``, ``vaadd.vv v14, v10, v12``, ``vadd.vv v10, v12, v14`` and
+       ``vmv.x.s a7, v10``. The move reads EG 0 of its source at cycle 286 and its response rises at 300,
+       14 cycles later against 12. No illegal instruction takes part.
+     - Low (response bound, 2 cycles)
+     - None yet. The cause has not been traced, and the case is a known issue.
+     - ``move_after_trimmed_vl``, ``illegal_random_stream`` (seed 0x111e0002), both expected failures
+       in ``BOUND_MISSES``.
 
 Findings 22 to 27 are cases that the description of the out-of-order drain left open. The RTL already
 handled each of them, and each rule is stated in the load-store section of the microarchitecture.
@@ -349,6 +360,17 @@ that traps or reaches bound 30, masked or tail-agnostic dot products, loads and 
 bytes, fault-only-first loads, a load that traps after a younger load drained ahead, a full reorder
 buffer or load table, and the 12-cycle response bound. Instructions with no unit must be read-done when
 they enter the window, which the window does.
+
+The top-level tests of the answers given at decode showed no fault with an illegal instruction behind a
+CSR write, a ``vstart`` write, a ``vxsat`` read or write or a saturating add, at a vstart of 5 or past
+vl, at vl 0, right behind a ``vsetvli`` that makes it legal or illegal, behind an add that clears vstart
+while it waits in the decode register, as a write of a read-only CSR or a reserved ``vsetvl`` (vl,
+vtype and vstart kept), as the first instruction of a handler, at the vstart restored by a load fault,
+back to back with a second one and with instructions already offered, with its trap response held, and
+under reset. Behind a load, store, dot-product or fault-only-first trap the older trap discarded it
+whether it was decoded, still in the issue queue, or decoded two cycles before the kill, and a trimming
+fault-only-first load held its decode until the load was answered. The tests are those of
+``dv/tb/top_tests_illegal.py``, listed under Top-level tests in *Scarp-VPU verification*.
 
 Model checking
 --------------

@@ -425,13 +425,46 @@ meets every target.
        ``decode_answer_behind_decode_register`` (a ``vsetvli`` decoded while an add waits in the decode
        register behind a full window), ``decode_answer_discarded_by_trap`` (a ``vsetvli`` decoded behind
        a dot product that traps at element 200, with vl and vtype read in the handler)
+   * - Illegal instructions answered from decode
+     - ``illegal_behind_waiting_csr_write`` (a ``vxrm`` write, a ``vstart`` write, and a ``vxrm`` write
+       followed by a write of the read-only vl, each waiting for older responses with a reserved word
+       right behind it), ``illegal_behind_vxsat_access`` (a ``vxsat`` read and a ``vxsat`` write waiting
+       for a saturating add), ``illegal_behind_saturating_add`` (the handler reads and clears ``vxsat``
+       while the add that saturated still writes), ``illegal_vstart_kept`` (a reduction at vstart 5, a
+       reduction at vstart 8 past vl 4, a reserved word at vstart 5 and a misaligned add at vl 0, each
+       trapping with vstart kept, and a reduction made legal by an add that clears vstart),
+       ``vstart_clear_in_decode_register`` (the add that clears vstart 5 waits in the decode register
+       while a reduction, a ``vsetivli`` or a reserved word behind it is accepted or decoded),
+       ``illegal_at_restored_vstart`` (a mask count in the handler of a load fault at element 5),
+       ``illegal_first_in_handler`` (a reserved word as the first unit instruction of a handler, offered
+       at t+2), ``illegal_config_kept`` (``vsetvl`` with bit 25 set and writes of vl, vtype, vlenb and
+       ``scpbusaddr``, alone and behind an add in the decode register, with vl, vtype and vstart read in
+       the handler), ``illegal_after_vset`` (five words made illegal and five made legal by the vtype of
+       the ``vsetvli`` just ahead), ``illegal_behind_load_fault``, ``illegal_behind_store_fault``,
+       ``illegal_behind_dot_overflow``, ``illegal_behind_strided_fault``,
+       ``illegal_behind_fault_only_first``, ``illegal_behind_fault_only_first_trap`` (0, 1, 3, 5, 6 or 7
+       adds between the older instruction and a reserved word, failing unless the word is decoded before
+       the older trap, or accepted while decode waits for the fault-only-first load),
+       ``illegal_decoded_at_rollback`` (a load fault whose commit is delayed by held responses, so that
+       the word is decoded two cycles before the kill in one run and is still in the issue queue at the
+       kill in another), ``illegal_pair_back_to_back`` (two reserved words and five legal instructions
+       offered one a cycle, behind 0, 3, 4 or 5 ``vsetvli`` and behind a scalar read of a divide, with
+       response pauses), ``illegal_idle_while_held`` (``o_idle`` low while the trap response is held for
+       60 cycles and while the word waits in the local queue), ``illegal_reset_pending`` (reset with the
+       word just decoded, waiting in the local queue, or with its trap response held, then an instruction
+       offered in the first cycle after reset), ``illegal_random_stream`` (0x111e0001 to 0x111e000a: 64
+       vector instructions with no scalar instruction between them, mixing illegal words, CSR writes,
+       ``vsetvli``, divides, faulting and trimming loads and faulting stores). Every trap log and handler
+       read is compared with a run of the program on the model alone.
    * - Response bound
      - ``response_bound_window_full``, ``response_bound_scalar_results`` (stores, scalar results and CSR
        accesses alone and behind their source, counted from the latest of acceptance, source writes and
        the previous response), ``window_full_illegal`` (a reserved encoding behind a strided load and
        fifteen ``vcpop.m`` that fill the window), ``response_bound_vxsat_busy`` (counted from the older add's last EG),
        ``response_without_execution`` (on a memory 100 cycles away, accesses answer before their data
-       and ``vdivu.vv``, ``scp.vqdot.vx`` and ``scp.vrq`` with their traps disabled before their last EG)
+       and ``vdivu.vv``, ``scp.vqdot.vx`` and ``scp.vrq`` with their traps disabled before their last EG),
+       ``move_after_trimmed_vl`` (a ``vmv.x.s`` behind adds chained to a divide, with a
+       fault-only-first load between them that trims vl to 12)
    * - Response bound of indexed stores
      - ``response_bound_indexed_store_idle`` and ``response_bound_indexed_store_busy``: ``vsuxei32.v``,
        ``vsoxei32.v`` and ``vsuxseg2ei32.v`` at e32 m1 (4 index EGs) and ``vsuxei32.v`` at e32 m4 (16),
@@ -2117,7 +2150,7 @@ figures given here, each against its target (Top-level tests). ``make pnr`` is e
        that takes a macro and passes, the ``scp_vrf`` top is missed after two attempts, and the other
        tops and most of their pieces are not yet laid out (Layout runs).
 
-The case below meets every other check but misses the response bound, and is an expected failure in
+The cases below meet every other check but miss the response bound, and are expected failures in
 ``BOUND_MISSES`` of ``dv/tb/test_top.py``, keyed by the worst delay of each class of late response in
 cycles, counted as under Response bound check. Each class is one known issue.
 
@@ -2130,6 +2163,11 @@ cycles, counted as under Response bound check. Each class is one known issue.
    * - ``store element trap``: a store that faults answers late after its last source read
      - A masked strided store that faults past element 0 is checked by the element engine at one
        element a cycle once it is at the head of the load-store table.
+   * - ``vector sources``: a ``vmv.x.s`` behind a fault-only-first load that trims vl answers late
+       after its source read
+     - At e32 m2, ``vdivu.vv``, a ``vle32ff.v`` that trims vl from 32 to 12, two adds and an averaging
+       add chained to the divide, then ``vmv.x.s a7, v10``: the move reads EG 0 of its source at cycle
+       286 and its response rises at 300. The cause has not been traced.
 
 .. list-table::
    :header-rows: 1
@@ -2139,6 +2177,10 @@ cycles, counted as under Response bound check. Each class is one known issue.
      - Worst delay by class
    * - ``region_sweep_lat40``
      - ``store element trap`` 16
+   * - ``move_after_trimmed_vl``
+     - ``vector sources`` 14
+   * - ``illegal_random_stream``
+     - ``vector sources`` 14 (seed 0x111e0002, which holds the same sequence)
 
 Other known issues
 ~~~~~~~~~~~~~~~~~~
