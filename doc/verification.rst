@@ -206,7 +206,8 @@ this version and have no tests.
    * - vstart: prestart elements kept, resume inside a group, rule 7 of the legality checks, unchanged
        by an illegal instruction
      - ``alu_cover_*``, ``mac_cover_*``, ``trap_resume_mid_group``, ``dot_trap_resume_mid_group``,
-       ``rq_trap_resume_mid_group``, ``perm_legality``, ``mask_legality``, ``vill_whole_register``
+       ``rq_trap_resume_mid_group``, ``perm_legality``, ``mask_legality``, ``vill_whole_register``,
+       ``illegal_vstart_kept``, ``illegal_at_restored_vstart``, ``vstart_clear_in_decode_register``
    * - Mask and tail policies, mask destinations, vl = 0
      - ``alu_cover_*``, ``mac_cover_*``, ``perm_cover_*``, ``mask_cover``, ``reduction_and_vl_zero``,
        ``custom_sweep``, ``vfirst_vl_zero_and_vmv_x_s``
@@ -277,7 +278,7 @@ this version and have no tests.
        behind instructions that may trap
      - ``memory_same_bytes``, ``memory_order_scalar``, ``csr_order``, ``region_race_lat40``,
        ``store_waits_for_older``, ``release_store_backpressure``, ``store_b_delay_tag_wrap``,
-       ``lsu_fault_only_first``, ``csr_write_behind_decode_*``
+       ``lsu_fault_only_first``, ``csr_write_behind_decode_*``, ``illegal_behind_waiting_csr_write``
    * - AXI bursts, IDs, strobes and the limits of 16 reads and 8 writes outstanding
      - the port checker in every test, ``region_sweep_*`` (strobes), ``lsu_reads_outstanding``,
        ``lsu_reads_outstanding_split``, ``axi_aw_after_w``, the cover points
@@ -295,9 +296,9 @@ this version and have no tests.
    * - Reset in mid-traffic, outputs held in reset, an access in the first cycle after it
      - ``reset_mid_traffic``, ``reset_then_load``, ``reset_release_pending``, ``lsu_reset_strided``,
        ``lsu_reset_indexed``, ``lsu_reset_segment``, ``reset_with_bus_error_set``, ``netlist_reset``,
-       ``soak_dense_interleave``
+       ``soak_dense_interleave``, ``illegal_reset_pending``
    * - ``o_idle``
-     - the port checker and the core in every test, ``port_rules_traps``
+     - the port checker and the core in every test, ``port_rules_traps``, ``illegal_idle_while_held``
 
 Top-level tests
 ~~~~~~~~~~~~~~~

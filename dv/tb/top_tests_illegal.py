@@ -282,6 +282,12 @@ async def illegal_pair_back_to_back(dut):
                 dropped = [entry for entry in core.discarded if entry.notes["killed_by"] is first]
                 env.log.info("divide %d, %d vsetvli ahead: first illegal accepted at %d, decoded at %s, answered at %d, %d younger discarded",
                              divide, lead, first.accepted, first.notes.get("decoded"), first.responded, len(dropped))
+
+                # o_issue_ready falls once the word is decoded, so nothing is accepted after its decode cycle
+                decoded = first.notes.get("decoded")
+                late = [entry.accepted for entry in dropped if decoded is None or entry.accepted > decoded]
+                if late:
+                    raise CheckFailure(f"instructions accepted at {late}, after the illegal word was decoded at {decoded}")
                 await env.reset()
 
 
