@@ -62,6 +62,7 @@ BOUND_MISSES = {
     "region_sweep_lat40": {"store element trap": 16},
     "move_after_trimmed_vl": {"vector sources": 14},
     "illegal_random_stream": {"vector sources": 14},
+    "vxsat_behind_strided_store": {"vxsat or vcsr": 55},
 }
 
 BUILD_ARGS = ["--assert", "--coverage-user", "--coverage-line", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"]

@@ -477,3 +477,33 @@ async def move_after_trimmed_vl(dut):
                  trim.responded, move.accepted, sorted(move.reads), move.rose)
     if not move.reads:
         raise CheckFailure("the vmv.x.s made no register-file read, so its response bound is not measured")
+
+
+
+@cocotb.test()
+async def vxsat_behind_strided_store(dut):
+    env = await start(dut, "vxsat_behind_strided_store", profile="busy40")
+    responses = []
+
+    async def watch_b():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.axi_bvalid.value) and int(dut.axi_bready.value):
+                responses.append(env.cycle)
+
+    cocotb.start_soon(watch_b())
+    for variant, what in enumerate(("vxsat read", "vxsat write", "vcsr read")):
+        elf = program.build("vxsat_behind_store", [f"VARIANT={variant}"])
+        responses.clear()
+        core = await env.run_program(elf, regions=guarded(elf))
+
+        # the runner fails the case on the response bound; this only logs the store's reads, its B responses and the access
+        store = entry_at(core.history, elf, "store")
+        access = entry_at(core.history, elf, "access")
+        if not store.reads:
+            raise CheckFailure("the strided store made no register-file read, so the access's reference event is unknown")
+        last_read = max(read[0] for read in store.reads)
+        env.log.info("%s: store answered at %d, reads from %d to %d, B responses after them at %s, access accepted at %d and rose at %d",
+                     what, store.responded, min(read[0] for read in store.reads), last_read,
+                     [cycle for cycle in responses if last_read <= cycle <= access.rose], access.accepted, access.rose)
+        await env.reset()
