@@ -465,7 +465,9 @@ meets every target.
        ``response_without_execution`` (on a memory 100 cycles away, accesses answer before their data
        and ``vdivu.vv``, ``scp.vqdot.vx`` and ``scp.vrq`` with their traps disabled before their last EG),
        ``move_after_trimmed_vl`` (a ``vmv.x.s`` behind adds chained to a divide, with a
-       fault-only-first load between them that trims vl to 12)
+       fault-only-first load between them that trims vl to 12), ``vxsat_behind_strided_store`` (a ``vxsat`` read,
+       a ``vxsat`` write and a ``vcsr`` read behind a strided store of 12 elements on the busy40 memory,
+       with the store's B responses logged)
    * - Response bound of indexed stores
      - ``response_bound_indexed_store_idle`` and ``response_bound_indexed_store_busy``: ``vsuxei32.v``,
        ``vsoxei32.v`` and ``vsuxseg2ei32.v`` at e32 m1 (4 index EGs) and ``vsuxei32.v`` at e32 m4 (16),
@@ -2169,6 +2171,11 @@ cycles, counted as under Response bound check. Each class is one known issue.
      - At e32 m2, ``vdivu.vv``, a ``vle32ff.v`` that trims vl from 32 to 12, two adds and an averaging
        add chained to the divide, then ``vmv.x.s a7, v10``: the move reads EG 0 of its source at cycle
        286 and its response rises at 300. The cause has not been traced.
+   * - ``vxsat or vcsr``: an access behind a store answers after the store's B responses
+     - A ``vxsat`` or ``vcsr`` access waits until every older instruction has reported done, and a
+       store reports done only after its B responses. Behind a strided store whose 12 elements go out
+       as single transfers on a 40-cycle memory, the access rises 6 cycles after the last B response
+       and up to 55 cycles after the store's last source read, which is the reference event.
 
 .. list-table::
    :header-rows: 1
@@ -2182,6 +2189,8 @@ cycles, counted as under Response bound check. Each class is one known issue.
      - ``vector sources`` 14
    * - ``illegal_random_stream``
      - ``vector sources`` 14 (seed 0x111e0002, which holds the same sequence)
+   * - ``vxsat_behind_strided_store``
+     - ``vxsat or vcsr`` 55
 
 Other known issues
 ~~~~~~~~~~~~~~~~~~
