@@ -9,8 +9,8 @@ listed. Findings 1 to 8 come from the review of the plan, 9 to 13 from the revie
 14 to 16 from the amended release rule, 17 to 21 from the accumulator bound rule, 22 to 27 from the
 out-of-order drain and 32 to 36 from the answers given at decode without a window entry and the v0 reuse
 of the multiply unit. Findings 37 and 38 come from top-level tests of the answers given at decode,
-illegal instructions included, written from the specification. Test names are cases of ``dv/tb/test_top.py::test_case`` unless a unit testbench or a
-make target is named.
+illegal instructions included, written from the specification. Test names are cases of
+``dv/tb/test_top.py::test_case`` unless a unit testbench or a make target is named.
 
 Findings
 --------
@@ -346,11 +346,10 @@ Findings
      - At e16 m1 and vl 12 on a 40-cycle memory with channel pauses, ``vle32.v``, then
        ``vsse32.v v8`` with stride 4 over the 48 bytes below a closed region, ``vredsum.vs`` and
        ``csrr a7, vxsat``. The store's last source read is at cycle 362 and its 12 single-transfer
-       writes get their last B response at 411. The read of vxsat waits for the store to report done,
-       which comes after its B responses, and rises at 417, 55 cycles after the reference event that
-       the interface specification gives (the last register-file write or read of every older
-       instruction). A ``vxsat`` write and a ``vcsr`` read behave the same. No illegal instruction
-       takes part.
+       writes get their last B response at 411. The read of vxsat rises at 417, so it waits for the
+       store's writes, and 55 cycles after the reference event that the interface specification gives
+       (the last register-file write or read of every older instruction). A ``vcsr`` read misses by 53
+       cycles in the same way. No illegal instruction takes part.
      - Medium (response bound)
      - None yet. Either the access stops waiting for the B responses of older stores, or the
        specification names them in the reference event. The case is a known issue.

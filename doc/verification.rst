@@ -2172,10 +2172,10 @@ cycles, counted as under Response bound check. Each class is one known issue.
        add chained to the divide, then ``vmv.x.s a7, v10``: the move reads EG 0 of its source at cycle
        286 and its response rises at 300. The cause has not been traced.
    * - ``vxsat or vcsr``: an access behind a store answers after the store's B responses
-     - A ``vxsat`` or ``vcsr`` access waits until every older instruction has reported done, and a
-       store reports done only after its B responses. Behind a strided store whose 12 elements go out
-       as single transfers on a 40-cycle memory, the access rises 6 cycles after the last B response
-       and up to 55 cycles after the store's last source read, which is the reference event.
+     - Behind a strided store whose 12 elements go out as single transfers on a 40-cycle memory, a
+       ``vxsat`` or ``vcsr`` access rises 3 to 6 cycles after the store's last B response, up to 55
+       cycles after the store's last source read, which is the reference event. The access waits for the
+       store's writes to complete.
 
 .. list-table::
    :header-rows: 1
