@@ -349,7 +349,9 @@ Findings
        writes get their last B response at 411. The read of vxsat rises at 417, so it waits for the
        store's writes, and 55 cycles after the reference event that the interface specification gives
        (the last register-file write or read of every older instruction). A ``vcsr`` read misses by 53
-       cycles in the same way. No illegal instruction takes part.
+       cycles in the same way, and random streams of illegal words on a 100-cycle memory, run outside
+       the suite, gave vxsat accesses up to 116 cycles late. No illegal instruction takes part in the
+       reduced case.
      - Medium (response bound)
      - None yet. Either the access stops waiting for the B responses of older stores, or the
        specification names them in the reference event. The case is a known issue.
