@@ -182,3 +182,9 @@ vset, rollback, kill, response_bound, legality, decode_sweep, config_sweep, vill
 known-issues list), and the new case `illegal_behind_fault` passed. `scp_issue` alone was synthesized
 and timed again, with 189.4 ps of setup slack (Units alone in doc/verification.rst). The other cases,
 `make coverage`, `make mutants`, the unit testbenches and `.ci/run` were not run on it.
+
+The 22 cases of `dv/tb/top_tests_illegal.py`, which test the answers from decode with illegal
+instructions, were then run with the decode-answer, window-full and CSR-ordering cases beside them:
+31 passed and 3 expected failures, each in `BOUND_MISSES`. The legality, vill, window-full,
+`decode_sweep`, `config_sweep`, `trap_first_element` and `random_stream_traps` cases (19) passed on the
+same tree. No other make target was run after these tests were added.
