@@ -226,7 +226,8 @@ this version and have no tests.
    * - vstart: prestart elements kept, resume inside a group, rule 7 of the legality checks, unchanged
        by an illegal instruction
      - ``alu_cover_*``, ``mac_cover_*``, ``trap_resume_mid_group``, ``dot_trap_resume_mid_group``,
-       ``rq_trap_resume_mid_group``, ``perm_legality``, ``mask_legality``, ``vill_whole_register``
+       ``rq_trap_resume_mid_group``, ``perm_legality``, ``mask_legality``, ``vill_whole_register``,
+       ``illegal_vstart_kept``, ``illegal_at_restored_vstart``, ``vstart_clear_in_decode_register``
    * - Mask and tail policies, mask destinations, vl = 0
      - ``alu_cover_*``, ``mac_cover_*``, ``perm_cover_*``, ``mask_cover``, ``reduction_and_vl_zero``,
        ``custom_sweep``, ``vfirst_vl_zero_and_vmv_x_s``
@@ -297,7 +298,7 @@ this version and have no tests.
        behind instructions that may trap
      - ``memory_same_bytes``, ``memory_order_scalar``, ``csr_order``, ``region_race_lat40``,
        ``store_waits_for_older``, ``release_store_backpressure``, ``store_b_delay_tag_wrap``,
-       ``lsu_fault_only_first``, ``csr_write_behind_decode_*``
+       ``lsu_fault_only_first``, ``csr_write_behind_decode_*``, ``illegal_behind_waiting_csr_write``
    * - AXI bursts, IDs, strobes and the limits of 16 reads and 8 writes outstanding
      - the port checker in every test, ``region_sweep_*`` (strobes), ``lsu_reads_outstanding``,
        ``lsu_reads_outstanding_split``, ``axi_aw_after_w``, the cover points
@@ -315,9 +316,9 @@ this version and have no tests.
    * - Reset in mid-traffic, outputs held in reset, an access in the first cycle after it
      - ``reset_mid_traffic``, ``reset_then_load``, ``reset_release_pending``, ``lsu_reset_strided``,
        ``lsu_reset_indexed``, ``lsu_reset_segment``, ``reset_with_bus_error_set``, ``netlist_reset``,
-       ``soak_dense_interleave``
+       ``soak_dense_interleave``, ``illegal_reset_pending``
    * - ``o_idle``
-     - the port checker and the core in every test, ``port_rules_traps``
+     - the port checker and the core in every test, ``port_rules_traps``, ``illegal_idle_while_held``
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -445,13 +446,48 @@ meets every target.
        ``decode_answer_behind_decode_register`` (a ``vsetvli`` decoded while an add waits in the decode
        register behind a full window), ``decode_answer_discarded_by_trap`` (a ``vsetvli`` decoded behind
        a dot product that traps at element 200, with vl and vtype read in the handler)
+   * - Illegal instructions answered from decode
+     - ``illegal_behind_waiting_csr_write`` (a ``vxrm`` write, a ``vstart`` write, and a ``vxrm`` write
+       followed by a write of the read-only vl, each waiting for older responses with a reserved word
+       right behind it), ``illegal_behind_vxsat_access`` (a ``vxsat`` read and a ``vxsat`` write waiting
+       for a saturating add), ``illegal_behind_saturating_add`` (the handler reads and clears ``vxsat``
+       while the add that saturated still writes), ``illegal_vstart_kept`` (a reduction at vstart 5, a
+       reduction at vstart 8 past vl 4, a reserved word at vstart 5 and a misaligned add at vl 0, each
+       trapping with vstart kept, and a reduction made legal by an add that clears vstart),
+       ``vstart_clear_in_decode_register`` (the add that clears vstart 5 waits in the decode register
+       while a reduction, a ``vsetivli`` or a reserved word behind it is accepted or decoded),
+       ``illegal_at_restored_vstart`` (a mask count in the handler of a load fault at element 5),
+       ``illegal_first_in_handler`` (a reserved word as the first unit instruction of a handler, offered
+       at t+2), ``illegal_config_kept`` (``vsetvl`` with bit 25 set and writes of vl, vtype, vlenb and
+       ``scpbusaddr``, alone and behind an add in the decode register, with vl, vtype and vstart read in
+       the handler), ``illegal_after_vset`` (five words made illegal and five made legal by the vtype of
+       the ``vsetvli`` just ahead), ``illegal_behind_load_fault``, ``illegal_behind_store_fault``,
+       ``illegal_behind_dot_overflow``, ``illegal_behind_strided_fault``,
+       ``illegal_behind_fault_only_first``, ``illegal_behind_fault_only_first_trap`` (0, 1, 3, 5, 6 or 7
+       adds between the older instruction and a reserved word, failing unless the word is decoded before
+       the older trap, or accepted while decode waits for the fault-only-first load),
+       ``illegal_decoded_at_rollback`` (a load fault whose commit is delayed by held responses, so that
+       the word is decoded two cycles before the kill in one run and is still in the issue queue at the
+       kill in another), ``illegal_pair_back_to_back`` (two reserved words and five legal instructions
+       offered one a cycle, behind 0, 3, 4 or 5 ``vsetvli`` and behind a scalar read of a divide, with
+       response pauses), ``illegal_idle_while_held`` (``o_idle`` low while the trap response is held for
+       60 cycles and while the word waits in the local queue), ``illegal_reset_pending`` (reset with the
+       word just decoded, waiting in the local queue, or with its trap response held, then an instruction
+       offered in the first cycle after reset), ``illegal_random_stream`` (0x111e0001 to 0x111e000a: 64
+       vector instructions with no scalar instruction between them, mixing illegal words, CSR writes,
+       ``vsetvli``, divides, faulting and trimming loads and faulting stores). Every trap log and handler
+       read is compared with a run of the program on the model alone.
    * - Response bound
      - ``response_bound_window_full``, ``response_bound_scalar_results`` (stores, scalar results and CSR
        accesses alone and behind their source, counted from the latest of acceptance, source writes and
        the previous response), ``window_full_illegal`` (a reserved encoding behind a strided load and
        fifteen ``vcpop.m`` that fill the window), ``response_bound_vxsat_busy`` (counted from the older add's last EG),
        ``response_without_execution`` (on a memory 100 cycles away, accesses answer before their data
-       and ``vdivu.vv``, ``scp.vqdot.vx`` and ``scp.vrq`` with their traps disabled before their last EG)
+       and ``vdivu.vv``, ``scp.vqdot.vx`` and ``scp.vrq`` with their traps disabled before their last EG),
+       ``move_after_trimmed_vl`` (a ``vmv.x.s`` behind adds chained to a divide, with a
+       fault-only-first load between them that trims vl to 12), ``vxsat_behind_strided_store`` (a ``vxsat`` read,
+       a ``vxsat`` write and a ``vcsr`` read behind a strided store of 12 elements on the busy40 memory,
+       with the store's B responses logged)
    * - Response bound of indexed stores
      - ``response_bound_indexed_store_idle`` and ``response_bound_indexed_store_busy``: ``vsuxei32.v``,
        ``vsoxei32.v`` and ``vsuxseg2ei32.v`` at e32 m1 (4 index EGs) and ``vsuxei32.v`` at e32 m4 (16),
@@ -2193,7 +2229,7 @@ figures given here, each against its target (Top-level tests). ``make pnr`` is e
        that takes a macro and passes, the ``scp_vrf`` top is missed after two attempts, and the other
        tops and most of their pieces are not yet laid out (Layout runs).
 
-The case below meets every other check but misses the response bound, and is an expected failure in
+The cases below meet every other check but miss the response bound, and are expected failures in
 ``BOUND_MISSES`` of ``dv/tb/test_top.py``, keyed by the worst delay of each class of late response in
 cycles, counted as under Response bound check. Each class is one known issue.
 
@@ -2213,6 +2249,16 @@ cycles, counted as under Response bound check. Each class is one known issue.
      - Its address range reaches a closed region only through inactive elements, so the element
        engine walks every body element at the head of the load-store table after the store has read
        v0 and its indices, and makes no later read that the bound could count from.
+   * - ``vector sources``: a ``vmv.x.s`` behind a fault-only-first load that trims vl answers late
+       after its source read
+     - At e32 m2, ``vdivu.vv``, a ``vle32ff.v`` that trims vl from 32 to 12, two adds and an averaging
+       add chained to the divide, then ``vmv.x.s a7, v10``: the move reads EG 0 of its source at cycle
+       286 and its response rises at 300. The cause has not been traced.
+   * - ``vxsat or vcsr``: an access behind a store answers after the store's B responses
+     - Behind a strided store whose 12 elements go out as single transfers on a 40-cycle memory, a
+       ``vxsat`` or ``vcsr`` access rises 3 to 6 cycles after the store's last B response, up to 55
+       cycles after the store's last source read, which is the reference event. The access waits for the
+       store's writes to complete.
 
 .. list-table::
    :header-rows: 1
@@ -2228,6 +2274,12 @@ cycles, counted as under Response bound check. Each class is one known issue.
      - ``vector sources`` 40
    * - ``store_inactive_outside``
      - ``vector sources`` 40
+   * - ``move_after_trimmed_vl``
+     - ``vector sources`` 14
+   * - ``illegal_random_stream``
+     - ``vector sources`` 14 (seed 0x111e0002, which holds the same sequence)
+   * - ``vxsat_behind_strided_store``
+     - ``vxsat or vcsr`` 55
 
 Other known issues
 ~~~~~~~~~~~~~~~~~~

@@ -334,6 +334,7 @@ class ScalarCore:
         if not self.undecoded:
             raise CheckFailure(f"cycle {cycle}: an instruction was decoded with none accepted and undecoded")
         entry = self.undecoded.pop(0)
+        entry.notes["decoded"] = cycle
         entry.notes["decoded_local"] = bool(int(self.dut.probe_dec_local.value))
         if not entry.notes["decoded_local"]:
             self._give_tag(entry)
