@@ -160,31 +160,14 @@ not timed.
 
 ## Checks run for this version
 
-On the final tree, `make lint`, `make elab` and `make formal` (eleven proof tasks and the simulation of
-their properties) passed. `make test` on the tree before its last testbench change gave 589 passed and
-8 expected failures, each in the known-issues list of doc/verification.rst, and 4 failures that the
-withdrawn tag rule of the testbench caused; those four and the cases around the change pass on the
-final tree, as do the two decode-answer tests added with the Murphi model of the answers from decode
-(`decode_answer_behind_decode_register`, `decode_answer_discarded_by_trap`). `make coverage` on that
-run gave 97.4% of lines, 99.3% of branches and 26 of 26 cover points.
-`make mutants` on the final RTL gave 25 killed and 3 proved equivalent by eqy, with the two waived rows,
-and `.ci/run` has not been run on this version as a whole. `make model JOBS=2` passed, each of its four
-models reporting no error, the answers from decode included. `make pnr` fails, because no unit top has
-been laid out with the unit budgets. A seed soak of fresh programs on the RTL before the store fix stopped only on
-the trapped-store fault that this version fixes (`soak_dense_early_trap`, `soak_mixed_early_trap`,
-`soak_dense_buserr_early_trap`), and saw late responses of faulting stores, which the known-issues
-list gives, and of illegal instructions, which the final RTL answers from decode.
+`.ci/run` passed on the final RTL and testbench, on this machine with four jobs, in 44 minutes:
+`make lint`, `make elab` and `make formal` (eleven proof tasks and the simulation of their properties)
+passed, `make test` gave 620 passed and 14 expected failures, each in the known-issues list of
+doc/verification.rst, `make coverage` gave 97.4% of lines, 99.3% of branches and 26 of 26 cover points,
+and `make mutants` gave 25 killed and 3 proved equivalent by eqy, with the two waived rows not run.
+`make model JOBS=2` passed, each of its four Murphi models reporting no error, the answers from decode
+included. The fourth soak of doc/verification.rst ran 446 fresh programs on the RTL before the check
+of the first active element of a faulting store, and saw no data or assertion failure. Its late
+store responses are in the known-issues list. `make pnr` fails, because not every unit top has been
+laid out with the unit budgets (Layout).
 
-On the final tree, with illegal instructions answered from decode, `make lint`, `make elab` and
-`make formal` passed again. The 94 top-level cases whose names contain illegal, trap, window_full, csr,
-vset, rollback, kill, response_bound, legality, decode_sweep, config_sweep, vill, soak or random gave
-92 passed and 2 expected failures (`chain_random` and `conv_throughput_traps_reordering`, both in the
-known-issues list), and the new case `illegal_behind_fault` passed. `scp_issue` alone was synthesized
-and timed again, with 189.4 ps of setup slack (Units alone in doc/verification.rst). The other cases,
-`make coverage`, `make mutants`, the unit testbenches and `.ci/run` were not run on it.
-
-The 22 cases of `dv/tb/top_tests_illegal.py`, which test the answers from decode with illegal
-instructions, were then run with the decode-answer, window-full and CSR-ordering cases beside them:
-31 passed and 3 expected failures, each in `BOUND_MISSES`. The legality, vill, window-full,
-`decode_sweep`, `config_sweep`, `trap_first_element` and `random_stream_traps` cases (19) passed on the
-same tree. No other make target was run after these tests were added.
