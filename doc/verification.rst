@@ -1460,7 +1460,7 @@ netlist in ``NETLIST``.
 Whole block
 ~~~~~~~~~~~
 
-The whole block of this tree was synthesized with ``make synth`` (1,049,744 cells, each unit mapped on
+The whole block of this tree was synthesized with ``make synth`` (1,064,635 cells, each unit mapped on
 its own) and timed with ``make sta``. It meets the 2,500 ps clock with no failing endpoint:
 
 .. table:: ``make sta`` on the whole block (ps)
@@ -1468,20 +1468,21 @@ its own) and timed with ``make sta``. It meets the 2,500 ps clock with no failin
    ====== ============ ===========
    Corner Setup slack  Hold slack
    ====== ============ ===========
-   Slow   149.9        52.1
-   Fast   914.7        1.7
+   Slow   195.6        52.3
+   Fast   944.9        1.7
    ====== ============ ===========
 
-The worst setup path runs inside ``scp_lsu``, from the store pointer ``st_r`` of the load-store table.
-The worst path between units, with 209.0 ps, runs from the write buffer of ``scp_mask``
-(``o_done_tag``) through the write arbitration of ``scp_vrf`` to the next read requests of
-``scp_alu``. It leaves ``scp_mask`` at 140.5 ps against the 380 ps of ``wreq`` and ``scp_vrf`` at
-884.1 ps against the 1,050 ps of ``wbus``, so the register file takes 743.6 ps of its 670 ps here,
-because every unit that captures the write bus loads the net. The same path from the ALU write buffer
-has 196.0 ps. The paths from ``i_rst_n`` have 715.2 ps of setup slack at the slow corner (to ``st_r``
-of the load-store table) and 51.3 ps of hold slack at the fast corner. The worst hold path runs from
-the write data register of a register-file bank to a macro data pin, whose hold time is 50 ps.
-``make netlist-test`` and ``make netlist-reset`` have not been run on this netlist.
+The worst setup path runs between units, from the write buffer of ``scp_mask`` (``o_done_tag``)
+through the write arbitration of ``scp_vrf`` to the read-request state of ``scp_alu``. It leaves
+``scp_mask`` at 140.6 ps against the 380 ps of ``wreq`` and ``scp_vrf`` at 861.4 ps against the
+1,050 ps of ``wbus``, so the register file takes 720.8 ps of its 670 ps here, because every unit that
+captures the write bus loads the net. The same path from the ALU write buffer has 254.5 ps. The store
+pointer loop of the load-store table selects the clamped pointer by the late store move last, and the
+worst path inside ``scp_lsu`` has 485.5 ps. The paths from ``i_rst_n`` have 724.0 ps of setup slack at
+the slow corner and 47.6 ps of hold slack at the fast corner (to ``o_resp_valid``). The worst hold path
+runs from the write data register of a register-file bank to a macro data pin, whose hold time is
+50 ps. ``make netlist-test`` and ``make netlist-reset`` pass on
+this netlist (Gate-level checks).
 
 Units alone
 ~~~~~~~~~~~
@@ -1896,11 +1897,11 @@ Verilator (``test_harness_case`` of ``dv/tb/test_top.py``, built in ``build/tb/h
 checks those offsets and the rename probe. In a copy of ``tb_netlist.v`` that adds one to the rename
 tag, ``netlist_smoke`` fails in the write comparison.
 
-Both targets pass on the whole-block netlist of 1,047,646 cells (Synthesis and timing), whose RTL
-predates the fixes of the load drain, the ALU write buffer, the vxsat access wait and the early
-element-0 store fault, with a harness that gave every instruction a window tag at acceptance and did
-not compare write data. ``netlist_smoke`` took 213 s in Icarus after an 88 s build, and the build of
-a whole-block netlist needs 10.2 to 10.5 GB. The netlist check was also shown to fail on a small stand-in
+Both targets pass on the whole-block netlist of the final RTL, 1,064,635 cells (Synthesis and timing),
+with the rename-port tags and the write comparison of this harness. ``netlist_smoke`` took 290 s in
+Icarus, and the whole target 8.6 minutes with its build, whose peak was 10.9 GB. Six responses were not
+measured against the bound, because the harness has no read probe. The netlist check was also shown to
+fail on a small stand-in
 for ``scp_vpu`` whose ``o_axi_arvalid`` comes from a flop without reset: ``netlist_reset`` fails with
 that output at X from the first cycle after reset.
 
@@ -2306,13 +2307,13 @@ Other known issues
      - The budgets were set from the whole-block synthesis at the start of this version. The earlier
        passing layouts of ``scp_issue``, ``scp_shadow`` and the ``scp_mask`` top used the earlier port
        delays and were lost with the machine that held them.
-   * - The whole block misses the 2,500 ps clock by 122.7 ps at the slow corner (``make synth``,
-       ``make sta``, 1,061,971 cells, total -610.1 ps) on five paths of ``scp_lsu_table`` from its
-       ``st_r`` state register back to itself. Every other path has 150.5 ps or more.
-     - The synthesized RTL has every fix of this version but the one-line change of the multiply head
-       hold, and the miss follows the kept element-0 trap that the table now carries. ``scp_mac`` with
-       its final RTL, synthesized alone, meets the clock with the unit budgets (21.3 ps setup, 26.9 ps
-       hold). ``make netlist-test`` and ``make netlist-reset`` have not been run on this version.
+   * - In the whole-block netlist the write path through ``scp_vrf`` takes 720.8 ps from its
+       ``wreq`` inputs to its ``wbus`` outputs, 50.8 ps past the 670 ps that the unit budgets give it.
+     - The path meets the clock by 195.6 ps, because the units on either side use less than their
+       budgets, but a ``scp_vrf`` top laid out to its own budgets would miss there. Every unit that
+       captures the write bus loads the net, and before placement the load is buffered as a chain. The
+       fix is a registered ``wbus`` boundary or a shorter capture path in the units, and has not been
+       made (Synthesis and timing).
    * - The assertion ``killed_in_order`` of ``scp_lsu_wbuf`` assumes that killed writes are the
        youngest in the buffer. With a plain load drained ahead of an older one, a killed write can sit
        in the output register with a live older write in the skid entry behind it.

@@ -126,16 +126,11 @@ waits. On it the 40-cycle load stream still runs at 1.000, but the 100-cycle str
 of the four convolution cases miss, so these figures do not hold on a memory that can leave a burst
 waiting without bound.
 
-`make synth` and `make sta` ran on the RTL at the start of this version, before the fixes of the
-trapped strided store, the answers from decode and the masked multiply rate: 1,049,744 cells, meeting the
-2,500 ps clock with 149.9 ps of setup slack at the slow corner and 1.7 ps of hold slack at the fast
-corner, and 715.2 ps and 51.3 ps on the reset paths. `scp_mac` with its final RTL, synthesized alone
-(`make synth UNIT=scp_mac FLOW_VARIANT=whole`, then `make sta` with the unit budgets), has 21.3 ps of
-setup slack and 26.9 ps of hold slack. The whole block with every fix but the last one-line change
-of the multiply head hold gives 1,061,971 cells and misses the clock by 122.7 ps at the slow corner
-(total -610.1 ps), on five paths inside `scp_lsu_table` from its `st_r` state register back to itself.
-Every other path has 150.5 ps or more, hold has 1.7 ps at the fast corner, and the reset paths have
-552.4 ps and 51.3 ps. `make netlist-test` and `make netlist-reset` have not been run on this version.
+`make synth` and `make sta` on the final RTL give 1,064,635 cells, meeting the 2,500 ps clock with
+195.6 ps of setup slack at the slow corner and 1.7 ps of hold slack at the fast corner, and 724.0 ps and
+47.6 ps on the reset paths. The figures are before placement, with the port constraints of the layout
+runs (Synthesis and timing in doc/verification.rst). `make netlist-test` and `make netlist-reset`
+pass on this netlist in Icarus.
 
 ## Layout
 
