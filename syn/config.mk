@@ -115,8 +115,11 @@ export MAX_ROUTING_LAYER = $(or $($(DESIGN_NICKNAME)_MAX_ROUTING_LAYER),\
 
 # the queues hold their lane stores and have about as many cells as scp_shadow, so they take its
 # floorplan, and keep a hold margin after global routing because a rerun costs more than an hour
-scp_rq_queue_UTILIZATION = 25
-scp_rq_queue_DENSITY = 0.45
+# The detailed router of this flow holds about 0.75 MB per um2 of core whatever the utilization
+# (11 GB for scp_perm_fetch at 25%), and at 25% this queue would need about 13 GB. It takes the
+# shared utilization with a lower placement density instead.
+scp_rq_queue_UTILIZATION = 40
+scp_rq_queue_DENSITY = 0.50
 scp_rq_queue_ROUTE_HOLD_MARGIN = 5
 scp_mac_queue_UTILIZATION = 25
 scp_mac_queue_DENSITY = 0.45
@@ -162,16 +165,16 @@ ifeq ($(DESIGN_NICKNAME),scp_shadow)
 override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* AO221*
 endif
 
-# the operand fetch of the mask unit starts from the floorplan that took scp_shadow through global
-# routing, and keeps a hold margin after global routing because a rerun costs more than an hour
-scp_mask_fetch_UTILIZATION = 25
-scp_mask_fetch_DENSITY = 0.45
+# the operand fetch of the mask unit keeps a hold margin after global routing because a rerun costs
+# more than an hour, and takes 40% like scp_rq_queue to bound the memory of detailed routing
+scp_mask_fetch_UTILIZATION = 40
+scp_mask_fetch_DENSITY = 0.50
 scp_mask_fetch_ROUTE_HOLD_MARGIN = 5
-# the operand fetch of the permute unit is the same module with wider info and takes the same floorplan
+# the operand fetch of the permute unit is the same module with wider info, laid out at 25%
 scp_perm_fetch_UTILIZATION = 25
 scp_perm_fetch_DENSITY = 0.45
 scp_perm_fetch_ROUTE_HOLD_MARGIN = 5
-# The cells of the mask top gather at the pins of the fetch macro, so they get the same density. The
+# The cells of the mask top gather at the pins of the fetch macro, so they get a density of 0.45. The
 # fetch has pins on all four edges, about five per um. The macro placer put it in a corner 11 um from
 # the die edge, and global routing up to M7 ended with 20,233 overflows, so the fetch sits in the
 # middle of the core with a ring of 10 um free of rows, and the top routes up to M9 to cross it.
