@@ -187,5 +187,11 @@ export MACRO_ROWS_HALO_Y = 10
 endif
 scp_mask_ROUTE_HOLD_MARGIN = 5
 
+# The requant top takes 25 macro runs: the queue and eight each of the multiply, sum and clip stages.
+# A macro run blocks M1 to M6 over its area and M7 runs one way only, so the top routes up to M9 like
+# the mask top, and keeps the same hold margin after global routing.
+scp_rq_MAX_ROUTING_LAYER = M9
+scp_rq_ROUTE_HOLD_MARGIN = 5
+
 # slack per corner and the routed-net count, read by scripts/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(SCP_ROOT)/syn/corner_report.tcl
