@@ -27,7 +27,8 @@ Besides the model, every top-level test runs these checks:
   offered instructions after a trap response and ``o_issue_ready`` low in every cycle of a trap
   response.
 - Each written register receives each of its four EGs exactly once, and a discarded instruction writes
-  nothing after the kill. Both are read from the write-bus and kill probes of *Scarp-VPU
+  nothing after the kill. An illegal instruction sends no kill, so an instruction it discards must
+  write nothing at all. These are read from the write-bus and kill probes of *Scarp-VPU
   microarchitecture*, section Testbench probes.
 - The response bound (12 cycles, below) and the handler-acceptance bound (8 cycles) are measured and
   enforced.
@@ -57,7 +58,8 @@ worst response of each class is logged under the name in the table.
 
 Tags go only to the instructions that enter the window, in program order. In ``tb_top.sv`` the core
 gives each instruction its tag at decode, from ``probe_dec_valid`` and ``probe_dec_local`` of
-``scp_issue``. The netlist has neither net, so ``tb_netlist.v`` still gives a tag at acceptance to every
+``scp_issue``. A trap of an instruction without a tag must have cause 2, and no younger instruction may
+have taken a tag before it. The netlist has neither net, so ``tb_netlist.v`` still gives a tag at acceptance to every
 instruction, which misattributes writes after any instruction answered from decode (Known issues).
 
 .. list-table::
@@ -417,7 +419,12 @@ meets every target.
    * - CSRs and decode
      - ``csr_order``, ``reduction_and_vl_zero``, ``config_sweep`` (0xc5f60001 to 0xc5f60003: every
        vtype encoding, AVLs from 0 to 2^32 - 1, every CSR in all six access forms), ``decode_sweep``
-       (0xdec00001, 0xdec00002: 260 random words each in the vector opcodes, about 60% illegal)
+       (0xdec00001, 0xdec00002: 260 random words each in the vector opcodes, about 60% illegal),
+       ``illegal_behind_fault`` (a reserved encoding decoded behind a load that faults at element 0,
+       discarded by the load's trap and trapping itself after the handler),
+       ``decode_answer_behind_decode_register`` (a ``vsetvli`` decoded while an add waits in the decode
+       register behind a full window), ``decode_answer_discarded_by_trap`` (a ``vsetvli`` decoded behind
+       a dot product that traps at element 200, with vl and vtype read in the handler)
    * - Response bound
      - ``response_bound_window_full``, ``response_bound_scalar_results`` (stores, scalar results and CSR
        accesses alone and behind their source, counted from the latest of acceptance, source writes and
@@ -663,10 +670,10 @@ last column.
    * - Clear-or-trap response after the reference event of the interface specification (or the
        previous response)
      - 12 cycles
-     - Met by every response measured (Response bound check) except in the two cases of
-       ``BOUND_MISSES``: an illegal instruction behind a full window, 1,745 cycles after acceptance, and
-       a masked strided store checked element by element, 16 cycles after its last source read (Known
-       issues)
+     - Met by every response measured (Response bound check) except in the one case of
+       ``BOUND_MISSES``, a masked strided store checked element by element, 16 cycles after its last
+       source read (Known issues). An illegal instruction behind a full window answers 1 cycle after the
+       previous response is taken (``window_full_illegal``).
      - every top-level test, ``trap_timing_older_load``, ``response_bound_*``
    * - First handler instruction accepted after a trap response
      - 8 cycles
@@ -1043,6 +1050,23 @@ Model checking.
      - as above
      - Both top-level tests, ``dv/unit/shadow`` and ``dv/unit/shadow_seq`` fail on
        ``a_owner_disjoint``. Without assertions both top-level tests stop on their watchdog.
+   * - Decode register left out of the local count (copy)
+     - ``rtl/scp_issue.sv``: ``unresp_r + UNRESP_W'(dec_valid_r) - UNRESP_W'(cmt_take)`` in ``lq_ahead``
+       becomes ``unresp_r - UNRESP_W'(cmt_take)``
+     - ``decode_answer_behind_decode_register``, ``decode_answer_discarded_by_trap``
+     - Both fail. In the first the ``vsetvli`` behind the strided load is answered while the load waits
+       in the decode register, so at cycle 62 the load's response carries vl 128. In the second the
+       ``vsetvli`` is answered ahead of the dot product, whose trap the model expects at cycle 80.
+   * - vl kept on a trap (copy)
+     - ``rtl/scp_issue.sv``: ``vl_r <= i_rollback.vl;`` becomes ``vl_r <= vl_r;``
+     - ``decode_answer_discarded_by_trap``
+     - Fails. The handler reads vl 16, set by the discarded ``vsetvli``, at cycle 364 where the model
+       expects 256.
+   * - Local queue kept on a trap (copy)
+     - ``rtl/scp_issue.sv``: ``.i_clear(rollback)`` of the local-queue pointers becomes ``.i_clear(1'b0)``
+     - ``decode_answer_discarded_by_trap``
+     - Fails. The discarded ``vsetvli`` is answered at cycle 354, after the trap response, with no
+       instruction outstanding.
 
 Every fault is caught by a test of ``make test``. Without assertions ``reset_release_pending`` misses
 ``reset_pointer`` and ``bitmap_drop``, which is listed under Known issues.
@@ -1327,6 +1351,9 @@ those counterexamples became are in *Scarp-VPU design review*, section Model che
    =================== ================================= ======= =============================================
    ``scp_issue_msg``   3 instructions in flight          496     the response and handler bounds of the RTL
                                                                  (only the protocol's own bound is checked)
+   ``scp_issue_pipe``  issue, local and response queues  99,241  vtype, vstart, CSR reads, ``vxsat`` and
+                       of 2, a window of 2                       ``vcsr`` waits, fault-only-first loads, the
+                                                                 unit pipelines and reset
    ``scp_commit_pipe`` 2 architectural registers, 2      511,440 Stores. With them the model has 2,593,952
                        shadow slots, a window of 3               states and runs past the five-minute limit.
                                                                  Every window entry therefore holds a new
@@ -1345,7 +1372,7 @@ those counterexamples became are in *Scarp-VPU design review*, section Model che
                                                                  reset are not modelled.
    =================== ================================= ======= =============================================
 
-Every model reports no error in ``make model``.
+Every model reports no error in ``make model JOBS=2``.
 
 Synthesis and timing
 --------------------
@@ -1423,8 +1450,9 @@ Each unit was synthesized whole with ``make synth UNIT=scp_<unit> FLOW_VARIANT=w
                                       because the same ``vd`` selects the superseded registers from the
                                       speculative map. Worst hold slack 23.6 ps, from ``pick_r`` to
                                       ``o_ren_uop``.
-   ``scp_issue``  11,091  1,131.1 ps  This tree. From the registered head class through the legality checks to
-                                      ``lq_r``.
+   ``scp_issue``  11,177  189.4 ps    This tree. From ``i_rollback`` through the CSR write enable to
+                                      ``o_vxsat_clear``, port to port under the unit budgets. Worst hold
+                                      slack 27.3 ps.
    ============== ======= =========== =========================================================================
 
 .. table:: Sub-modules alone (``make synth UNIT=<run>``, then ``make sta UNIT=<run>``)
@@ -2089,7 +2117,7 @@ figures given here, each against its target (Top-level tests). ``make pnr`` is e
        that takes a macro and passes, the ``scp_vrf`` top is missed after two attempts, and the other
        tops and most of their pieces are not yet laid out (Layout runs).
 
-The cases below meet every other check but miss the response bound, and are expected failures in
+The case below meets every other check but misses the response bound, and is an expected failure in
 ``BOUND_MISSES`` of ``dv/tb/test_top.py``, keyed by the worst delay of each class of late response in
 cycles, counted as under Response bound check. Each class is one known issue.
 
@@ -2102,9 +2130,6 @@ cycles, counted as under Response bound check. Each class is one known issue.
    * - ``store element trap``: a store that faults answers late after its last source read
      - A masked strided store that faults past element 0 is checked by the element engine at one
        element a cycle once it is at the head of the load-store table.
-   * - ``illegal``: an illegal instruction answers late behind a full window
-     - It takes a window entry and commits there with its trap, so it waits for room in the window, which
-       a load at the head holds until its last write.
 
 .. list-table::
    :header-rows: 1
@@ -2114,8 +2139,6 @@ cycles, counted as under Response bound check. Each class is one known issue.
      - Worst delay by class
    * - ``region_sweep_lat40``
      - ``store element trap`` 16
-   * - ``window_full_illegal``
-     - ``illegal`` 1745
 
 Other known issues
 ~~~~~~~~~~~~~~~~~~

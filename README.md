@@ -88,7 +88,7 @@ make coverage        # line, branch and cover-point coverage from the data of ma
 make elab            # Yosys: no latch, loop, undriven or multiply driven net
 make formal          # SymbiYosys proofs of scp_shadow with scp_seq, and a simulation of their properties
 make mutants         # the deliberate test bugs of dv/mutants.tsv, each in a copy of the RTL
-make model           # Murphi models of commit and rollback, and of load-store ordering (outside CI)
+make model           # Murphi models of issue, decode answers, commit and load-store order (outside CI)
 make synth           # OpenROAD flow synthesis, whole block or one run UNIT=<run> (outside CI)
 make sta             # setup and hold at both corners of the synthesized netlist (outside CI)
 make sta-block       # the block top over the unit layouts in LAYOUT_WORK (outside CI)
@@ -112,7 +112,7 @@ brackets, and misses are in the known-issues list of doc/verification.rst.
 | dependent ALU instruction, first EG after the producer's | 3 cycles | 2 (`alu_chain_timing`), 3 behind the other units (`alu_chain_timing_units`); missed with three LMUL 8 groups in flight, 6 to 67 (`alu_chain_timing_three_groups`, `chain_random`) |
 | `scp.vrq`, first EG after the dot product's | 9 cycles | 8 (`rq_chain_timing`), 7 behind a dot product of four EGs (`rq_chain_after_short_dot`) |
 | MAC use, 1x1 convolution, 64 channels, LMUL 4, 40-cycle memory | 85% | 89.6% in order (`conv_throughput`), 85.5% with the trap enables set (`conv_throughput_traps`); pipelined loop 94.0% and 93.8% (`conv_pipelined`, `conv_pipelined_traps`), 91.1% and 92.5% on a bounded reordering memory (`conv_pipelined_bounded`, `conv_pipelined_traps_bounded`); missed on an unbounded reordering memory, 84.6% and 77.3% (`conv_throughput_reordering`, `conv_throughput_traps_reordering`), 84.1% and 85.9% (`conv_pipelined_reordering`, `conv_pipelined_traps_reordering`) |
-| clear-or-trap response after the reference event | 12 cycles | checked in every top-level test (Response bound check in doc/verification.rst) and met except in the two cases of `BOUND_MISSES`: an illegal instruction behind a full window (1,745 cycles, `window_full_illegal`) and a store checked element by element (16, `region_sweep_lat40`) |
+| clear-or-trap response after the reference event | 12 cycles | checked in every top-level test (Response bound check in doc/verification.rst) and met except in the one case of `BOUND_MISSES`, a store checked element by element (16, `region_sweep_lat40`); an illegal instruction behind a full window answers in 1 (`window_full_illegal`) |
 | first handler instruction after a trap response | 8 cycles | 2 (every trap test) |
 | `scp.vrq` within one LSB of onnxruntime's QLinearMatMul | 99.9% | 100% of 1,024 outputs, 1,023 exact (`rq_accuracy_onnx`) |
 | unit-stride load stream, 40-cycle memory | 1 beat per cycle | 1.000 at LMUL 4 and 8 on the unbounded and the bounded reordering memory (`load_stream_rate_target`, `load_stream_rate`, `load_stream_rate_bounded_m4`, `load_stream_rate_bounded_m8`) |
@@ -164,11 +164,21 @@ On the final tree, `make lint`, `make elab` and `make formal` (eleven proof task
 their properties) passed. `make test` on the tree before its last testbench change gave 589 passed and
 8 expected failures, each in the known-issues list of doc/verification.rst, and 4 failures that the
 withdrawn tag rule of the testbench caused; those four and the cases around the change pass on the
-final tree. `make coverage` on that run gave 97.4% of lines, 99.3% of branches and 26 of 26 cover points.
+final tree, as do the two decode-answer tests added with the Murphi model of the answers from decode
+(`decode_answer_behind_decode_register`, `decode_answer_discarded_by_trap`). `make coverage` on that
+run gave 97.4% of lines, 99.3% of branches and 26 of 26 cover points.
 `make mutants` on the final RTL gave 25 killed and 3 proved equivalent by eqy, with the two waived rows,
-and `.ci/run` has not been run on this version as a whole. `make model` was not run, because neither
-Murphi model covers the answers from decode. `make pnr` fails, because no unit top has been laid out
-with the unit budgets. A seed soak of fresh programs on the RTL before the store fix stopped only on
+and `.ci/run` has not been run on this version as a whole. `make model JOBS=2` passed, each of its four
+models reporting no error, the answers from decode included. `make pnr` fails, because no unit top has
+been laid out with the unit budgets. A seed soak of fresh programs on the RTL before the store fix stopped only on
 the trapped-store fault that this version fixes (`soak_dense_early_trap`, `soak_mixed_early_trap`,
-`soak_dense_buserr_early_trap`), and saw late responses of faulting stores and illegal instructions,
-which the known-issues list gives.
+`soak_dense_buserr_early_trap`), and saw late responses of faulting stores, which the known-issues
+list gives, and of illegal instructions, which the final RTL answers from decode.
+
+On the final tree, with illegal instructions answered from decode, `make lint`, `make elab` and
+`make formal` passed again. The 94 top-level cases whose names contain illegal, trap, window_full, csr,
+vset, rollback, kill, response_bound, legality, decode_sweep, config_sweep, vill, soak or random gave
+92 passed and 2 expected failures (`chain_random` and `conv_throughput_traps_reordering`, both in the
+known-issues list), and the new case `illegal_behind_fault` passed. `scp_issue` alone was synthesized
+and timed again, with 189.4 ps of setup slack (Units alone in doc/verification.rst). The other cases,
+`make coverage`, `make mutants`, the unit testbenches and `.ci/run` were not run on it.
