@@ -39,6 +39,14 @@ export VERILOG_FILES = $(filter-out $(addprefix $(SCP_ROOT)/rtl/,$(addsuffix .sv
   $(addprefix $(SCP_ROOT)/,$(shell cat $(SCP_ROOT)/rtl/scp_vpu.f)))
 export SDC_FILE = $(SCP_ROOT)/syn/constraint.sdc
 
+# The detailed router frees the memory of each batch of route workers, and glibc malloc keeps it from
+# the system: scp_vrf_bank held 5.2 GB at 30% of the first iteration, against 1.5 GB with jemalloc.
+# jemalloc is therefore preloaded into the flow's tools where it is installed.
+JEMALLOC ?= /usr/lib/x86_64-linux-gnu/libjemalloc.so.2
+ifneq ($(wildcard $(JEMALLOC)),)
+export LD_PRELOAD := $(JEMALLOC)
+endif
+
 # synthesis
 export SYNTH_HDL_FRONTEND = slang
 # yosys's SAT-based share pass ran for more than 20 minutes on this design without finishing, and
