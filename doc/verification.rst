@@ -1659,7 +1659,8 @@ because a signal wire on M7 would block M7 over the macro, and the grid of the r
 stops with PDN-0006. ``scp_mask`` is the first run that takes a macro to be routed, and its GDS merge
 took the routed GDS of ``scp_mask_fetch``.
 
-A run that takes macros routes up to M9 where its wires must cross them (``scp_vrf``, ``scp_mask``),
+A run that takes macros routes up to M9 where its wires must cross them (``scp_vrf``, ``scp_mask``,
+``scp_rq``),
 because a macro blocks M1 to M6 over its whole area and M7 runs in one direction only. The platform's
 OpenRCX rules cover M8 and M9, and its estimates before extraction (``setRC.tcl``) do not list them.
 
@@ -1673,12 +1674,14 @@ OpenRCX rules cover M8 and M9, and its estimates before extraction (``setRC.tcl`
    ``scp_vrf``        30%                 25 x 25 um M9      hold margin 5 ps
    ``scp_seq_board``  12%
    ``scp_shadow``     25%         0.45                       synthesis without ``AO221`` cells
-   ``scp_rq_queue``   25%         0.45                       hold margin 5 ps
+   ``scp_rq_queue``   40%         0.50                       hold margin 5 ps
    ``scp_mac_queue``  25%         0.45                       hold margin 5 ps
-   ``scp_mask_fetch`` 25%         0.45                       hold margin 5 ps
+   ``scp_mask_fetch`` 40%         0.50                       hold margin 5 ps
+   ``scp_perm_fetch`` 25%         0.45                       hold margin 5 ps
    ``scp_mask``                   0.45               M9      fetch in the middle of the core
                                                              (``syn/macro_center.tcl``), rows cut 10 um around
                                                              it, hold margin 5 ps
+   ``scp_rq``                                        M9      hold margin 5 ps
    ================== =========== ======= ========== ======= ====================================================
 
 The register-file macro of ``scp_vrf_bank`` has its 208 pins on its left edge at the M4 pitch and
@@ -1689,9 +1692,16 @@ a die perimeter of at least 172 um, where 40% gives 110 um. At 40% the first det
 of ``scp_shadow`` left 12,722 violations, most of them M2 end-of-line keep-outs between two pins of one
 ``AO221x1``. In a square of 25 um cut from its placement, splitting each ``AO221x1`` into ``AO22x1``
 and ``OR2x2`` took the first-iteration violations from 1,114 to 620, so synthesis of this run keeps off
-``AO221`` (``DONT_USE_CELLS``, overriding the platform's list). ``scp_mask_fetch`` takes the floorplan
-of ``scp_shadow``, and the cells of ``scp_mask`` gather at the pins of the fetch macro. The mask runs
-keep a hold margin because a second run takes more than an hour.
+``AO221`` (``DONT_USE_CELLS``, overriding the platform's list). The cells of ``scp_mask`` gather at
+the pins of the fetch macro. The runs with a hold margin keep it because a second run takes more than
+an hour.
+
+The memory of detailed routing follows the core area. ``scp_perm_fetch`` at 25% (14,599 um2 of core)
+peaked at 11.3 GB with glibc malloc, and at 25% ``scp_rq_queue`` (16,887 um2) would not fit in the
+memory of a shared machine, so ``scp_rq_queue`` and ``scp_mask_fetch`` are laid out at 40%. The router
+frees the memory of each batch of route workers, which glibc keeps from the system, so
+``syn/config.mk`` preloads jemalloc (``LD_PRELOAD``) where it is installed. At 30% of its first
+iteration ``scp_vrf_bank`` held 5.2 GB with glibc and 1.5 GB with jemalloc.
 
 Results
 ~~~~~~~
@@ -1701,10 +1711,11 @@ Each run below was laid out with ``make pnr-run UNIT=<run>`` on the tree of its 
 synthesized, and slack is in ps. The sub-module runs of the first group were laid out with
 ``syn/constraint.sdc`` as it stands, with the RTL of every run unchanged since. A run without flops
 (``scp_rq_clip``, ``scp_perm_plan``, ``scp_vrf_return``, ``scp_mac_sum``) counts its port delays from
-the ideal edge either way. The ``scp_mask`` top was laid out with 750 ps on every port and without
-driving cells or loads, before the unit budgets, and must be laid out again. The second group passed
-with the port delays counted from the ideal clock edge and 750 ps on every port, and has not been laid
-out again.
+the ideal edge either way. ``scp_issue`` is the only unit top laid out with the unit budgets, on the RTL
+that answers illegal instructions from decode. The ``scp_mask`` top was laid out with 750 ps on every
+port and without driving cells or loads, before the unit budgets, and must be laid out again.
+``scp_shadow`` passed with the port delays counted from the ideal clock edge and 750 ps on every port,
+and has not been laid out again.
 
 .. table:: Layout runs with the current port reference
 
@@ -1713,9 +1724,9 @@ out again.
    ================== ================ ================ === ======== ======= ======== ======= ======
    ``scp_vrf_bank``   4,998 + 8 macros 10,146 of 10,146 0   18.9     57.9    535.5    5.6     pass
    ``scp_vrf_return`` 12,644           16,838 of 16,838 0   307.5    140.8   636.3    82.1    pass
-   ``scp_mask_fetch`` 23,196           25,258 of 25,258 0   450.6    73.9    742.8    40.6    pass
+   ``scp_issue``      11,171           10,937 of 10,937 0   161.3    47.0    371.4    32.9    pass
+   ``scp_mask_fetch`` 23,196           25,136 of 25,136 0   476.0    64.7    758.2    38.0    pass
    ``scp_perm_fetch`` 25,792           28,107 of 28,107 0   457.8    75.4    749.5    42.0    pass
-   ``scp_rq_queue``   32,525 (flat)    35,329 of 35,329 0   215.6    84.2    875.8    31.7    pass
    ``scp_rq_mul``     6,840            6,866 of 6,866   0   302.3    85.3    1,083.7  36.9    pass
    ``scp_rq_sum``     1,130            1,402 of 1,402   0   694.4    85.0    1,275.8  39.6    pass
    ``scp_rq_clip``    989              1,326 of 1,326   0   25.5     94.6    537.5    63.1    pass
@@ -1730,11 +1741,14 @@ out again.
    ================== ================ ================ === ======== ======= ======== ======= ======
    Run                Cells            Nets routed      DRC WC setup WC hold BC setup BC hold Result
    ================== ================ ================ === ======== ======= ======== ======= ======
-   ``scp_issue``      11,085           11,883 of 11,883 0   590.6    26.6    867.3    22.1    pass
    ``scp_shadow``     33,365           32,841 of 32,841 0   113.3    30.0    569.1    30.0    pass
    ================== ================ ================ === ======== ======= ======== ======= ======
 
-``scp_perm_fetch`` is the module of ``scp_mask_fetch`` with wider information and takes its floorplan.
+``scp_perm_fetch`` is the module of ``scp_mask_fetch`` with wider information. ``scp_mask_fetch`` was
+laid out at 40% and peaked at 7.2 GB in detailed routing with jemalloc, and ``scp_issue`` at 3.7 GB.
+The worst setup path of ``scp_issue`` runs from port to port (``i_rollback`` to ``o_vxsat_clear``).
+``scp_rq_queue`` passed at 25% (32,525 cells) on an earlier machine and has not yet been laid out at
+40%.
 ``scp_rq_mul``, ``scp_rq_sum``, ``scp_rq_clip``, ``scp_perm_plan``, ``scp_perm_wbuf`` and ``scp_mac_sum``
 were laid out again on this version's RTL and gave the figures of their rows. ``scp_alu_slot`` (26,851
 cells, 5,251 ports) needs a utilization of 18% for its ports to fit on the die edge and passed global
@@ -1789,7 +1803,7 @@ units. Each unit port sees only the 4 fF load and the ``BUFx2`` drive of the con
 gets the ideal clock at its ``i_clk`` pin, and the reset distribution has the 250 ps that the unit
 budgets leave it. The paths inside a unit are left to the run of that unit, whose timing model keeps
 only the paths that reach its ports. ``make sta-block`` has not been run on laid-out units yet, because
-no unit top has been laid out with the unit budgets.
+only the ``scp_issue`` top has been laid out with the unit budgets.
 
 Gate-level checks
 -----------------
@@ -2159,12 +2173,12 @@ Other known issues
    * - The layout of the ``scp_vrf`` top is missed after two attempts, with no routed figures.
      - Global placement stayed congested (8.5% of the routing tiles over capacity at best), because every
        read return takes all 2,048 read-data bits on pins spread over its four edges (Layout runs).
-   * - No unit top has been laid out with the unit port budgets of ``syn/constraint.sdc``, so
-       ``make sta-block`` cannot run, and the wires of the block top between units are timed by no
-       check.
+   * - Only the ``scp_issue`` top has been laid out with the unit port budgets of
+       ``syn/constraint.sdc``, so ``make sta-block`` cannot run, and the wires of the block top between
+       units are timed by no check.
      - The budgets were set from the whole-block synthesis at the start of this version. The earlier
-       passing layouts of ``scp_issue``, ``scp_shadow`` and the ``scp_mask`` top used the earlier port
-       delays and were lost with the machine that held them.
+       passing layouts of ``scp_shadow`` and the ``scp_mask`` top used the earlier port delays and were
+       lost with the machine that held them.
    * - The whole block misses the 2,500 ps clock by 122.7 ps at the slow corner (``make synth``,
        ``make sta``, 1,061,971 cells, total -610.1 ps) on five paths of ``scp_lsu_table`` from its
        ``st_r`` state register back to itself. Every other path has 150.5 ps or more.

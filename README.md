@@ -78,7 +78,7 @@ Layout below).
 The checks need Verilator 5, slang, Yosys, SymbiYosys with Yices and Bitwuzla, eqy, Verible, cocotb 2.1,
 cocotbext-axi, NumPy, onnx, onnxruntime, pytest with pytest-xdist, `gcc-riscv64-unknown-elf` and
 `qemu-user`. `make model` also needs rumur, and the gate-level and layout targets Icarus Verilog and
-the OpenROAD flow (`FLOW_HOME`). `.ci/run` installs the Python and Debian packages, checks the other tools and runs the CI
+the OpenROAD flow (`FLOW_HOME`), which takes jemalloc (Debian `libjemalloc2`) where it is installed. `.ci/run` installs the Python and Debian packages, checks the other tools and runs the CI
 targets.
 
 ```
@@ -149,10 +149,11 @@ not timed.
 
 | unit | pieces laid out | top |
 |---|---|---|
-| scp_issue, scp_shadow | whole, passed with the earlier port delays (750 ps on every port) | to be laid out again with the unit budgets |
+| scp_issue | whole | passes with the unit budgets (WC setup 161.3 ps, BC hold 32.9 ps) |
+| scp_shadow | whole, passed with the earlier port delays (750 ps on every port) | to be laid out again with the unit budgets |
 | scp_vrf | `scp_vrf_bank` and `scp_vrf_return` pass | missed after two attempts, neither routed: global placement stayed congested, because every read return takes all 2,048 read-data bits on pins spread over its four edges |
-| scp_mask | `scp_mask_fetch` passes | passed with the earlier port delays (WC setup 81.6 ps, BC hold 24.9 ps), to be laid out again with the unit budgets |
-| scp_rq | `scp_rq_queue` (flat, with its stores), `scp_rq_mul`, `scp_rq_sum` and `scp_rq_clip` pass | not laid out |
+| scp_mask | `scp_mask_fetch` passes at 40% utilization | passed with the earlier port delays (WC setup 81.6 ps, BC hold 24.9 ps), to be laid out again with the unit budgets |
+| scp_rq | `scp_rq_mul`, `scp_rq_sum` and `scp_rq_clip` pass, `scp_rq_queue` (flat, with its stores) passed at 25% and is not yet laid out at 40% | not laid out |
 | scp_mac | `scp_mac_sum` passes, the other pieces not laid out | not laid out |
 | scp_perm | `scp_perm_plan`, `scp_perm_wbuf` and `scp_perm_fetch` pass, the other pieces not laid out | not laid out |
 | scp_alu | `scp_alu_slot` passed global routing, not routed | not laid out |
@@ -169,8 +170,8 @@ final tree, as do the two decode-answer tests added with the Murphi model of the
 run gave 97.4% of lines, 99.3% of branches and 26 of 26 cover points.
 `make mutants` on the final RTL gave 25 killed and 3 proved equivalent by eqy, with the two waived rows,
 and `.ci/run` has not been run on this version as a whole. `make model JOBS=2` passed, each of its four
-models reporting no error, the answers from decode included. `make pnr` fails, because no unit top has
-been laid out with the unit budgets. A seed soak of fresh programs on the RTL before the store fix stopped only on
+models reporting no error, the answers from decode included. `make pnr` fails, because only the
+`scp_issue` top has been laid out with the unit budgets. A seed soak of fresh programs on the RTL before the store fix stopped only on
 the trapped-store fault that this version fixes (`soak_dense_early_trap`, `soak_mixed_early_trap`,
 `soak_dense_buserr_early_trap`), and saw late responses of faulting stores, which the known-issues
 list gives, and of illegal instructions, which the final RTL answers from decode.
