@@ -39,6 +39,14 @@ export VERILOG_FILES = $(filter-out $(addprefix $(SCP_ROOT)/rtl/,$(addsuffix .sv
   $(addprefix $(SCP_ROOT)/,$(shell cat $(SCP_ROOT)/rtl/scp_vpu.f)))
 export SDC_FILE = $(SCP_ROOT)/syn/constraint.sdc
 
+# The detailed router frees the memory of each batch of route workers, and glibc malloc keeps it from
+# the system: scp_vrf_bank held 5.2 GB at 30% of the first iteration, against 1.5 GB with jemalloc.
+# jemalloc is therefore preloaded into the flow's tools where it is installed.
+JEMALLOC ?= /usr/lib/x86_64-linux-gnu/libjemalloc.so.2
+ifneq ($(wildcard $(JEMALLOC)),)
+export LD_PRELOAD := $(JEMALLOC)
+endif
+
 # synthesis
 export SYNTH_HDL_FRONTEND = slang
 # yosys's SAT-based share pass ran for more than 20 minutes on this design without finishing, and
@@ -115,8 +123,11 @@ export MAX_ROUTING_LAYER = $(or $($(DESIGN_NICKNAME)_MAX_ROUTING_LAYER),\
 
 # the queues hold their lane stores and have about as many cells as scp_shadow, so they take its
 # floorplan, and keep a hold margin after global routing because a rerun costs more than an hour
-scp_rq_queue_UTILIZATION = 25
-scp_rq_queue_DENSITY = 0.45
+# The detailed router of this flow holds about 0.75 MB per um2 of core whatever the utilization
+# (11 GB for scp_perm_fetch at 25%), and at 25% this queue would need about 13 GB. It takes the
+# shared utilization with a lower placement density instead.
+scp_rq_queue_UTILIZATION = 40
+scp_rq_queue_DENSITY = 0.50
 scp_rq_queue_ROUTE_HOLD_MARGIN = 5
 scp_mac_queue_UTILIZATION = 25
 scp_mac_queue_DENSITY = 0.45
@@ -162,16 +173,16 @@ ifeq ($(DESIGN_NICKNAME),scp_shadow)
 override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* AO221*
 endif
 
-# the operand fetch of the mask unit starts from the floorplan that took scp_shadow through global
-# routing, and keeps a hold margin after global routing because a rerun costs more than an hour
-scp_mask_fetch_UTILIZATION = 25
-scp_mask_fetch_DENSITY = 0.45
+# the operand fetch of the mask unit keeps a hold margin after global routing because a rerun costs
+# more than an hour, and takes 40% like scp_rq_queue to bound the memory of detailed routing
+scp_mask_fetch_UTILIZATION = 40
+scp_mask_fetch_DENSITY = 0.50
 scp_mask_fetch_ROUTE_HOLD_MARGIN = 5
-# the operand fetch of the permute unit is the same module with wider info and takes the same floorplan
+# the operand fetch of the permute unit is the same module with wider info, laid out at 25%
 scp_perm_fetch_UTILIZATION = 25
 scp_perm_fetch_DENSITY = 0.45
 scp_perm_fetch_ROUTE_HOLD_MARGIN = 5
-# The cells of the mask top gather at the pins of the fetch macro, so they get the same density. The
+# The cells of the mask top gather at the pins of the fetch macro, so they get a density of 0.45. The
 # fetch has pins on all four edges, about five per um. The macro placer put it in a corner 11 um from
 # the die edge, and global routing up to M7 ended with 20,233 overflows, so the fetch sits in the
 # middle of the core with a ring of 10 um free of rows, and the top routes up to M9 to cross it.
@@ -183,6 +194,12 @@ export MACRO_ROWS_HALO_X = 10
 export MACRO_ROWS_HALO_Y = 10
 endif
 scp_mask_ROUTE_HOLD_MARGIN = 5
+
+# The requant top takes 25 macro runs: the queue and eight each of the multiply, sum and clip stages.
+# A macro run blocks M1 to M6 over its area and M7 runs one way only, so the top routes up to M9 like
+# the mask top, and keeps the same hold margin after global routing.
+scp_rq_MAX_ROUTING_LAYER = M9
+scp_rq_ROUTE_HOLD_MARGIN = 5
 
 # slack per corner and the routed-net count, read by scripts/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(SCP_ROOT)/syn/corner_report.tcl
