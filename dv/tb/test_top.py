@@ -143,42 +143,52 @@ def listing(figures):
     return ", ".join(f"{name} {value}" for name, value in figures.items())
 
 
-@pytest.mark.parametrize("module, case", [pytest.param(module, case, id=case) for module, case in CASES])
-def test_case(simulator, module, case):
+def run_case(simulator, toplevel, module, case, build_dir, runs, extra_env, outputs):
+    """One cocotb case in its own run folder, with the files it writes cleared first."""
     from cocotb_tools.runner import get_results
 
-    # the mutant run builds each simulator on its own first, so that a build failure never reads as a kill
-    if os.environ.get("SCP_BUILD_ONLY"):
-        pytest.skip("simulator built, test not run")
     seed = zlib.crc32(case.encode()) & 0x7FFFFFFF
-    results = RUNS / "results" / f"{case}.xml"
+    results = runs / "results" / f"{case}.xml"
     results.parent.mkdir(parents=True, exist_ok=True)
     results.unlink(missing_ok=True)
-    misses = RUNS / "run" / case / "response_bound_misses.txt"
-    figures = RUNS / "run" / case / "rate_figures.txt"
-    misses.parent.mkdir(parents=True, exist_ok=True)
-    misses.unlink(missing_ok=True)
-    figures.unlink(missing_ok=True)
+    (runs / "run" / case).mkdir(parents=True, exist_ok=True)
+    for path in outputs:
+        path.unlink(missing_ok=True)
     try:
         simulator.test(
-            hdl_toplevel="tb_top",
+            hdl_toplevel=toplevel,
             hdl_toplevel_lang="verilog",
             test_module=module,
             testcase=case,
             seed=seed,
-            build_dir=BUILD / "sim",
-            test_dir=RUNS / "run" / case,
+            build_dir=build_dir,
+            test_dir=runs / "run" / case,
             results_xml=str(results),
             plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed % 1000000 + 1}"],
-            extra_env={"SCP_TB_BUILD": str(BUILD), "SCP_BOUND_MISSES": str(misses), "SCP_RATE_FIGURES": str(figures)},
+            extra_env={"SCP_TB_BUILD": str(BUILD), **extra_env},
         )
     except SystemExit:
         pass
     if not results.is_file():
-        pytest.fail(f"{case}: the simulation ended without results, see {RUNS / 'run' / case}")
+        pytest.fail(f"{case}: the simulation ended without results, see {runs / 'run' / case}")
     total, failed = get_results(results)
     assert total == 1, f"{case}: {total} cocotb tests ran"
     failures = [node for node in ElementTree.parse(results).iter() if node.tag in ("failure", "error")]
+    return total, failed, failures
+
+
+@pytest.mark.parametrize("module, case", [pytest.param(module, case, id=case) for module, case in CASES])
+def test_case(simulator, module, case):
+    # the mutant run builds each simulator on its own first, so that a build failure never reads as a kill
+    if os.environ.get("SCP_BUILD_ONLY"):
+        pytest.skip("simulator built, test not run")
+    misses = RUNS / "run" / case / "response_bound_misses.txt"
+    figures = RUNS / "run" / case / "rate_figures.txt"
+    total, failed, failures = run_case(
+        simulator, "tb_top", module, case, BUILD / "sim", RUNS,
+        {"SCP_BOUND_MISSES": str(misses), "SCP_RATE_FIGURES": str(figures)},
+        [misses, figures],
+    )
     rate_missed = failed == 1 and [node.get("type") for node in failures] == ["RateMiss"]
     if not (rate_missed and case in KNOWN_ISSUES):
         assert failed == 0, f"{case} failed: {' '.join(node.get('message', '') for node in failures)[:400]}"
@@ -217,36 +227,13 @@ def test_case(simulator, module, case):
 
 @pytest.mark.parametrize("case", HARNESS_CASES)
 def test_harness_case(harness_simulator, case):
-    from cocotb_tools.runner import get_results
-
     if os.environ.get("SCP_BUILD_ONLY"):
         pytest.skip("simulator built, test not run")
-    seed = zlib.crc32(case.encode()) & 0x7FFFFFFF
     runs = RUNS / "harness"
-    results = runs / "results" / f"{case}.xml"
-    results.parent.mkdir(parents=True, exist_ok=True)
-    results.unlink(missing_ok=True)
     unmeasured = runs / "run" / case / "response_bound_unmeasured.txt"
-    unmeasured.parent.mkdir(parents=True, exist_ok=True)
-    unmeasured.unlink(missing_ok=True)
-    try:
-        harness_simulator.test(
-            hdl_toplevel=HARNESS.stem,
-            hdl_toplevel_lang="verilog",
-            test_module=HARNESS_MODULE,
-            testcase=case,
-            seed=seed,
-            build_dir=BUILD / "harness_sim",
-            test_dir=runs / "run" / case,
-            results_xml=str(results),
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed % 1000000 + 1}"],
-            extra_env={"SCP_TB_BUILD": str(BUILD), "SCP_BOUND_UNMEASURED": str(unmeasured)},
-        )
-    except SystemExit:
-        pass
-    if not results.is_file():
-        pytest.fail(f"{case}: the simulation ended without results, see {runs / 'run' / case}")
-    total, failed = get_results(results)
-    assert total == 1, f"{case}: {total} cocotb tests ran"
-    failures = [node for node in ElementTree.parse(results).iter() if node.tag in ("failure", "error")]
+    total, failed, failures = run_case(
+        harness_simulator, HARNESS.stem, HARNESS_MODULE, case, BUILD / "harness_sim", runs,
+        {"SCP_BOUND_UNMEASURED": str(unmeasured)},
+        [unmeasured],
+    )
     assert failed == 0, f"{case} failed: {' '.join(node.get('message', '') for node in failures)[:400]}"
