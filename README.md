@@ -156,14 +156,16 @@ not timed.
 
 ## Checks run for this version
 
-`.ci/run` passed on the final RTL and testbench, on this machine with four jobs, in 44 minutes:
-`make lint`, `make elab` and `make formal` (eleven proof tasks and the simulation of their properties)
-passed, `make test` gave 620 passed and 14 expected failures, each in the known-issues list of
-doc/verification.rst, `make coverage` gave 97.4% of lines, 99.3% of branches and 26 of 26 cover points,
-and `make mutants` gave 25 killed and 3 proved equivalent by eqy, with the two waived rows not run.
-`make model JOBS=2` passed, each of its four Murphi models reporting no error, the answers from decode
-included. The fourth soak of doc/verification.rst ran 446 fresh programs on the RTL before the check
-of the first active element of a faulting store, and saw no data or assertion failure. Its late
-store responses are in the known-issues list. `make pnr` fails, because only the `scp_issue` top has
-been laid out with the unit budgets (Layout).
+`.ci/run` passed on the final RTL, on this machine with four jobs, in 44 minutes: `make lint`, `make
+elab` and `make formal` (eleven proof tasks and the simulation of their properties) passed, `make test`
+gave 620 passed and 14 expected failures, each in the known-issues list of doc/verification.rst, `make
+coverage` gave 97.4% of lines, 99.3% of branches and 26 of 26 cover points, and `make mutants` gave 25
+killed and 3 proved equivalent by eqy, with the two waived rows not run. The two case runners of
+`dv/tb/test_top.py` were then merged into one, and the gate-level cases on the RTL, a plain case and
+three expected failures were run through it and gave the same results. `make model JOBS=2` passed, each
+of its four Murphi models reporting no error, the answers from decode included. The fourth soak of
+doc/verification.rst ran 446 fresh programs on the RTL before the check of the first active element of a
+faulting store, and saw no data or assertion failure. Its late store responses are in the known-issues
+list. `make pnr` fails, because only the `scp_issue` top has been laid out with the unit budgets
+(Layout).
 
