@@ -754,13 +754,16 @@ last column.
      - ``rq_accuracy_onnx``
    * - Unit-stride load stream at 40-cycle latency
      - 1 beat per cycle
-     - 1.000 at LMUL 4 and 8 with both memory seeds, and on the bounded-wait memory (3 and 4 of the 52
-       read bursts answered ahead of an older one)
+     - 1.000 at LMUL 4 and 8 on the bounded-wait memory (3 and 4 of the 52 read bursts answered ahead of
+       an older one), and on the unbounded reordering memory for the tests' own streams on both memory
+       seeds only. A longer stream on the unbounded memory falls below one beat per cycle whenever a
+       burst is held back for longer than the loads in flight can cover.
      - ``load_stream_rate_target``, ``load_stream_rate``, ``load_stream_rate_bounded_m4``,
        ``load_stream_rate_bounded_m8``
    * - Unit-stride load stream at 100-cycle latency
      - 1 beat per cycle
-     - 1.000 at LMUL 4 and 8 in order. Reordering across IDs: 1.000 at LMUL 4, 0.995 at LMUL 8, missed.
+     - 1.000 at LMUL 4 and 8 in order. Reordering across IDs without a bound on the wait, for the test's
+       own stream on its seed: 1.000 at LMUL 4, 0.995 at LMUL 8, missed.
      - ``load_stream_rate_lat100``, ``load_stream_rate_lat100_reordering``
    * - Strided and indexed loads at latency 0 (16 reads outstanding)
      - 1 element per cycle

@@ -115,16 +115,19 @@ brackets, and misses are in the known-issues list of doc/verification.rst.
 | clear-or-trap response after the reference event | 12 cycles | checked in every top-level test (Response bound check in doc/verification.rst) and met except in the cases of `BOUND_MISSES`: faulting masked strided stores checked element by element (16, `region_sweep_lat40`, and 42, `soak_dense_late_masked_store`), masked strided, segment and indexed stores with no active element (40, `soak_mixed_late_clear_store`, `store_inactive_outside`), a `vmv.x.s` behind a fault-only-first load that trims vl (14, `move_after_trimmed_vl`, `illegal_random_stream`) and a `vxsat` or `vcsr` access that waits for the B responses of an older store (55, `vxsat_behind_strided_store`); an illegal instruction behind a full window answers in 1 (`window_full_illegal`) |
 | first handler instruction after a trap response | 8 cycles | 2 (every trap test) |
 | `scp.vrq` within one LSB of onnxruntime's QLinearMatMul | 99.9% | 100% of 1,024 outputs, 1,023 exact (`rq_accuracy_onnx`) |
-| unit-stride load stream, 40-cycle memory | 1 beat per cycle | 1.000 at LMUL 4 and 8 on the unbounded and the bounded reordering memory (`load_stream_rate_target`, `load_stream_rate`, `load_stream_rate_bounded_m4`, `load_stream_rate_bounded_m8`) |
-| unit-stride load stream, 100-cycle memory | 1 beat per cycle | 1.000 in order (`load_stream_rate_lat100`); reordering 1.000 at LMUL 4, missed at LMUL 8 with 0.995 (`load_stream_rate_lat100_reordering`) |
+| unit-stride load stream, 40-cycle memory | 1 beat per cycle | 1.000 at LMUL 4 and 8 on the bounded reordering memory (`load_stream_rate_bounded_m4`, `load_stream_rate_bounded_m8`); 1.000 on the unbounded one for the tests' own streams on their seed only (`load_stream_rate_target`, `load_stream_rate`), see below |
+| unit-stride load stream, 100-cycle memory | 1 beat per cycle | 1.000 in order (`load_stream_rate_lat100`); on the unbounded reordering memory, for the test's own stream on its seed, 1.000 at LMUL 4 and missed at LMUL 8 with 0.995 (`load_stream_rate_lat100_reordering`), see below |
 
 The in-order memory answers each read burst a fixed latency after its AR, in AR order. The reordering
 memories keep the fixed latency and serve the due bursts of different IDs in random order, the bursts of
 one ID in order and the beats of each burst back to back. The bounded one first serves a burst that has
 been due for 16 cycles, the oldest first. The unbounded one sets no limit on how long a due burst
-waits. On it the 40-cycle load stream still runs at 1.000, but the 100-cycle stream at LMUL 8 and three
-of the four convolution cases miss, so these figures do not hold on a memory that can leave a burst
-waiting without bound.
+waits. Its load-stream figures are those of the named tests' own short streams on their seed. On that
+memory a longer stream falls below one beat per cycle, at 40 and at 100 cycles and at LMUL 4 and 8,
+whenever a burst is held back for longer than the loads in flight can cover: the load of the late burst
+cannot drain, a superseded LMUL 8 group is not released, and the next load waits for registers. Three
+of the four convolution cases miss on it as well, so none of these figures holds on a memory that can
+leave a burst waiting without bound.
 
 `make synth` and `make sta` on the final RTL give 1,064,635 cells, meeting the 2,500 ps clock with
 195.6 ps of setup slack at the slow corner and 1.7 ps of hold slack at the fast corner, and 724.0 ps and
