@@ -101,8 +101,9 @@ the event open: candidate EG writes on both sides of the bound, an instruction w
 destination that writes no EG (a whole-register move at a large vstart), or a scalar result without a
 granted read that answers more than 12 cycles after acceptance. Such a scalar result took its source
 off the write bus, and the general check does not know which write that was.
-``response_bound_scalar_results`` knows its producers and counts such a result from the write of its
-source EG.
+``response_bound_scalar_results`` and ``scalar_results_behind_trim`` know their producers and count
+such a result from the write of its source EG. The second files a late one in the same way as the
+general check (``Env.file_misses``).
 
 A miss does not stop the test. Each late response is written to ``response_bound_misses.txt`` in the
 run folder of the case, one JSON object a line with its delay and its class, the row of the timing
@@ -510,6 +511,22 @@ meets every target.
        a ``vlse32.v`` of 256 elements on a 40-cycle memory. Element vstart lies on 0x50000 in a page no
        region opens (the segment store's second field, under the segment test), and every store must
        be accepted before the load's last write and trap at element vstart as the model gives.
+   * - Response bound behind a trimmed vl and of ``vxsat`` accesses
+     - Each case runs its program on the lat40 and busy40 memories. ``scalar_results_behind_trim``:
+       ``vmv.x.s``, ``vcpop.m`` and ``vfirst.m`` right behind a ``vle*ff.v`` that trims vl to 12, reading
+       a register written long before, the load's own destination, and the result of an add or compare
+       chained to a ``vdivu.vv`` ahead of the load (e32 m2, e16 m4 and e8 m8). Every result must see vl 12
+       in the model. A result that makes no register-file read is counted from the write of its source
+       EG (element 0, or the first mask bits).
+       ``vxsat_behind_held_stores``: a read and a write of ``vxsat`` and of ``vcsr``, and as a control a
+       read and a write of ``vxrm``, each right behind ``vse16.v``, ``vsse16.v``, ``vsuxei16.v``,
+       ``vsseg2e16.v`` and a masked ``vse16.v`` at vl 12 (6 segments), alone and again behind two
+       ``vse32.v`` of 1 KB that take all eight write bursts. The memory holds every B response of the
+       buffer 100 cycles more, and each store's last B must come more than 12 cycles after both its last
+       read and the access's acceptance. ``vxsat_behind_load_and_saturation``: the same four accesses
+       behind a ``vle32.v`` at m8 and behind ``vsadd.vv`` (e8 m8), ``vsmul.vv`` of -128 by itself (e8 m4)
+       and ``scp.vrq`` (m4) that saturate, each still writing when the access is accepted. Every access
+       behind a saturation must return the flag set in the model.
    * - Bus errors
      - ``bus_error``, ``bus_error_data``, ``bus_error_read_write_close`` (the B error from 3 cycles before
        to 3 cycles after the R error, with 32 status reads while they arrive), ``bus_error_clear_read``,

@@ -261,6 +261,12 @@ def updates_no_element(entry):
     return notes["vl"] == 0 or notes["vstart_before"] >= notes["vl"]
 
 
+def late_record(entry, row, delay):
+    """A late response as the case runner reads it, filed under its row of the timing bounds table."""
+    where = "preamble" if entry.pc is None else f"pc {entry.pc:#x}"
+    return {"class": row, "delay": delay, "instruction": f"{entry.decoded.insn:#010x}", "where": where, "rose": entry.rose}
+
+
 def reference_event(entry, older_access):
     """Class and candidate cycles of the event the response bound counts from, or a class, no cycle
     and the reason where no probe shows it. older_access is the last register-file write or read of
@@ -472,7 +478,7 @@ class Env:
                 late.setdefault(kind, []).append(delta)
                 where = "preamble" if entry.pc is None else f"pc {entry.pc:#x}"
                 row = "store element trap" if entry.decoded.opcode == OPCODE_STORE and entry.seen is not None and entry.seen.trap else TABLE_ROWS[kind]
-                records.append({"class": row, "delay": delta, "instruction": f"{entry.decoded.insn:#010x}", "where": where, "rose": entry.rose})
+                records.append(late_record(entry, row, delta))
                 failures.append(
                     f"{entry.decoded.insn:#010x} at {where} (tag {entry.tag}, {entry.seen}) rose at cycle {entry.rose}, "
                     f"{delta} cycles after cycle {max(starts)} ({kind} at {max(candidates)}, previous taken at {previous_taken})"
@@ -493,7 +499,10 @@ class Env:
         if not failures:
             return
         classes = ", ".join(f"{len(deltas)} {kind} up to {max(deltas)}" for kind, deltas in late.items())
-        message = f"{len(failures)} responses miss the bound of 12 ({classes}): " + "; ".join(failures[:6])
+        self.file_misses(f"{len(failures)} responses miss the bound of 12 ({classes}): " + "; ".join(failures[:6]), records)
+
+    def file_misses(self, message, records):
+        """Hand late responses to the case runner, or fail at once without its file."""
         if not self.bound_misses:
             raise CheckFailure(message)
         # the case runner fails the case on this file after the test ends, so the checks of the test

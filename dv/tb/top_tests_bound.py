@@ -1,0 +1,160 @@
+import cocotb
+from cocotb.triggers import RisingEdge
+
+import program
+from axi_memory import PROFILES
+from core import CheckFailure
+from env import TABLE_ROWS, group_writes, late_record
+from top_tests import expect_traps, guarded, start
+from top_tests_release import entry_at
+
+BOUND = 12
+TRIMMED_VL = 12
+B_HOLD = 100
+PROFILES_RUN = ("lat40", "busy40")
+
+# where each scalar result takes its source, and the group size of the instruction that writes it
+SCALAR_RESULTS = ("move", "count", "first")
+SCALAR_SOURCES = {"idle": None, "load": 2, "chain_m2": 2, "chain_m4": 4, "chain_m8": 8}
+
+# each store runs alone, and again behind two stores that hold every write burst that may be outstanding
+STORES = ("unit", "strided", "indexed", "segment", "masked")
+STORE_PLACES = ("direct", "full")
+SATURATING = ("add", "multiply", "requantize")
+VXSAT_ACCESSES = ("vxsat_read", "vxsat_write", "vcsr_read", "vcsr_write")
+VXRM_ACCESSES = ("vxrm_read", "vxrm_write")
+
+
+def response_delay(core, entry, after_older=False, source=None):
+    """Cycles from the later of the reference event and the previous response to the rise of the
+    response. The reference event is the last source read, the write of the source EG where the unit
+    takes it off the write bus, or acceptance, and for a vxsat or vcsr access the last register-file
+    access of every older instruction."""
+    index = core.history.index(entry)
+    start = max([entry.accepted, core.history[index - 1].responded, *(read[0] for read in entry.reads)])
+    if source is not None:
+        start = max(start, source)
+    if after_older:
+        start = max([start, *(event[0] for older in core.history[:index] for event in older.writes + older.reads)])
+    return entry.rose - start
+
+
+def watch_writes(env):
+    """The cycles of every last W beat and every B response, in lists the caller may clear."""
+    handshakes = {"w": [], "b": []}
+
+    async def watch():
+        dut = env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.axi_wvalid.value) and int(dut.axi_wready.value) and int(dut.axi_wlast.value):
+                handshakes["w"].append(env.cycle)
+            if int(dut.axi_bvalid.value) and int(dut.axi_bready.value):
+                handshakes["b"].append(env.cycle)
+
+    cocotb.start_soon(watch())
+    return handshakes
+
+
+@cocotb.test()
+async def scalar_results_behind_trim(dut):
+    env = await start(dut, "scalar_results_behind_trim")
+    elf = program.build("bound_scalar")
+    late = []
+    for profile in PROFILES_RUN:
+        env.axi.apply_profile(PROFILES[profile])
+        core = await env.run_program(elf, regions=guarded(elf))
+        expect_traps(env, elf, [])
+
+        for result in SCALAR_RESULTS:
+            for source, registers in SCALAR_SOURCES.items():
+                label = f"{source}_{result}"
+                entry = entry_at(core.history, elf, label)
+                trim = entry_at(core.history, elf, f"trim_{label}")
+                if entry.notes["vl"] != TRIMMED_VL or core.history.index(entry) - core.history.index(trim) > 2:
+                    raise CheckFailure(f"{profile} {label}: vl {entry.notes['vl']} in the model, so the case is not behind a trimmed vl")
+
+                # The general check leaves a late result without a read unmeasured, because it cannot tell
+                # which write it took. Here the source is known, element 0 or the first mask bits, and a
+                # miss goes to the runner as the general check's do.
+                delay, written = response_delay(core, entry), None
+                if not entry.reads and delay > BOUND:
+                    if registers is None:
+                        raise CheckFailure(f"{profile} {label}: no read of its old source seen, and the response rose {delay} cycles after acceptance")
+                    producer = entry_at(core.history, elf, f"source_{label}")
+                    candidates, reason = group_writes(producer, 0, 8, registers if source == "load" or result == "move" else 1)
+                    if not candidates:
+                        raise CheckFailure(f"{profile} {label}: write of the source EG not found ({reason})")
+                    written = candidates[0]
+                    delay = response_delay(core, entry, source=written)
+                    if delay > BOUND:
+                        late.append((f"{profile} {label} rose {delay} cycles after the write of its source EG at {written}",
+                                     late_record(entry, TABLE_ROWS["scalar read"], delay)))
+                env.log.info("%s %s: trim answered %d, accepted %d, reads %s, source written %s, rose %d, %d cycles", profile, label,
+                             trim.responded, entry.accepted, sorted(read[0] for read in entry.reads), written, entry.rose, delay)
+        await env.reset()
+    if late:
+        env.file_misses("; ".join(note for note, _ in late), [record for _, record in late])
+
+
+@cocotb.test()
+async def vxsat_behind_held_stores(dut):
+    env = await start(dut, "vxsat_behind_held_stores")
+    elf = program.build("bound_vxsat", ["STORES=1"])
+    buffer = elf.symbols["buffer"]
+    handshakes = watch_writes(env)
+    for profile in PROFILES_RUN:
+        env.axi.apply_profile(PROFILES[profile])
+        env.axi.hold_b(buffer, buffer + 8191, B_HOLD)
+        for cycles in handshakes.values():
+            cycles.clear()
+        core = await env.run_program(elf, regions=guarded(elf))
+        expect_traps(env, elf, [])
+
+        for access_kind in VXSAT_ACCESSES + VXRM_ACCESSES:
+            for place in STORE_PLACES:
+                for store_kind in STORES:
+                    label = f"{store_kind}_{place}_{access_kind}"
+                    store = entry_at(core.history, elf, f"before_{label}")
+                    access = entry_at(core.history, elf, label)
+                    if not store.reads:
+                        raise CheckFailure(f"{profile} {label}: the store made no register-file read, so the reference event is unknown")
+
+                    # the next instruction waits for o_idle, so every write in between is the store's
+                    following = core.history[core.history.index(access) + 1].accepted
+                    last_read = max(read[0] for read in store.reads)
+                    last_w, last_b = (max((cycle for cycle in cycles if store.accepted < cycle < following), default=0) for cycles in handshakes.values())
+                    if last_b <= max(last_read, access.accepted) + BOUND:
+                        raise CheckFailure(f"{profile} {label}: last B response at {last_b}, too soon after the store's last read at {last_read}")
+                    env.log.info("%s %s: store reads %d to %d, last W %d, last B %d, access accepted %d, rose %d, %d cycles",
+                                 profile, label, min(read[0] for read in store.reads), last_read, last_w, last_b, access.accepted,
+                                 access.rose, response_delay(core, access, access_kind in VXSAT_ACCESSES))
+        env.axi.b_holds.clear()
+        await env.reset()
+
+
+@cocotb.test()
+async def vxsat_behind_load_and_saturation(dut):
+    env = await start(dut, "vxsat_behind_load_and_saturation")
+    elf = program.build("bound_vxsat", ["STORES=0"])
+    for profile in PROFILES_RUN:
+        env.axi.apply_profile(PROFILES[profile])
+        core = await env.run_program(elf, regions=guarded(elf))
+        expect_traps(env, elf, [])
+
+        for access_kind in VXSAT_ACCESSES:
+            for older_kind in ("load", *SATURATING):
+                label = f"{older_kind}_{access_kind}"
+                older = entry_at(core.history, elf, f"before_{label}")
+                access = entry_at(core.history, elf, label)
+                last_write = max((write[0] for write in older.writes), default=None)
+                if last_write is None or last_write <= access.accepted:
+                    raise CheckFailure(f"{profile} {label}: the older instruction wrote its last EG at {last_write}, "
+                                       f"before the access was accepted at {access.accepted}")
+
+                # every access returns the old flag, which the model must show set by the saturation
+                if older_kind in SATURATING and not access.expected.data & 1:
+                    raise CheckFailure(f"{profile} {label}: the model returns {access.expected.data:#x}, so nothing saturated")
+                env.log.info("%s %s: older last EG %d, access accepted %d, returned %#x, rose %d, %d cycles", profile, label,
+                             last_write, access.accepted, access.seen.data, access.rose, response_delay(core, access, True))
+        await env.reset()
