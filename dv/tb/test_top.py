@@ -69,8 +69,6 @@ BOUND_MISSES = {
     "soak_dense_late_masked_store": {"store element trap": 42},
     "soak_mixed_late_clear_store": {"vector sources": 40},
     "store_inactive_outside": {"vector sources": 40},
-    "move_after_trimmed_vl": {"vector sources": 14},
-    "illegal_random_stream": {"vector sources": 14},
     "vxsat_behind_strided_store": {"vxsat or vcsr": 55},
 }
 
