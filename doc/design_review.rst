@@ -339,9 +339,12 @@ Findings
        ``vmv.x.s a7, v10``. The move reads EG 0 of its source at cycle 286 and its response rises at 300,
        14 cycles later against 12. No illegal instruction takes part.
      - Low (response bound, 2 cycles)
-     - None yet. The cause has not been traced, and the case is a known issue.
-     - ``move_after_trimmed_vl``, ``illegal_random_stream`` (seed 0x111e0002), both expected failures
-       in ``BOUND_MISSES``.
+     - The adds stay chained while the divide has EGs left to write, but at vl 12 their tail steps do
+       not wait for it, so the averaging add and the last add issue seven steps each as chained heads
+       ahead of the younger move. An issuable ``vmv.x.s`` goes ahead of every chained head in the ALU
+       select (assertion ``a_move_first``), so the move answers 5 cycles after its read. ``vcpop.m``
+       and ``vfirst.m`` run in program order in the mask unit and never meet this wait.
+     - ``move_after_trimmed_vl``, ``illegal_random_stream`` (seed 0x111e0002).
    * - 38
      - At e16 m1 and vl 12 on a 40-cycle memory with channel pauses, ``vle32.v``, then
        ``vsse32.v v8`` with stride 4 over the 48 bytes below a closed region, ``vredsum.vs`` and
