@@ -7,6 +7,8 @@
   logic      [NPHYS*EG_PER_REG-1:0] eg_ready;
   kill_t                            kill;
   tag_t                             cmt_tag;
+  logic                             sat_busy;
+  logic                             sat_pending;
 
   scp_seq u_seq (
       .i_clk             (clk),
@@ -32,8 +34,8 @@
       .o_ret_valid       (ret_valid),
       .o_ret_vxsat       (ret_vxsat),
       .i_vxsat_clear     (1'b0),
-      .o_sat_busy        (),
-      .o_sat_pending     (),
+      .o_sat_busy        (sat_busy),
+      .o_sat_pending     (sat_pending),
       .o_seq_unresp      (seq_unresp),
       .o_seq_busy        (seq_busy),
       .o_disp_valid      (disp_valid),

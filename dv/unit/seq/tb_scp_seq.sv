@@ -65,6 +65,9 @@ module tb_scp_seq;
   int     reported_done    [NUNIT];
   int     reported_status  [NUNIT];
   int     written_id       [NBANK];
+  bit     sat_busy_expected;
+  bit     sat_pending_expected;
+  int     store_only_cycles;
 
   int     errors;
   int     accepted;
@@ -82,6 +85,15 @@ module tb_scp_seq;
         u.lsu_mode == LSU_WHOLE;
     return u.unit == UNIT_LSU && u.op == OP_W'(LSU_LOAD) && u.wr_vd && u.vm && u.vstart == 0 &&
         contiguous;
+  endfunction
+
+  // an entry with no unit counts as done from rename
+  function automatic bit finished(input entry_t entry);
+    return entry.done || entry.r.u.unit == UNIT_NONE;
+  endfunction
+
+  function automatic bit is_store(input uop_t u);
+    return u.unit == UNIT_LSU && u.op == OP_W'(LSU_STORE);
   endfunction
 
   function automatic bit read_over(input entry_t entry);
@@ -138,6 +150,8 @@ module tb_scp_seq;
     killed_last.delete();
     kill_prev = 1'b0;
     passed = 0;
+    sat_busy_expected = 1'b0;
+    sat_pending_expected = 1'b0;
     next_tag = '0;
   endtask
 
@@ -173,6 +187,7 @@ module tb_scp_seq;
       uop.result = 1'(kind >= 75 && kind < 85);
       uop.rd_vs3 = 1'(kind >= 85);
       uop.trappable = 1'(uop.unit == UNIT_LSU || chance(10));
+      if (uop.unit == UNIT_LSU && uop.rd_vs3 && chance(75)) uop.op = OP_W'(LSU_STORE);
       if (uop.unit == UNIT_LSU) begin
         uop.vm = chance(75);
         uop.vtype.vta = chance(75);
@@ -374,6 +389,23 @@ module tb_scp_seq;
       fail("seq_unresp low with an unresponded instruction");
     if (window.size() != 0 && !seq_busy) fail("seq_busy low with an unretired instruction");
 
+    // vxsat and vcsr accesses wait for every entry but a store, a cycle late
+    if (sat_busy != sat_busy_expected)
+      fail($sformatf("sat_busy %0b, expected %0b", sat_busy, sat_busy_expected));
+    if (sat_pending != sat_pending_expected)
+      fail($sformatf("sat_pending %0b, expected %0b", sat_pending, sat_pending_expected));
+    sat_busy_expected = 1'b0;
+    sat_pending_expected = 1'b0;
+    foreach (window[index]) begin
+      if (!is_store(window[index].r.u) && !finished(window[index])) sat_busy_expected = 1'b1;
+      if (window[index].done && window[index].vxsat) sat_pending_expected = 1'b1;
+    end
+    foreach (window[index])
+    if (!finished(window[index]) && !sat_busy_expected) begin
+      store_only_cycles++;
+      break;
+    end
+
     // scoreboard of every element group still tracked
     foreach (tracked[index])
       if (tracked[index] && eg_ready[index] != written[index])
@@ -471,7 +503,7 @@ module tb_scp_seq;
     entry.cause = entry.trap ? CAUSE_LD_ACCESS : '0;
     entry.elem = entry.trap ? vlen_t'($urandom_range(int'(offer.u.vl) - 1)) : '0;
     entry.data = $urandom;
-    entry.vxsat = 1'(chance(20));
+    entry.vxsat = !is_store(offer.u) && chance(20);
     if (offer.u.wr_vd)
       for (int k = 0; k < int'(offer.u.nreg_vd); k++) begin
         owned[offer.pvd[k]] = 1'b1;
@@ -577,6 +609,7 @@ module tb_scp_seq;
     kill_now = 1'b0;
     kill_prev = 1'b0;
     stale_reports = 0;
+    store_only_cycles = 0;
     random_offers = 1'b0;
     allow_traps = 1'b0;
     hold_dispatch = 1'b0;
@@ -621,6 +654,7 @@ module tb_scp_seq;
 
     if (traps == 0 || committed_count < 1000 || stale_reports == 0)
       fail($sformatf("too little traffic: %0d commits, %0d traps", committed_count, traps));
+    if (store_only_cycles == 0) fail("no cycle with only stores unfinished");
     $display("accepted %0d dispatched %0d committed %0d traps %0d retired %0d", accepted,
              dispatched_count, committed_count, traps, retired);
     if (errors == 0) $display("PASS");
