@@ -69,7 +69,6 @@ BOUND_MISSES = {
     "soak_dense_late_masked_store": {"store element trap": 42},
     "soak_mixed_late_clear_store": {"vector sources": 40},
     "store_inactive_outside": {"vector sources": 40},
-    "vxsat_behind_strided_store": {"vxsat or vcsr": 55},
 }
 
 BUILD_ARGS = ["--assert", "--coverage-user", "--coverage-line", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"]

@@ -480,9 +480,8 @@ async def move_after_trimmed_vl(dut):
 
 
 
-@cocotb.test()
-async def vxsat_behind_strided_store(dut):
-    env = await start(dut, "vxsat_behind_strided_store", profile="busy40")
+async def vxsat_behind_store(dut, case, profile):
+    env = await start(dut, case, profile=profile)
     responses = []
 
     async def watch_b():
@@ -492,10 +491,13 @@ async def vxsat_behind_strided_store(dut):
                 responses.append(env.cycle)
 
     cocotb.start_soon(watch_b())
-    for variant, what in enumerate(("vxsat read", "vxsat write", "vcsr read")):
+    for variant, what in enumerate(("vxsat read", "vxsat write", "vcsr read", "vxsat read after a saturating add")):
         elf = program.build("vxsat_behind_store", [f"VARIANT={variant}"])
         responses.clear()
         core = await env.run_program(elf, regions=guarded(elf))
+        expect_model(env, elf, guarded(elf), buffer_words=1)
+        if variant == 3 and env.bus_memory.read(elf.symbols["buffer"], 4) != bytes([1, 0, 0, 0]):
+            raise CheckFailure("the add before the store did not saturate, so the read does not wait for it")
 
         # the runner fails the case on the response bound; this only logs the store's reads, its B responses and the access
         store = entry_at(core.history, elf, "store")
@@ -507,3 +509,14 @@ async def vxsat_behind_strided_store(dut):
                      what, store.responded, min(read[0] for read in store.reads), last_read,
                      [cycle for cycle in responses if last_read <= cycle <= access.rose], access.accepted, access.rose)
         await env.reset()
+
+
+@cocotb.test()
+async def vxsat_behind_strided_store(dut):
+    await vxsat_behind_store(dut, "vxsat_behind_strided_store", "busy40")
+
+
+# every B response comes 40 cycles after its W beat, and the ninth transfer waits for the first B
+@cocotb.test()
+async def vxsat_behind_late_b(dut):
+    await vxsat_behind_store(dut, "vxsat_behind_late_b", "steady40")
