@@ -356,9 +356,14 @@ Findings
        the suite, gave vxsat accesses up to 116 cycles late. No illegal instruction takes part in the
        reduced case.
      - Medium (response bound)
-     - None yet. Either the access stops waiting for the B responses of older stores, or the
-       specification names them in the reference event. The case is a known issue.
-     - ``vxsat_behind_strided_store``, an expected failure in ``BOUND_MISSES``.
+     - The window marks stores at rename and leaves them out of the completion that a vxsat or vcsr
+       access waits for. The access still waits for every older response and for every other older
+       instruction to report done, which each unit does right after its last register-file access.
+       A store cannot saturate, and an assertion checks that none reports a saturation.
+     - ``vxsat_behind_strided_store`` and ``vxsat_behind_late_b`` (every B response 40 cycles after its
+       W beat), each with a vxsat read, a vxsat write, a vcsr read and a vxsat read behind a saturating
+       add chained to the load. Both fail on the bound before the fix (57 and 48 cycles late). The
+       ``scp_seq`` unit bench compares ``sat_busy`` and ``sat_pending`` with its own window.
 
 Findings 22 to 27 are cases that the description of the out-of-order drain left open. The RTL already
 handled each of them, and each rule is stated in the load-store section of the microarchitecture.

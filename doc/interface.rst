@@ -844,8 +844,10 @@ Collisions with a trap or a reset are given under `Traps`_ and `Reset`_.
        instructions use the old value (rounding mode, trap enables, regions) and younger ones the new
        value, and a trap does not undo the write.
    * - Read or write of ``vxsat`` or ``vcsr`` and older saturating instructions
-     - The access waits for every older instruction to complete. A read returns every older saturation,
-       and a write of 0 after a saturating instruction leaves 0.
+     - The access waits until every older instruction has been answered and every older instruction
+       other than a store has made its last register-file write or read. It does not wait for the
+       source reads of an older store or for its writes to reach memory. A read returns every older
+       saturation, and a write of 0 after a saturating instruction leaves 0.
    * - Read of another CSR and older instructions
      - The value in program order. vl, vtype and vstart read as the older instructions left them,
        including a vl trimmed by a fault-only-first load.

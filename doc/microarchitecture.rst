@@ -230,9 +230,10 @@ committed map takes the committing register and the speculative map the renamed 
    ``rollback``                             shadow    Trap at the commit point, with the vtype, vl
                                                       and vstart to restore (``rollback_t``)
    ``win_unresp``                           shadow    Some instruction has not committed
-   ``sat_busy``, ``sat_pending``            seq       Some entry has not reported done, and the OR of
-                                                      the saturation of done entries not yet
-                                                      retired, both registered
+   ``sat_busy``, ``sat_pending``            seq       Some entry other than a store has not
+                                                      reported done, and the OR of the saturation
+                                                      of done entries not yet retired, both
+                                                      registered
    ``vxsat_clear``                          issue     A vxsat or vcsr write clears ``sat_pending``
    ``vxsat_set``                            shadow    A retiring instruction saturated
    ``ren_valid``, ``ren_uop``               shadow    Renamed uop (``ren_ready``, ``ren_tag`` back)
@@ -549,12 +550,19 @@ instruction younger than the illegal one. An older trap flushes the local queue 
 instruction with it.
 
 A CSR write other than ``vset{i}vl{i}`` waits in decode until the decode register and the local queue
-are empty and ``win_unresp`` is clear. An access to vxsat or vcsr also waits until ``sat_busy`` is clear, so every older
-instruction has reported done, though not every one has retired. A read returns the CSR ORed with
-``sat_pending``, and a write clears the saturation flags of the window entries as well as the CSR, and
-overrides a saturation merged from an entry that retires in the same cycle. Both flags lag the window by
-one cycle, which is safe because an entry renamed in that cycle has not yet responded and the access
-is still held by ``win_unresp``.
+are empty and ``win_unresp`` is clear. An access to vxsat or vcsr also waits until ``sat_busy`` is
+clear, so every older instruction other than a store has reported done, though not every one has
+retired. Every unit but the LSU reports done in the cycle after the last EG or scalar result of the
+instruction leaves its write buffer, and the LSU reports a load once its last write has left the load
+write buffer, so the access follows the last register-file access of the older instructions closely. A
+store reports done only when it has finished sending its data, which can be long after its last source
+read when AW, W or the limit of eight outstanding writes holds it back. Stores are therefore marked at
+rename and left out of ``sat_busy``. They cannot change vxsat, and every instruction took its vxrm at
+decode, so nothing that the access reads or writes depends on them. An assertion in the window checks
+that no store reports a saturation. A read returns the CSR ORed with ``sat_pending``, and a write clears
+the saturation flags of the window entries as well as the CSR, and overrides a saturation merged from an
+entry that retires in the same cycle. Both flags lag the window by one cycle, which is safe because an
+entry renamed in that cycle has not yet responded and the access is still held by ``win_unresp``.
 
 Regions, bus errors and idle
 ----------------------------
