@@ -631,8 +631,8 @@ Select
   for the EG at the head of the unit's own write buffer. An operand captured off the write bus counts
   from the next cycle. A ``vmv.x.s`` goes first, then the oldest slot with a chained head, then the
   oldest. A chained head keeps this priority after its capture cycle. The move comes first because
-  every younger response waits for it, while a slot stays chained for its whole group as long as a
-  long producer such as a divide has EGs left to write. The chosen step, its lane controls
+  every younger response waits for it, and a slot stays chained for its whole group while a producer
+  such as a divide still has EGs to write. The chosen step, its lane controls
   and its operands (scalars replicated, widened halves extended) are registered in the execute register.
   The step goes on only if its slot is not killed and, when it waits for the unit's own write, that write
   is granted in the same cycle. The kill and the write grant reach only valid and pop bits, never the
