@@ -344,7 +344,9 @@ Findings
        ahead of the younger move. An issuable ``vmv.x.s`` goes ahead of every chained head in the ALU
        select (assertion ``a_move_first``), so the move answers 5 cycles after its read. ``vcpop.m``
        and ``vfirst.m`` run in program order in the mask unit and never meet this wait.
-     - ``move_after_trimmed_vl``, ``illegal_random_stream`` (seed 0x111e0002).
+     - ``move_after_trimmed_vl``, ``illegal_random_stream`` (seed 0x111e0002), and
+       ``scalar_results_behind_trim``, whose ``vmv.x.s`` behind an add chained at e16 m4 answered 18
+       cycles after its source EG before the fix.
    * - 38
      - At e16 m1 and vl 12 on a 40-cycle memory with channel pauses, ``vle32.v``, then
        ``vsse32.v v8`` with stride 4 over the 48 bytes below a closed region, ``vredsum.vs`` and
@@ -364,6 +366,8 @@ Findings
        W beat), each with a vxsat read, a vxsat write, a vcsr read and a vxsat read behind a saturating
        add chained to the load. Both fail on the bound before the fix (57 and 48 cycles late). The
        ``scp_seq`` unit bench compares ``sat_busy`` and ``sat_pending`` with its own window.
+       ``vxsat_behind_held_stores`` repeats the accesses behind unit-stride, strided, indexed, segment and
+       masked stores whose B responses are held 100 cycles, and failed before the fix by up to 155 cycles.
 
 Findings 22 to 27 are cases that the description of the out-of-order drain left open. The RTL already
 handled each of them, and each rule is stated in the load-store section of the microarchitecture.

@@ -486,9 +486,10 @@ meets every target.
        ``response_without_execution`` (on a memory 100 cycles away, accesses answer before their data
        and ``vdivu.vv``, ``scp.vqdot.vx`` and ``scp.vrq`` with their traps disabled before their last EG),
        ``move_after_trimmed_vl`` (a ``vmv.x.s`` behind adds chained to a divide, with a
-       fault-only-first load between them that trims vl to 12), ``vxsat_behind_strided_store`` (a ``vxsat`` read,
-       a ``vxsat`` write and a ``vcsr`` read behind a strided store of 12 elements on the busy40 memory,
-       with the store's B responses logged)
+       fault-only-first load between them that trims vl to 12), ``vxsat_behind_strided_store`` and
+       ``vxsat_behind_late_b`` (a ``vxsat`` read, a ``vxsat`` write, a ``vcsr`` read and a ``vxsat`` read
+       behind a saturating add, each behind a strided store of 12 elements, on the busy40 memory and on
+       a memory whose B responses come 40 cycles after the W beat)
    * - Response bound of indexed stores
      - ``response_bound_indexed_store_idle`` and ``response_bound_indexed_store_busy``: ``vsuxei32.v``,
        ``vsoxei32.v`` and ``vsuxseg2ei32.v`` at e32 m1 (4 index EGs) and ``vsuxei32.v`` at e32 m4 (16),
@@ -756,10 +757,11 @@ last column.
    * - Clear-or-trap response after the reference event of the interface specification (or the
        previous response)
      - 12 cycles
-     - Met by every response measured (Response bound check) except in the one case of
-       ``BOUND_MISSES``, a masked strided store checked element by element, 16 cycles after its last
-       source read (Known issues). An illegal instruction behind a full window answers 1 cycle after the
-       previous response is taken (``window_full_illegal``).
+     - Met by every response measured (Response bound check) except in the cases of ``BOUND_MISSES``:
+       faulting masked stores checked element by element (up to 42 cycles after the last source read)
+       and masked strided, segment and indexed stores with no active element (up to 40), both under
+       Known issues. An illegal instruction behind a full window answers 1 cycle after the previous
+       response is taken (``window_full_illegal``).
      - every top-level test, ``trap_timing_older_load``, ``response_bound_*``
    * - First handler instruction accepted after a trap response
      - 8 cycles
@@ -2284,16 +2286,6 @@ cycles, counted as under Response bound check. Each class is one known issue.
      - Its address range reaches a closed region only through inactive elements, so the element
        engine walks every body element at the head of the load-store table after the store has read
        v0 and its indices, and makes no later read that the bound could count from.
-   * - ``vector sources``: a ``vmv.x.s`` behind a fault-only-first load that trims vl answers late
-       after its source read
-     - At e32 m2, ``vdivu.vv``, a ``vle32ff.v`` that trims vl from 32 to 12, two adds and an averaging
-       add chained to the divide, then ``vmv.x.s a7, v10``: the move reads EG 0 of its source at cycle
-       286 and its response rises at 300. The cause has not been traced.
-   * - ``vxsat or vcsr``: an access behind a store answers after the store's B responses
-     - Behind a strided store whose 12 elements go out as single transfers on a 40-cycle memory, a
-       ``vxsat`` or ``vcsr`` access rises 3 to 6 cycles after the store's last B response, up to 55
-       cycles after the store's last source read, which is the reference event. The access waits for the
-       store's writes to complete.
 
 .. list-table::
    :header-rows: 1
@@ -2309,12 +2301,6 @@ cycles, counted as under Response bound check. Each class is one known issue.
      - ``vector sources`` 40
    * - ``store_inactive_outside``
      - ``vector sources`` 40
-   * - ``move_after_trimmed_vl``
-     - ``vector sources`` 14
-   * - ``illegal_random_stream``
-     - ``vector sources`` 14 (seed 0x111e0002, which holds the same sequence)
-   * - ``vxsat_behind_strided_store``
-     - ``vxsat or vcsr`` 55
 
 Other known issues
 ~~~~~~~~~~~~~~~~~~
