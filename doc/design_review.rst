@@ -51,7 +51,8 @@ Findings
        ``csrwi vxsat, 0`` executes at decode, and ``csrr vxsat`` returns 1. A ``vle32.v`` at m8 followed
        by a write that removes region 0's read permission faults on the beats checked after the write.
      - High
-     - As 2. Reads and writes of vxsat and vcsr also wait until every older instruction has completed.
+     - As 2. Reads and writes of vxsat and vcsr also wait until every older instruction other than a
+       store has completed (finding 38).
      - ``csr_order``, ``vxsat_order``
    * - 4
      - The 3-cycle ALU chaining target is missed. With the reset map, in ``vadd.vv v1, v5, v9`` then
@@ -358,10 +359,9 @@ Findings
        the suite, gave vxsat accesses up to 116 cycles late. No illegal instruction takes part in the
        reduced case.
      - Medium (response bound)
-     - The window marks stores at rename and leaves them out of the completion that a vxsat or vcsr
-       access waits for. The access still waits for every older response and for every other older
-       instruction to report done, which each unit does right after its last register-file access.
-       A store cannot saturate, and an assertion checks that none reports a saturation.
+     - The window marks stores at rename and leaves them out of ``sat_busy``, so the access no longer
+       waits for the writes of an older store (*Scarp-VPU microarchitecture*, section Window status
+       towards decode). A store cannot saturate (assertion ``a_vxsat_not_store``).
      - ``vxsat_behind_strided_store`` and ``vxsat_behind_late_b`` (every B response 40 cycles after its
        W beat), each with a vxsat read, a vxsat write, a vcsr read and a vxsat read behind a saturating
        add chained to the load. Both fail on the bound before the fix (57 and 48 cycles late). The

@@ -558,11 +558,12 @@ write buffer, so the access follows the last register-file access of the older i
 store reports done only when it has finished sending its data, which can be long after its last source
 read when AW, W or the limit of eight outstanding writes holds it back. Stores are therefore marked at
 rename and left out of ``sat_busy``. They cannot change vxsat, and every instruction took its vxrm at
-decode, so nothing that the access reads or writes depends on them. An assertion in the window checks
-that no store reports a saturation. A read returns the CSR ORed with ``sat_pending``, and a write clears
-the saturation flags of the window entries as well as the CSR, and overrides a saturation merged from an
-entry that retires in the same cycle. Both flags lag the window by one cycle, which is safe because an
-entry renamed in that cycle has not yet responded and the access is still held by ``win_unresp``.
+decode, so nothing that the access reads or writes depends on them. The assertion ``a_vxsat_not_store``
+of the window checks that no store reports a saturation. A read returns the CSR ORed with
+``sat_pending``, and a write clears the saturation flags of the window entries as well as the CSR, and
+overrides a saturation merged from an entry that retires in the same cycle. Both flags lag the window by
+one cycle, which is safe because an entry renamed in that cycle has not yet responded and the access is
+still held by ``win_unresp``.
 
 Regions, bus errors and idle
 ----------------------------
