@@ -2156,20 +2156,20 @@ of its own program passed. 196 seeds did so.
      - ``lat40``, ``busy40``
      - none
 
-Seed 0x7fb20002 failed the assertion ``a_wreq_hold`` of ``scp_alu_wbuf``: a chained ``vmv.x.s``,
-which writes nothing, was swapped ahead of an ALU write that had lost its bank, and the write request
-was withdrawn for a cycle. The results matched the model. Shrunk to 14 instructions it is
-``soak_alu_write_hold``, which passes since a chained EG overtakes only when it requests a write.
-Kill program 0x7fbe0010 (late handler) hung after a dot-product trap, finding 28 of the design review,
-and is ``soak_kill_late_hang``, which no longer hangs and misses only the response bound of two
-``vxsat`` reads. The soak stopped when the hang was found. It ran no convolution loop, rate, timing or
-kill-offset sweep, unit testbench or gate-level simulation, no ALU, memory, multiply, dot-product,
-permutation or mask stream, no ``chain_random``, and no ``kill_ahead_random_a`` to ``d`` on their own
-memory.
+Seed 0x7fb20002 failed the assertion ``a_wreq_hold`` of ``scp_alu_wbuf``: a chained ``vmv.x.s``, which
+writes nothing, was swapped ahead of an ALU write that had lost its bank, and the write request was
+withdrawn for a cycle. The results matched the model. Shrunk to 14 instructions it is
+``soak_alu_write_hold``, which passes since a chained EG overtakes only when it requests a write. Kill
+program 0x7fbe0010 (late handler) hung after a dot-product trap, finding 28 of the design review, and is
+``soak_kill_late_hang``, which no longer hangs. The soak stopped when the hang was found. It ran no
+convolution loop, rate, timing or kill-offset sweep, unit testbench or gate-level simulation, no ALU,
+memory, multiply, dot-product, permutation or mask stream, no ``chain_random``, and no
+``kill_ahead_random_a`` to ``d`` on their own memory.
 
-The fourth soak ran the four soak tests on 446 fresh seeds, numbered from 0x5d3e0100, on this tree in
-the build of ``make test``, with ``SCP_SOAK_SEED``, ``SCP_SOAK_COUNT`` and ``SCP_SOAK_LENGTH`` and 6 to
-20 programs to a simulation. Seeds are counted as in the third soak.
+The fourth soak ran the four soak tests on 446 fresh seeds, numbered from 0x5d3e0100, on the RTL before
+the check of the first active element of a faulting store, in the build of ``make test``, with
+``SCP_SOAK_SEED``, ``SCP_SOAK_COUNT`` and ``SCP_SOAK_LENGTH`` and 6 to 20 programs to a simulation.
+Seeds are counted as in the third soak.
 
 .. list-table:: Fourth soak (seeds from 0x5d3e0100)
    :header-rows: 1
