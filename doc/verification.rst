@@ -236,7 +236,7 @@ this version and have no tests.
      - ``vill_whole_register``, ``config_sweep``
    * - Fixed-point rounding modes and vxsat
      - ``alu_cover_*`` (every vxrm), ``mac_cover_*`` (``vsmul``), ``vxsat_order``, ``csr_order``,
-       ``response_bound_vxsat_busy``
+       ``response_bound_vxsat_busy``, ``vxsat_behind_load_and_saturation``
    * - ``vsmul`` of the most negative value by itself
      - ``mac_vsmul_most_negative``
    * - Dot product in three forms, ``.vv`` and ``.vx``, against NumPy
@@ -274,7 +274,9 @@ this version and have no tests.
    * - Response within 12 cycles of the reference event
      - every test, ``trap_timing_older_load``, ``response_bound_window_full``,
        ``response_bound_scalar_results``, ``response_bound_vxsat_busy``,
-       ``response_bound_indexed_store_idle``, ``response_bound_indexed_store_busy``
+       ``response_bound_indexed_store_idle``, ``response_bound_indexed_store_busy``,
+       ``move_after_trimmed_vl``, ``scalar_results_behind_trim``, ``vxsat_behind_strided_store``,
+       ``vxsat_behind_late_b``, ``vxsat_behind_held_stores``, ``vxsat_behind_load_and_saturation``
    * - First handler instruction accepted by t+8, nothing accepted during a trap response
      - every trap test, ``trap_timing_older_load``, ``dot_response_full_window``, ``port_rules_traps``
    * - Dependent ALU instruction within 3 cycles
@@ -702,7 +704,8 @@ run in ``make test`` and pass.
        reset in mid-traffic
    * - ``scp_seq``
      - ``dv/unit/seq``: random dispatch, reports, scoreboard, reads-done pointer, release and kills
-       against a model, reports of killed tags in the kill cycle, a full window, reset in mid-traffic
+       against a model, ``sat_busy`` and ``sat_pending`` (failing unless some cycle has only stores
+       unfinished), reports of killed tags in the kill cycle, a full window, reset in mid-traffic
    * - ``scp_shadow`` with ``scp_seq``
      - ``dv/unit/shadow_seq``: the linked pair against a Python model, random streams of 500
        instructions with traps, pool pressure, slow units and response stalls, a full pool with an
