@@ -778,8 +778,7 @@ last column.
      - 1 beat per cycle
      - 1.000 at LMUL 4 and 8 on the bounded-wait memory (3 and 4 of the 52 read bursts answered ahead of
        an older one), and on the unbounded reordering memory for the tests' own streams on both memory
-       seeds only. A longer stream on the unbounded memory falls below one beat per cycle whenever a
-       burst is held back for longer than the loads in flight can cover.
+       seeds only. Longer streams on the unbounded memory miss (Known issues).
      - ``load_stream_rate_target``, ``load_stream_rate``, ``load_stream_rate_bounded_m4``,
        ``load_stream_rate_bounded_m8``
    * - Unit-stride load stream at 100-cycle latency
@@ -2366,6 +2365,13 @@ Other known issues
    * - Without assertions, ``reset_release_pending`` passes with ``reset_pointer`` and ``bitmap_drop``.
      - Both faults show only later, as a hang or a lost register. With assertions, as in ``make test``,
        it fails, and ``release_bus_error_pending`` catches both without them.
+   * - On the unbounded reordering memory, longer unit-stride load streams fall below one beat per
+       cycle. In runs outside the suite at 40 cycles, on four seeds of the memory's order, 12
+       back-to-back loads at LMUL 8 or 24 at LMUL 4 fell to 0.82 to 0.89 beats per cycle whenever a
+       burst was held back for longer than the loads in flight can cover. The 8 and 16 loads of
+       ``load_stream_rate`` run at 1.000.
+     - The load of the late burst cannot drain, a superseded group is released only after its load has
+       drained, and the next load waits for registers.
    * - A burst that the memory holds back stops the reads once the 32 reorder slots are in use.
      - Slots of loads drained ahead of the late burst are freed only in drain order. Loads that read old
        destination values or v0 drain only in program order.

@@ -122,12 +122,9 @@ The in-order memory answers each read burst a fixed latency after its AR, in AR 
 memories keep the fixed latency and serve the due bursts of different IDs in random order, the bursts of
 one ID in order and the beats of each burst back to back. The bounded one first serves a burst that has
 been due for 16 cycles, the oldest first. The unbounded one sets no limit on how long a due burst
-waits. Its load-stream figures are those of the named tests' own short streams on their seed. On that
-memory a longer stream falls below one beat per cycle, at 40 and at 100 cycles and at LMUL 4 and 8,
-whenever a burst is held back for longer than the loads in flight can cover: the load of the late burst
-cannot drain, a superseded LMUL 8 group is not released, and the next load waits for registers. Three
-of the four convolution cases miss on it as well, so none of these figures holds on a memory that can
-leave a burst waiting without bound.
+waits. Its load-stream figures are those of the named tests' own short streams on their seed. Longer
+streams fall below one beat per cycle on it, and three of the four convolution cases miss, so none of
+these figures holds on a memory that can leave a burst waiting without bound.
 
 `make synth` and `make sta` on the final RTL give 1,064,635 cells, meeting the 2,500 ps clock with
 195.6 ps of setup slack at the slow corner and 1.7 ps of hold slack at the fast corner, and 724.0 ps and
