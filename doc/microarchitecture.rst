@@ -135,11 +135,11 @@ Tags and age
 Every instruction that enters the window takes the next window tag (``tag_t``). Instructions answered
 from decode (``vset{i}vl{i}``, CSR accesses, instructions that update no element and illegal
 instructions) take none. Tags are given in program order from 0 after reset, and after a trap of the
-instruction tagged T the next instruction takes tag T + 1. The trap of an illegal instruction leaves
-the next tag unchanged. At most 16
-instructions are in the window, so ``tag_older(a, b)`` compares two live tags by the sign of their
-difference. The register-file arbiters favour the older tag, and between requests of one tag the lower
-port index. Inside the ALU, chained work goes ahead of older work.
+instruction tagged T the next instruction takes tag T + 1. The trap of an illegal instruction leaves the
+next tag unchanged. At most 16 instructions are in the window, so ``tag_older(a, b)`` compares two live
+tags by the sign of their difference. The register-file arbiters favour the older tag, and between
+requests of one tag the lower port index. Inside the ALU, a ``vmv.x.s`` and then chained work go ahead
+of older work (Integer ALU).
 
 Decode
 ------
@@ -631,13 +631,12 @@ Select
   A head entry is complete when each operand is held, was granted a read in the cycle before, or waits
   for the EG at the head of the unit's own write buffer. An operand captured off the write bus counts
   from the next cycle. A ``vmv.x.s`` goes first, then the oldest slot with a chained head, then the
-  oldest. A chained head keeps this priority after its capture cycle. The move comes first because
-  every younger response waits for it, and a slot stays chained for its whole group while a producer
-  such as a divide still has EGs to write. The chosen step, its lane controls
-  and its operands (scalars replicated, widened halves extended) are registered in the execute register.
-  The step goes on only if its slot is not killed and, when it waits for the unit's own write, that write
-  is granted in the same cycle. The kill and the write grant reach only valid and pop bits, never the
-  operand multiplexers.
+  oldest. A chained head keeps this priority after its capture cycle. The move comes first because every
+  younger response waits for it, and a slot stays chained for its whole group while a producer such as a
+  divide still has EGs to write. The chosen step, its lane controls and its operands (scalars
+  replicated, widened halves extended) are registered in the execute register. The step goes on only if
+  its slot is not killed and, when it waits for the unit's own write, that write is granted in the same
+  cycle. The kill and the write grant reach only valid and pop bits, never the operand multiplexers.
 Execute
   The execute stage computes the EG, merges it with the old value through ``scp_mask_elem`` and pushes
   it into the write buffer. While the buffer is full the stage holds its step and select chooses
