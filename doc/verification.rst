@@ -561,7 +561,11 @@ meets every target.
        (every unit, every access form, trap enables and guard-page faults, with ``SCP_SEED`` replacing the
        seeds). ``soak_dense_interleave``, ``soak_dense_buserr`` (0x50a10001, 0x50a10002, 0x50a20001,
        0x50a20002), ``soak_mixed_interleave`` (0x50a30001, 0x50a30002), ``soak_kill_interleave``
-       (0x63100012), and the soak seeds kept as tests, described under Seed soaks
+       (0x63100012), and the soak seeds kept as tests, described under Seed soaks.
+       ``soak_dense_early_trap`` (0x5c0a0052), ``soak_mixed_early_trap`` (0x5c0a0060) and
+       ``soak_dense_buserr_early_trap`` (0x5c0a00f2, behind 0x5c0a00f0 and 0x5c0a00f1) are fresh soak
+       seeds that stopped on the assertion ``early_trap_agrees`` of ``scp_lsu_report``, each run under
+       the name and memory of its soak test, since the memory draws its delays from that name.
    * - Convolution loop
      - ``conv_throughput``, ``conv_throughput_traps``, ``conv_throughput_reordering``,
        ``conv_throughput_traps_reordering``, ``conv_pipelined``, ``conv_pipelined_traps``,
