@@ -484,14 +484,14 @@ meets every target.
      - ``response_bound_window_full``, ``response_bound_scalar_results`` (stores, scalar results and CSR
        accesses alone and behind their source, counted from the latest of acceptance, source writes and
        the previous response), ``window_full_illegal`` (a reserved encoding behind a strided load and
-       fifteen ``vcpop.m`` that fill the window), ``response_bound_vxsat_busy`` (counted from the older add's last EG),
-       ``response_without_execution`` (on a memory 100 cycles away, accesses answer before their data
-       and ``vdivu.vv``, ``scp.vqdot.vx`` and ``scp.vrq`` with their traps disabled before their last EG),
-       ``move_after_trimmed_vl`` (a ``vmv.x.s`` behind adds chained to a divide, with a
-       fault-only-first load between them that trims vl to 12), ``vxsat_behind_strided_store`` and
-       ``vxsat_behind_late_b`` (a ``vxsat`` read, a ``vxsat`` write, a ``vcsr`` read and a ``vxsat`` read
-       behind a saturating add, each behind a strided store of 12 elements, on the busy40 memory and on
-       a memory whose B responses come 40 cycles after the W beat)
+       fifteen ``vcpop.m`` that fill the window), ``response_bound_vxsat_busy`` (counted from the older
+       add's last EG), ``response_without_execution`` (on a memory 100 cycles away, accesses answer
+       before their data and ``vdivu.vv``, ``scp.vqdot.vx`` and ``scp.vrq`` with their traps disabled
+       before their last EG), ``move_after_trimmed_vl`` (a ``vmv.x.s`` behind adds chained to a divide,
+       with a fault-only-first load between them that trims vl to 12), ``vxsat_behind_strided_store``
+       and ``vxsat_behind_late_b`` (a ``vxsat`` read, a ``vxsat`` write, a ``vcsr`` read and a ``vxsat``
+       read behind a saturating add, each behind a strided store of 12 elements, on the busy40 memory
+       and on a memory whose B responses come 40 cycles after the W beat)
    * - Response bound of indexed stores
      - ``response_bound_indexed_store_idle`` and ``response_bound_indexed_store_busy``: ``vsuxei32.v``,
        ``vsoxei32.v`` and ``vsuxseg2ei32.v`` at e32 m1 (4 index EGs) and ``vsuxei32.v`` at e32 m4 (16),
