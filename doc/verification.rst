@@ -280,8 +280,8 @@ this version and have no tests.
    * - First handler instruction accepted by t+8, nothing accepted during a trap response
      - every trap test, ``trap_timing_older_load``, ``dot_response_full_window``, ``port_rules_traps``
    * - Dependent ALU instruction within 3 cycles
-     - ``alu_chain_timing``, ``alu_chain_timing_units``, ``alu_chain_timing_three_groups``,
-       ``chain_random``
+     - ``alu_chain_timing``, ``alu_chain_timing_units``, ``alu_chain_timing_move``,
+       ``alu_chain_timing_three_groups``, ``chain_random``
    * - Fused requantize within 9 cycles of the dot product
      - ``rq_chain_timing``, ``rq_chain_after_short_dot``
    * - 85% of 32 MACs in the 1x1 convolution loop
@@ -369,7 +369,13 @@ meets every target.
        chains, latency 0 and 40), ``alu_chain_timing_units`` (behind ``vmul.vv``, ``scp.vqdot.vv``,
        ``scp.vrq``, ``vslidedown.vi``, ``vrgather.vi``, ``vid.v``, ``viota.m``, ``vmand.mm``). A pair
        fails when its consumer reads another source written after the producer's first EG, or when a
-       head load finished before the producer's first write.
+       head load finished before the producer's first write. ``alu_chain_timing_move`` repeats those
+       pairs and an ALU pair (``vadd.vv`` at e32 m4) with a ``vmv.x.s`` of v31, which only the
+       register loads at the start write, placed ahead of the producer, between producer and consumer,
+       or behind the consumer after 0 to 10 ``vsetvli`` that keep vtype and vl. The move counts as
+       issuable in the cycle after its read grant and the consumer's first step in the producer's first
+       write cycle (ALU producer) or the cycle after. The test fails for a unit where no position makes
+       the two coincide, and checks every register write against the model.
    * - Memory and AXI
      - ``memory_latency_0``, ``memory_latency_40``, ``memory_latency_100``, ``memory_backpressure``,
        ``lsu_cover_latency_0``, ``lsu_cover_latency_40``, ``lsu_cover_latency_100`` (every access form at
@@ -749,9 +755,11 @@ last column.
        for a load producer and behind producers on the multiply, requantize, permutation and mask
        units. Missed with three LMUL 8 groups in flight: 6 cycles behind a head load, 64 with an
        instruction between, 6 to 67 in ``chain_random``. Load producers in ``chain_random`` take 3 to 5
-       cycles at memory latency 0 and 40.
-     - ``alu_chain_timing``, ``alu_chain_timing_units``, ``alu_chain_timing_three_groups``,
-       ``chain_random``
+       cycles at memory latency 0 and 40. Missed behind the other units when a ``vmv.x.s`` becomes
+       issuable in the cycle of the consumer's first step: 4 cycles, and 5 behind ``scp.vrq``. Behind an
+       ALU producer that case takes 3 cycles.
+     - ``alu_chain_timing``, ``alu_chain_timing_units``, ``alu_chain_timing_move``,
+       ``alu_chain_timing_three_groups``, ``chain_random``
    * - Fused requantize, first EG written after the dot product that feeds it
      - 9 cycles
      - 8 cycles, and 7 behind a dot product of four EGs with one to eight instructions after it
@@ -2239,6 +2247,12 @@ figures given here, each against its target (Top-level tests). ``make pnr`` is e
        64 and ``m8 between head`` 64
      - At LMUL 8 the three groups need 24 registers against 16 shadow slots, so the consumer is renamed
        only after a release (Chaining beyond 3 cycles).
+   * - ``alu_chain_timing_move``: chaining against 3 cycles with a ``vmv.x.s`` issuable in the cycle
+       of the consumer's first step, ``mul``, ``dot``, ``slide``, ``gather``, ``id``, ``iota`` and
+       ``mask`` 4 each and ``rq`` 5
+     - The ALU select puts an issuable ``vmv.x.s`` ahead of every chained head, so the consumer's first
+       step goes a cycle later (two behind ``scp.vrq``). At every other position of the move the
+       distance is 3.
    * - ``chain_random``: chaining against 3 cycles, with three LMUL 8 groups in flight
        ``alu m8 behind load`` 6, ``alu m8 behind load between`` 65, ``alu m8 between`` 64,
        ``alu m8 three-deep (third)`` 67 and ``alu older m8`` 67, and for load producers (seeds

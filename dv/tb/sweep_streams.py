@@ -603,6 +603,58 @@ def mac_rate_program():
     return writer.write()
 
 
+# chained pairs with a competing vmv.x.s
+
+# unit, producer vtype, producer, consumer vtype where it differs, consumer
+CHAIN_MOVE_PAIRS = [
+    ("alu", "e32, m4, ta, ma", "vadd.vv v8, v16, v24", None, "vadd.vv v12, v8, v20"),
+    ("mul", "e8, m4, ta, ma", "vmul.vv v8, v16, v24", None, "vadd.vv v12, v8, v20"),
+    ("dot", "e32, m4, ta, ma", "SCP_VQDOT_VV(8, 16, 24, 1)", None, "vadd.vv v12, v8, v20"),
+    ("rq", "e32, m4, ta, ma", "SCP_VRQ(4, 8, 16, s4, 1)", "e8, m1, ta, ma", "vxor.vv v5, v4, v6"),
+    ("slide", "e32, m4, ta, ma", "vslidedown.vi v8, v16, 3", None, "vadd.vv v12, v8, v20"),
+    ("gather", "e16, m2, tu, mu", "vrgather.vi v8, v16, 5", None, "vsub.vv v12, v8, v20"),
+    ("id", "e32, m4, ta, ma", "vid.v v8", None, "vadd.vv v12, v8, v20"),
+    ("iota", "e8, m2, ta, ma", "viota.m v8, v3", None, "vadd.vv v12, v8, v20"),
+    ("mask", "e8, m1, ta, ma", "vmand.mm v1, v2, v3", None, "vadd.vv v5, v1, v6"),
+]
+CHAIN_MOVE_FILLERS = 10
+CHAIN_MOVE_POSITIONS = ["ahead", "between"] + [f"after{count}" for count in range(CHAIN_MOVE_FILLERS + 1)]
+
+
+def chain_move_program():
+    """Each pair behind a vxsat read that empties the unit, with a vmv.x.s of v31 ahead of the producer,
+    between producer and consumer, or behind the consumer after 0 to CHAIN_MOVE_FILLERS vsetvli.
+
+    v31 is written only by the register loads at the start, so the move never waits for a source. A
+    vsetvli that keeps vtype and vl is answered at decode and delays the move by one issue cycle."""
+    writer = SweepWriter(0, "chain_move")
+    writer.emit("li s4, -3")
+    blocks = []
+    for unit, producer_vtype, producer, consumer_vtype, consumer in CHAIN_MOVE_PAIRS:
+        for position in CHAIN_MOVE_POSITIONS:
+            prefix = f"move_{unit}_{position}"
+            writer.emit("", "csrr a4, vxsat", f"vsetvli t0, x0, {producer_vtype}")
+            if position == "ahead":
+                writer.label(f"{prefix}_move")
+                writer.emit("vmv.x.s a5, v31")
+            writer.label(f"{prefix}_producer")
+            writer.emit(producer)
+            if consumer_vtype:
+                writer.emit(f"vsetvli t0, x0, {consumer_vtype}")
+            if position == "between":
+                writer.label(f"{prefix}_move")
+                writer.emit("vmv.x.s a5, v31")
+            writer.label(f"{prefix}_consumer")
+            writer.emit(consumer)
+            if position.startswith("after"):
+                fillers = int(position[len("after"):])
+                writer.emit(*[f"vsetvli x0, x0, {consumer_vtype or producer_vtype}"] * fillers)
+                writer.label(f"{prefix}_move")
+                writer.emit("vmv.x.s a5, v31")
+            blocks.append((unit, position))
+    return writer.write(), blocks
+
+
 # decode of random words
 
 DECODE_SWEEP_SEEDS = [0xDEC0_0001, 0xDEC0_0002]

@@ -13,7 +13,7 @@ from bus_status import SETTLE
 from checkers import Rates
 from core import CheckFailure
 from env import PERM_R, PERM_W, WHOLE_MEMORY
-from top_tests import LSU_COVER_SEEDS, STREAM_SEEDS, chain_distance, expect_traps, guarded, hold_reset, start, stop_mid_run, watch_read_beats
+from top_tests import CHAIN_BOUND, LSU_COVER_SEEDS, STREAM_SEEDS, chain_distance, expect_traps, guarded, hold_reset, start, stop_mid_run, watch_read_beats
 from top_tests_kill import RANDOM_EPISODES, RANDOM_LATENCIES, RANDOM_SEEDS, KillRunner
 from top_tests_mixed import MIXED_STREAM_SEEDS, run_mixed
 from top_tests_sweep import DECODE_KILL_SEGMENT
@@ -711,3 +711,59 @@ async def alu_chain_timing_units(dut):
             failures.append(str(error))
     if failures:
         raise CheckFailure("; ".join(failures))
+
+
+@cocotb.test()
+async def alu_chain_timing_move(dut):
+    # the pairs of alu_chain_timing_units and an ALU pair, each with a vmv.x.s that the ALU select puts
+    # ahead of chained heads, swept so that it becomes issuable in the cycle of the consumer's first step
+    env = await start(dut, "alu_chain_timing_move")
+    log = WriteLog(env)
+    path, blocks = sweep_streams.chain_move_program()
+    elf = program.build(str(path))
+    core = await write_log_run(env, log, elf)
+    by_pc = {entry.pc: entry for entry in core.history}
+    failures = []
+    worst = {}
+    coinciding = {}
+    for unit, position in blocks:
+        prefix = f"move_{unit}_{position}"
+        distance = chain_distance(by_pc, elf, f"{prefix}_producer", f"{prefix}_consumer")
+        producer, consumer, move = (by_pc[elf.symbols[f"{prefix}_{role}"]] for role in ("producer", "consumer", "move"))
+        origin = min(write[0] for write in producer.writes)
+        if not move.reads:
+            failures.append(f"{prefix}: no register-file read of the vmv.x.s was seen")
+            continue
+        if consumer.notes["decoded"] >= origin:
+            failures.append(f"{prefix}: consumer decoded at {consumer.notes['decoded'] - origin:+d}, after the producer's first EG")
+
+        # a head is complete in the cycle after its read grant, and a chained head can go with an EG of
+        # its own unit's write buffer in c0 and with one captured from another unit in c1
+        move_ready = min(read[0] for read in move.reads) + 1 - origin
+        consumer_ready = 0 if unit == "alu" else 1
+        coinciding.setdefault(unit, [])
+        if move_ready == consumer_ready:
+            coinciding[unit].append(position)
+        env.log.info(
+            "chain %s move %s: consumer decoded %+d, move decoded %+d, move issuable %+d, consumer first step %+d%s, "
+            "move response %d after its read, distance %d",
+            unit, position, consumer.notes["decoded"] - origin, move.notes["decoded"] - origin, move_ready, consumer_ready,
+            " (coincide)" if move_ready == consumer_ready else "", move.rose - max(read[0] for read in move.reads), distance,
+        )
+        env.measure(f"chain {unit} move {position}", distance)
+        if unit not in worst or distance > worst[unit][0]:
+            worst[unit] = (distance, position)
+
+    for unit, positions in coinciding.items():
+        env.log.info(
+            "chain %s: move issuable with the consumer's first step at %d of %d positions (%s), worst distance %d (%s)",
+            unit, len(positions), len(sweep_streams.CHAIN_MOVE_POSITIONS), ", ".join(positions) or "none", *worst[unit],
+        )
+        if not positions:
+            failures.append(f"{unit}: the move never became issuable in the cycle of the consumer's first step")
+    if failures:
+        raise CheckFailure("; ".join(failures))
+    rates = Rates(env)
+    for unit, (distance, position) in worst.items():
+        rates.add(unit, distance, CHAIN_BOUND, most=True, note=f" cycles ({position})")
+    rates.check()
