@@ -567,11 +567,12 @@ meets every target.
        (every unit, every access form, trap enables and guard-page faults, with ``SCP_SEED`` replacing the
        seeds). ``soak_dense_interleave``, ``soak_dense_buserr`` (0x50a10001, 0x50a10002, 0x50a20001,
        0x50a20002), ``soak_mixed_interleave`` (0x50a30001, 0x50a30002), ``soak_kill_interleave``
-       (0x63100012), and the soak seeds kept as tests, described under Seed soaks.
-       ``soak_dense_early_trap`` (0x5c0a0052), ``soak_mixed_early_trap`` (0x5c0a0060) and
-       ``soak_dense_buserr_early_trap`` (0x5c0a00f2, behind 0x5c0a00f0 and 0x5c0a00f1) are fresh soak
-       seeds that stopped on the assertion ``early_trap_agrees`` of ``scp_lsu_report``, each run under
-       the name and memory of its soak test, since the memory draws its delays from that name.
+       (0x63100012), ``soak_bound_waits`` (the eight seeds of ``SOAK5_SEEDS``), and the soak seeds kept
+       as tests, described under Seed soaks. ``soak_dense_early_trap`` (0x5c0a0052),
+       ``soak_mixed_early_trap`` (0x5c0a0060) and ``soak_dense_buserr_early_trap`` (0x5c0a00f2, behind
+       0x5c0a00f0 and 0x5c0a00f1) are fresh soak seeds that stopped on the assertion ``early_trap_agrees``
+       of ``scp_lsu_report``, each run under the name and memory of its soak test, since the memory draws
+       its delays from that name.
    * - Convolution loop
      - ``conv_throughput``, ``conv_throughput_traps``, ``conv_throughput_reordering``,
        ``conv_throughput_traps_reordering``, ``conv_pipelined``, ``conv_pipelined_traps``,
@@ -2010,14 +2011,29 @@ a chance of 0.5% per cycle, holds ``i_resp_ready`` low for 1 to 200 cycles.
    ``soak_kill_interleave``  0x63100012             a kill program of ``kill_ahead_random_forms`` with up to
                                                     six open IDs, a switch with a chance of 0.5, and the reads
                                                     and writes of ``interleave_stale``.
+   ``soak_bound_waits``      ``SOAK5_SEEDS``        the programs of ``bound_stream``, three on ``lat40``,
+                                                    three on ``busy40`` and two on ``lat100``, with the
+                                                    response holds of the dense streams.
    ========================= ====================== ===========================================================
 
-Each soak test fails unless the memory interleaved beats. The dense streams also fail unless a trap
-discarded at least four younger instructions and ``soak_dense_buserr`` unless its programs met R and B
-errors, ``soak_mixed_interleave`` unless a trap discarded a younger instruction, and
-``soak_kill_interleave`` unless a younger load was killed after its first write. ``SCP_SOAK_SEED`` and
-``SCP_SOAK_COUNT`` replace the fixed seeds, and ``SCP_SOAK_LENGTH`` sets the steps of the dense and
-mixed programs (60 and 40).
+The first four soak tests fail unless the memory interleaved beats. The dense streams also fail unless a
+trap discarded at least four younger instructions and ``soak_dense_buserr`` unless its programs met R
+and B errors, ``soak_mixed_interleave`` unless a trap discarded a younger instruction, and
+``soak_kill_interleave`` unless a younger load was killed after its first write. ``soak_bound_waits``
+fails unless its programs answered clear a fault-only-first load that trimmed vl, a scalar result and a
+``vxsat`` or ``vcsr`` access within four instructions of a store. ``SCP_SOAK_SEED`` and
+``SCP_SOAK_COUNT`` replace the fixed seeds (for ``soak_bound_waits`` on each of its three memories), and
+``SCP_SOAK_LENGTH`` sets the steps of the dense, mixed and bound programs (60, 40 and 60).
+
+A bound stream (``bound_stream`` of ``dv/tb/soak_streams.py``) is the dense stream weighted toward the
+instructions whose response can wait on older ones. Fault-only-first loads reach the closed guard page
+past element 0 through a pointer 48 to 400 bytes below it, so they trim vl. Half of them follow a divide
+or an instruction that writes eight registers, and up to three instructions chained to that producer or
+to the load come after them, most often ending in a scalar result or a CSR access. Stores of every kind,
+about a third of them behind such a producer, are followed by a CSR access or a scalar result in four
+cases of five. The stream also carries
+``vmv.x.s``, ``vcpop.m`` and ``vfirst.m`` on their own, reads and writes of ``vxsat``, ``vxrm``,
+``vcsr``, vl, vtype and vstart, and saturating adds, subtracts, multiplies, clips and requantizes.
 
 The random tests run fixed seeds. Their generators were also run on fresh seeds by a runner kept
 outside the repository, one program per seed, in the top-level testbench with assertions on and random
@@ -2216,6 +2232,88 @@ after their last source read. Seed 0x5d3e0813 is ``soak_mixed_late_clear_store``
 ``vsoxei16.v``, is not in the suite. The kill programs 0x5d3e0100 to 0x5d3e0105 failed only the reach
 check of their test. The fourth soak ran no other generator, no reset in the programs with bus
 errors, and no rate, timing, unit or gate-level run.
+
+The fifth soak ran ``bound_stream`` on 390 fresh seeds on this tree in the build of ``make test``, nine
+or ten programs to a simulation, with the response holds of the dense streams. Its runner, kept outside
+the repository, also logged the AXI handshakes and the register-file accesses around the late responses
+of most programs.
+
+.. list-table:: Fifth soak
+   :header-rows: 1
+   :widths: 30 20 14 36
+
+   * - Seeds
+     - Memory
+     - Steps
+     - Programs with a late response
+   * - 0x5e510000 to 0x5e510063
+     - ``lat40``
+     - 60
+     - 24
+   * - 0x5e520000 to 0x5e520063
+     - ``busy40``
+     - 60
+     - 38
+   * - 0x5e530000 to 0x5e530063
+     - ``lat100``
+     - 60
+     - 46
+   * - 0x5e620000 to 0x5e62002c
+     - ``busy40``
+     - 100
+     - 27
+   * - 0x5e630000 to 0x5e63002c
+     - ``lat100``
+     - 100
+     - 22
+
+The programs answered 5,592 scalar results and 3,893 ``vxsat`` or ``vcsr`` accesses, and 1,579
+fault-only-first loads trimmed vl. Every program matched the model, no assertion fired and none hung.
+The late responses fall into four classes, and each new class was shrunk by deleting lines while the
+late response stayed, then written again by hand on an idle unit (a scalar load first).
+
+.. list-table:: Late responses of the fifth soak
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Class
+     - Worst
+     - Reduced program and finding
+   * - ``vector sources``: ``vmv.x.s`` (15 responses in 14 programs, seeds 0x5e510050, 0x5e520054
+       and 0x5e630025 among them)
+     - 36
+     - At e32 m8 and vl 1 on ``lat40``: ``vle32.v v24``, ``vssubu.vv v8, v16, v24``,
+       ``vminu.vv v16, v24, v8, v0.t``, ``vssub.vv v8, v16, v16``, ``vmv.x.s a7, v1``. The move reads
+       v1 at cycle 373 and rises at 409, three cycles after the last EG write of ``vssub.vv``, though
+       neither of them writes v1. Every late move that was looked at rose one to five cycles after the
+       last EG of an older ALU instruction that was still issuing when the move read its source. This is
+       the class of ``move_after_trimmed_vl``. Without its ``vle32ff.v`` that program still answers
+       three cycles after the last add is written (10 after the move's read), so the trim is not needed
+       and only widens the gap. ``vcpop.m`` in the place of the move answers 6 cycles after its read,
+       and no ``vcpop.m`` or ``vfirst.m`` was late in the soak.
+   * - ``vxsat or vcsr`` behind a strided, indexed or segment store (168 responses in 128 programs)
+     - 133
+     - The known wait for the store's B responses. At e32 m1 and vl 12 on ``lat40``, ``vsoxei32.v``,
+       ``vsuxei32.v`` and ``vsse32.v`` with a ``vxsat`` or ``vcsr`` access behind each answer 50 and 51
+       cycles late, so the wait reaches indexed stores as well as strided ones. The worst, seed
+       0x5e530036 on ``lat100``, is a masked ``vsse32.v``.
+   * - ``vxsat or vcsr`` behind a unit-stride store with EMUL above 1 (32 responses in 29 programs,
+       seeds 0x5e51002b, 0x5e51003d and 0x5e520029 among them)
+     - 37
+     - ``vsetivli x0, 29, e8, m4, ta, mu``, ``vse16.v v24``, ``csrr a7, vxsat``: the access rises 38
+       cycles after the store's last source read on ``lat40``, ahead of the store's B response, and
+       the same on ``lat100`` and on a memory of latency 0. Behind ``vse8.v`` at vl 1 the access rises
+       11, 15, 23 and 39 cycles after the store's read at EMUL 1, 2, 4 and 8, about 7 cycles plus one
+       per EG of the store's register group. ``vsm.v`` answers in 11 and ``vs8r.v``, which reads every
+       EG, in 8.
+   * - ``vector sources``: a masked indexed or segment store with no active element (3 responses)
+     - 40
+     - The known class of ``store_inactive_outside``.
+
+No ``vcpop.m``, ``vfirst.m``, ``vxrm``, vl, vtype or vstart access and no trapping store answered late.
+``soak_bound_waits`` runs eight of these seeds, which show the first three classes, in 44 s, and on this
+tree it fails on the response bound with ``vector sources`` 36 and ``vxsat or vcsr`` 114. The fifth soak
+ran no other generator, no reset and no interleaving memory.
 
 Lint waivers
 ------------

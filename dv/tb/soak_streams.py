@@ -105,7 +105,7 @@ class DenseStreamWriter(MixedStreamWriter):
             return vd
         return super().producer()
 
-    def memory(self, guard=False):
+    def memory(self, guard=False, store=None):
         rng = self.random
         eew = rng.choice([8, 16, 32])
         emul = self.lmul * eew / self.sew
@@ -113,7 +113,8 @@ class DenseStreamWriter(MixedStreamWriter):
             return self.alu()
         group = max(1, int(emul))
         base = self.pointer(guard)
-        store = rng.random() < 0.4
+        if store is None:
+            store = rng.random() < 0.4
         vm = 0 if rng.random() < 0.25 else 1
         roll = rng.random()
         if roll < 0.1 and not store:
@@ -131,20 +132,24 @@ class DenseStreamWriter(MixedStreamWriter):
         register = self.register(group)
         self.emit(asm.mem_text(mnemonic, register, 0, vm=vm).replace("(x0)", f"({base})"))
 
-    def memory_form(self, guard=False):
+    def memory_form(self, guard=False, store=None):
         rng = self.random
         sew, lmul = self.sew, self.lmul
         size = sew // 8
         single = max(1, int(lmul))
         suffix = ", v0.t" if rng.random() < 0.25 else ""
-        store = rng.random() < 0.4
-        kind = rng.choice(["strided", "strided_segment", "indexed", "indexed_segment", "segment", "fault_first"])
+        kinds = ["strided", "strided_segment", "indexed", "indexed_segment", "segment"]
+        forced = store
+        if forced is None:
+            store = rng.random() < 0.4
+            kinds.append("fault_first")
+        kind = rng.choice(kinds)
         if kind == "fault_first":
             store = False
         segmented = "segment" in kind or (kind == "fault_first" and rng.random() < 0.5)
         nf = rng.randint(2, max(2, min(8, 8 // single))) if segmented else 1
         if nf * single > 8 or nf * self.vl > 160:
-            return self.memory(guard)
+            return self.memory(guard, forced)
         while True:
             vd = self.register(single)
             if vd + nf * single <= 32:
@@ -353,6 +358,214 @@ class DenseStreamWriter(MixedStreamWriter):
 
 def dense_stream(seed, length=60, status=False):
     writer = DenseStreamWriter(seed, f"dense{'_buserr' if status else ''}_{seed:08x}", status)
+    writer.vsetvli()
+    for _ in range(length):
+        writer.step()
+    return writer.write(handler=True), writer.lines
+
+
+# distances of the trimming pointer below the guard page, so that a fault-only-first load reaches the
+# page past its element 0 and trims vl
+TRIM_DISTANCES = [48, 96, 160, 400]
+RESULT_REGISTERS = ["a7", "a7", "t3"]
+SATURATING_NAMES = ("vsadd", "vsaddu", "vssub", "vssubu", "vsmul")
+SATURATING = [e for e in isa.ENTRIES if e.mnemonic.split(".")[0] in SATURATING_NAMES]
+CLIPS = [e for e in isa.ENTRIES if e.mnemonic.split(".")[0] in ("vnclip", "vnclipu")]
+DIVIDES = [e for e in isa.ENTRIES if e.mnemonic.split(".")[0] in ("vdiv", "vdivu", "vrem", "vremu")]
+WHOLE_GROUP_OPS = ["vadd.vv", "vmul.vv", "vsadd.vv", "vmacc.vv", "vxor.vv", "vssubu.vv"]
+CHAINED_OPS = ["vadd.vv", "vaadd.vv", "vsadd.vv", "vssubu.vv", "vsmul.vv", "vor.vv", "vmulh.vv"]
+CSR_ACCESSES = [
+    (3, "csrr {rd}, vxsat"),
+    (2, "csrwi vxsat, 0"),
+    (1, "csrwi vxsat, 1"),
+    (2, "csrr {rd}, vcsr"),
+    (1, "csrwi vcsr, {field}"),
+    (1, "csrrw {rd}, vcsr, t4"),
+    (1, "csrrci {rd}, vxsat, 1"),
+    (1, "csrrs {rd}, vcsr, x0"),
+    (2, "csrr {rd}, vxrm"),
+    (1, "csrwi vxrm, {mode}"),
+    (1, "csrrwi {rd}, vxrm, {mode}"),
+    (1, "csrr {rd}, vl"),
+    (1, "csrr {rd}, vtype"),
+    (1, "csrr {rd}, vstart"),
+    (1, "vsetvli x0, x0, {vtype}"),
+]
+
+
+class BoundStreamWriter(DenseStreamWriter):
+    """The dense stream weighted toward instructions whose response can wait on older ones.
+
+    Fault-only-first loads trim vl at the guard page, often behind a divide or an LMUL 8 producer and
+    ahead of instructions chained to that producer. Scalar results, vxsat, vxrm and vcsr accesses and
+    stores of every kind follow them.
+    """
+
+    def __init__(self, seed, name):
+        super().__init__(seed, name)
+        at = next(index for index, line in enumerate(self.setup) if line.startswith("li s3,"))
+        self.setup[at] = f"li s3, {-self.random.choice(TRIM_DISTANCES)}"
+        self.guard_open = False
+
+    def aligned(self, group, width):
+        """group if it is a legal group of width registers, else a fresh one."""
+        if group is not None and group % width == 0 and group + width <= 32:
+            return group
+        return self.register(width)
+
+    def long_producer(self):
+        """A divide, or an instruction that writes eight registers. Returns the destination if known."""
+        rng = self.random
+        roll = rng.random()
+        if roll < 0.45:
+            if self.lmul > 2 and rng.random() < 0.7:
+                self.vsetvli(("m1", "m2"))
+            single = max(1, int(self.lmul))
+            vd = self.register(single)
+            operands = {"vd": vd, "vs2": self.register(single), "vs1": self.register(single), "rs1": rng.choice(streams.SCALAR_SOURCES)}
+            entry = rng.choice(DIVIDES)
+            self.emit(asm.text(entry.mnemonic, *[operands[name] for name in entry.syntax], vm=0 if rng.random() < 0.2 else 1))
+            return vd
+        if roll < 0.8:
+            if self.lmul != 8:
+                self.vsetvli(("m8",))
+            vd = self.register(8)
+            self.emit(f"{rng.choice(WHOLE_GROUP_OPS)} v{vd}, v{self.register(8)}, v{self.register(8)}")
+            return vd
+        self.wide()
+        return None
+
+    def chained(self, source):
+        """An ALU or multiply instruction that reads source. Returns its destination."""
+        rng = self.random
+        single = max(1, int(self.lmul))
+        source = self.aligned(source, single)
+        vd = self.register(single)
+        suffix = ", v0.t" if rng.random() < 0.2 else ""
+        first, second = (source, self.register(single)) if rng.random() < 0.7 else (self.register(single), source)
+        self.emit(f"{rng.choice(CHAINED_OPS)} v{vd}, v{first}, v{second}{suffix}")
+        return vd
+
+    def trim(self):
+        """A fault-only-first load that trims vl, then instructions chained to the producer ahead of it."""
+        rng = self.random
+        if self.guard_open:
+            self.emit("csrw SCP_CSR_SCPRPERM(2), x0")
+            self.guard_open = False
+        producer = self.long_producer() if rng.random() < 0.5 else None
+        if producer is None and rng.random() < 0.5:
+            self.vsetvli()
+        eew = rng.choice([8, 16, 32])
+        emul = self.lmul * eew / self.sew
+        if emul > 8 or emul < 0.125:
+            eew, emul = self.sew, self.lmul
+        group = max(1, int(emul))
+        nf = rng.randint(2, max(2, 8 // group)) if rng.random() < 0.25 and group <= 4 else 1
+        while True:
+            vd = self.register(group)
+            if vd + nf * group <= 32:
+                break
+        roll = rng.random()
+        base = "s3" if roll < 0.85 else "s0" if roll < 0.9 else self.pointer()
+        if base == "s0":
+            self.guard_open = True
+        fields = f"seg{nf}" if nf > 1 else ""
+        self.emit(f"vl{fields}e{eew}ff.v v{vd}, ({base}){', v0.t' if rng.random() < 0.2 else ''}")
+        last = producer if producer is not None else vd
+        for _ in range(rng.randint(0, 3)):
+            last = self.chained(last if rng.random() < 0.7 else producer)
+        roll = rng.random()
+        if roll < 0.55:
+            self.scalar_result(last)
+        elif roll < 0.8:
+            self.csr_access()
+
+    def scalar_result(self, source=None):
+        rng = self.random
+        rd = rng.choice(RESULT_REGISTERS)
+        if rng.random() < 0.5:
+            self.emit(f"vmv.x.s {rd}, v{self.aligned(source, 1)}")
+            return
+        mask = source if source is not None and rng.random() < 0.5 else self.register(1)
+        self.emit(f"{rng.choice(['vcpop.m', 'vfirst.m'])} {rd}, v{mask}{rng.choice(['', ', v0.t'])}")
+
+    def csr_access(self):
+        rng = self.random
+        weights = [weight for weight, _ in CSR_ACCESSES]
+        text = rng.choices([access for _, access in CSR_ACCESSES], weights)[0]
+        self.emit(text.format(rd=rng.choice(RESULT_REGISTERS), field=rng.randrange(8), mode=rng.randrange(4), vtype=self.vtype_text))
+
+    def saturating(self, source=None):
+        """A saturating add, subtract, multiply, clip or requantize. Returns the destination if known."""
+        rng = self.random
+        roll = rng.random()
+        if roll < 0.15:
+            self.requantize()
+            return None
+        single = max(1, int(self.lmul))
+        masked = rng.random() < 0.25
+        if roll < 0.35 and self.sew < 32 and self.lmul <= 4:
+            entry = rng.choice(CLIPS)
+            wide = max(1, int(2 * self.lmul))
+            vs2 = self.aligned(source, wide)
+            vd = self.register(single, avoid=[(vs2, wide)])
+            operands = {"vd": vd, "vs2": vs2, "vs1": self.register(single), "rs1": rng.choice(streams.SCALAR_SOURCES), "imm": rng.randint(0, 31)}
+        else:
+            entry = rng.choice(SATURATING)
+            vd = self.register(single)
+            operands = {"vd": vd, "vs2": self.aligned(source, single), "vs1": self.register(single), "rs1": rng.choice(streams.SCALAR_SOURCES),
+                        "imm": rng.randint(-16, 15)}
+        self.emit(asm.text(entry.mnemonic, *[operands[name] for name in entry.syntax], vm=0 if masked else 1))
+        return vd
+
+    def store(self):
+        """A store of any kind, often of a long producer's result, then a vxsat or vcsr access or a scalar result."""
+        rng = self.random
+        if rng.random() < 0.3:
+            self.long_producer()
+        guard = rng.random() < 0.1
+        if guard:
+            self.guard_open = True
+        if rng.random() < 0.5:
+            self.memory(guard, store=True)
+        else:
+            self.memory_form(guard, store=True)
+        for _ in range(rng.randint(0, 2)):
+            self.saturating() if rng.random() < 0.5 else self.alu()
+        roll = rng.random()
+        if roll < 0.6:
+            self.csr_access()
+        elif roll < 0.8:
+            self.scalar_result()
+
+    def step(self, guarded=True):
+        rng = self.random
+        if guarded and rng.random() < 0.07:
+            return self.vsetvli()
+        if rng.random() < 0.03:
+            self.vstart()
+        steps = [
+            (0.15, self.trim),
+            (0.09, self.scalar_result),
+            (0.10, self.csr_access),
+            (0.10, self.saturating),
+            (0.14, self.store),
+            (0.07, self.long_producer),
+            (0.08, self.alu),
+            (0.04, self.multiply),
+            (0.04, lambda: self.permutation(self.producer()) if rng.random() < 0.5 else self.permutation()),
+            (0.03, self.new_mask),
+            (0.05, self.memory),
+            (0.03, self.dot),
+            (0.02, self.control),
+        ]
+        if guarded:
+            steps += [(0.04, self.guarded)]
+        return self.take_step(steps)
+
+
+def bound_stream(seed, length=60):
+    writer = BoundStreamWriter(seed, f"bound_{seed:08x}")
     writer.vsetvli()
     for _ in range(length):
         writer.step()

@@ -9,9 +9,10 @@ from cocotb.triggers import ClockCycles
 import program
 import soak_streams
 import top_tests_kill
-from axi_memory import RESP_DECERR, RESP_SLVERR, AxiMemory
+from axi_memory import PROFILES, RESP_DECERR, RESP_SLVERR, AxiMemory
 from bus_status import use_status_model
-from core import CheckFailure
+from core import CheckFailure, fault_only_first
+from env import OPCODE_STORE, VXSAT_CSRS, scalar_result
 from top_tests import guarded, hold_reset, start
 from top_tests_mixed import run_mixed, stream_mix
 
@@ -25,6 +26,14 @@ SOAK_SEEDS = {
 }
 
 
+# seeds of soak_bound_waits on each memory profile
+SOAK5_SEEDS = {
+    "lat40": [0x5E51_000B, 0x5E51_002B, 0x5E51_0050],
+    "busy40": [0x5E52_0054, 0x5E52_0036, 0x5E52_0029],
+    "lat100": [0x5E53_001D, 0x5E53_0036],
+}
+
+
 def soak_length(default):
     return int(os.environ.get("SCP_SOAK_LENGTH", default))
 
@@ -35,6 +44,36 @@ def soak_seeds(name):
     base = int(os.environ["SCP_SOAK_SEED"], 0)
     count = int(os.environ.get("SCP_SOAK_COUNT", "1"))
     return [(base + index) & 0xFFFFFFFF for index in range(count)]
+
+
+def bound_seeds():
+    """SOAK5_SEEDS, or SCP_SOAK_COUNT seeds from SCP_SOAK_SEED on every profile when that is set."""
+    if "SCP_SOAK_SEED" not in os.environ:
+        return SOAK5_SEEDS
+    base = int(os.environ["SCP_SOAK_SEED"], 0)
+    count = int(os.environ.get("SCP_SOAK_COUNT", "1"))
+    return {profile: [(base + index) & 0xFFFFFFFF for index in range(count)] for profile in SOAK5_SEEDS}
+
+
+def bound_reach(core):
+    """Clear responses of fault-only-first loads that trimmed vl, of scalar results, and of vxsat or vcsr
+    accesses within four instructions of an older store."""
+    reached = Counter()
+    history = core.history
+    for index, entry in enumerate(history):
+        decoded = entry.decoded
+        if entry.seen is None or entry.seen.trap:
+            continue
+        if fault_only_first(decoded):
+            later = next((younger for younger in history[index + 1 :] if younger.notes.get("vl") is not None), None)
+            if later is not None and entry.notes.get("vl") is not None and later.notes["vl"] < entry.notes["vl"]:
+                reached["trimming loads"] += 1
+        elif scalar_result(decoded):
+            reached["scalar results"] += 1
+        elif decoded.is_csr and decoded.insn >> 20 in VXSAT_CSRS:
+            if any(older.decoded.opcode == OPCODE_STORE for older in history[max(0, index - 4) : index]):
+                reached["vxsat or vcsr behind a store"] += 1
+    return reached
 
 
 async def cut_by_reset(env, elf, seed):
@@ -130,6 +169,28 @@ async def soak_mixed_interleave(dut):
         env.log.info("soak seed %#x", seed)
         cores.append(await run_mixed(env, seed, length=soak_length(40)))
     check_reached(env, cores, depth=1)
+
+
+@cocotb.test()
+async def soak_bound_waits(dut):
+    env = await start(dut, "soak_bound_waits", resp_ready_pause=0.3)
+    env.resp_ready_hold = (0.005, 200)
+    reached = Counter()
+    for profile, seeds in bound_seeds().items():
+        env.axi.apply_profile(PROFILES[profile])
+        for seed in seeds:
+            path, lines = soak_streams.bound_stream(seed, soak_length(60))
+            elf = program.build(str(path))
+            env.log.info("soak seed %#x on %s, mix %s", seed, profile, dict(sorted(stream_mix(lines).items())))
+            core = await env.run_program(elf, regions=guarded(elf))
+            found = bound_reach(core)
+            env.log.info("soak seed %#x reached %s", seed, dict(found))
+            reached.update(found)
+            await env.reset()
+    env.log.info("over the test: %s", dict(reached))
+    missing = [what for what in ("trimming loads", "scalar results", "vxsat or vcsr behind a store") if not reached[what]]
+    if missing:
+        raise CheckFailure(f"the streams answered no {', no '.join(missing)}")
 
 
 def interleave_kill_memory():
