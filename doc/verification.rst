@@ -2290,7 +2290,9 @@ late response stayed, then written again by hand on an idle unit (a scalar load 
        the class of ``move_after_trimmed_vl``. Without its ``vle32ff.v`` that program still answers
        three cycles after the last add is written (10 after the move's read), so the trim is not needed
        and only widens the gap. ``vcpop.m`` in the place of the move answers 6 cycles after its read,
-       and no ``vcpop.m`` or ``vfirst.m`` was late in the soak.
+       and no ``vcpop.m`` or ``vfirst.m`` was late in the soak. A chained move is late as well but is
+       not measured: at e8 m8 and vl 256, ``vle8.v v8``, ``vor.vv v16, v8, v8``, ``vmv.x.s a7, v16``
+       rises 35 cycles after ``vor.vv`` writes EG 0 of v16, three after its last EG, and makes no read.
    * - ``vxsat or vcsr`` behind a strided, indexed or segment store (168 responses in 128 programs)
      - 133
      - The known wait for the store's B responses. At e32 m1 and vl 12 on ``lat40``, ``vsoxei32.v``,
@@ -2311,6 +2313,13 @@ late response stayed, then written again by hand on an idle unit (a scalar load 
      - The known class of ``store_inactive_outside``.
 
 No ``vcpop.m``, ``vfirst.m``, ``vxrm``, vl, vtype or vstart access and no trapping store answered late.
+The check leaves a scalar result that made no read unmeasured when it answers more than 12 cycles after
+its acceptance, and 955 responses of the soak were left so. For the first 30 seeds of each memory, a
+second run counted each such response from the first EG 0 write of the nearest older instruction with
+its source as destination. Of the 304 responses that could be counted so, 293 of them ``vmv.x.s``, 29
+came more than 12 cycles after that write, up to 230, all of them ``vmv.x.s``, so the first class is
+larger than the count above. This count is an estimate, because the producer is found from register
+numbers alone.
 ``soak_bound_waits`` runs eight of these seeds, which show the first three classes, in 44 s, and on this
 tree it fails on the response bound with ``vector sources`` 36 and ``vxsat or vcsr`` 114. The fifth soak
 ran no other generator, no reset and no interleaving memory.
