@@ -2269,8 +2269,10 @@ of most programs.
 
 The programs answered 5,592 scalar results and 3,893 ``vxsat`` or ``vcsr`` accesses, and 1,579
 fault-only-first loads trimmed vl. Every program matched the model, no assertion fired and none hung.
-The late responses fall into four classes, and each new class was shrunk by deleting lines while the
-late response stayed, then written again by hand on an idle unit (a scalar load first).
+The late responses fall into four classes. A late ``vxsat`` or ``vcsr`` access was filed by the stores
+among the 12 instructions before it, so the counts of its two classes are close but not exact. Each new
+class was shrunk by deleting lines while the late response stayed, then written again by hand on an idle
+unit (a scalar load first).
 
 .. list-table:: Late responses of the fifth soak
    :header-rows: 1
@@ -2306,8 +2308,8 @@ late response stayed, then written again by hand on an idle unit (a scalar load 
        cycles after the store's last source read on ``lat40``, ahead of the store's B response, and
        the same on ``lat100`` and on a memory of latency 0. Behind ``vse8.v`` at vl 1 the access rises
        11, 15, 23 and 39 cycles after the store's read at EMUL 1, 2, 4 and 8, about 7 cycles plus one
-       per EG of the store's register group. ``vsm.v`` answers in 11 and ``vs8r.v``, which reads every
-       EG, in 8.
+       per EG of the store's register group. Behind ``vsm.v`` it rises 11 cycles after the read, and
+       behind ``vs8r.v``, which reads every EG, 8.
    * - ``vector sources``: a masked indexed or segment store with no active element (3 responses)
      - 40
      - The known class of ``store_inactive_outside``.
@@ -2320,6 +2322,7 @@ its source as destination. Of the 304 responses that could be counted so, 293 of
 came more than 12 cycles after that write, up to 230, all of them ``vmv.x.s``, so the first class is
 larger than the count above. This count is an estimate, because the producer is found from register
 numbers alone.
+
 ``soak_bound_waits`` runs eight of these seeds, which show the first three classes, in 44 s, and on this
 tree it fails on the response bound with ``vector sources`` 36 and ``vxsat or vcsr`` 114. The fifth soak
 ran no other generator, no reset and no interleaving memory.
