@@ -509,12 +509,13 @@ class BoundStreamWriter(DenseStreamWriter):
             wide = max(1, int(2 * self.lmul))
             vs2 = self.aligned(source, wide)
             vd = self.register(single, avoid=[(vs2, wide)])
-            operands = {"vd": vd, "vs2": vs2, "vs1": self.register(single), "rs1": rng.choice(streams.SCALAR_SOURCES), "imm": rng.randint(0, 31)}
+            operands = {"vd": vd, "vs2": vs2, "vs1": self.register(single), "rs1": rng.choice(streams.SCALAR_SOURCES),
+                        "imm": rng.randint(0, 31)}
         else:
             entry = rng.choice(SATURATING)
             vd = self.register(single)
-            operands = {"vd": vd, "vs2": self.aligned(source, single), "vs1": self.register(single), "rs1": rng.choice(streams.SCALAR_SOURCES),
-                        "imm": rng.randint(-16, 15)}
+            operands = {"vd": vd, "vs2": self.aligned(source, single), "vs1": self.register(single),
+                        "rs1": rng.choice(streams.SCALAR_SOURCES), "imm": rng.randint(-16, 15)}
         self.emit(asm.text(entry.mnemonic, *[operands[name] for name in entry.syntax], vm=0 if masked else 1))
         return vd
 
