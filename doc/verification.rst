@@ -77,11 +77,14 @@ worst response of each class is logged under the name in the table.
    * - Store without a granted read
      - Its acceptance
      - ``response_after_acceptance_without_read``
-   * - ``vmv.x.s``, ``vcpop.m``, ``vfirst.m``
+   * - ``vmv.x.s``, ``vcpop.m``, ``vfirst.m``, where a granted read is the last source access
      - Their last granted read, on any unit
      - ``response_after_scalar_source_read``
-   * - ``vmv.x.s``, ``vcpop.m``, ``vfirst.m`` without a granted read
-     - Their acceptance, decided only when the response meets the bound from it
+   * - ``vmv.x.s``, ``vcpop.m``, ``vfirst.m``, where a source EG taken off the write bus is the last
+     - The write of that EG by its producer
+     - ``response_after_scalar_source_write``
+   * - ``vmv.x.s``, ``vcpop.m``, ``vfirst.m`` with neither
+     - Their acceptance
      - ``response_after_acceptance_scalar_without_read``
    * - CSR access other than ``vxsat`` and ``vcsr``, ``vset{i}vl{i}``
      - Its acceptance
@@ -96,14 +99,26 @@ worst response of each class is logged under the name in the table.
      - The later of its acceptance and the last write or read of every older answered instruction
      - ``response_after_vxsat_access``
 
+The source EGs of a scalar result are EG 0 of vs2 for ``vmv.x.s``, and for ``vcpop.m`` and
+``vfirst.m`` the EGs of vs2, and of v0 when the instruction is masked, that hold mask bits 0 to vl - 1.
+The producer of a source register is the nearest older instruction in program order whose written
+group covers it. That group starts at its vd and spans as many registers as the instruction wrote
+physical registers, so an instruction that wrote nothing (vl = 0) is passed over. Within the group the
+register at offset n is the physical register written (n + 1)-th, when the producer's EGs were credited
+register by register in EG order. A segment load keeps the field-major and the register-major
+placement as two candidates, and a group credited in any other order leaves every one of its registers
+a candidate. A source EG that the result read counts as that read. Otherwise it counts as the
+producer's write of it, or as acceptance when that write came earlier. A source with no producer in
+the program also counts as acceptance. The result is counted from the latest of these accesses and its
+own last granted read. Where the candidate registers give different cycles, the earliest and the
+latest are the candidates of the rule above.
+
 A response is not measured, and the test log gives a warning with the count, where the probes leave
-the event open: candidate EG writes on both sides of the bound, an instruction with a vector
-destination that writes no EG (a whole-register move at a large vstart), or a scalar result without a
-granted read that answers more than 12 cycles after acceptance. Such a scalar result took its source
-off the write bus, and the general check does not know which write that was.
-``response_bound_scalar_results`` and ``scalar_results_behind_trim`` know their producers and count
-such a result from the write of its source EG. The second files a late one in the same way as the
-general check (``Env.file_misses``).
+the event open: candidate cycles on both sides of the bound, an instruction with a vector destination
+that writes no EG (a whole-register move at a large vstart), or a class counted from a read on the
+netlist harness, which has no read probe. ``scalar_results_behind_trim`` fails when the general check
+leaves one of its results unmeasured. ``response_bound_scalar_results`` counts its results on its own
+as well, from the loads that it knows write their sources.
 
 A miss does not stop the test. Each late response is written to ``response_bound_misses.txt`` in the
 run folder of the case, one JSON object a line with its delay and its class, the row of the timing
@@ -525,8 +540,7 @@ meets every target.
        ``vmv.x.s``, ``vcpop.m`` and ``vfirst.m`` right behind a ``vle*ff.v`` that trims vl to 12, reading
        a register written long before, the load's own destination, and the result of an add or compare
        chained to a ``vdivu.vv`` ahead of the load (e32 m2, e16 m4 and e8 m8). Every result must see vl 12
-       in the model. A result that makes no register-file read is counted from the write of its source
-       EG (element 0, or the first mask bits).
+       in the model. The general check must measure every one of these results.
        ``vxsat_behind_held_stores``: a read and a write of ``vxsat`` and of ``vcsr``, and as a control a
        read and a write of ``vxrm``, each right behind ``vse16.v``, ``vsse16.v``, ``vsuxei16.v``,
        ``vsseg2e16.v`` and a masked ``vse16.v`` at vl 12 (6 segments), alone and again behind two
@@ -2315,13 +2329,20 @@ unit (a scalar load first).
      - The known class of ``store_inactive_outside``.
 
 No ``vcpop.m``, ``vfirst.m``, ``vxrm``, vl, vtype or vstart access and no trapping store answered late.
-The check leaves a scalar result that made no read unmeasured when it answers more than 12 cycles after
-its acceptance, and 955 responses of the soak were left so. For the first 30 seeds of each memory, a
-second run counted each such response from the first EG 0 write of the nearest older instruction with
-its source as destination. Of the 304 responses that could be counted so, 293 of them ``vmv.x.s``, 29
-came more than 12 cycles after that write, up to 230, all of them ``vmv.x.s``, so the first class is
-larger than the count above. This count is an estimate, because the producer is found from register
-numbers alone.
+The check of that tree left a scalar result that made no read unmeasured when it answered more than 12
+cycles after its acceptance, and 955 responses of the soak were left so. For the first 30 seeds of each
+memory, a second run counted each such response from the first EG 0 write of the nearest older
+instruction with its source as destination. Of the 304 responses that could be counted so, 293 of them
+``vmv.x.s``, 29 came more than 12 cycles after that write, up to 230, all of them ``vmv.x.s``, so the
+first class is larger than the count above. This count is an estimate, because the producer is found
+from register numbers alone.
+
+The seeds 0x5e510000 to 0x5e51001d were run again on each of the three memories with the check that
+counts a scalar result from the write of its source EG, on a tree that puts an issuable ``vmv.x.s``
+ahead of chained work in the ALU (``soak_bound_waits`` with ``SCP_SOAK_SEED=0x5e510000`` and
+``SCP_SOAK_COUNT=30``). The 90 programs answered 1,059 scalar results, and none was late. The worst
+came 6 cycles after the write of its source EG and 6 after its read. Three ``vmv.x.s`` of seed
+0x5e510010 were left undecided between two candidate registers of their producer.
 
 ``soak_bound_waits`` runs eight of these seeds, which show the first three classes, in 44 s, and on this
 tree it fails on the response bound with ``vector sources`` 36 and ``vxsat or vcsr`` 114. The fifth soak

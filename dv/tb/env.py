@@ -135,6 +135,7 @@ BOUND_MEASURES = {
     "source read": "response_after_source_read",
     "no source read": "response_after_acceptance_without_read",
     "scalar read": "response_after_scalar_source_read",
+    "scalar capture": "response_after_scalar_source_write",
     "scalar without read": "response_after_acceptance_scalar_without_read",
     "no element": "response_after_acceptance_no_element",
     "illegal": "response_after_illegal",
@@ -149,6 +150,7 @@ TABLE_ROWS = {
     "source read": "vector sources",
     "no source read": "vector sources",
     "scalar read": "vector sources",
+    "scalar capture": "vector sources",
     "scalar without read": "vector sources",
     "acceptance": "csr or vset",
     "illegal": "illegal",
@@ -157,7 +159,7 @@ TABLE_ROWS = {
 }
 
 # classes whose reference event is a register-file read, or is counted from one
-READ_CLASSES = ("source read", "no source read", "scalar read", "scalar without read", "vxsat")
+READ_CLASSES = ("source read", "no source read", "scalar read", "scalar capture", "scalar without read", "vxsat")
 
 
 def group_writes(entry, element, eew, registers, fields=1):
@@ -246,6 +248,86 @@ def scalar_result(decoded):
     return decoded.opcode == 0x57 and decoded.funct3 == 2 and decoded.insn >> 26 == FUNCT6_WXUNARY and decoded.rs1 in (0, 0x10, 0x11)
 
 
+def scalar_sources(entry):
+    """(vector register, EGs) of every source a scalar result depends on: EG 0 of vs2 for vmv.x.s, and
+    the EGs of vs2 and of a v0 mask that hold bits 0 to vl - 1 for vcpop.m and vfirst.m."""
+    decoded = entry.decoded
+    if decoded.rs1 == 0:
+        return [(decoded.rs2, [0])]
+    egs = list(range(((entry.notes.get("vl") or 1) - 1) // (EG_BYTES * 8) + 1))
+    sources = [(decoded.rs2, egs)]
+    if not decoded.insn >> 25 & 1:
+        sources.append((0, egs))
+    return sources
+
+
+def register_holders(producer, pregs, position):
+    """The physical registers that may hold register position of the group that producer wrote.
+
+    The group is in register order when every register's EGs are credited in turn, and otherwise any of
+    them may hold it. A segment load in register order may still have been written register by register
+    rather than field by field, so both placements stay."""
+    if len(pregs) == 1:
+        return pregs
+    order = [(preg, eg) for _, eg, preg in sorted(producer.writes)]
+    if order != [(pregs[step // 4], step % 4) for step in range(len(order))]:
+        return pregs
+    decoded = producer.decoded
+    fields = (decoded.insn >> 29) + 1
+    whole = (decoded.insn >> 26 & 3) == 0 and decoded.rs2 == LUMOP_WHOLE
+    if decoded.opcode == OPCODE_LOAD and fields > 1 and not whole and len(pregs) % fields == 0:
+        field, register = divmod(position, len(pregs) // fields)
+        return sorted({pregs[position], pregs[register * fields + field]})
+    return [pregs[position]]
+
+
+def register_writer(history, index, register):
+    """The nearest instruction before history[index] whose written group covers register, with the
+    physical registers that may hold it, or None where no instruction of the program wrote it.
+
+    The group of an instruction runs from vd over as many registers as it wrote. An instruction that
+    wrote nothing took no register, so an older one still holds the source."""
+    for producer in reversed(history[:index]):
+        if not producer.writes:
+            continue
+        pregs = list(dict.fromkeys(preg for _, _, preg in sorted(producer.writes)))
+        position = register - producer.decoded.rd
+        if 0 <= position < len(pregs):
+            return producer, register_holders(producer, pregs, position)
+    return None, []
+
+
+def scalar_source_event(history, index):
+    """Class and candidate cycles of the reference event of a scalar result: the last access of its source
+    EGs, each either a granted read or the write of that EG by its producer where the result took it off
+    the write bus. A source with no producer in the program, or written before the result was accepted
+    and never read, counts from acceptance."""
+    entry = history[index]
+    last_read = max((read[0] for read in entry.reads), default=None)
+    read_egs = {(preg, eg) for _, _, preg, eg in entry.reads}
+    earliest = latest = last_read
+    for register, egs in scalar_sources(entry):
+        producer, pregs = register_writer(history, index, register)
+        if producer is None:
+            continue
+        for eg in egs:
+            options = []
+            for preg in pregs:
+                if (preg, eg) in read_egs:
+                    options.append(last_read)
+                    continue
+                written = [cycle for cycle, written_eg, written_preg in producer.writes if (written_preg, written_eg) == (preg, eg)]
+                if not written:
+                    return "scalar capture", [], f"EG {eg} of v{register} not written by its producer"
+                options.append(max(written[0], entry.accepted))
+            earliest = min(options) if earliest is None else max(earliest, min(options))
+            latest = max(options) if latest is None else max(latest, max(options))
+    if latest is None or (last_read is None and latest == entry.accepted):
+        return "scalar without read", [entry.accepted], None
+    kind = "scalar read" if latest == last_read else "scalar capture"
+    return kind, sorted({earliest, latest}), None
+
+
 def updates_no_element(entry):
     """vl is 0 or vstart is at vl, for an instruction that follows vl."""
     decoded, notes = entry.decoded, entry.notes
@@ -267,10 +349,11 @@ def late_record(entry, row, delay):
     return {"class": row, "delay": delay, "instruction": f"{entry.decoded.insn:#010x}", "where": where, "rose": entry.rose}
 
 
-def reference_event(entry, older_access):
+def reference_event(history, index, older_access):
     """Class and candidate cycles of the event the response bound counts from, or a class, no cycle
     and the reason where no probe shows it. older_access is the last register-file write or read of
     every older instruction."""
+    entry = history[index]
     decoded, seen = entry.decoded, entry.seen
     trap = seen is not None and seen.trap
     if trap and seen.cause == CAUSE_ILLEGAL:
@@ -284,9 +367,7 @@ def reference_event(entry, older_access):
     if decoded.opcode == OPCODE_STORE:
         return last_read(entry)
     if scalar_result(decoded):
-        if entry.reads:
-            return "scalar read", [max(read[0] for read in entry.reads)], None
-        return "scalar without read", [entry.accepted], None
+        return scalar_source_event(history, index)
     if trap:
         candidates, reason = element_trap_event(entry)
         # a load that wrote nothing before its fault is left with its source reads, as a store
@@ -449,10 +530,10 @@ class Env:
         late = {}
         records = []
         unmeasured = {}
-        for entry in core.history:
+        for index, entry in enumerate(core.history):
             if entry.responded is None:
                 continue
-            kind, candidates, reason = reference_event(entry, older_access)
+            kind, candidates, reason = reference_event(core.history, index, older_access)
             accesses = [write[0] for write in entry.writes] + [read[0] for read in entry.reads]
             if accesses:
                 older_access = max(accesses) if older_access is None else max(older_access, *accesses)
@@ -463,16 +544,13 @@ class Env:
             if deltas and min(deltas) <= 12 < max(deltas):
                 reason = f"undecided between EG writes at {candidates}"
                 deltas = []
-            # a scalar result that takes its source off the write bus makes no read, so its reference
-            # event is unseen. Acceptance comes no later, so only a response within the bound of it is decided.
-            if kind == "scalar without read" and deltas and max(deltas) > 12:
-                reason = "no source read seen, more than 12 cycles after acceptance"
-                deltas = []
             previous_taken, previous = previous, entry.responded
             if not deltas:
+                entry.notes["bound_unmeasured"] = reason
                 unmeasured.setdefault(reason, []).append(entry)
                 continue
             delta = max(deltas)
+            entry.notes["bound"] = (kind, max(starts), delta)
             worst[kind] = delta if kind not in worst else max(worst[kind], delta)
             if delta > 12:
                 late.setdefault(kind, []).append(delta)

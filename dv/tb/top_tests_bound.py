@@ -4,7 +4,6 @@ from cocotb.triggers import RisingEdge
 import program
 from axi_memory import PROFILES
 from core import CheckFailure
-from env import TABLE_ROWS, group_writes, late_record
 from top_tests import expect_traps, guarded, start
 from top_tests_release import entry_at
 
@@ -13,9 +12,9 @@ TRIMMED_VL = 12
 B_HOLD = 100
 PROFILES_RUN = ("lat40", "busy40")
 
-# where each scalar result takes its source, and the group size of the instruction that writes it
+# where each scalar result takes its source
 SCALAR_RESULTS = ("move", "count", "first")
-SCALAR_SOURCES = {"idle": None, "load": 2, "chain_m2": 2, "chain_m4": 4, "chain_m8": 8}
+SCALAR_SOURCES = ("idle", "load", "chain_m2", "chain_m4", "chain_m8")
 
 # each store runs alone, and again behind two stores that hold every write burst that may be outstanding
 STORES = ("unit", "strided", "indexed", "segment", "masked")
@@ -25,15 +24,12 @@ VXSAT_ACCESSES = ("vxsat_read", "vxsat_write", "vcsr_read", "vcsr_write")
 VXRM_ACCESSES = ("vxrm_read", "vxrm_write")
 
 
-def response_delay(core, entry, after_older=False, source=None):
+def response_delay(core, entry, after_older=False):
     """Cycles from the later of the reference event and the previous response to the rise of the
-    response. The reference event is the last source read, the write of the source EG where the unit
-    takes it off the write bus, or acceptance, and for a vxsat or vcsr access the last register-file
-    access of every older instruction."""
+    response. The reference event is the last source read or acceptance, and for a vxsat or vcsr access
+    the last register-file access of every older instruction."""
     index = core.history.index(entry)
     start = max([entry.accepted, core.history[index - 1].responded, *(read[0] for read in entry.reads)])
-    if source is not None:
-        start = max(start, source)
     if after_older:
         start = max([start, *(event[0] for older in core.history[:index] for event in older.writes + older.reads)])
     return entry.rose - start
@@ -60,41 +56,27 @@ def watch_writes(env):
 async def scalar_results_behind_trim(dut):
     env = await start(dut, "scalar_results_behind_trim")
     elf = program.build("bound_scalar")
-    late = []
     for profile in PROFILES_RUN:
         env.axi.apply_profile(PROFILES[profile])
         core = await env.run_program(elf, regions=guarded(elf))
         expect_traps(env, elf, [])
 
         for result in SCALAR_RESULTS:
-            for source, registers in SCALAR_SOURCES.items():
+            for source in SCALAR_SOURCES:
                 label = f"{source}_{result}"
                 entry = entry_at(core.history, elf, label)
                 trim = entry_at(core.history, elf, f"trim_{label}")
                 if entry.notes["vl"] != TRIMMED_VL or core.history.index(entry) - core.history.index(trim) > 2:
                     raise CheckFailure(f"{profile} {label}: vl {entry.notes['vl']} in the model, so the case is not behind a trimmed vl")
 
-                # The general check leaves a late result without a read unmeasured, because it cannot tell
-                # which write it took. Here the source is known, element 0 or the first mask bits, and a
-                # miss goes to the runner as the general check's do.
-                delay, written = response_delay(core, entry), None
-                if not entry.reads and delay > BOUND:
-                    if registers is None:
-                        raise CheckFailure(f"{profile} {label}: no read of its old source seen, and the response rose {delay} cycles after acceptance")
-                    producer = entry_at(core.history, elf, f"source_{label}")
-                    candidates, reason = group_writes(producer, 0, 8, registers if source == "load" or result == "move" else 1)
-                    if not candidates:
-                        raise CheckFailure(f"{profile} {label}: write of the source EG not found ({reason})")
-                    written = candidates[0]
-                    delay = response_delay(core, entry, source=written)
-                    if delay > BOUND:
-                        late.append((f"{profile} {label} rose {delay} cycles after the write of its source EG at {written}",
-                                     late_record(entry, TABLE_ROWS["scalar read"], delay)))
-                env.log.info("%s %s: trim answered %d, accepted %d, reads %s, source written %s, rose %d, %d cycles", profile, label,
-                             trim.responded, entry.accepted, sorted(read[0] for read in entry.reads), written, entry.rose, delay)
+                # the general check has filed a late response already, so only a result it could not
+                # measure fails here
+                if "bound" not in entry.notes:
+                    raise CheckFailure(f"{profile} {label}: response bound not measured ({entry.notes.get('bound_unmeasured')})")
+                kind, start_cycle, delay = entry.notes["bound"]
+                env.log.info("%s %s: trim answered %d, accepted %d, reads %s, %s from %d, rose %d, %d cycles", profile, label,
+                             trim.responded, entry.accepted, sorted(read[0] for read in entry.reads), kind, start_cycle, entry.rose, delay)
         await env.reset()
-    if late:
-        env.file_misses("; ".join(note for note, _ in late), [record for _, record in late])
 
 
 @cocotb.test()
