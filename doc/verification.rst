@@ -2247,7 +2247,8 @@ after their last source read. Seed 0x5d3e0813 is ``soak_mixed_late_clear_store``
 check of their test. The fourth soak ran no other generator, no reset in the programs with bus
 errors, and no rate, timing, unit or gate-level run.
 
-The fifth soak ran ``bound_stream`` on 390 fresh seeds on this tree in the build of ``make test``, nine
+The fifth soak ran ``bound_stream`` on 390 fresh seeds on the RTL before the fixes of design review
+findings 37 and 38, in the build of ``make test``, nine
 or ten programs to a simulation, with the response holds of the dense streams. Its runner, kept outside
 the repository, also logged the AXI handshakes and the register-file accesses around the late responses
 of most programs.
@@ -2344,9 +2345,9 @@ ahead of chained work in the ALU (``soak_bound_waits`` with ``SCP_SOAK_SEED=0x5e
 came 6 cycles after the write of its source EG and 6 after its read. Three ``vmv.x.s`` of seed
 0x5e510010 were left undecided between two candidate registers of their producer.
 
-``soak_bound_waits`` runs eight of these seeds, which show the first three classes, in 44 s, and on this
-tree it fails on the response bound with ``vector sources`` 36 and ``vxsat or vcsr`` 114. The fifth soak
-ran no other generator, no reset and no interleaving memory.
+``soak_bound_waits`` runs eight of these seeds, which show the first three classes, in 44 s. Before the
+fixes it failed on the response bound with ``vector sources`` 36 and ``vxsat or vcsr`` 114, and on this
+tree it meets the bound. The fifth soak ran no other generator, no reset and no interleaving memory.
 
 Lint waivers
 ------------
