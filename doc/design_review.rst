@@ -342,9 +342,11 @@ Findings
      - Low (response bound, 2 cycles)
      - The adds stay chained while the divide has EGs left to write, but at vl 12 their tail steps do
        not wait for it, so the averaging add and the last add issue seven steps each as chained heads
-       ahead of the younger move. An issuable ``vmv.x.s`` goes ahead of every chained head in the ALU
-       select (assertion ``a_move_first``), so the move answers 5 cycles after its read. ``vcpop.m``
-       and ``vfirst.m`` run in program order in the mask unit and never meet this wait.
+       ahead of the younger move. An issuable ``vmv.x.s`` goes ahead of every chained head past its
+       first EG in the ALU select, and only a chained head at its first EG goes ahead of it, so that the
+       chaining target holds (assertions ``a_move_first`` and ``a_chained_first``). The move answers 5
+       cycles after its read. ``vcpop.m`` and ``vfirst.m`` run in program order in the mask unit and
+       never meet this wait.
      - ``move_after_trimmed_vl``, ``illegal_random_stream`` (seed 0x111e0002), and
        ``scalar_results_behind_trim``, whose ``vmv.x.s`` behind an add chained at e16 m4 answered 18
        cycles after its source EG before the fix.

@@ -630,13 +630,20 @@ Operands
 Select
   A head entry is complete when each operand is held, was granted a read in the cycle before, or waits
   for the EG at the head of the unit's own write buffer. An operand captured off the write bus counts
-  from the next cycle. A ``vmv.x.s`` goes first, then the oldest slot with a chained head, then the
-  oldest. A chained head keeps this priority after its capture cycle. The move comes first because every
-  younger response waits for it, and a slot stays chained for its whole group while a producer such as a
-  divide still has EGs to write. The chosen step, its lane controls and its operands (scalars
-  replicated, widened halves extended) are registered in the execute register. The step goes on only if
-  its slot is not killed and, when it waits for the unit's own write, that write is granted in the same
-  cycle. The kill and the write grant reach only valid and pop bits, never the operand multiplexers.
+  from the next cycle. A chained head at its first EG (step 0, or steps 0 and 1 of a narrowing
+  instruction) goes first, then a ``vmv.x.s``, then a chained head past its first EG, then the oldest,
+  each rank by age. A chained head keeps its rank after its capture cycle. The chaining target is
+  measured at that first EG, so no move may delay it. The move goes ahead of later chained steps because
+  every younger response waits for it, and a slot stays chained for its whole group while a producer
+  such as a divide still has EGs to write. The ranks come from registered slot fields (kind, step, age),
+  so that they add no logic between the ready bits and the pop. A waiting move is passed only by first
+  steps of chained heads, at most two per instruction, which is six cycles for the three other slots. A
+  younger instruction of one EG that takes a freed slot and is chained again can pass it as well, so the
+  six cycles hold only when no such instruction follows the move. The chosen step, its lane controls and
+  its operands (scalars replicated, widened halves extended) are registered in the execute register. The
+  step goes on only if its slot is not killed and, when it waits for the unit's own write, that write is
+  granted in the same cycle. The kill and the write grant reach only valid and pop bits, never the
+  operand multiplexers.
 Execute
   The execute stage computes the EG, merges it with the old value through ``scp_mask_elem`` and pushes
   it into the write buffer. While the buffer is full the stage holds its step and select chooses

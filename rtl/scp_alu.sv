@@ -40,7 +40,9 @@ module scp_alu
   logic       [ALU_SLOTS-1:0][       NRP-1:0]                         slot_held;
   logic       [ALU_SLOTS-1:0][ ALU_SLOTS-1:0]                         slot_older;
   logic       [ALU_SLOTS-1:0]                                         slot_move;
+  logic       [ALU_SLOTS-1:0]                                         slot_first;
   logic       [ALU_SLOTS-1:0][ ALU_SLOTS-1:0]                         slot_ahead;
+  logic       [ALU_SLOTS-1:0][ ALU_SLOTS-1:0]                         urgent_ahead;
   logic       [ALU_SLOTS-1:0]                                         slot_div_body;
 
   // read requests
@@ -282,23 +284,29 @@ module scp_alu
 
   assign o_rreq = rreq_r;
 
-  // issue select works on registered state only. vmv.x.s goes first, then a chained head, then the
-  // oldest. the move is one step that every younger response waits for, while a slot can stay
-  // chained for a whole group behind a long producer. a chained head stays ahead after its capture,
-  // because the pipe may be held or another operand may still be on its way. the kill and the grant
-  // of the own write request come late, so they only decide whether the chosen step goes on.
+  // issue select works on registered state only. a chained head at its first eg goes first, then
+  // vmv.x.s, then a chained head past its first eg, then the oldest. the move is one step that every
+  // younger response waits for, while a slot can stay chained for a whole group behind a long
+  // producer. a chained head keeps its rank after its capture, because the pipe may be held or another
+  // operand may still be on its way. the kill and the grant of the own write request come late, so
+  // they only decide whether the chosen step goes on.
   assign exec_free = !(exec_valid && wb_second);
 
-  // the move rank is folded into the age order, which comes from slot fields only, so that it adds
-  // nothing to the path from issuable to the pop
+  // the ranks are folded into orders built from slot fields only, to keep them off the path from
+  // issuable to the pop. every urgent step but a move is chained, so the order among urgent steps
+  // needs no chained flag.
   always_comb begin
     for (int s = 0; s < ALU_SLOTS; s++) begin
       slot_move[s] = slot_info[s].kind == KIND_MVXS;
+      slot_first[s] = !slot_move[s] && (slot_step[s].step == '0 ||
+          slot_info[s].kind == KIND_NARROW && slot_step[s].step == step_idx_t'(1));
     end
     for (int s = 0; s < ALU_SLOTS; s++) begin
       for (int t = 0; t < ALU_SLOTS; t++) begin
         slot_ahead[t][s] = slot_move[t] && !slot_move[s] ||
             slot_move[t] == slot_move[s] && slot_older[t][s];
+        urgent_ahead[t][s] = slot_first[t] && !slot_first[s] ||
+            slot_first[t] == slot_first[s] && slot_ahead[t][s];
       end
     end
   end
@@ -313,7 +321,8 @@ module scp_alu
     for (int s = 0; s < ALU_SLOTS; s++) begin
       chosen[s] = issuable[s];
       for (int t = 0; t < ALU_SLOTS; t++) begin
-        if (t != s && slot_ahead[t][s] && (|urgent ? urgent[t] : issuable[t])) chosen[s] = 1'b0;
+        if (t != s && (|urgent ? urgent[t] && urgent_ahead[t][s] : issuable[t] && slot_ahead[t][s]))
+          chosen[s] = 1'b0;
       end
       if (|urgent && !urgent[s]) chosen[s] = 1'b0;
     end
@@ -539,8 +548,11 @@ module scp_alu
   a_one_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(chosen));
   a_move_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |(issuable & slot_move) |->
-      |(chosen & slot_move));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |(issuable & slot_move) &&
+      !(|(issuable & slot_chained & slot_first)) |-> |(chosen & slot_move));
+  a_chained_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |(issuable & slot_chained & slot_first)
+      |-> |(chosen & slot_chained & slot_first));
   a_issue_not_killed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_issue |-> !slot_kill[issue_slot]);
   a_exec_slot_live :
