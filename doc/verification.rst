@@ -770,9 +770,8 @@ last column.
        for a load producer and behind producers on the multiply, requantize, permutation and mask
        units. Missed with three LMUL 8 groups in flight: 6 cycles behind a head load, 64 with an
        instruction between, 6 to 67 in ``chain_random``. Load producers in ``chain_random`` take 3 to 5
-       cycles at memory latency 0 and 40. Missed behind the other units when a ``vmv.x.s`` becomes
-       issuable in the cycle of the consumer's first step: 4 cycles, and 5 behind ``scp.vrq``. Behind an
-       ALU producer that case takes 3 cycles.
+       cycles at memory latency 0 and 40. With a ``vmv.x.s`` issuable in the cycle of the consumer's
+       first step, 2 cycles behind an ALU producer and 3 behind the other units.
      - ``alu_chain_timing``, ``alu_chain_timing_units``, ``alu_chain_timing_move``,
        ``alu_chain_timing_three_groups``, ``chain_random``
    * - Fused requantize, first EG written after the dot product that feeds it
@@ -2379,12 +2378,6 @@ figures given here, each against its target (Top-level tests). ``make pnr`` is e
        64 and ``m8 between head`` 64
      - At LMUL 8 the three groups need 24 registers against 16 shadow slots, so the consumer is renamed
        only after a release (Chaining beyond 3 cycles).
-   * - ``alu_chain_timing_move``: chaining against 3 cycles with a ``vmv.x.s`` issuable in the cycle
-       of the consumer's first step, ``mul``, ``dot``, ``slide``, ``gather``, ``id``, ``iota`` and
-       ``mask`` 4 each and ``rq`` 5
-     - The ALU select puts an issuable ``vmv.x.s`` ahead of every chained head, so the consumer's first
-       step goes a cycle later (two behind ``scp.vrq``). At every other position of the move the
-       distance is 3.
    * - ``chain_random``: chaining against 3 cycles, with three LMUL 8 groups in flight
        ``alu m8 behind load`` 6, ``alu m8 behind load between`` 65, ``alu m8 between`` 64,
        ``alu m8 three-deep (third)`` 67 and ``alu older m8`` 67, and for load producers (seeds

@@ -38,7 +38,6 @@ HARNESS_CASES = [case for module, case in CASES if module == HARNESS_MODULE]
 # failing tests kept in the suite, each a line of the known-issues list in doc/verification.rst. A case
 # is expected to fail only with RateMiss, on these figures and no worse ones, after every other check.
 KNOWN_ISSUES = {
-    "alu_chain_timing_move": {"dot": 4, "gather": 4, "id": 4, "iota": 4, "mask": 4, "mul": 4, "rq": 5, "slide": 4},
     "alu_chain_timing_three_groups": {"m8 between": 64, "m8 head": 6, "m8 between head": 64},
     "chain_random": {
         "alu m8 behind load": 6,

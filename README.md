@@ -109,7 +109,7 @@ brackets, and misses are in the known-issues list of doc/verification.rst.
 
 | target | required | measured |
 |---|---|---|
-| dependent ALU instruction, first EG after the producer's | 3 cycles | 2 (`alu_chain_timing`), 3 behind the other units (`alu_chain_timing_units`); missed with three LMUL 8 groups in flight, 6 to 67 (`alu_chain_timing_three_groups`, `chain_random`), and behind the other units with a `vmv.x.s` issuable in the cycle of the consumer's first step, 4 and 5 behind `scp.vrq` (`alu_chain_timing_move`) |
+| dependent ALU instruction, first EG after the producer's | 3 cycles | 2 (`alu_chain_timing`), 3 behind the other units (`alu_chain_timing_units`); missed with three LMUL 8 groups in flight, 6 to 67 (`alu_chain_timing_three_groups`, `chain_random`); 3 with a `vmv.x.s` issuable in the cycle of the consumer's first step (`alu_chain_timing_move`) |
 | `scp.vrq`, first EG after the dot product's | 9 cycles | 8 (`rq_chain_timing`), 7 behind a dot product of four EGs (`rq_chain_after_short_dot`) |
 | MAC use, 1x1 convolution, 64 channels, LMUL 4, 40-cycle memory | 85% | 89.6% in order (`conv_throughput`), 85.5% with the trap enables set (`conv_throughput_traps`); pipelined loop 94.0% and 93.8% (`conv_pipelined`, `conv_pipelined_traps`), 91.1% and 92.5% on a bounded reordering memory (`conv_pipelined_bounded`, `conv_pipelined_traps_bounded`); on an unbounded reordering memory missed with 84.6% and 77.3% (`conv_throughput_reordering`, `conv_throughput_traps_reordering`) and 84.1% (`conv_pipelined_reordering`), and met with 85.9% (`conv_pipelined_traps_reordering`) |
 | clear-or-trap response after the reference event | 12 cycles | checked in every top-level test (Response bound check in doc/verification.rst) and met except in the cases of `BOUND_MISSES`: faulting masked strided stores checked element by element (16, `region_sweep_lat40`, and 42, `soak_dense_late_masked_store`) and masked strided, segment and indexed stores with no active element (40, `soak_mixed_late_clear_store`, `store_inactive_outside`); an illegal instruction behind a full window answers in 1 (`window_full_illegal`) |
