@@ -974,8 +974,8 @@ empty, and a listed miss that is met again fails the report.
    * - ``rtl/ram/sim/*.v``
      - Simulation models of the register-file macros, which belong to the PDK.
 
-On this tree ``make coverage`` reported 97.4% of the line points (1,445 of 1,484) and 99.3% of the
-branch points (1,473 of 1,484) of the whole design and hit all 26 cover points. The table per unit below was taken on an
+On this tree ``make coverage`` reported 97.4% of the line points (1,447 of 1,486) and 99.3% of the
+branch points (1,465 of 1,476) of the whole design and hit all 26 cover points. The table per unit below was taken on an
 earlier tree with 146 top-level cases, in which the exclusions removed 51 line and 62 branch points and
 all 24 cover points were hit as well. Its whole-design row includes the RAM wrapper (1 line point and 2
 branch points), which has no row of its own.
@@ -1510,7 +1510,7 @@ netlist in ``NETLIST``.
 Whole block
 ~~~~~~~~~~~
 
-The whole block of this tree was synthesized with ``make synth`` (1,064,635 cells, each unit mapped on
+The whole block of this tree was synthesized with ``make synth`` (1,066,241 cells, each unit mapped on
 its own) and timed with ``make sta``. It meets the 2,500 ps clock with no failing endpoint:
 
 .. table:: ``make sta`` on the whole block (ps)
@@ -1518,17 +1518,19 @@ its own) and timed with ``make sta``. It meets the 2,500 ps clock with no failin
    ====== ============ ===========
    Corner Setup slack  Hold slack
    ====== ============ ===========
-   Slow   195.6        52.3
+   Slow   207.1        52.3
    Fast   944.9        1.7
    ====== ============ ===========
 
-The worst setup path runs between units, from the write buffer of ``scp_mask`` (``o_done_tag``)
-through the write arbitration of ``scp_vrf`` to the read-request state of ``scp_alu``. It leaves
-``scp_mask`` at 140.6 ps against the 380 ps of ``wreq`` and ``scp_vrf`` at 861.4 ps against the
-1,050 ps of ``wbus``, so the register file takes 720.8 ps of its 670 ps here, because every unit that
-captures the write bus loads the net. The same path from the ALU write buffer has 254.5 ps. The store
+The worst setup path runs from the bypass register of a ``scp_vrf`` bank through ``rdata`` into the
+carry-save sums of the ``scp_mac`` multiply stage. It leaves ``scp_vrf`` at 558.7 ps, within the
+670 ps of ``rdata``. The write path comes next, from the write buffer of ``scp_mask`` (``o_done_tag``)
+through the write arbitration of ``scp_vrf`` to the read-request state of ``scp_alu``, with 240.4 ps. It
+leaves ``scp_mask`` at 140.6 ps against the 380 ps of ``wreq`` and ``scp_vrf`` at 898.5 ps against the
+1,050 ps of ``wbus``, so the register file takes 757.9 ps of its 670 ps here, because every unit that
+captures the write bus loads the net. The same path from the ALU write buffer has 351.4 ps. The store
 pointer loop of the load-store table selects the clamped pointer by the late store move last, and the
-worst path inside ``scp_lsu`` has 485.5 ps. The paths from ``i_rst_n`` have 724.0 ps of setup slack at
+worst path inside ``scp_lsu`` has 485.5 ps. The paths from ``i_rst_n`` have 708.6 ps of setup slack at
 the slow corner and 47.6 ps of hold slack at the fast corner (to ``o_resp_valid``). The worst hold path
 runs from the write data register of a register-file bank to a macro data pin, whose hold time is
 50 ps. ``make netlist-test`` and ``make netlist-reset`` pass on
@@ -1961,9 +1963,9 @@ Verilator (``test_harness_case`` of ``dv/tb/test_top.py``, built in ``build/tb/h
 checks those offsets and the rename probe. In a copy of ``tb_netlist.v`` that adds one to the rename
 tag, ``netlist_smoke`` fails in the write comparison.
 
-Both targets pass on the whole-block netlist of the final RTL, 1,064,635 cells (Synthesis and timing),
-with the rename-port tags and the write comparison of this harness. ``netlist_smoke`` took 290 s in
-Icarus, and the whole target 8.6 minutes with its build, whose peak was 10.9 GB. Six responses were not
+Both targets pass on the whole-block netlist of the final RTL, 1,066,241 cells (Synthesis and timing),
+with the rename-port tags and the write comparison of this harness. ``netlist_smoke`` took 208 s in
+Icarus, and its peak was 10.4 GB. Six responses were not
 measured against the bound, because the harness has no read probe. The netlist check was also shown to
 fail on a small stand-in
 for ``scp_vpu`` whose ``o_axi_arvalid`` comes from a flop without reset: ``netlist_reset`` fails with
@@ -2474,9 +2476,9 @@ Other known issues
        ``scp_rq_queue`` at 40%, the ``scp_rq`` and ``scp_mask`` tops, ``scp_vrf_bank`` and
        ``scp_perm_reduce`` had not finished for this version. The earlier passing layouts of
        ``scp_shadow`` and the ``scp_mask`` top used the earlier port delays.
-   * - In the whole-block netlist the write path through ``scp_vrf`` takes 720.8 ps from its
-       ``wreq`` inputs to its ``wbus`` outputs, 50.8 ps past the 670 ps that the unit budgets give it.
-     - The path meets the clock by 195.6 ps, because the units on either side use less than their
+   * - In the whole-block netlist the write path through ``scp_vrf`` takes 757.9 ps from its
+       ``wreq`` inputs to its ``wbus`` outputs, 87.9 ps past the 670 ps that the unit budgets give it.
+     - The path meets the clock by 240.4 ps, because the units on either side use less than their
        budgets, but a ``scp_vrf`` top laid out to its own budgets would miss there. Every unit that
        captures the write bus loads the net, and before placement the load is buffered as a chain. The
        fix is a registered ``wbus`` boundary or a shorter capture path in the units, and has not been
@@ -2588,8 +2590,10 @@ Other known issues
      - Masked instructions that also read v0 as data are rejected, ``vmv.s.x`` with 0 < vstart < vl
        writes element 0, ``vmv.s.x`` under ta does not write the tail as ones in QEMU 10, and a source
        used at two element widths is rejected. The programs compared with QEMU avoid these cases.
-   * - ``.ci/run`` has not been timed on a 2-core machine. On this tree it took 26 min 47 s on 8 cores
+   * - ``.ci/run`` has not been timed on a 2-core machine. On an earlier tree it took 26 min 47 s on 8 cores
        beside layout runs and used 6,715 CPU seconds in all (``/usr/bin/time``), so a 2-core machine
-       needs at least 56 minutes of the 120-minute CI limit, more where a step runs on one core.
+       needs at least 56 minutes of the 120-minute CI limit, more where a step runs on one core. On
+       this tree it took 28.5 minutes on 8 cores beside synthesis and layout runs, and its CPU time was
+       not measured.
      - The four mutant rows that recompile the whole simulator (m010, m014, m023, m024) take 570 to 610
        s each under that load, and the proof of m031 about 700 s.

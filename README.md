@@ -126,8 +126,8 @@ waits. Its load-stream figures are those of the named tests' own short streams o
 streams fall below one beat per cycle on it, and three of the four convolution cases miss, so none of
 these figures holds on a memory that can leave a burst waiting without bound.
 
-`make synth` and `make sta` on the final RTL give 1,064,635 cells, meeting the 2,500 ps clock with
-195.6 ps of setup slack at the slow corner and 1.7 ps of hold slack at the fast corner, and 724.0 ps and
+`make synth` and `make sta` on the final RTL give 1,066,241 cells, meeting the 2,500 ps clock with
+207.1 ps of setup slack at the slow corner and 1.7 ps of hold slack at the fast corner, and 708.6 ps and
 47.6 ps on the reset paths. The figures are before placement, with the port constraints of the layout
 runs (Synthesis and timing in doc/verification.rst). `make netlist-test` and `make netlist-reset`
 pass on this netlist in Icarus.
@@ -156,16 +156,15 @@ not timed.
 
 ## Checks run for this version
 
-`.ci/run` passed on the final RTL, on this machine with four jobs, in 44 minutes: `make lint`, `make
-elab` and `make formal` (eleven proof tasks and the simulation of their properties) passed, `make test`
-gave 620 passed and 14 expected failures, each in the known-issues list of doc/verification.rst, `make
-coverage` gave 97.4% of lines, 99.3% of branches and 26 of 26 cover points, and `make mutants` gave 25
-killed and 3 proved equivalent by eqy, with the two waived rows not run. The two case runners of
-`dv/tb/test_top.py` were then merged into one, and the gate-level cases on the RTL, a plain case and
-three expected failures were run through it and gave the same results. `make model JOBS=2` passed, each
-of its four Murphi models reporting no error, the answers from decode included. The fourth soak of
-doc/verification.rst ran 446 fresh programs on the RTL before the check of the first active element of a
-faulting store, and saw no data or assertion failure. Its late store responses are in the known-issues
-list. `make pnr` fails, because only the `scp_issue` top has been laid out with the unit budgets
+`.ci/run` passed on the final RTL, on this machine with eight jobs beside synthesis and layout runs,
+in 28.5 minutes: `make lint`, `make elab` and `make formal` (eleven proof tasks and the simulation of
+their properties) passed, `make test` gave 629 passed and 11 expected failures, each in the known-issues
+list of doc/verification.rst, `make coverage` gave 97.4% of lines, 99.3% of branches and 26 of 26 cover
+points, and `make mutants` gave 25 killed and 3 proved equivalent by eqy, with the two waived rows not
+run. `make model JOBS=2` passed on the previous version, each of its four Murphi models reporting no
+error, and the models do not cover the changes of this version. The fifth soak of doc/verification.rst
+ran 390 fresh programs on the RTL before the fixes of design review findings 37 and 38, and saw no data
+or assertion failure. Its late responses are mended, and `soak_bound_waits` runs eight of its seeds in
+`make test`. `make pnr` fails, because only the `scp_issue` top has been laid out with the unit budgets
 (Layout).
 
