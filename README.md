@@ -161,10 +161,10 @@ in 28.5 minutes: `make lint`, `make elab` and `make formal` (eleven proof tasks 
 their properties) passed, `make test` gave 629 passed and 11 expected failures, each in the known-issues
 list of doc/verification.rst, `make coverage` gave 97.4% of lines, 99.3% of branches and 26 of 26 cover
 points, and `make mutants` gave 25 killed and 3 proved equivalent by eqy, with the two waived rows not
-run. `make model JOBS=2` passed on the previous version, each of its four Murphi models reporting no
-error, and the models do not cover the changes of this version. The fifth soak of doc/verification.rst
+run. `make model JOBS=2` passed, each of its four Murphi models reporting no error, though none of them
+models the ALU select or the `vxsat` wait. The fifth soak of doc/verification.rst
 ran 390 fresh programs on the RTL before the fixes of design review findings 37 and 38, and saw no data
-or assertion failure. Its late responses are mended, and `soak_bound_waits` runs eight of its seeds in
-`make test`. `make pnr` fails, because only the `scp_issue` top has been laid out with the unit budgets
+or assertion failure. Its late scalar results and `vxsat` and `vcsr` accesses are mended, and
+`soak_bound_waits` runs eight of its seeds in `make test`. `make pnr` fails, because only the `scp_issue` top has been laid out with the unit budgets
 (Layout).
 
