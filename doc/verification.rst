@@ -2458,6 +2458,12 @@ Other known issues
 
    * - Issue
      - Reason
+   * - A ``vmv.x.s`` waiting in the ALU is passed by the first step of every chained head, so a stream
+       of younger one-EG instructions, each chained as it enters a freed slot, could hold it past the
+       response bound. No test or soak builds such a stream.
+     - The first EG of a chained head must not wait, because the chaining target is measured there
+       (*Scarp-VPU microarchitecture*, section Integer ALU, Select). A move passed by at most two first steps
+       of each of the three other slots answers within the bound.
    * - The response bound of a store counts from its last source read, which the load-store unit makes
        element by element after the response, so the bound does not limit how long a store holds back
        younger scalar instructions.
