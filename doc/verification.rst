@@ -2464,6 +2464,12 @@ Other known issues
      - The first EG of a chained head must not wait, because the chaining target is measured there
        (*Scarp-VPU microarchitecture*, section Integer ALU, Select). A move passed by at most two first steps
        of each of the three other slots answers within the bound.
+   * - A chained compare that writes a mask writes its first EG only after several steps, and only its
+       step 0 ranks ahead of a ``vmv.x.s``, so a move issuable at one of its later steps can delay that
+       first write by a cycle. Likewise the read-request arbitration of the ALU ranks a move with chained
+       heads by age, so a chained first step that still reads a source on the port of an older move can
+       lose a cycle there. No test shows either.
+     - Found by reading the select. ``alu_chain_timing_move`` uses adds as consumers.
    * - The response bound of a store counts from its last source read, which the load-store unit makes
        element by element after the response, so the bound does not limit how long a store holds back
        younger scalar instructions.
