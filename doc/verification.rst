@@ -2488,6 +2488,14 @@ Other known issues
        ``scp_rq_queue`` at 40%, the ``scp_rq`` and ``scp_mask`` tops, ``scp_vrf_bank`` and
        ``scp_perm_reduce`` had not finished for this version. The earlier passing layouts of
        ``scp_shadow`` and the ``scp_mask`` top used the earlier port delays.
+   * - ``make synth UNIT=scp_alu FLOW_VARIANT=whole`` and ``make sta UNIT=scp_alu FLOW_VARIANT=whole``
+       on this tree miss by 2.7 ps at the slow corner, from the write buffer's head register through a
+       gate with 13 loads to ``o_wreq``, against the 380 ps of ``wreq``. The paths from ``i_wbus`` to the
+       read requests have 34.4 ps.
+     - The select logic is not on the path, which had 0.2 ps on the tree before the ``vmv.x.s`` rank,
+       and the unit's paths moved by tens of picoseconds between spellings of the same select. In the
+       whole-block netlist the path leaves ``scp_alu`` at 358.0 ps. A duplicated or larger driver of the
+       write-buffer valid in ``scp_alu_wbuf`` is the fix, and has not been made.
    * - In the whole-block netlist the write path through ``scp_vrf`` takes 757.9 ps from its
        ``wreq`` inputs to its ``wbus`` outputs, 87.9 ps past the 670 ps that the unit budgets give it.
      - The path meets the clock by 240.4 ps, because the units on either side use less than their
