@@ -1713,7 +1713,7 @@ and ``scp_lsu_table``, which come from ``make synth UNIT=scp_lsu_table_bank`` an
                                 ``scp_perm_wbuf`` (2,156), ``scp_perm_exec`` (16,282 of its own) with the
                                 gather, then ``scp_perm``
    ``scp_rq``     by sub-module ``scp_rq_mul`` (6,840), ``scp_rq_sum`` (1,130) and ``scp_rq_clip`` (989), eight
-                                instances each, ``scp_rq_queue`` flat with its four lane stores (32,525),
+                                instances each, ``scp_rq_queue`` flat with its four lane stores (32,421),
                                 then ``scp_rq``
    ``scp_mac``    by sub-module ``scp_mac_queue`` flat with its four lane stores (about 36,000),
                                 ``scp_mac_mul`` (43,695), ``scp_mac_sum`` (3,573), then ``scp_mac``
@@ -1852,6 +1852,7 @@ and has not been laid out again.
    ``scp_rq_mul``     6,840            6,866 of 6,866   0   302.3    85.3    1,083.7  36.9    pass
    ``scp_rq_sum``     1,130            1,402 of 1,402   0   694.4    85.0    1,275.8  39.6    pass
    ``scp_rq_clip``    989              1,326 of 1,326   0   25.5     94.6    537.5    63.1    pass
+   ``scp_rq_queue``   32,421           35,046 of 35,046 0   235.1    86.6    878.8    38.2    pass
    ``scp_perm_plan``  1,487            2,036 of 2,036   0   295.4    30.0    673.4    30.0    pass
    ``scp_perm_wbuf``  2,156            2,613 of 2,613   0   693.4    70.1    854.7    37.4    pass
    ``scp_mac_sum``    3,596            4,559 of 4,559   0   270.4    104.0   615.6    66.8    pass
@@ -1869,8 +1870,8 @@ and has not been laid out again.
 ``scp_perm_fetch`` is the module of ``scp_mask_fetch`` with wider information. ``scp_mask_fetch`` was
 laid out at 40% and peaked at 7.2 GB in detailed routing with jemalloc, and ``scp_issue`` at 3.7 GB.
 The worst setup path of ``scp_issue`` runs from port to port (``i_rollback`` to ``o_vxsat_clear``).
-``scp_rq_queue`` passed at 25% (32,525 cells) on an earlier machine and has not yet been laid out at
-40%.
+``scp_rq_queue`` was laid out at 40% and peaked at 10.2 GB in detailed routing with jemalloc, which took
+67 minutes of its 107.
 ``scp_rq_mul``, ``scp_rq_sum``, ``scp_rq_clip``, ``scp_perm_plan``, ``scp_perm_wbuf`` and ``scp_mac_sum``
 were laid out again on this version's RTL and gave the figures of their rows. ``scp_alu_slot`` (26,851
 cells, 5,251 ports) needs a utilization of 18% for its ports to fit on the die edge and passed global
@@ -2485,8 +2486,8 @@ Other known issues
        units are timed by no check.
      - A top needs every piece first, and a piece of about 25,000 cells takes two to three hours and up
        to 11 GB in detailed routing, so only one or two such runs fit in memory at a time. The layouts of
-       ``scp_rq_queue`` at 40%, the ``scp_rq`` and ``scp_mask`` tops, ``scp_vrf_bank`` and
-       ``scp_perm_reduce`` had not finished for this version. The earlier passing layouts of
+       the ``scp_rq`` and ``scp_mask`` tops had not finished for this version, and those of
+       ``scp_vrf_bank`` and ``scp_perm_reduce`` were not run again. The earlier passing layouts of
        ``scp_shadow`` and the ``scp_mask`` top used the earlier port delays.
    * - ``make synth UNIT=scp_alu FLOW_VARIANT=whole`` and ``make sta UNIT=scp_alu FLOW_VARIANT=whole``
        on this tree miss by 2.7 ps at the slow corner, from the write buffer's head register through a

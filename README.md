@@ -148,7 +148,7 @@ not timed.
 | scp_shadow | whole, passed with the earlier port delays (750 ps on every port) | to be laid out again with the unit budgets |
 | scp_vrf | `scp_vrf_bank` and `scp_vrf_return` pass | missed after two attempts, neither routed: global placement stayed congested, because every read return takes all 2,048 read-data bits on pins spread over its four edges |
 | scp_mask | `scp_mask_fetch` passes at 40% utilization | passed with the earlier port delays (WC setup 81.6 ps, BC hold 24.9 ps), to be laid out again with the unit budgets |
-| scp_rq | `scp_rq_mul`, `scp_rq_sum` and `scp_rq_clip` pass, `scp_rq_queue` (flat, with its stores) passed at 25% and is not yet laid out at 40% | not laid out |
+| scp_rq | `scp_rq_mul`, `scp_rq_sum`, `scp_rq_clip` and `scp_rq_queue` (flat, with its stores, at 40% utilization) pass | not laid out |
 | scp_mac | `scp_mac_sum` passes, the other pieces not laid out | not laid out |
 | scp_perm | `scp_perm_plan`, `scp_perm_wbuf` and `scp_perm_fetch` pass, the other pieces not laid out | not laid out |
 | scp_alu | `scp_alu_slot` passed global routing, not routed | not laid out |
