@@ -1833,9 +1833,8 @@ Each run below was laid out with ``make pnr-run UNIT=<run>`` on the tree of its 
 synthesized, and slack is in ps. The sub-module runs of the first group were laid out with
 ``syn/constraint.sdc`` as it stands, with the RTL of every run unchanged since. A run without flops
 (``scp_rq_clip``, ``scp_perm_plan``, ``scp_vrf_return``, ``scp_mac_sum``) counts its port delays from
-the ideal edge either way. ``scp_issue`` is the only unit top laid out with the unit budgets, on the RTL
-that answers illegal instructions from decode. The ``scp_mask`` top was laid out with 750 ps on every
-port and without driving cells or loads, before the unit budgets, and must be laid out again.
+the ideal edge either way. ``scp_issue`` and ``scp_mask`` are the unit tops laid out with the unit budgets, ``scp_issue`` on the
+RTL that answers illegal instructions from decode.
 ``scp_shadow`` passed with the port delays counted from the ideal clock edge and 750 ps on every port,
 and has not been laid out again.
 
@@ -1856,7 +1855,7 @@ and has not been laid out again.
    ``scp_perm_plan``  1,487            2,036 of 2,036   0   295.4    30.0    673.4    30.0    pass
    ``scp_perm_wbuf``  2,156            2,613 of 2,613   0   693.4    70.1    854.7    37.4    pass
    ``scp_mac_sum``    3,596            4,559 of 4,559   0   270.4    104.0   615.6    66.8    pass
-   ``scp_mask``       23,292 + 1 macro 26,861 of 26,861 0   81.6     82.1    697.2    24.9    pass
+   ``scp_mask``       23,292 + 1 macro 26,831 of 26,831 0   14.8     45.0    284.0    16.1    pass
    ================== ================ ================ === ======== ======= ======== ======= ======
 
 .. table:: Layout runs with the port delays from the ideal clock edge
@@ -1898,9 +1897,10 @@ fetch macro, whose abstract leaves no routing capacity. The fetch had been put i
 the die edge. The second attempt places the fetch in the middle of the core (``syn/macro_center.tcl``),
 cuts the rows 10 um around it, and routes up to M9. It passed global routing with no overflow on any
 layer and no setup or hold violation after clock-tree synthesis and global routing, with a worst slack
-of 59.4 ps after global routing, and passes after detailed routing (the ``scp_mask`` row). Its worst
-setup path runs into the ``i_pop`` pin of the fetch macro, and its worst hold paths end at the
-``o_rpt`` outputs.
+of 59.4 ps after global routing with the earlier port delays. With the unit budgets it passes after
+detailed routing (the ``scp_mask`` row), which took two hours and peaked at 11.2 GB. Its worst setup
+path runs from the read-grant inputs into the ``i_rgnt`` pins of the fetch macro, against the 1,660 ps
+of ``rgnt``.
 
 The runs of ``PNR_RUNS`` not in the tables have not been laid out: ``scp_mac_queue``, ``scp_mac_mul``,
 ``scp_perm_reduce``, ``scp_perm_gather``, ``scp_perm_exec``, the pieces of
@@ -1926,7 +1926,7 @@ units. Each unit port sees only the 4 fF load and the ``BUFx2`` drive of the con
 gets the ideal clock at its ``i_clk`` pin, and the reset distribution has the 250 ps that the unit
 budgets leave it. The paths inside a unit are left to the run of that unit, whose timing model keeps
 only the paths that reach its ports. ``make sta-block`` has not been run on laid-out units yet, because
-only the ``scp_issue`` top has been laid out with the unit budgets.
+only the ``scp_issue`` and ``scp_mask`` tops have been laid out with the unit budgets.
 
 Gate-level checks
 -----------------
@@ -2481,14 +2481,14 @@ Other known issues
    * - The layout of the ``scp_vrf`` top is missed after two attempts, with no routed figures.
      - Global placement stayed congested (8.5% of the routing tiles over capacity at best), because every
        read return takes all 2,048 read-data bits on pins spread over its four edges (Layout runs).
-   * - Only the ``scp_issue`` top has been laid out with the unit port budgets of
+   * - Only the ``scp_issue`` and ``scp_mask`` tops have been laid out with the unit port budgets of
        ``syn/constraint.sdc``, so ``make sta-block`` cannot run, and the wires of the block top between
        units are timed by no check.
      - A top needs every piece first, and a piece of about 25,000 cells takes two to three hours and up
-       to 11 GB in detailed routing, so only one or two such runs fit in memory at a time. The layouts of
-       the ``scp_rq`` and ``scp_mask`` tops had not finished for this version, and those of
-       ``scp_vrf_bank`` and ``scp_perm_reduce`` were not run again. The earlier passing layouts of
-       ``scp_shadow`` and the ``scp_mask`` top used the earlier port delays.
+       to 11 GB in detailed routing, so only one or two such runs fit in memory at a time. The layout of
+       the ``scp_rq`` top had not finished for this version, and those of ``scp_vrf_bank`` and
+       ``scp_perm_reduce`` were not run again. The earlier passing layout of ``scp_shadow`` used the
+       earlier port delays.
    * - ``make synth UNIT=scp_alu FLOW_VARIANT=whole`` and ``make sta UNIT=scp_alu FLOW_VARIANT=whole``
        on this tree miss by 2.7 ps at the slow corner, from the write buffer's head register through a
        gate with 13 loads to ``o_wreq``, against the 380 ps of ``wreq``. The paths from ``i_wbus`` to the

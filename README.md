@@ -147,7 +147,7 @@ not timed.
 | scp_issue | whole | passes with the unit budgets (WC setup 161.3 ps, BC hold 32.9 ps) |
 | scp_shadow | whole, passed with the earlier port delays (750 ps on every port) | to be laid out again with the unit budgets |
 | scp_vrf | `scp_vrf_bank` and `scp_vrf_return` pass | missed after two attempts, neither routed: global placement stayed congested, because every read return takes all 2,048 read-data bits on pins spread over its four edges |
-| scp_mask | `scp_mask_fetch` passes at 40% utilization | passed with the earlier port delays (WC setup 81.6 ps, BC hold 24.9 ps), to be laid out again with the unit budgets |
+| scp_mask | `scp_mask_fetch` passes at 40% utilization | passes with the unit budgets (WC setup 14.8 ps, BC hold 16.1 ps) |
 | scp_rq | `scp_rq_mul`, `scp_rq_sum`, `scp_rq_clip` and `scp_rq_queue` (flat, with its stores, at 40% utilization) pass | not laid out |
 | scp_mac | `scp_mac_sum` passes, the other pieces not laid out | not laid out |
 | scp_perm | `scp_perm_plan`, `scp_perm_wbuf` and `scp_perm_fetch` pass, the other pieces not laid out | not laid out |
@@ -165,6 +165,6 @@ run. `make model JOBS=2` passed, each of its four Murphi models reporting no err
 models the ALU select or the `vxsat` wait. The fifth soak of doc/verification.rst
 ran 390 fresh programs on the RTL before the fixes of design review findings 37 and 38, and saw no data
 or assertion failure. Its late scalar results and `vxsat` and `vcsr` accesses are mended, and
-`soak_bound_waits` runs eight of its seeds in `make test`. `make pnr` fails, because only the `scp_issue` top has been laid out with the unit budgets
+`soak_bound_waits` runs eight of its seeds in `make test`. `make pnr` fails, because only the `scp_issue` and `scp_mask` tops have been laid out with the unit budgets
 (Layout).
 
