@@ -1891,6 +1891,17 @@ net of seven pins across a die of 590 um. The next attempt is a floorplan: lay o
 tall and narrow with ``i_bank_data`` in bus order on one edge and ``o_data`` on the opposite edge, and
 place the returns in a row so that the read-data bus crosses them in a straight line.
 
+The ``scp_rq`` top takes 25 macros (eight each of ``scp_rq_mul``, ``scp_rq_sum`` and ``scp_rq_clip``, and
+``scp_rq_queue``), 34,891 um2 of a 305 um square die at 40%. In the first attempt, with the default
+halo of 2 um, the macro placer set ``g_clip[7]``, ``g_sum[6]`` and ``g_sum[7]`` 6 um apart, and power
+grid generation stopped with PDN-0179 on the 2 um channel between them. In the second, with a halo of
+5 x 5 um, the power grid and placement passed, and after clock-tree synthesis 350 setup endpoints were
+left at up to -275.9 ps, where the head data of the queue fans out to the eight multiply macros across
+the die (``g_mul[1].u_mul/i_mul[7]``), and hold repair stopped at its buffer limit (RSZ-0060) after
+5,476 buffers with 2,083 endpoints failing, at worst -108.6 ps into ``u_queue/i_rdata[50]``. The halo is
+not in ``syn/config.mk``, because it fixed only the first failure. The next attempt is a
+``scp_rq_MACRO_TCL`` that places the multiply, sum and clip macros of each lane next to the queue.
+
 The first attempt of the ``scp_mask`` top (the fetch macro placed by the flow, routing up to M7) failed
 global routing with 20,233 overflows, 14,767 of the 15,265 overflowing cells of iteration 5 over the
 fetch macro, whose abstract leaves no routing capacity. The fetch had been put in a corner 11 um from
@@ -2411,8 +2422,8 @@ figures given here, each against its target (Top-level tests). ``make pnr`` is e
    * - ``make pnr``: no layout of the tops of ``scp_perm``, ``scp_rq``, ``scp_mac``,
        ``scp_alu``, ``scp_lsu``, ``scp_seq`` and ``scp_vrf`` (``PNR_PENDING``)
      - Each is above 40,000 cells and must be laid out by sub-module. ``scp_mask`` is the only unit top
-       that takes a macro and passes, the ``scp_vrf`` top is missed after two attempts, and the other
-       tops and most of their pieces are not yet laid out (Layout runs).
+       that takes a macro and passes, the ``scp_vrf`` and ``scp_rq`` tops are missed after two attempts
+       each, and the other tops and most of their pieces are not yet laid out (Layout runs).
 
 The cases below meet every other check but miss the response bound, and are expected failures in
 ``BOUND_MISSES`` of ``dv/tb/test_top.py``, keyed by the worst delay of each class of late response in
@@ -2481,13 +2492,17 @@ Other known issues
    * - The layout of the ``scp_vrf`` top is missed after two attempts, with no routed figures.
      - Global placement stayed congested (8.5% of the routing tiles over capacity at best), because every
        read return takes all 2,048 read-data bits on pins spread over its four edges (Layout runs).
+   * - The layout of the ``scp_rq`` top is missed after two attempts, with no routed figures.
+     - The power grid could not fill a 2 um channel between macros, and with a wider halo the queue's
+       head data to the eight multiply macros across the die missed setup by up to 275.9 ps after
+       clock-tree synthesis, and hold repair ran out of buffers (Layout runs).
    * - Only the ``scp_issue`` and ``scp_mask`` tops have been laid out with the unit port budgets of
        ``syn/constraint.sdc``, so ``make sta-block`` cannot run, and the wires of the block top between
        units are timed by no check.
      - A top needs every piece first, and a piece of about 25,000 cells takes two to three hours and up
-       to 11 GB in detailed routing, so only one or two such runs fit in memory at a time. The layout of
-       the ``scp_rq`` top had not finished for this version, and those of ``scp_vrf_bank`` and
-       ``scp_perm_reduce`` were not run again. The earlier passing layout of ``scp_shadow`` used the
+       to 11 GB in detailed routing, so only one or two such runs fit in memory at a time. The ``scp_rq`` top is
+       missed after two attempts (Layout runs), and the layouts of ``scp_vrf_bank`` and
+       ``scp_perm_reduce`` were not run again for this version. The earlier passing layout of ``scp_shadow`` used the
        earlier port delays.
    * - ``make synth UNIT=scp_alu FLOW_VARIANT=whole`` and ``make sta UNIT=scp_alu FLOW_VARIANT=whole``
        on this tree miss by 2.7 ps at the slow corner, from the write buffer's head register through a

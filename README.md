@@ -148,7 +148,7 @@ not timed.
 | scp_shadow | whole, passed with the earlier port delays (750 ps on every port) | to be laid out again with the unit budgets |
 | scp_vrf | `scp_vrf_bank` and `scp_vrf_return` pass | missed after two attempts, neither routed: global placement stayed congested, because every read return takes all 2,048 read-data bits on pins spread over its four edges |
 | scp_mask | `scp_mask_fetch` passes at 40% utilization | passes with the unit budgets (WC setup 14.8 ps, BC hold 16.1 ps) |
-| scp_rq | `scp_rq_mul`, `scp_rq_sum`, `scp_rq_clip` and `scp_rq_queue` (flat, with its stores, at 40% utilization) pass | not laid out |
+| scp_rq | `scp_rq_mul`, `scp_rq_sum`, `scp_rq_clip` and `scp_rq_queue` (flat, with its stores, at 40% utilization) pass | missed after two attempts: the power grid left a 2 um channel between macros, and with a 5 um halo clock-tree synthesis left setup paths at -275.9 ps and hold paths at -108.6 ps |
 | scp_mac | `scp_mac_sum` passes, the other pieces not laid out | not laid out |
 | scp_perm | `scp_perm_plan`, `scp_perm_wbuf` and `scp_perm_fetch` pass, the other pieces not laid out | not laid out |
 | scp_alu | `scp_alu_slot` passed global routing, not routed | not laid out |
