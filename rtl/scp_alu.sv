@@ -41,7 +41,6 @@ module scp_alu
   logic       [ALU_SLOTS-1:0][ ALU_SLOTS-1:0]                         slot_older;
   logic       [ALU_SLOTS-1:0]                                         slot_move;
   logic       [ALU_SLOTS-1:0]                                         slot_first;
-  logic       [ALU_SLOTS-1:0][ ALU_SLOTS-1:0]                         slot_ahead;
   logic       [ALU_SLOTS-1:0][ ALU_SLOTS-1:0]                         urgent_ahead;
   logic       [ALU_SLOTS-1:0]                                         slot_div_body;
 
@@ -92,8 +91,15 @@ module scp_alu
   logic                                                               exec_valid;
   alu_write_t                                                         exec_write;
   logic       [ALU_SLOTS-1:0]                                         vxsat;
-  logic                                                               scalar_valid;
-  logic       [     XLEN-1:0]                                         scalar;
+
+  // vmv.x.s results
+  logic       [ALU_SLOTS-1:0]                                         move_sent_r;
+  logic       [ALU_SLOTS-1:0]                                         move_sent_nxt;
+  logic       [ALU_SLOTS-1:0]                                         move_waiting;
+  logic       [ALU_SLOTS-1:0]                                         move_pick;
+  logic       [   SLOT_W-1:0]                                         move_slot;
+  logic       [     XLEN-1:0]                                         move_element;
+  logic       [     XLEN-1:0]                                         move_result;
 
   // divider
   logic       [ALU_SLOTS-1:0]                                         div_wanted;
@@ -284,29 +290,26 @@ module scp_alu
 
   assign o_rreq = rreq_r;
 
-  // issue select works on registered state only. a chained head at its first eg goes first, then
-  // vmv.x.s, then a chained head past its first eg, then the oldest. the move is one step that every
-  // younger response waits for, while a slot can stay chained for a whole group behind a long
-  // producer. a chained head keeps its rank after its capture, because the pipe may be held or another
-  // operand may still be on its way. the kill and the grant of the own write request come late, so
-  // they only decide whether the chosen step goes on.
+  // issue select works on registered state only. a chained head at its first eg goes first, then a
+  // chained head past its first eg, then the oldest. a chained head keeps its rank after its capture,
+  // because the pipe may be held or another operand may still be on its way. the kill and the grant of
+  // the own write request come late, so they only decide whether the chosen step goes on. vmv.x.s
+  // reports its result straight from its slot and issues afterwards in age order, only to go through
+  // the write buffer for its done.
   assign exec_free = !(exec_valid && wb_second);
 
   // the ranks are folded into orders built from slot fields only, to keep them off the path from
-  // issuable to the pop. every urgent step but a move is chained, so the order among urgent steps
-  // needs no chained flag.
+  // issuable to the pop
   always_comb begin
     for (int s = 0; s < ALU_SLOTS; s++) begin
       slot_move[s] = slot_info[s].kind == KIND_MVXS;
-      slot_first[s] = !slot_move[s] && (slot_step[s].step == '0 ||
-          slot_info[s].kind == KIND_NARROW && slot_step[s].step == step_idx_t'(1));
+      slot_first[s] = slot_step[s].step == '0 ||
+          slot_info[s].kind == KIND_NARROW && slot_step[s].step == step_idx_t'(1);
     end
     for (int s = 0; s < ALU_SLOTS; s++) begin
       for (int t = 0; t < ALU_SLOTS; t++) begin
-        slot_ahead[t][s] = slot_move[t] && !slot_move[s] ||
-            slot_move[t] == slot_move[s] && slot_older[t][s];
         urgent_ahead[t][s] = slot_first[t] && !slot_first[s] ||
-            slot_first[t] == slot_first[s] && slot_ahead[t][s];
+            slot_first[t] == slot_first[s] && slot_older[t][s];
       end
     end
   end
@@ -316,12 +319,13 @@ module scp_alu
       issuable[s] = slot_ready[s] && exec_free;
       live[s] = !slot_kill[s] && (!slot_own[s] || i_wgnt);
       if (slot_div_body[s]) issuable[s] = issuable[s] && div_done && div_slot_r == SLOT_W'(s);
-      urgent[s] = issuable[s] && (slot_chained[s] || slot_move[s]);
+      if (slot_move[s]) issuable[s] = issuable[s] && move_sent_r[s];
+      urgent[s] = issuable[s] && slot_chained[s] && !slot_move[s];
     end
     for (int s = 0; s < ALU_SLOTS; s++) begin
       chosen[s] = issuable[s];
       for (int t = 0; t < ALU_SLOTS; t++) begin
-        if (t != s && (|urgent ? urgent[t] && urgent_ahead[t][s] : issuable[t] && slot_ahead[t][s]))
+        if (t != s && (|urgent ? urgent[t] && urgent_ahead[t][s] : issuable[t] && slot_older[t][s]))
           chosen[s] = 1'b0;
       end
       if (|urgent && !urgent[s]) chosen[s] = 1'b0;
@@ -392,29 +396,27 @@ module scp_alu
 
   // execute stage
   scp_alu_pipe u_pipe (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_load        (|chosen),
-      .i_issue       (slot_issue),
-      .i_slot        (issue_slot),
-      .i_chained     (slot_chained[issue_slot]),
-      .i_step        (issue_step),
-      .i_ctrl        (lane_ctrl(issue_info.op, issue_width, issue_info.vxrm, issue_info.vm)),
-      .i_a           (issue_a),
-      .i_b           (issue_b),
-      .i_old         (issue_data[SRC_OLD]),
-      .i_v0          (issue_data[SRC_V0][V0_WINDOW-1:0]),
-      .i_lane_v0     (issue_lane_v0),
-      .i_slot_info   (slot_info),
-      .i_slot_load   (slot_load),
-      .i_kill        (i_kill),
-      .i_wb_full     (wb_full),
-      .o_valid       (exec_valid),
-      .o_push        (wb_push),
-      .o_write       (exec_write),
-      .o_vxsat       (vxsat),
-      .o_scalar_valid(scalar_valid),
-      .o_scalar      (scalar)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_load     (|chosen),
+      .i_issue    (slot_issue),
+      .i_slot     (issue_slot),
+      .i_chained  (slot_chained[issue_slot]),
+      .i_step     (issue_step),
+      .i_ctrl     (lane_ctrl(issue_info.op, issue_width, issue_info.vxrm, issue_info.vm)),
+      .i_a        (issue_a),
+      .i_b        (issue_b),
+      .i_old      (issue_data[SRC_OLD]),
+      .i_v0       (issue_data[SRC_V0][V0_WINDOW-1:0]),
+      .i_lane_v0  (issue_lane_v0),
+      .i_slot_info(slot_info),
+      .i_slot_load(slot_load),
+      .i_kill     (i_kill),
+      .i_wb_full  (wb_full),
+      .o_valid    (exec_valid),
+      .o_push     (wb_push),
+      .o_write    (exec_write),
+      .o_vxsat    (vxsat)
   );
 
   // divider beside the pipe. a divide step stays at the head of its slot until its result is taken,
@@ -483,6 +485,40 @@ module scp_alu
       .o_full       (wb_full)
   );
 
+  // vmv.x.s results, oldest first, from the registered head source once it is held, so that no other
+  // step can hold them back. the kill only withholds the report, to keep it off the data select. a
+  // killed pick has no older move waiting, since every younger slot is killed with it.
+  always_comb begin
+    for (int s = 0; s < ALU_SLOTS; s++) begin
+      move_waiting[s] = slot_move[s] && slot_full[s] && !move_sent_r[s];
+    end
+    for (int s = 0; s < ALU_SLOTS; s++) begin
+      move_pick[s] = move_waiting[s];
+      for (int t = 0; t < ALU_SLOTS; t++) begin
+        if (t != s && move_waiting[t] && slot_older[t][s]) move_pick[s] = 1'b0;
+      end
+    end
+    move_slot = '0;
+    for (int s = 0; s < ALU_SLOTS; s++) begin
+      if (move_pick[s]) move_slot = SLOT_W'(s);
+    end
+    move_element = slot_held_vs2[move_slot][XLEN-1:0];
+    case (slot_info[move_slot].sew)
+      SEW8: move_result = {{24{move_element[7]}}, move_element[7:0]};
+      SEW16: move_result = {{16{move_element[15]}}, move_element[15:0]};
+      default: move_result = move_element;
+    endcase
+    move_sent_nxt = (move_sent_r | move_pick) & ~slot_load;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      move_sent_r <= '0;
+    end else begin
+      move_sent_r <= move_sent_nxt;
+    end
+  end
+
   // rdone goes out as soon as a slot can make no further read, one slot per cycle
   always_comb begin
     rdone_pending = slot_reads_done & ~rdone_sent_r & ~slot_kill;
@@ -504,10 +540,10 @@ module scp_alu
       rpt_nxt.done_vxsat = vxsat[wb_head.slot];
       slot_free[wb_head.slot] = 1'b1;
     end
-    if (scalar_valid) begin
+    if (|(move_pick & ~slot_kill)) begin
       rpt_nxt.st_valid = 1'b1;
-      rpt_nxt.st_tag   = exec_write.tag;
-      rpt_nxt.st_data  = scalar;
+      rpt_nxt.st_tag   = slot_info[move_slot].tag;
+      rpt_nxt.st_data  = move_result;
     end
   end
 
@@ -547,12 +583,16 @@ module scp_alu
   end
   a_one_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(chosen));
-  a_move_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |(issuable & slot_move) &&
-      !(|(issuable & slot_chained & slot_first)) |-> |(chosen & slot_move));
+  a_move_reported :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |(move_waiting & ~slot_kill) |->
+      rpt_nxt.st_valid);
+  a_move_issue_after_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |(chosen & slot_move) |->
+      |(chosen & move_sent_r));
   a_chained_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |(issuable & slot_chained & slot_first)
-      |-> |(chosen & slot_chained & slot_first));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      |(issuable & slot_chained & slot_first & ~slot_move) |->
+      |(chosen & slot_chained & slot_first));
   a_issue_not_killed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_issue |-> !slot_kill[issue_slot]);
   a_exec_slot_live :

@@ -8,7 +8,6 @@ module scp_alu_exec
     input  eg_data_t                                i_a,
     input  eg_data_t                                i_b,
     input  logic       [ NLANE-1:0][LANE_ELEMS-1:0] i_v0,
-    output logic       [  XLEN-1:0]                 o_first,
     output eg_data_t                                o_result,
     output logic       [DLEN/2-1:0]                 o_narrow,
     output logic       [DLEN_B-1:0]                 o_flag,
@@ -32,9 +31,6 @@ module scp_alu_exec
       v0_r <= i_v0;
     end
   end
-
-  // vmv.x.s reads element 0 of the source
-  assign o_first = a_r[XLEN-1:0];
 
   for (genvar l = 0; l < NLANE; l++) begin : g_lane
     scp_alu_lane u_lane (

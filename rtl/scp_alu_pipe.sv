@@ -25,9 +25,7 @@ module scp_alu_pipe
     output logic                                       o_valid,
     output logic                                       o_push,
     output alu_write_t                                 o_write,
-    output logic       [ALU_SLOTS-1:0]                 o_vxsat,
-    output logic                                       o_scalar_valid,
-    output logic       [     XLEN-1:0]                 o_scalar
+    output logic       [ALU_SLOTS-1:0]                 o_vxsat
 );
 
   // execute register
@@ -45,7 +43,6 @@ module scp_alu_pipe
   logic                      exec_fire;
 
   // execute stage
-  logic      [     XLEN-1:0] exec_first;
   eg_data_t                  exec_res;
   logic      [   DLEN/2-1:0] exec_narrow;
   logic      [   DLEN_B-1:0] exec_flag;
@@ -105,7 +102,6 @@ module scp_alu_pipe
       .i_a     (i_a),
       .i_b     (i_b),
       .i_v0    (i_lane_v0),
-      .o_first (exec_first),
       .o_result(exec_res),
       .o_narrow(exec_narrow),
       .o_flag  (exec_flag),
@@ -227,20 +223,9 @@ module scp_alu_pipe
     o_write.chained = exec_chained_r;
   end
 
-  assign o_push = exec_fire && (exec_step_r.writes || exec_info_r.kind == KIND_MVXS);
+  assign o_push  = exec_fire && (exec_step_r.writes || exec_info_r.kind == KIND_MVXS);
   assign o_valid = exec_valid_r;
   assign o_vxsat = vxsat_r;
-
-  // vmv.x.s result
-  assign o_scalar_valid = exec_fire && exec_info_r.kind == KIND_MVXS;
-
-  always_comb begin
-    case (exec_info_r.sew)
-      SEW8: o_scalar = {{24{exec_first[7]}}, exec_first[7:0]};
-      SEW16: o_scalar = {{16{exec_first[15]}}, exec_first[15:0]};
-      default: o_scalar = exec_first;
-    endcase
-  end
 
 `ifndef SYNTHESIS
   a_active_written :

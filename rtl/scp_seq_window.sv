@@ -69,8 +69,8 @@ module scp_seq_window
   wmask_t done_nxt;
   wmask_t vxsat_r;
   wmask_t vxsat_nxt;
-  wmask_t store_r;
-  wmask_t store_nxt;
+  wmask_t never_sat_r;
+  wmask_t never_sat_nxt;
   wmask_t st_valid_r;
   wmask_t st_valid_nxt;
   wmask_t st_trap_r;
@@ -101,7 +101,7 @@ module scp_seq_window
   idx_t tail_idx;
   logic ren_contiguous;
   logic ren_quiet;
-  logic ren_store;
+  logic ren_never_sat;
   logic retire;
   wmask_t killed;
 
@@ -179,7 +179,8 @@ module scp_seq_window
   assign ren_quiet = i_ren_uop.u.unit == UNIT_LSU && lsu_op_e'(i_ren_uop.u.op) == LSU_LOAD &&
       i_ren_uop.u.wr_vd && i_ren_uop.u.vm && i_ren_uop.u.vstart == '0 && ren_contiguous;
 
-  assign ren_store = i_ren_uop.u.unit == UNIT_LSU && lsu_op_e'(i_ren_uop.u.op) == LSU_STORE;
+  assign ren_never_sat = i_ren_uop.u.unit == UNIT_LSU && lsu_op_e'(i_ren_uop.u.op) == LSU_STORE ||
+      i_ren_uop.u.unit == UNIT_ALU && alu_op_e'(i_ren_uop.u.op) == ALU_MVXS;
 
   // retirement waits for the unit's own rdone as well, so that no report comes for a retired tag
   assign retire = o_busy && committed_r[head_idx] && done_r[head_idx] && rdone_r[head_idx] &&
@@ -189,11 +190,11 @@ module scp_seq_window
   assign o_ret_valid = retire;
   assign o_ret_vxsat = vxsat_r[head_idx];
 
-  // Completion and saturation state for vxsat and vcsr accesses. A store is left out of the busy
-  // flag, because it reports done only once its transfers have gone out on AXI, long after its last
-  // register read, and it cannot saturate. Both flags are taken from the registers of the cycle
-  // before, which is safe because an entry renamed in that cycle has not yet responded and so still
-  // holds the access back in decode.
+  // Completion and saturation state for vxsat and vcsr accesses. Stores and vmv.x.s are left out of
+  // the busy flag, because their done can come long after their last register read (a store's after
+  // its AXI transfers, a move's after it issues in age order for its write-buffer entry), and neither
+  // can saturate. Both flags are taken from the registers of the cycle before, which is safe because
+  // an entry renamed in that cycle has not yet responded and so still holds the access back in decode.
   logic sat_busy_r;
   logic sat_pending_r;
 
@@ -202,7 +203,7 @@ module scp_seq_window
       sat_busy_r <= 1'b0;
       sat_pending_r <= 1'b0;
     end else begin
-      sat_busy_r <= |(valid_r & ~store_r & ~done_r);
+      sat_busy_r <= |(valid_r & ~never_sat_r & ~done_r);
       sat_pending_r <= !i_vxsat_clear && |(valid_r & vxsat_r);
     end
   end
@@ -219,7 +220,7 @@ module scp_seq_window
     quiet_nxt = quiet_r;
     done_nxt = done_r;
     vxsat_nxt = vxsat_r;
-    store_nxt = store_r;
+    never_sat_nxt = never_sat_r;
     st_valid_nxt = st_valid_r;
     st_trap_nxt = st_trap_r;
     st_vl_valid_nxt = st_vl_valid_r;
@@ -288,7 +289,7 @@ module scp_seq_window
       quiet_nxt[tail_idx] = ren_quiet;
       done_nxt[tail_idx] = i_ren_uop.u.unit == UNIT_NONE;
       vxsat_nxt[tail_idx] = 1'b0;
-      store_nxt[tail_idx] = ren_store;
+      never_sat_nxt[tail_idx] = ren_never_sat;
       st_valid_nxt[tail_idx] = 1'b0;
       tail_tag_nxt = tail_tag_r + 1'b1;
     end
@@ -303,7 +304,7 @@ module scp_seq_window
       quiet_r <= '0;
       done_r <= '0;
       vxsat_r <= '0;
-      store_r <= '0;
+      never_sat_r <= '0;
       st_valid_r <= '0;
       st_trap_r <= '0;
       st_vl_valid_r <= '0;
@@ -322,7 +323,7 @@ module scp_seq_window
       quiet_r <= quiet_nxt;
       done_r <= done_nxt;
       vxsat_r <= vxsat_nxt;
-      store_r <= store_nxt;
+      never_sat_r <= never_sat_nxt;
       st_valid_r <= st_valid_nxt;
       st_trap_r <= st_trap_nxt;
       st_vl_valid_r <= st_vl_valid_nxt;
@@ -440,9 +441,9 @@ module scp_seq_window
         i_rpt[u].st_valid && st_taken |-> st_wanted);
 
     // a saturation the access did not wait for would be missed by a vxsat read
-    a_vxsat_not_store :
+    a_vxsat_never_sat :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rpt[u].done_valid && i_rpt[u].done_vxsat && done_taken |-> !store_r[done_idx]);
+        i_rpt[u].done_valid && i_rpt[u].done_vxsat && done_taken |-> !never_sat_r[done_idx]);
   end
 
   // a vxsat write comes only with the window quiet

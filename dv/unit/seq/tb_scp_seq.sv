@@ -96,6 +96,10 @@ module tb_scp_seq;
     return u.unit == UNIT_LSU && u.op == OP_W'(LSU_STORE);
   endfunction
 
+  function automatic bit never_saturates(input uop_t u);
+    return is_store(u) || u.unit == UNIT_ALU && u.op == OP_W'(ALU_MVXS);
+  endfunction
+
   function automatic bit read_over(input entry_t entry);
     return entry.rdone || (quiet(entry.r.u) && entry.status_sent && !entry.trap);
   endfunction
@@ -188,6 +192,7 @@ module tb_scp_seq;
       uop.rd_vs3 = 1'(kind >= 85);
       uop.trappable = 1'(uop.unit == UNIT_LSU || chance(10));
       if (uop.unit == UNIT_LSU && uop.rd_vs3 && chance(75)) uop.op = OP_W'(LSU_STORE);
+      if (uop.unit == UNIT_ALU && uop.result && chance(50)) uop.op = OP_W'(ALU_MVXS);
       if (uop.unit == UNIT_LSU) begin
         uop.vm = chance(75);
         uop.vtype.vta = chance(75);
@@ -389,7 +394,7 @@ module tb_scp_seq;
       fail("seq_unresp low with an unresponded instruction");
     if (window.size() != 0 && !seq_busy) fail("seq_busy low with an unretired instruction");
 
-    // vxsat and vcsr accesses wait for every entry but a store, a cycle late
+    // vxsat and vcsr accesses wait for every entry but a store or vmv.x.s, a cycle late
     if (sat_busy != sat_busy_expected)
       fail($sformatf("sat_busy %0b, expected %0b", sat_busy, sat_busy_expected));
     if (sat_pending != sat_pending_expected)
@@ -397,7 +402,7 @@ module tb_scp_seq;
     sat_busy_expected = 1'b0;
     sat_pending_expected = 1'b0;
     foreach (window[index]) begin
-      if (!is_store(window[index].r.u) && !finished(window[index])) sat_busy_expected = 1'b1;
+      if (!never_saturates(window[index].r.u) && !finished(window[index])) sat_busy_expected = 1'b1;
       if (window[index].done && window[index].vxsat) sat_pending_expected = 1'b1;
     end
     foreach (window[index])
@@ -503,7 +508,7 @@ module tb_scp_seq;
     entry.cause = entry.trap ? CAUSE_LD_ACCESS : '0;
     entry.elem = entry.trap ? vlen_t'($urandom_range(int'(offer.u.vl) - 1)) : '0;
     entry.data = $urandom;
-    entry.vxsat = !is_store(offer.u) && chance(20);
+    entry.vxsat = !never_saturates(offer.u) && chance(20);
     if (offer.u.wr_vd)
       for (int k = 0; k < int'(offer.u.nreg_vd); k++) begin
         owned[offer.pvd[k]] = 1'b1;
