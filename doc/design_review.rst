@@ -363,7 +363,7 @@ Findings
      - Medium (response bound)
      - The window marks stores at rename and leaves them out of ``sat_busy``, so the access no longer
        waits for the writes of an older store (*Scarp-VPU microarchitecture*, section Window status
-       towards decode). A store cannot saturate (assertion ``a_vxsat_not_store``).
+       towards decode). A store cannot saturate (assertion ``a_vxsat_never_sat``).
      - ``vxsat_behind_strided_store`` and ``vxsat_behind_late_b`` (every B response 40 cycles after its
        W beat), each with a vxsat read, a vxsat write, a vcsr read and a vxsat read behind a saturating
        add chained to the load. Both fail on the bound before the fix (57 and 48 cycles late). The

@@ -138,8 +138,8 @@ instructions) take none. Tags are given in program order from 0 after reset, and
 instruction tagged T the next instruction takes tag T + 1. The trap of an illegal instruction leaves the
 next tag unchanged. At most 16 instructions are in the window, so ``tag_older(a, b)`` compares two live
 tags by the sign of their difference. The register-file arbiters favour the older tag, and between
-requests of one tag the lower port index. Inside the ALU, a ``vmv.x.s`` and then chained work go ahead
-of older work (Integer ALU).
+requests of one tag the lower port index. Inside the ALU, the reads of a ``vmv.x.s`` and chained work,
+and the issue of chained work, go ahead of older work (Integer ALU).
 
 Decode
 ------
@@ -230,10 +230,10 @@ committed map takes the committing register and the speculative map the renamed 
    ``rollback``                             shadow    Trap at the commit point, with the vtype, vl
                                                       and vstart to restore (``rollback_t``)
    ``win_unresp``                           shadow    Some instruction has not committed
-   ``sat_busy``, ``sat_pending``            seq       Some entry other than a store has not
-                                                      reported done, and the OR of the saturation
-                                                      of done entries not yet retired, both
-                                                      registered
+   ``sat_busy``, ``sat_pending``            seq       Some entry other than a store or
+                                                      ``vmv.x.s`` has not reported done, and the
+                                                      OR of the saturation of done entries not
+                                                      yet retired, both registered
    ``vxsat_clear``                          issue     A vxsat or vcsr write clears ``sat_pending``
    ``vxsat_set``                            shadow    A retiring instruction saturated
    ``ren_valid``, ``ren_uop``               shadow    Renamed uop (``ren_ready``, ``ren_tag`` back)
@@ -551,15 +551,16 @@ instruction with it.
 
 A CSR write other than ``vset{i}vl{i}`` waits in decode until the decode register and the local queue
 are empty and ``win_unresp`` is clear. An access to vxsat or vcsr also waits until ``sat_busy`` is
-clear, so every older instruction other than a store has reported done, though not every one has
-retired. Every unit but the LSU reports done in the cycle after the last EG or scalar result of the
+clear, so every older instruction other than a store or ``vmv.x.s`` has reported done, though not
+every one has retired. Every unit but the LSU reports done in the cycle after the last EG or scalar result of the
 instruction leaves its write buffer, and the LSU reports a load once its last write has left the load
 write buffer, so the access follows the last register-file access of the older instructions closely. A
 store reports done only when it has finished sending its data, which can be long after its last source
-read when AW, W or the limit of eight outstanding writes holds it back. Stores are therefore marked at
-rename and left out of ``sat_busy``. They cannot change vxsat, and every instruction took its vxrm at
-decode, so nothing that the access reads or writes depends on them. The assertion ``a_vxsat_not_store``
-of the window checks that no store reports a saturation. A read returns the CSR ORed with
+read when AW, W or the limit of eight outstanding writes holds it back. A ``vmv.x.s`` has answered
+once its source is read, but reports done only after it has issued in the ALU in age order. Both are
+therefore marked at rename and left out of ``sat_busy``. They cannot change vxsat, and every
+instruction took its vxrm at decode, so nothing that the access reads or writes depends on them. The
+assertion ``a_vxsat_never_sat`` of the window checks that neither reports a saturation. A read returns the CSR ORed with
 ``sat_pending``, and a write clears the saturation flags of the window entries as well as the CSR, and
 overrides a saturation merged from an entry that retires in the same cycle. Both flags lag the window by
 one cycle, which is safe because an entry renamed in that cycle has not yet responded and the access is
@@ -631,15 +632,11 @@ Select
   A head entry is complete when each operand is held, was granted a read in the cycle before, or waits
   for the EG at the head of the unit's own write buffer. An operand captured off the write bus counts
   from the next cycle. A chained head at its first EG (step 0, or steps 0 and 1 of a narrowing
-  instruction) goes first, then a ``vmv.x.s``, then a chained head past its first EG, then the oldest,
-  each rank by age. A chained head keeps its rank after its capture cycle. The chaining target is
-  measured at that first EG, so no move may delay it. The move goes ahead of later chained steps because
-  every younger response waits for it, and a slot stays chained for its whole group while a producer
-  such as a divide still has EGs to write. The ranks come from registered slot fields (kind, step, age),
-  so that they add no logic between the ready bits and the pop. A waiting move is passed only by first
-  steps of chained heads, at most two per instruction, which is six cycles for the three other slots. A
-  younger instruction of one EG that takes a freed slot and is chained again can pass it as well, so the
-  six cycles hold only when no such instruction follows the move. The chosen step, its lane controls and
+  instruction) goes first, then a chained head past its first EG, then the oldest, each rank by age. A
+  chained head keeps its rank after its capture cycle, and the chaining target is measured at that first
+  EG. The ranks come from registered slot fields (step, age), so that they add no logic between the
+  ready bits and the pop. A ``vmv.x.s`` is issued only after its result has been reported (Reports), and
+  then only to pass through the write buffer for its ``done``. The chosen step, its lane controls and
   its operands (scalars replicated, widened halves extended) are registered in the execute register. The
   step goes on only if its slot is not killed and, when it waits for the unit's own write, that write is
   granted in the same cycle. The kill and the write grant reach only valid and pop bits, never the
@@ -673,8 +670,11 @@ Reports
   ``rdone`` follows once a slot has fetched every step and every read it requested has been granted.
   Source operands still waiting for a capture come off the write bus, and their register cannot be
   released before it is written. An old destination operand that still waits counts as a read to come.
-  The last EG leaves the write buffer only after ``rdone``, and ``done`` follows its write. ``vmv.x.s``
-  reports its ``st`` from the execute stage.
+  The last EG leaves the write buffer only after ``rdone``, and ``done`` follows its write. A
+  ``vmv.x.s`` reports its ``st`` straight from its slot, once its source EG is held there: element 0 of
+  the registered head operand, sign-extended from SEW, the oldest such move first. Neither issue select
+  nor a held execute stage can delay it, so the move answers 4 cycles after the write of its source EG
+  when it takes the EG off the write bus, and 5 cycles after the grant of its read otherwise.
 
 The execute register is split between ``scp_alu_exec`` (the four lanes, with the lane controls, both
 source operands and the v0 bits) and ``scp_alu_pipe`` (valid, step, slot, chained flag, a copy of the

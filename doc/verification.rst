@@ -2470,18 +2470,11 @@ Other known issues
 
    * - Issue
      - Reason
-   * - A ``vmv.x.s`` waiting in the ALU is passed by the first step of every chained head, so a stream
-       of younger one-EG instructions, each chained as it enters a freed slot, could hold it past the
-       response bound. No test or soak builds such a stream.
-     - The first EG of a chained head must not wait, because the chaining target is measured there
-       (*Scarp-VPU microarchitecture*, section Integer ALU, Select). A move passed by at most two first steps
-       of each of the three other slots answers within the bound.
-   * - A chained compare that writes a mask writes its first EG only after several steps, and only its
-       step 0 ranks ahead of a ``vmv.x.s``, so a move issuable at one of its later steps can delay that
-       first write by a cycle. Likewise the read-request arbitration of the ALU ranks a move with chained
-       heads by age, so a chained first step that still reads a source on the port of an older move can
-       lose a cycle there. No test shows either.
-     - Found by reading the select. ``alu_chain_timing_move`` uses adds as consumers.
+   * - The read-request arbitration of the ALU ranks a ``vmv.x.s`` with chained heads by age, so a
+       chained first step that still reads a source on the port of an older move can lose a cycle
+       there. No test shows it.
+     - Found by reading the arbitration. ``alu_chain_timing_move`` uses adds as consumers, whose sources
+       are captured off the write bus.
    * - The response bound of a store counts from its last source read, which the load-store unit makes
        element by element after the response, so the bound does not limit how long a store holds back
        younger scalar instructions.

@@ -136,6 +136,27 @@ module scp_alu
     return i_kill.valid && tag_older(i_kill.tag, tag);
   endfunction
 
+  function automatic logic [ALU_SLOTS-1:0] oldest(logic [ALU_SLOTS-1:0] wanted,
+                                                  logic [ALU_SLOTS-1:0][ALU_SLOTS-1:0] older);
+    logic [ALU_SLOTS-1:0] pick;
+    pick = wanted;
+    for (int s = 0; s < ALU_SLOTS; s++) begin
+      for (int t = 0; t < ALU_SLOTS; t++) begin
+        if (t != s && wanted[t] && older[t][s]) pick[s] = 1'b0;
+      end
+    end
+    return pick;
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] slot_index(logic [ALU_SLOTS-1:0] pick);
+    logic [SLOT_W-1:0] index;
+    index = '0;
+    for (int s = 0; s < ALU_SLOTS; s++) begin
+      if (pick[s]) index = SLOT_W'(s);
+    end
+    return index;
+  endfunction
+
   // widen part of an eg by 2 (shift 1) or 4 (shift 2) from element width sew
   function automatic eg_data_t extend(eg_data_t data, logic [1:0] part, sew_e sew,
                                       logic [1:0] shift, logic sign);
@@ -425,16 +446,8 @@ module scp_alu
     for (int s = 0; s < ALU_SLOTS; s++) begin
       div_wanted[s] = slot_full[s] && slot_div_body[s];
     end
-    for (int s = 0; s < ALU_SLOTS; s++) begin
-      div_pick[s] = div_wanted[s];
-      for (int t = 0; t < ALU_SLOTS; t++) begin
-        if (t != s && div_wanted[t] && slot_older[t][s]) div_pick[s] = 1'b0;
-      end
-    end
-    div_pick_slot = '0;
-    for (int s = 0; s < ALU_SLOTS; s++) begin
-      if (div_pick[s]) div_pick_slot = SLOT_W'(s);
-    end
+    div_pick = oldest(div_wanted, slot_older);
+    div_pick_slot = slot_index(div_pick);
   end
 
   // the kill only holds back the start, to keep it off the operand select. a killed pick has no
@@ -492,16 +505,8 @@ module scp_alu
     for (int s = 0; s < ALU_SLOTS; s++) begin
       move_waiting[s] = slot_move[s] && slot_full[s] && !move_sent_r[s];
     end
-    for (int s = 0; s < ALU_SLOTS; s++) begin
-      move_pick[s] = move_waiting[s];
-      for (int t = 0; t < ALU_SLOTS; t++) begin
-        if (t != s && move_waiting[t] && slot_older[t][s]) move_pick[s] = 1'b0;
-      end
-    end
-    move_slot = '0;
-    for (int s = 0; s < ALU_SLOTS; s++) begin
-      if (move_pick[s]) move_slot = SLOT_W'(s);
-    end
+    move_pick = oldest(move_waiting, slot_older);
+    move_slot = slot_index(move_pick);
     move_element = slot_held_vs2[move_slot][XLEN-1:0];
     case (slot_info[move_slot].sew)
       SEW8: move_result = {{24{move_element[7]}}, move_element[7:0]};
