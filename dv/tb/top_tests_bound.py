@@ -140,3 +140,67 @@ async def vxsat_behind_load_and_saturation(dut):
                 env.log.info("%s %s: older last EG %d, access accepted %d, returned %#x, rose %d, %d cycles", profile, label,
                              last_write, access.accepted, access.seen.data, access.rose, response_delay(core, access, True))
         await env.reset()
+
+
+def span(entry):
+    cycles = [write[0] for write in entry.writes]
+    return min(cycles), max(cycles)
+
+
+async def accesses_behind_moves(dut, name, places, defines):
+    """A vxsat or vcsr access behind a vmv.x.s that waits for its source, at every place and with the add
+    saturating or not."""
+    env = await start(dut, name)
+    elf = program.build("bound_move_vxsat", defines)
+    for profile in PROFILES_RUN:
+        env.axi.apply_profile(PROFILES[profile])
+        core = await env.run_program(elf, regions=guarded(elf))
+        expect_traps(env, elf, [])
+
+        for access_kind in VXSAT_ACCESSES:
+            for place in places:
+                for saturate in (0, 1):
+                    label = f"{place}_{saturate}_{access_kind}"
+                    move = entry_at(core.history, elf, f"move_{label}")
+                    access = entry_at(core.history, elf, label)
+                    older = {kind: entry_at(core.history, elf, f"{kind}_{label}") for kind in ("load", "multiply", "add")}
+                    if not all(entry.writes for entry in older.values()):
+                        raise CheckFailure(f"{profile} {label}: the load, multiply or add wrote nothing on the probes")
+
+                    # the general check has filed a late response already, so only a response it could not
+                    # measure fails here
+                    for entry, role in ((move, "move"), (access, "access")):
+                        if "bound" not in entry.notes:
+                            raise CheckFailure(f"{profile} {label}: {role} response bound not measured ({entry.notes.get('bound_unmeasured')})")
+                    move_kind, move_start, move_delay = move.notes["bound"]
+                    if move_start <= move.accepted + BOUND:
+                        raise CheckFailure(f"{profile} {label}: the move was accepted at {move.accepted} and its source came at {move_start}, so it did not wait")
+                    multiply_first, multiply_last = span(older["multiply"])
+                    if multiply_last <= span(older["load"])[0] + BOUND or multiply_first >= span(older["add"])[1]:
+                        raise CheckFailure(f"{profile} {label}: the multiply wrote from {multiply_first} to {multiply_last}, apart from the chain on the load")
+                    if bool(access.expected.data & 1) != bool(saturate):
+                        raise CheckFailure(f"{profile} {label}: the model returns {access.expected.data:#x}, "
+                                           f"so the add {'did not saturate' if saturate else 'saturated'}")
+
+                    older_last = max(event[0] for entry in core.history[: core.history.index(access)] for event in entry.writes + entry.reads)
+                    if older_last <= access.accepted + BOUND:
+                        raise CheckFailure(f"{profile} {label}: the older instructions made their last access at {older_last}, "
+                                           f"too soon after the access was accepted at {access.accepted}")
+                    env.log.info(
+                        "%s %s: move accepted %d, %s %d, rose %d, %d cycles; access accepted %d, older last access %d "
+                        "(load %d to %d, multiply %d to %d, add %d to %d), returned %#x, rose %d, %d cycles",
+                        profile, label, move.accepted, move_kind, move_start, move.rose, move_delay, access.accepted, older_last,
+                        *span(older["load"]), multiply_first, multiply_last, *span(older["add"]), access.seen.data, access.rose,
+                        access.notes["bound"][2],
+                    )
+        await env.reset()
+
+
+@cocotb.test()
+async def vxsat_behind_late_move(dut):
+    await accesses_behind_moves(dut, "vxsat_behind_late_move", ("behind", "ahead"), ["TAIL=0"])
+
+
+@cocotb.test()
+async def vxsat_behind_move_of_multiply(dut):
+    await accesses_behind_moves(dut, "vxsat_behind_move_of_multiply", ("tail",), ["TAIL=1"])
