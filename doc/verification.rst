@@ -1856,6 +1856,7 @@ and has not been laid out again.
    ``scp_perm_wbuf``  2,156            2,613 of 2,613   0   693.4    70.1    854.7    37.4    pass
    ``scp_mac_sum``    3,596            4,559 of 4,559   0   270.4    104.0   615.6    66.8    pass
    ``scp_mask``       23,292 + 1 macro 26,831 of 26,831 0   14.8     45.0    284.0    16.1    pass
+   ``scp_alu_div``    12,115           12,606 of 12,606 0   508.9    84.6    1,183.7  51.5    pass
    ================== ================ ================ === ======== ======= ======== ======= ======
 
 .. table:: Layout runs with the port delays from the ideal clock edge
@@ -1875,6 +1876,11 @@ The worst setup path of ``scp_issue`` runs from port to port (``i_rollback`` to 
 were laid out again on this version's RTL and gave the figures of their rows. ``scp_alu_slot`` (26,851
 cells, 5,251 ports) needs a utilization of 18% for its ports to fit on the die edge and passed global
 routing with no overflow there, but has not been routed.
+``scp_alu_div`` was laid out with the default floorplan on a core of 3,628 um2 and has 12,115 cells in
+the synthesis of its own run, against 11,859 in the whole-block synthesis. It took 49 minutes, 33 of
+them in detailed routing, which peaked at 3.7 GB with jemalloc and two threads. Its worst setup path
+at both corners runs from the operation register to ``o_result``, and its worst hold path at the fast
+corner ends at the divisor register.
 
 Every run taken as a macro routes up to M6. The worst setup path of ``scp_vrf_bank`` runs from port to
 port (``i_write_request`` to ``o_wbus``) against the 1,000 ps between ports, and its worst fast-corner
@@ -1914,10 +1920,10 @@ path runs from the read-grant inputs into the ``i_rgnt`` pins of the fetch macro
 of ``rgnt``.
 
 The runs of ``PNR_RUNS`` not in the tables have not been laid out: ``scp_mac_queue``, ``scp_mac_mul``,
-``scp_perm_reduce``, ``scp_perm_gather``, ``scp_perm_exec``, the pieces of
-``scp_seq``, ``scp_alu`` and ``scp_lsu``, and the tops of ``scp_rq``, ``scp_mac``, ``scp_perm``,
-``scp_alu``, ``scp_lsu`` and ``scp_seq``. ``scp_mac_mul`` is above the 40,000 cells that one run is
-meant to hold.
+``scp_perm_reduce``, ``scp_perm_gather``, ``scp_perm_exec``, the pieces of ``scp_seq`` and
+``scp_lsu``, ``scp_alu_slot``, ``scp_alu_exec`` and ``scp_alu_pipe``, and the tops of ``scp_rq``,
+``scp_mac``, ``scp_perm``, ``scp_alu``, ``scp_lsu`` and ``scp_seq``. ``scp_mac_mul`` is above the
+40,000 cells that one run is meant to hold.
 
 Block timing
 ~~~~~~~~~~~~

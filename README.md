@@ -151,7 +151,7 @@ not timed.
 | scp_rq | `scp_rq_mul`, `scp_rq_sum`, `scp_rq_clip` and `scp_rq_queue` (flat, with its stores, at 40% utilization) pass | missed after two attempts: the power grid left a 2 um channel between macros, and with a 5 um halo clock-tree synthesis left setup paths at -275.9 ps and hold paths at -108.6 ps |
 | scp_mac | `scp_mac_sum` passes, the other pieces not laid out | not laid out |
 | scp_perm | `scp_perm_plan`, `scp_perm_wbuf` and `scp_perm_fetch` pass, the other pieces not laid out | not laid out |
-| scp_alu | `scp_alu_slot` passed global routing, not routed | not laid out |
+| scp_alu | `scp_alu_div` passes, `scp_alu_slot` passed global routing but is not routed, `scp_alu_exec` and `scp_alu_pipe` not laid out | not laid out |
 | scp_lsu, scp_seq | not laid out | not laid out |
 
 ## Checks run for this version
