@@ -9,7 +9,8 @@ listed. Findings 1 to 8 come from the review of the plan, 9 to 13 from the revie
 14 to 16 from the amended release rule, 17 to 21 from the accumulator bound rule, 22 to 27 from the
 out-of-order drain and 32 to 36 from the answers given at decode without a window entry and the v0 reuse
 of the multiply unit. Findings 37 and 38 come from top-level tests of the answers given at decode,
-illegal instructions included, written from the specification. Test names are cases of
+illegal instructions included, written from the specification, and 39 from a top-level test of a
+``vmv.x.s`` behind chained narrowing instructions. Test names are cases of
 ``dv/tb/test_top.py::test_case`` unless a unit testbench or a make target is named.
 
 Findings
@@ -370,6 +371,26 @@ Findings
        ``scp_seq`` unit bench compares ``sat_busy`` and ``sat_pending`` with its own window.
        ``vxsat_behind_held_stores`` repeats the accesses behind unit-stride, strided, indexed, segment and
        masked stores whose B responses are held 100 cycles, and failed before the fix by up to 155 cycles.
+   * - 39
+     - At e16 m1 and vl 16 on a memory 11 cycles away, ``vadd.vi v24, v16, 1``, ``vadd.vi v28, v18, 1``,
+       ``vmul.vv v24, v16, v24`` at m8, ``vle32.v v14``, ``vmv.x.s x5, v14``, ``vnclipu.wi v5, v14, 0``,
+       ``vnsrl.wi v3, v14, 6``, ``vnsrl.wi v6, v14, 7`` and ``vadd.vi v4, v15, 1``. The move takes EG 0
+       of v14 off the write bus in cycle W and answers at W+13 against 12. No illegal instruction takes
+       part.
+     - Low (response bound, 1 cycle)
+     - The ALU select ranked every chained head at its first EG ahead of the move (the fix of finding
+       37), so five first steps of the younger narrowing instructions issued first, and two cycles in
+       which the execute stage was held behind a full write buffer came on top. A ``vmv.x.s`` now
+       reports its result straight from its slot once its source is held, and issues afterwards in age
+       order only for its ``done``, so no other step and no held execute stage can delay the answer
+       (assertions ``a_move_reported`` and ``a_move_issue_after_report``). The window leaves moves out
+       of ``sat_busy``, since their ``done`` can now come long after their answer. The move answers 4
+       cycles after the write of its source and 5 after the grant of its read.
+     - ``move_behind_chained_narrowing`` (the case above, with two free-pool states set by register
+       copies, 13 cycles at 11 and at 29 cycles before the fix), ``moves_behind_chained_mixes`` (ten
+       seeds of mixed chained instructions, six of them at 13 before the fix), ``vxsat_behind_late_move``
+       (13 before the fix) and ``vxsat_behind_move_of_multiply``. The ``scp_seq`` unit bench offers
+       moves and checks ``sat_busy`` without them.
 
 Findings 22 to 27 are cases that the description of the out-of-order drain left open. The RTL already
 handled each of them, and each rule is stated in the load-store section of the microarchitecture.

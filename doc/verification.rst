@@ -291,7 +291,9 @@ this version and have no tests.
        ``response_bound_scalar_results``, ``response_bound_vxsat_busy``,
        ``response_bound_indexed_store_idle``, ``response_bound_indexed_store_busy``,
        ``move_after_trimmed_vl``, ``scalar_results_behind_trim``, ``vxsat_behind_strided_store``,
-       ``vxsat_behind_late_b``, ``vxsat_behind_held_stores``, ``vxsat_behind_load_and_saturation``
+       ``vxsat_behind_late_b``, ``vxsat_behind_held_stores``, ``vxsat_behind_load_and_saturation``,
+       ``move_behind_chained_narrowing``, ``moves_behind_chained_mixes``, ``vxsat_behind_late_move``,
+       ``vxsat_behind_move_of_multiply``
    * - First handler instruction accepted by t+8, nothing accepted during a trap response
      - every trap test, ``trap_timing_older_load``, ``dot_response_full_window``, ``port_rules_traps``
    * - Dependent ALU instruction within 3 cycles
@@ -512,7 +514,14 @@ meets every target.
        with a fault-only-first load between them that trims vl to 12), ``vxsat_behind_strided_store``
        and ``vxsat_behind_late_b`` (a ``vxsat`` read, a ``vxsat`` write, a ``vcsr`` read and a ``vxsat``
        read behind a saturating add, each behind a strided store of 12 elements, on the busy40 memory
-       and on a memory whose B responses come 40 cycles after the W beat)
+       and on a memory whose B responses come 40 cycles after the W beat, ``move_behind_chained_narrowing``
+       (the report's program of a ``vmv.x.s`` older than three chained narrowing instructions, behind an
+       m8 ``vmul.vv`` that keeps the write banks busy, on fixed memories 11, 26 and 29 cycles away and
+       two free-pool states set by ``vmv1r.v`` copies), ``moves_behind_chained_mixes`` (ten seeded cases
+       of the same frame with two or three moves among chained narrowing, widening, wide-source, compare
+       and add instructions), ``vxsat_behind_late_move`` and ``vxsat_behind_move_of_multiply`` (the four
+       ``vxsat`` and ``vcsr`` accesses right behind a ``vmv.x.s`` whose source a load or an m8 multiply
+       writes late, with a saturating or non-saturating add among chained work)
    * - Response bound of indexed stores
      - ``response_bound_indexed_store_idle`` and ``response_bound_indexed_store_busy``: ``vsuxei32.v``,
        ``vsoxei32.v`` and ``vsuxseg2ei32.v`` at e32 m1 (4 index EGs) and ``vsuxei32.v`` at e32 m4 (16),
