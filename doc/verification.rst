@@ -1519,7 +1519,7 @@ netlist in ``NETLIST``.
 Whole block
 ~~~~~~~~~~~
 
-The whole block of this tree was synthesized with ``make synth`` (1,066,241 cells, each unit mapped on
+The whole block of this tree was synthesized with ``make synth`` (1,065,402 cells, each unit mapped on
 its own) and timed with ``make sta``. It meets the 2,500 ps clock with no failing endpoint:
 
 .. table:: ``make sta`` on the whole block (ps)
@@ -1527,21 +1527,20 @@ its own) and timed with ``make sta``. It meets the 2,500 ps clock with no failin
    ====== ============ ===========
    Corner Setup slack  Hold slack
    ====== ============ ===========
-   Slow   207.1        52.3
+   Slow   198.4        51.2
    Fast   944.9        1.7
    ====== ============ ===========
 
-The worst setup path runs from the bypass register of a ``scp_vrf`` bank through ``rdata`` into the
-carry-save sums of the ``scp_mac`` multiply stage. It leaves ``scp_vrf`` at 558.7 ps, within the
-670 ps of ``rdata``. The write path comes next, from the write buffer of ``scp_mask`` (``o_done_tag``)
-through the write arbitration of ``scp_vrf`` to the read-request state of ``scp_alu``, with 240.4 ps. It
-leaves ``scp_mask`` at 140.6 ps against the 380 ps of ``wreq`` and ``scp_vrf`` at 898.5 ps against the
-1,050 ps of ``wbus``, so the register file takes 757.9 ps of its 670 ps here, because every unit that
-captures the write bus loads the net. The same path from the ALU write buffer has 351.4 ps. The store
-pointer loop of the load-store table selects the clamped pointer by the late store move last, and the
-worst path inside ``scp_lsu`` has 485.5 ps. The paths from ``i_rst_n`` have 708.6 ps of setup slack at
-the slow corner and 47.6 ps of hold slack at the fast corner (to ``o_resp_valid``). The worst hold path
-runs from the write data register of a register-file bank to a macro data pin, whose hold time is
+The worst setup path is the write path, from the write buffer of ``scp_mask`` (``o_done_tag``) through
+the write arbitration of ``scp_vrf`` to the read-request state of ``scp_alu``, with 198.4 ps. It leaves
+``scp_mask`` at 140.6 ps against the 380 ps of ``wreq`` and ``scp_vrf`` at 878.6 ps against the 1,050 ps
+of ``wbus``, so the register file takes 738.0 ps of its 670 ps here, because every unit that captures
+the write bus loads the net. The path from the bypass register of a ``scp_vrf`` bank through ``rdata``
+into the carry-save sums of the ``scp_mac`` multiply stage comes next, with 207.1 ps, and leaves
+``scp_vrf`` at 558.7 ps, within the 670 ps of ``rdata``. The worst path inside ``scp_lsu`` has 485.5 ps.
+The paths from ``i_rst_n`` have 664.7 ps of setup slack at the slow corner and 47.6 ps of hold slack at
+the fast corner (to ``o_resp_valid``). The worst hold path runs from the write data register of a
+register-file bank to a macro data pin, whose hold time is
 50 ps. ``make netlist-test`` and ``make netlist-reset`` pass on
 this netlist (Gate-level checks).
 
@@ -1990,7 +1989,7 @@ Verilator (``test_harness_case`` of ``dv/tb/test_top.py``, built in ``build/tb/h
 checks those offsets and the rename probe. In a copy of ``tb_netlist.v`` that adds one to the rename
 tag, ``netlist_smoke`` fails in the write comparison.
 
-Both targets pass on the whole-block netlist of the final RTL, 1,066,241 cells (Synthesis and timing),
+Both targets pass on the whole-block netlist of the final RTL, 1,065,402 cells (Synthesis and timing),
 with the rename-port tags and the write comparison of this harness. ``netlist_smoke`` took 208 s in
 Icarus, and its peak was 10.4 GB. Six responses were not
 measured against the bound, because the harness has no read probe. The netlist check was also shown to
@@ -2513,16 +2512,17 @@ Other known issues
        ``scp_perm_reduce`` were not run again for this version. The earlier passing layout of ``scp_shadow`` used the
        earlier port delays.
    * - ``make synth UNIT=scp_alu FLOW_VARIANT=whole`` and ``make sta UNIT=scp_alu FLOW_VARIANT=whole``
-       on this tree miss by 2.7 ps at the slow corner, from the write buffer's head register through a
-       gate with 13 loads to ``o_wreq``, against the 380 ps of ``wreq``. The paths from ``i_wbus`` to the
-       read requests have 34.4 ps.
-     - The select logic is not on the path, which had 0.2 ps on the tree before the ``vmv.x.s`` rank,
-       and the unit's paths moved by tens of picoseconds between spellings of the same select. In the
-       whole-block netlist the path leaves ``scp_alu`` at 358.0 ps. A duplicated or larger driver of the
-       write-buffer valid in ``scp_alu_wbuf`` is the fix, and has not been made.
-   * - In the whole-block netlist the write path through ``scp_vrf`` takes 757.9 ps from its
-       ``wreq`` inputs to its ``wbus`` outputs, 87.9 ps past the 670 ps that the unit budgets give it.
-     - The path meets the clock by 240.4 ps, because the units on either side use less than their
+       on this tree miss by 7.7 ps at the slow corner, from the write buffer's head register to
+       ``o_wreq``, against the 380 ps of ``wreq``. The paths from ``i_wbus`` to the read requests have
+       5.5 ps.
+     - The request valid is decoded from the head entry through the read-done wait of its slot, and its
+       driver also feeds the pop logic. Driving the valid from flops of its own in ``scp_alu_wbuf`` (a
+       registered write flag and the head's read-done wait decoded by slot) gave +5.5 ps on the same
+       target, but it is not in this tree, because the whole-block synthesis and gate-level runs have
+       not been repeated with it.
+   * - In the whole-block netlist the write path through ``scp_vrf`` takes 738.0 ps from its
+       ``wreq`` inputs to its ``wbus`` outputs, 68.0 ps past the 670 ps that the unit budgets give it.
+     - The path meets the clock by 198.4 ps, because the units on either side use less than their
        budgets, but a ``scp_vrf`` top laid out to its own budgets would miss there. Every unit that
        captures the write bus loads the net, and before placement the load is buffered as a chain. The
        fix is a registered ``wbus`` boundary or a shorter capture path in the units, and has not been

@@ -126,8 +126,8 @@ waits. Its load-stream figures are those of the named tests' own short streams o
 streams fall below one beat per cycle on it, and three of the four convolution cases miss, so none of
 these figures holds on a memory that can leave a burst waiting without bound.
 
-`make synth` and `make sta` on the final RTL give 1,066,241 cells, meeting the 2,500 ps clock with
-207.1 ps of setup slack at the slow corner and 1.7 ps of hold slack at the fast corner, and 708.6 ps and
+`make synth` and `make sta` on the final RTL give 1,065,402 cells, meeting the 2,500 ps clock with
+198.4 ps of setup slack at the slow corner and 1.7 ps of hold slack at the fast corner, and 664.7 ps and
 47.6 ps on the reset paths. The figures are before placement, with the port constraints of the layout
 runs (Synthesis and timing in doc/verification.rst). `make netlist-test` and `make netlist-reset`
 pass on this netlist in Icarus.
@@ -161,8 +161,9 @@ in 28.5 minutes: `make lint`, `make elab` and `make formal` (eleven proof tasks 
 their properties) passed, `make test` gave 629 passed and 11 expected failures, each in the known-issues
 list of doc/verification.rst, `make coverage` gave 97.4% of lines, 99.3% of branches and 26 of 26 cover
 points, and `make mutants` gave 25 killed and 3 proved equivalent by eqy, with the two waived rows not
-run. `make model JOBS=2` passed, each of its four Murphi models reporting no error, though none of them
-models the ALU select or the `vxsat` wait. The fifth soak of doc/verification.rst
+run. `make model JOBS=2` passed on the RTL before the `vmv.x.s` result left the ALU from its slot,
+each of its four Murphi models reporting no error, and was not run again, since none of them models the
+ALU select or the `vxsat` wait. The fifth soak of doc/verification.rst
 ran 390 fresh programs on the RTL before the fixes of design review findings 37 and 38, and saw no data
 or assertion failure. Its late scalar results and `vxsat` and `vcsr` accesses are mended, and
 `soak_bound_waits` runs eight of its seeds in `make test`. `make pnr` fails, because only the `scp_issue` and `scp_mask` tops have been laid out with the unit budgets
