@@ -1,19 +1,9 @@
 #include "case.h"
+#include "csr_access.h"
 
 // a write of 0 behind a saturation and of 1 behind none, with a read of vcsr to see that it held
 .macro access kind, flag
-  .ifc \kind,vxsat_read
-  csrr a7, vxsat
-  .endif
-  .ifc \kind,vxsat_write
-  csrrwi a7, vxsat, \flag
-  .endif
-  .ifc \kind,vcsr_read
-  csrr a7, vcsr
-  .endif
-  .ifc \kind,vcsr_write
-  csrrwi a7, vcsr, 4 + \flag
-  .endif
+  csr_access \kind, \flag
   sw a7, 0(s5)
   csrr a7, vcsr
   sw a7, 4(s5)

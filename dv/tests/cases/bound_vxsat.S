@@ -1,25 +1,9 @@
 #include "case.h"
+#include "csr_access.h"
 
 // writes set the flag behind stores and loads and clear it behind saturating instructions
 .macro access kind, flag
-  .ifc \kind,vxsat_read
-  csrr a7, vxsat
-  .endif
-  .ifc \kind,vxsat_write
-  csrrwi a7, vxsat, \flag
-  .endif
-  .ifc \kind,vcsr_read
-  csrr a7, vcsr
-  .endif
-  .ifc \kind,vcsr_write
-  csrrwi a7, vcsr, 4 + \flag
-  .endif
-  .ifc \kind,vxrm_read
-  csrr a7, vxrm
-  .endif
-  .ifc \kind,vxrm_write
-  csrrwi a7, vxrm, 1
-  .endif
+  csr_access \kind, \flag
   sw a7, 0(s5)
   addi s5, s5, 4
 .endm
