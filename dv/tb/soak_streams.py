@@ -571,3 +571,248 @@ def bound_stream(seed, length=60):
     for _ in range(length):
         writer.step()
     return writer.write(handler=True), writer.lines
+
+
+EPISODE_LMULS = {"m1": 0.45, "m2": 0.3, "m4": 0.25}
+LONG_MULTIPLIES = ["vmul.vv", "vmulh.vv", "vmulhu.vv", "vmulhsu.vv", "vsmul.vv", "vmacc.vv", "vmadd.vv", "vnmsac.vv"]
+LONG_WIDENING = ["vwmul.vv", "vwmulu.vv", "vwmulsu.vv", "vwmacc.vv", "vwmaccu.vv", "vwmaccsu.vv"]
+LONG_PERMUTATIONS = ["vslideup.vi", "vslidedown.vx", "vrgather.vv", "vrgather.vi", "vcompress.vm"]
+PLAIN_OPS = ["vadd.vi", "vadd.vv", "vsub.vx", "vxor.vv", "vand.vi", "vsll.vi", "vsrl.vx", "vmaxu.vv", "vmin.vx", "vsadd.vv",
+             "vssubu.vx", "vaadd.vv", "vor.vv"]
+NARROW_OPS = ["vnsrl.wi", "vnsra.wi", "vnclipu.wi", "vnclip.wi", "vnsrl.wv", "vnclip.wx", "vnsra.wx", "vnclipu.wv"]
+WIDEN_OPS = ["vwadd.vv", "vwaddu.vx", "vwsub.vv", "vwsubu.vv", "vwadd.vx"]
+WIDEN_W_OPS = ["vwadd.wv", "vwaddu.wx", "vwsub.wv", "vwsubu.wx"]
+COMPARE_OPS = ["vmseq.vi", "vmsne.vv", "vmslt.vx", "vmsleu.vi", "vmsgtu.vx", "vmsgt.vi", "vmsle.vv", "vmsltu.vv"]
+CHAINED_MULTIPLIES = ["vmul.vv", "vmulhu.vx", "vmacc.vv"]
+
+
+class ScalarStreamWriter(BoundStreamWriter):
+    """The dense stream built from episodes in which a scalar result waits in a busy ALU.
+
+    An episode starts most often behind an instruction that writes eight registers for many cycles (a
+    multiply or requantize at LMUL 8, a widening multiply from LMUL 4 or a permutation at LMUL 8), so
+    the register-file write banks stay busy. It then sets a vtype at LMUL 1, 2 or 4, makes a load or ALU
+    result, and issues a scalar result of that group ahead of, between or behind two to six consumers
+    chained to it: narrowing ones where the group is twice as wide, widening ones, compares and plain
+    operations. Some episodes end in a scalar result of a consumer. Trap enables are cleared in three
+    programs of four, so that a trap seldom discards an episode.
+    """
+
+    def __init__(self, seed, name):
+        super().__init__(seed, name)
+        self.busy = []
+        self.trap_enables = self.random.random() < 0.25
+
+    def set_vtype(self, lmul, sew, length=None):
+        """Emit a vtype change and keep the writer's vtype, vl and policies. length is "long" for VLMAX,
+        a number for vsetivli, "short" for the AVL of the prologue, or None to draw one."""
+        rng = self.random
+        self.lmul, self.sew = DENSE_LMULS[lmul], sew
+        vlmax = int(1024 * self.lmul // sew)
+        tail, mask = rng.choice(["ta", "tu"]), rng.choice(["ma", "mu"])
+        self.tail_agnostic = tail == "ta"
+        self.vtype_text = f"e{sew}, {lmul}, {tail}, {mask}"
+        if length is None:
+            roll = rng.random()
+            length = "long" if roll < 0.55 else rng.randint(1, 31) if roll < 0.9 else "short"
+        if length == "long":
+            self.vl = vlmax
+            self.emit(f"vsetvli x0, {AVL_LONG}, {self.vtype_text}")
+        elif length == "short":
+            self.vl = min(self.avl_short, vlmax)
+            self.emit(f"vsetvli x0, {AVL_SHORT}, {self.vtype_text}")
+        else:
+            self.vl = min(length, vlmax)
+            self.emit(f"vsetivli x0, {length}, {self.vtype_text}")
+
+    def pick(self, width, hard=(), soft=()):
+        """A group of width registers clear of the groups in hard, and of those in soft where there is room."""
+        step = max(1, int(width))
+        for groups in ([*hard, *soft], list(hard)):
+            bases = [base for base in range(step, 32, step)
+                     if not any(set(range(base, base + step)) & set(range(other, other + size)) for other, size in groups)]
+            if bases:
+                return self.random.choice(bases)
+        raise ValueError(f"no group of {step} registers clear of {hard}")
+
+    def emit_entry(self, mnemonic, operands, masked=False):
+        entry = isa.BY_MNEMONIC[mnemonic]
+        self.emit(asm.text(mnemonic, *[operands[name] for name in entry.syntax], vm=0 if masked else 1))
+
+    def scalar_operands(self, **vectors):
+        return {"rs1": self.random.choice(streams.SCALAR_SOURCES), "imm": self.random.randint(0, 15), **vectors}
+
+    def pressure(self):
+        """An instruction that keeps the write banks busy for many cycles, then sometimes a second one."""
+        rng = self.random
+        self.busy = []
+        for _ in range(2 if rng.random() < 0.3 else 1):
+            roll = rng.random()
+            if roll < 0.5:
+                self.set_vtype("m8", rng.choice([8, 16, 32]), "long")
+                vd = self.pick(8, soft=self.busy)
+                operands = self.scalar_operands(vd=vd, vs2=self.pick(8), vs1=self.pick(8))
+                self.emit_entry(rng.choice(LONG_MULTIPLIES), operands, masked=rng.random() < 0.15)
+                self.busy.append((vd, 8))
+            elif roll < 0.65:
+                self.set_vtype("m4", rng.choice([8, 16]), "long")
+                vd = self.pick(8, soft=self.busy)
+                operands = self.scalar_operands(vd=vd, vs2=self.pick(4, hard=[(vd, 8)]), vs1=self.pick(4, hard=[(vd, 8)]))
+                self.emit_entry(rng.choice(LONG_WIDENING), operands)
+                self.busy.append((vd, 8))
+            elif roll < 0.8:
+                self.set_vtype("m8", 32, "long")
+                self.requantize()
+            else:
+                self.set_vtype("m8", rng.choice([8, 16, 32]), "long")
+                mnemonic = rng.choice(LONG_PERMUTATIONS)
+                data = self.pick(8)
+                vd = self.pick(8, hard=[(data, 8)], soft=self.busy)
+                index = self.pick(8, hard=[(data, 8), (vd, 8)]) if mnemonic == "vrgather.vv" else self.pick(1, hard=[(data, 8), (vd, 8)])
+                operands = {"vd": vd, "vs2": data, "vs1": index, "rs1": rng.choice(streams.SCALAR_SOURCES), "imm": rng.randint(0, 31)}
+                if mnemonic == "vcompress.vm":
+                    self.emit(f"vcompress.vm v{vd}, v{data}, v{index}")
+                else:
+                    self.emit_entry(mnemonic, operands, masked=rng.random() < 0.2)
+                self.busy.append((vd, 8))
+
+    def result_of(self, group, width, mask=None):
+        """vmv.x.s of a register of the group, or vcpop.m or vfirst.m of it."""
+        rng = self.random
+        rd = rng.choice(RESULT_REGISTERS)
+        roll = rng.random()
+        if mask is not None and roll < 0.6 or mask is None and roll >= 0.7:
+            source = mask if mask is not None else group
+            self.emit(f"{rng.choice(['vcpop.m', 'vfirst.m'])} {rd}, v{source}{', v0.t' if rng.random() < 0.3 else ''}")
+            return
+        offset = rng.randrange(width) if width > 1 and rng.random() < 0.35 else 0
+        self.emit(f"vmv.x.s {rd}, v{group + offset}")
+
+    def make_producer(self, wide):
+        """A load or ALU result for the episode, twice LMUL wide if wide. Returns its group."""
+        rng = self.random
+        single = int(self.lmul)
+        width = 2 * single if wide else single
+        eew = 2 * self.sew if wide else self.sew
+        group = self.pick(width, soft=self.busy)
+        if rng.random() < (0.65 if wide else 0.5):
+            self.emit(f"vle{eew}.v v{group}, ({rng.choice(POINTERS[:4])})")
+            return group
+
+        # an ALU result, often chained to a load of its own
+        first = self.pick(single, hard=[(group, width)], soft=self.busy)
+        if rng.random() < 0.5:
+            self.emit(f"vle{self.sew}.v v{first}, ({rng.choice(POINTERS[:4])})")
+        second = self.pick(single, hard=[(group, width)])
+        if wide:
+            mnemonic = rng.choice(WIDEN_OPS + ["vwmul.vv", "vwmulu.vx"])
+        else:
+            mnemonic = rng.choice(PLAIN_OPS)
+        self.emit_entry(mnemonic, self.scalar_operands(vd=group, vs2=first, vs1=second))
+        return group
+
+    def consumer(self, group, wide, last, earlier, run=None):
+        """An instruction chained to the producer's group or to the last consumer, writing clear of the
+        group and, where there is room, of the earlier consumers. Returns (destination, width, is a mask)."""
+        rng = self.random
+        single = int(self.lmul)
+        width = 2 * single if wide else single
+        widening = self.sew < 32 and single <= 4
+        masked = rng.random() < 0.2
+        hard = [(group, width)]
+        soft = [*earlier, *self.busy]
+        if wide:
+            kinds = {"narrow": 45, "widen_w": 10, "compare": 15, "widen": 10, "plain": 20}
+        else:
+            kinds = {"compare": 25, "widen": 25 if widening else 0, "plain": 50}
+        kind = run or rng.choices(list(kinds), list(kinds.values()))[0]
+        if kind == "narrow":
+            vd = self.pick(single, hard=hard, soft=soft)
+            operands = self.scalar_operands(vd=vd, vs2=group, vs1=self.pick(single, hard=hard))
+            self.emit_entry(rng.choice(NARROW_OPS), operands, masked)
+            return vd, single, False
+        if kind == "widen_w":
+            vd = self.pick(width, hard=hard, soft=soft)
+            operands = self.scalar_operands(vd=vd, vs2=group, vs1=self.pick(single, hard=[*hard, (vd, width)]))
+            self.emit_entry(rng.choice(WIDEN_W_OPS), operands, masked)
+            return vd, width, False
+
+        # a source of one LMUL, from the producer or from the last consumer
+        source = group + single * rng.randrange(width // single)
+        if last is not None and last[1] == single and not last[2] and rng.random() < 0.35:
+            source = last[0]
+        if kind == "compare":
+            vd = self.pick(1, hard=[*hard, (source, single)], soft=soft)
+            operands = self.scalar_operands(vd=vd, vs2=source, vs1=self.pick(single, hard=[(vd, 1)]))
+            self.emit_entry(rng.choice(COMPARE_OPS), operands, masked)
+            return vd, 1, True
+        if kind == "widen":
+            vd = self.pick(2 * single, hard=[*hard, (source, single)], soft=soft)
+            other = self.pick(single, hard=[(vd, 2 * single)])
+            operands = self.scalar_operands(vd=vd, vs2=source, vs1=other)
+            self.emit_entry(rng.choice(WIDEN_OPS), operands, masked)
+            return vd, 2 * single, False
+        vd = self.pick(single, hard=hard, soft=soft)
+        mnemonic = rng.choice(CHAINED_MULTIPLIES) if rng.random() < 0.15 else rng.choice(PLAIN_OPS)
+        first, second = (source, self.pick(single)) if rng.random() < 0.75 else (self.pick(single), source)
+        self.emit_entry(mnemonic, self.scalar_operands(vd=vd, vs2=first, vs1=second), masked)
+        return vd, single, False
+
+    def episode(self):
+        rng = self.random
+        if rng.random() < 0.75:
+            self.pressure()
+        else:
+            self.busy = []
+        lmul = rng.choices(list(EPISODE_LMULS), list(EPISODE_LMULS.values()))[0]
+        self.set_vtype(lmul, rng.choice([8, 16, 32]))
+        single = int(self.lmul)
+        wide = self.sew < 32 and rng.random() < 0.55
+        width = 2 * single if wide else single
+        group = self.make_producer(wide)
+        if rng.random() < 0.1:
+            self.set_vtype(lmul, self.sew, rng.randint(1, 31))
+
+        # a run of one kind makes every consumer ready at the same producer EG
+        count = rng.randint(2, 6)
+        place = 0 if rng.random() < 0.6 else rng.randint(1, count)
+        run = None
+        if rng.random() < 0.5:
+            run = "narrow" if wide and rng.random() < 0.7 else rng.choice(["compare", "plain"])
+        earlier = []
+        last = None
+        for index in range(count + 1):
+            if index == place:
+                self.result_of(group, width)
+            if index < count:
+                last = self.consumer(group, wide, last, earlier, run)
+                earlier.append(last[:2])
+        if rng.random() < 0.35:
+            vd, span, mask = last
+            self.result_of(vd, span, mask=vd if mask else None)
+
+    def step(self, guarded=False):
+        rng = self.random
+        steps = [
+            (0.62, self.episode),
+            (0.06, self.pressure),
+            (0.04, self.trim),
+            (0.05, self.store),
+            (0.04, self.csr_access),
+            (0.05, self.alu),
+            (0.04, self.memory),
+            (0.04, lambda: self.permutation(self.producer())),
+            (0.03, self.new_mask),
+            (0.03, self.scalar_result),
+        ]
+        return self.take_step(steps)
+
+
+def scalar_stream(seed, length=24):
+    writer = ScalarStreamWriter(seed, f"scalar_{seed:08x}")
+    if not writer.trap_enables:
+        writer.emit("csrwi SCP_CSR_SCPTRAP, 0")
+    writer.set_vtype("m1", 16)
+    for _ in range(length):
+        writer.step()
+    return writer.write(handler=True), writer.lines

@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles
 import program
 import soak_streams
 import top_tests_kill
-from axi_memory import PROFILES, RESP_DECERR, RESP_SLVERR, AxiMemory
+from axi_memory import PROFILES, RESP_DECERR, RESP_SLVERR, AxiMemory, MemoryProfile
 from bus_status import use_status_model
 from core import CheckFailure, fault_only_first
 from env import OPCODE_STORE, VXSAT_CSRS, scalar_result
@@ -32,6 +32,28 @@ SOAK5_SEEDS = {
     "busy40": [0x5E52_0054, 0x5E52_0036, 0x5E52_0029],
     "lat100": [0x5E53_001D, 0x5E53_0036],
 }
+
+
+# memories of soak_scalar_write_banks, one to each seed by the seed's low two bits. fixed11 answers
+# every read burst 11 cycles after its AR, in order.
+SOAK6_PROFILES = {
+    "fixed11": MemoryProfile(latency=11, reorder=False),
+    "fixed40": PROFILES["fixed40"],
+    "lat40": PROFILES["lat40"],
+    "busy40": PROFILES["busy40"],
+}
+# seeds of soak_scalar_write_banks, two on each memory. The first two put a vmv.x.s beside three or four
+# narrowing instructions chained to an EMUL 2 load, behind a vmacc.vv or vsmul.vv at LMUL 8.
+SOAK6_SEEDS = (
+    0x5E6A_020F,
+    0x5E6A_1056,
+    0x5E6A_011C,
+    0x5E6A_1040,
+    0x5E6A_0101,
+    0x5E6A_10BD,
+    0x5E6A_200A,
+    0x5E6A_2047,
+)
 
 
 def soak_length(default):
@@ -255,3 +277,69 @@ async def soak_dense_late_masked_store(dut):
 async def soak_mixed_late_clear_store(dut):
     env = await start(dut, "soak_mixed_interleave", profile="interleave_slow", resp_ready_pause=0.3)
     await run_mixed(env, 0x5D3E_0813, length=150)
+
+
+def scalar_soak_seeds():
+    """SOAK6_SEEDS, or SCP_SOAK_COUNT seeds from SCP_SOAK_SEED when that is set."""
+    if "SCP_SOAK_SEED" not in os.environ:
+        return SOAK6_SEEDS
+    base = int(os.environ["SCP_SOAK_SEED"], 0)
+    count = int(os.environ.get("SCP_SOAK_COUNT", "1"))
+    return tuple((base + index) & 0xFFFFFFFF for index in range(count))
+
+
+def scalar_reach(core):
+    """Scalar results counted from a source EG taken off the write bus, and those whose reference event
+    fell while an older instruction that writes eight registers was still writing."""
+    reached = Counter()
+    history = core.history
+    for index, entry in enumerate(history):
+        if not scalar_result(entry.decoded) or "bound" not in entry.notes:
+            continue
+        kind, start, _ = entry.notes["bound"]
+        reached["scalar results"] += 1
+        if kind == "scalar capture":
+            reached["taken off the write bus"] += 1
+        if any(len({write[2] for write in older.writes}) >= 8 and max(write[0] for write in older.writes) > start
+               for older in history[max(0, index - 24) : index]):
+            reached["behind eight-register writes"] += 1
+    return reached
+
+
+def late_scalar_results(core):
+    """(pc, instruction, delay, class) of every scalar result that the bound check found late."""
+    return [
+        (entry.pc, entry.decoded.insn, entry.notes["bound"][2], entry.notes["bound"][0])
+        for entry in core.history
+        if scalar_result(entry.decoded) and "bound" in entry.notes and entry.notes["bound"][2] > 12
+    ]
+
+
+@cocotb.test()
+async def soak_scalar_write_banks(dut):
+    env = await start(dut, "soak_scalar_write_banks")
+    reached = Counter()
+    names = list(SOAK6_PROFILES)
+    for seed in scalar_soak_seeds():
+        # the memory and the response backpressure draw from the seed, so a seed runs alike in any list
+        profile = names[seed % len(names)]
+        env.seed = seed
+        env.axi.random = random.Random(seed)
+        env.axi.gate_random = random.Random(seed ^ 0xA3)
+        env.axi.apply_profile(SOAK6_PROFILES[profile])
+        env.resp_ready_pause = 0.0 if profile.startswith("fixed") else 0.3
+
+        path, lines = soak_streams.scalar_stream(seed, soak_length(24))
+        elf = program.build(str(path))
+        env.log.info("soak seed %#x on %s, mix %s", seed, profile, dict(sorted(stream_mix(lines).items())))
+        core = await env.run_program(elf, regions=guarded(elf))
+        found = scalar_reach(core)
+        late = ", ".join(f"{insn:#010x} at pc {pc:#x} {delay} ({kind})" for pc, insn, delay, kind in late_scalar_results(core))
+        worst = max((entry.notes["bound"][2] for entry in core.history if scalar_result(entry.decoded) and "bound" in entry.notes), default=None)
+        env.log.info("soak seed %#x on %s reached %s, worst scalar result %s, late: %s", seed, profile, dict(found), worst, late or "none")
+        reached.update(found)
+        await env.reset()
+    env.log.info("over the test: %s", dict(reached))
+    missing = [what for what in ("taken off the write bus", "behind eight-register writes") if not reached[what]]
+    if missing:
+        raise CheckFailure(f"the streams answered no scalar result {', none '.join(missing)}")
