@@ -590,7 +590,8 @@ meets every target.
        (every unit, every access form, trap enables and guard-page faults, with ``SCP_SEED`` replacing the
        seeds). ``soak_dense_interleave``, ``soak_dense_buserr`` (0x50a10001, 0x50a10002, 0x50a20001,
        0x50a20002), ``soak_mixed_interleave`` (0x50a30001, 0x50a30002), ``soak_kill_interleave``
-       (0x63100012), ``soak_bound_waits`` (the eight seeds of ``SOAK5_SEEDS``), and the soak seeds kept
+       (0x63100012), ``soak_bound_waits`` (the eight seeds of ``SOAK5_SEEDS``),
+       ``soak_scalar_write_banks`` (the eight seeds of ``SOAK6_SEEDS``), and the soak seeds kept
        as tests, described under Seed soaks. ``soak_dense_early_trap`` (0x5c0a0052),
        ``soak_mixed_early_trap`` (0x5c0a0060) and ``soak_dense_buserr_early_trap`` (0x5c0a00f2, behind
        0x5c0a00f0 and 0x5c0a00f1) are fresh soak seeds that stopped on the assertion ``early_trap_agrees``
@@ -2033,29 +2034,31 @@ a chance of 0.5% per cycle, holds ``i_resp_ready`` low for 1 to 200 cycles.
 
 .. table:: Soak tests (``make test``)
 
-   ========================= ====================== ===========================================================
-   Test                      Seeds                  Memory and program
-   ========================= ====================== ===========================================================
-   ``soak_dense_interleave`` 0x50a10001, 0x50a10002 ``interleave40``: 40 to 52 cycles, up to four open IDs, a
-                                                    switch with a chance of 0.5 per beat. The unit is reset
-                                                    after 100 to 1,500 cycles for 1 to 6 cycles, and the
-                                                    program runs again from the first cycle after reset.
-   ``soak_dense_buserr``     0x50a20001, 0x50a20002 ``interleave_stale``: 6 to 16 cycles, channel pauses, a
-                                                    switch with a chance of 0.7, reads at the AR handshake and
-                                                    writes at the B response (the two ends the interface
-                                                    allows), B held 60 cycles on a 2 KB range, SLVERR, DECERR
-                                                    and both on three 64-byte ranges, status reads and clears
-                                                    in the stream.
-   ``soak_mixed_interleave`` 0x50a30001, 0x50a30002 ``interleave_slow``: the programs of
-                                                    ``random_stream_mixed_busy40`` at 30 to 90 cycles, up to
-                                                    eight open IDs, a switch with a chance of 0.3.
-   ``soak_kill_interleave``  0x63100012             a kill program of ``kill_ahead_random_forms`` with up to
-                                                    six open IDs, a switch with a chance of 0.5, and the reads
-                                                    and writes of ``interleave_stale``.
-   ``soak_bound_waits``      ``SOAK5_SEEDS``        the programs of ``bound_stream``, three on ``lat40``,
-                                                    three on ``busy40`` and two on ``lat100``, with the
-                                                    response holds of the dense streams.
-   ========================= ====================== ===========================================================
+   =========================== ====================== ===========================================================
+   Test                        Seeds                  Memory and program
+   =========================== ====================== ===========================================================
+   ``soak_dense_interleave``   0x50a10001, 0x50a10002 ``interleave40``: 40 to 52 cycles, up to four open IDs, a
+                                                      switch with a chance of 0.5 per beat. The unit is reset
+                                                      after 100 to 1,500 cycles for 1 to 6 cycles, and the
+                                                      program runs again from the first cycle after reset.
+   ``soak_dense_buserr``       0x50a20001, 0x50a20002 ``interleave_stale``: 6 to 16 cycles, channel pauses, a
+                                                      switch with a chance of 0.7, reads at the AR handshake and
+                                                      writes at the B response (the two ends the interface
+                                                      allows), B held 60 cycles on a 2 KB range, SLVERR, DECERR
+                                                      and both on three 64-byte ranges, status reads and clears
+                                                      in the stream.
+   ``soak_mixed_interleave``   0x50a30001, 0x50a30002 ``interleave_slow``: the programs of
+                                                      ``random_stream_mixed_busy40`` at 30 to 90 cycles, up to
+                                                      eight open IDs, a switch with a chance of 0.3.
+   ``soak_kill_interleave``    0x63100012             a kill program of ``kill_ahead_random_forms`` with up to
+                                                      six open IDs, a switch with a chance of 0.5, and the reads
+                                                      and writes of ``interleave_stale``.
+   ``soak_bound_waits``        ``SOAK5_SEEDS``        the programs of ``bound_stream``, three on ``lat40``,
+                                                      three on ``busy40`` and two on ``lat100``, with the
+                                                      response holds of the dense streams.
+   ``soak_scalar_write_banks`` ``SOAK6_SEEDS``        the programs of ``scalar_stream``, two each on
+                                                      ``fixed11``, ``fixed40``, ``lat40`` and ``busy40``.
+   =========================== ====================== ===========================================================
 
 The first four soak tests fail unless the memory interleaved beats. The dense streams also fail unless a
 trap discarded at least four younger instructions and ``soak_dense_buserr`` unless its programs met R
@@ -2375,6 +2378,20 @@ came 6 cycles after the write of its source EG and 6 after its read. Three ``vmv
 ``soak_bound_waits`` runs eight of these seeds, which show the first three classes, in 44 s. Before the
 fixes it failed on the response bound with ``vector sources`` 36 and ``vxsat or vcsr`` 114, and on this
 tree it meets the bound. The fifth soak ran no other generator, no reset and no interleaving memory.
+
+The sixth soak (``scalar_stream``) puts ``vmv.x.s``, ``vcpop.m`` and ``vfirst.m`` ahead of, between or
+behind two to six chained consumers (narrowing, widening, compares, plain operations) of a load or ALU
+result, mostly right behind an instruction that writes eight registers for a long time (an m8 multiply,
+a widening multiply from m4, an m8 requantize or permutation), with vl changes, trims, stores and CSR
+accesses between the episodes. Each seed runs one 24-step program on ``fixed11`` (reads answered 11
+cycles after AR, in order), ``fixed40``, ``lat40`` or ``busy40``. On the tree before the ``vmv.x.s``
+result left the ALU from its slot, 660 seeds (0x5e6a0100 to 0x5e6a011d, 0x5e6a0200 to 0x5e6a021d,
+0x5e6a1000 to 0x5e6a112b, 0x5e6a2000 to 0x5e6a212b) all matched the model, and two missed the bound
+with a ``vmv.x.s`` 14 cycles after the write of its source EG (0x5e6a020f on ``busy40`` and 0x5e6a1056
+on ``lat40``), 12 more at exactly 12. On the final RTL those 660 and 300 more (0x5e6a3000 to
+0x5e6a312b) gave no miss and no other failure, the worst scalar result at 8 cycles.
+``soak_scalar_write_banks`` runs the two missing seeds and six that came at 12, and fails unless some
+scalar results took their source off the write bus while an eight-register write was in progress.
 
 Lint waivers
 ------------
