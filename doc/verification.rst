@@ -1866,6 +1866,7 @@ and has not been laid out again.
    ``scp_mac_sum``    3,596            4,559 of 4,559   0   270.4    104.0   615.6    66.8    pass
    ``scp_mask``       23,292 + 1 macro 26,831 of 26,831 0   14.8     45.0    284.0    16.1    pass
    ``scp_alu_div``    12,115           12,606 of 12,606 0   508.9    84.6    1,183.7  51.5    pass
+   ``scp_seq_board``  1,980            2,256 of 2,256   0   1,159.0  104.0   1,480.8  39.2    pass
    ================== ================ ================ === ======== ======= ======== ======= ======
 
 .. table:: Layout runs with the port delays from the ideal clock edge
@@ -1890,6 +1891,16 @@ the synthesis of its own run, against 11,859 in the whole-block synthesis. It to
 them in detailed routing, which peaked at 3.7 GB with jemalloc and two threads. Its worst setup path
 at both corners runs from the operation register to ``o_result``, and its worst hold path at the fast
 corner ends at the divisor register.
+``scp_seq_board`` was laid out at 12% on a core of 2,142 um2. It took 26 minutes, 18 of them in
+detailed routing, which peaked at 3.3 GB with jemalloc and two threads. Its worst setup path runs from
+``i_ren_uop`` to an ``o_eg_ready`` register, and its worst fast-corner hold path from an ``o_eg_ready``
+register to its port. The 4,182 ports of ``scp_seq_entry`` need a die perimeter of at least 402 um,
+where 40% gives 296 um, so it is laid out at 20% (a core of 10,367 um2). It has not been routed yet.
+Each of ``scp_seq_disp_alu`` to ``scp_seq_disp_lsu`` has 7,944 ports, 7,424 of them the window
+entries (``i_entry``). At the 0.096 um of die edge per port that the pin placer asked of
+``scp_seq_entry``, they need a perimeter of about 760 um, a square core of about 36,000 um2. At the
+11.3 GB that ``scp_perm_fetch`` took for 14,599 um2, detailed routing would need about 28 GB, so these
+runs have not been started and need a floorplan of their own first.
 
 Every run taken as a macro routes up to M6. The worst setup path of ``scp_vrf_bank`` runs from port to
 port (``i_write_request`` to ``o_wbus``) against the 1,000 ps between ports, and its worst fast-corner
@@ -1929,10 +1940,10 @@ path runs from the read-grant inputs into the ``i_rgnt`` pins of the fetch macro
 of ``rgnt``.
 
 The runs of ``PNR_RUNS`` not in the tables have not been laid out: ``scp_mac_queue``, ``scp_mac_mul``,
-``scp_perm_reduce``, ``scp_perm_gather``, ``scp_perm_exec``, the pieces of ``scp_seq`` and
-``scp_lsu``, ``scp_alu_slot``, ``scp_alu_exec`` and ``scp_alu_pipe``, and the tops of ``scp_rq``,
-``scp_mac``, ``scp_perm``, ``scp_alu``, ``scp_lsu`` and ``scp_seq``. ``scp_mac_mul`` is above the
-40,000 cells that one run is meant to hold.
+``scp_perm_reduce``, ``scp_perm_gather``, ``scp_perm_exec``, the pieces of ``scp_seq`` other than
+``scp_seq_board``, the pieces of ``scp_lsu``, ``scp_alu_slot``, ``scp_alu_exec`` and
+``scp_alu_pipe``, and the tops of ``scp_rq``, ``scp_mac``, ``scp_perm``, ``scp_alu``, ``scp_lsu`` and
+``scp_seq``. ``scp_mac_mul`` is above the 40,000 cells that one run is meant to hold.
 
 Block timing
 ~~~~~~~~~~~~

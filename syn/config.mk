@@ -160,6 +160,8 @@ scp_vrf_ROUTE_HOLD_MARGIN = 5
 
 # 1,791 ports need a die perimeter of at least 172 um, where 40% gives this board 110 um
 scp_seq_board_UTILIZATION = 12
+# 4,182 ports need a die perimeter of at least 402 um, where 40% gives the entry store 296 um
+scp_seq_entry_UTILIZATION = 20
 # 5,251 ports need a die perimeter of at least 504 um, where 40% gives the ALU slot 352 um
 scp_alu_slot_UTILIZATION = 18
 

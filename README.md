@@ -152,7 +152,8 @@ not timed.
 | scp_mac | `scp_mac_sum` passes, the other pieces not laid out | not laid out |
 | scp_perm | `scp_perm_plan`, `scp_perm_wbuf` and `scp_perm_fetch` pass, the other pieces not laid out | not laid out |
 | scp_alu | `scp_alu_div` passes, `scp_alu_slot` passed global routing but is not routed, `scp_alu_exec` and `scp_alu_pipe` not laid out | not laid out |
-| scp_lsu, scp_seq | not laid out | not laid out |
+| scp_seq | `scp_seq_board` passes at 12% utilization, `scp_seq_entry` (20% utilization for its 4,182 ports) not yet routed, the dispatch pieces and `scp_seq_window` not laid out | not laid out |
+| scp_lsu | not laid out | not laid out |
 
 ## Checks run for this version
 
