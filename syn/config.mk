@@ -202,6 +202,11 @@ scp_mask_ROUTE_HOLD_MARGIN = 5
 # the mask top, and keeps the same hold margin after global routing.
 scp_rq_MAX_ROUTING_LAYER = M9
 scp_rq_ROUTE_HOLD_MARGIN = 5
+# The macro placer spread the lanes across the die, and the head data of the queue missed setup on its
+# way to the multiply macros, so syn/macro_rq.tcl places every lane beside the queue pins that feed
+# it. The cluster is 345 um square with its channels, and 25% gives a core of 383 um around it.
+scp_rq_MACRO_TCL = $(SCP_ROOT)/syn/macro_rq.tcl
+scp_rq_UTILIZATION = 25
 
 # slack per corner and the routed-net count, read by scripts/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(SCP_ROOT)/syn/corner_report.tcl
