@@ -2002,8 +2002,8 @@ checks those offsets and the rename probe. In a copy of ``tb_netlist.v`` that ad
 tag, ``netlist_smoke`` fails in the write comparison.
 
 Both targets pass on the whole-block netlist of the final RTL, 1,065,402 cells (Synthesis and timing),
-with the rename-port tags and the write comparison of this harness. ``netlist_smoke`` took 208 s in
-Icarus, and its peak was 10.4 GB. Six responses were not
+with the rename-port tags and the write comparison of this harness. ``netlist_smoke`` took 319 s in
+Icarus beside other runs, and the peak of ``make netlist-test`` was 10.9 GB. Six responses were not
 measured against the bound, because the harness has no read probe. The netlist check was also shown to
 fail on a small stand-in
 for ``scp_vpu`` whose ``o_axi_arvalid`` comes from a flop without reset: ``netlist_reset`` fails with
@@ -2530,7 +2530,14 @@ Other known issues
    * - The layout of the ``scp_rq`` top is missed after two attempts, with no routed figures.
      - The power grid could not fill a 2 um channel between macros, and with a wider halo the queue's
        head data to the eight multiply macros across the die missed setup by up to 275.9 ps after
-       clock-tree synthesis, and hold repair ran out of buffers (Layout runs).
+       clock-tree synthesis, and hold repair ran out of buffers (Layout runs). ``syn/macro_rq.tcl`` places each lane's
+       multiply, sum and clip macros beside the queue pins that feed it, with 10.8 um channels, at 25%
+       utilization. With the abstracts of the four pieces it passed floorplan, macro placement and the
+       power grid, and the top has not been laid out past that. Timing the queue alone shows its
+       ``o_head_data`` leaving about 1,027 ps after the clock, because ``head_r`` selects all 1,024 head
+       bits through a chain of six buffers, while the multiply macro needs about 1,448 ps from its
+       inputs, so about 25 ps remain for the wire between them. A copied or one-hot ``head_r`` in
+       ``scp_rq_queue`` would give that path room, and has not been made.
    * - Only the ``scp_issue`` and ``scp_mask`` tops have been laid out with the unit port budgets of
        ``syn/constraint.sdc``, so ``make sta-block`` cannot run, and the wires of the block top between
        units are timed by no check.
