@@ -7,7 +7,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 from shadow_seq_model import (
     CAUSE_ILLEGAL, CMT_FIELDS, EG_PER_REG, KILL_FIELDS, MAX_GRP, NBANK, NPHYS, NUNIT, PREG_W,
-    ROLLBACK_FIELDS, RPT_FIELDS, RUOP_FIELDS, UNIT_ALU, UNIT_LSU, UNIT_NONE, UOP_FIELDS, WIN,
+    ROLLBACK_FIELDS, RPT_FIELDS, RUOP_FIELDS, ALU_MVXS, UNIT_ALU, UNIT_LSU, UNIT_NONE, UOP_FIELDS, WIN,
     WR_FIELDS, ShadowModel, pack, pack_array, tag_older, unpack, unpack_array, width_of,
 )
 
@@ -174,7 +174,8 @@ class Bench:
         uop = self.make_uop(unit, wr_vd=int(writer), rd_vs3=int(not writer and unit == UNIT_LSU),
                             rd_vd=rng.randrange(2), trappable=int(trappable), result=int(result),
                             hold_vl=int(trim))
-        plan = {"vxsat": unit == UNIT_ALU and rng.random() < knobs.vxsat}
+        # vmv.x.s cannot saturate, and the window does not wait for its done
+        plan = {"vxsat": unit == UNIT_ALU and uop["op"] != ALU_MVXS and rng.random() < knobs.vxsat}
         if trappable or result:
             plan["status"] = self.random_status(uop, trap, trim)
         return uop, plan

@@ -124,7 +124,7 @@ async def trap_after_younger_writes(dut):
     load = bench.make_uop(UNIT_LSU, wr_vd=1, nreg_vd=2, vd=2, trappable=1)
     trap_plan = bench.push(load, {"status": bench.random_status(load, True, elem=37), "hold_status": True})
     for vd, nreg in ((4, 4), (2, 2), (16, 8)):
-        bench.push(bench.make_uop(UNIT_ALU, wr_vd=1, nreg_vd=nreg, vd=vd, rd_vs1=1, vs1=2, nreg_vs1=2), {"vxsat": True})
+        bench.push(bench.make_uop(UNIT_ALU, op=0, wr_vd=1, nreg_vd=nreg, vd=vd, rd_vs1=1, vs1=2, nreg_vs1=2), {"vxsat": True})
     await bench.run_until(lambda: len(bench.model.entries) == 4 and all(
         entry.done and entry.rdone for entry in bench.model.entries[1:]), 200, "the younger writers to finish")
     victims = [reg for entry in bench.model.entries[1:] for reg in entry.pvd]
