@@ -157,8 +157,8 @@ not timed.
 
 ## Checks run for this version
 
-`.ci/run` ran on the final RTL, on this machine with eight jobs beside synthesis and layout runs, in
-about 40 minutes: `make lint`, `make elab` and `make formal` (eleven proof tasks and the simulation of
+`.ci/run` ran on the final RTL, on this machine with eight jobs beside synthesis and layout runs, and
+reached `make mutants` after 32 minutes: `make lint`, `make elab` and `make formal` (eleven proof tasks and the simulation of
 their properties) passed, and `make test` gave 632 passed and 11 expected failures, each in the
 known-issues list of doc/verification.rst. Its one failure, the `scp_shadow` and `scp_seq` unit bench,
 planned a saturation for random ALU opcodes that included `vmv.x.s`, which the window now asserts
