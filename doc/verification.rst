@@ -250,8 +250,8 @@ this version and have no tests.
    * - Whole-register loads, stores and moves under vill
      - ``vill_whole_register``, ``config_sweep``
    * - Fixed-point rounding modes and vxsat
-     - ``alu_cover_*`` (every vxrm), ``mac_cover_*`` (``vsmul``), ``vxsat_order``, ``csr_order``,
-       ``response_bound_vxsat_busy``, ``vxsat_behind_load_and_saturation``
+     - ``alu_cover_*`` (every vxrm), ``shift_round_bits``, ``mac_cover_*`` (``vsmul``), ``vxsat_order``,
+       ``csr_order``, ``response_bound_vxsat_busy``, ``vxsat_behind_load_and_saturation``
    * - ``vsmul`` of the most negative value by itself
      - ``mac_vsmul_most_negative``
    * - Dot product in three forms, ``.vv`` and ``.vx``, against NumPy
@@ -364,6 +364,10 @@ meets every target.
      - ``alu_smoke``, ``alu_smoke_response_backpressure``, ``alu_cover_e8``, ``alu_cover_e16``,
        ``alu_cover_e32``, ``alu_cover_mixed`` (every ALU instruction at each SEW, LMUL mf4 to m8, masks,
        every policy and vxrm, vstart inside a group, vl = 0, corner operands), ``alu_logic``,
+       ``shift_round_bits`` (``vssrl`` and ``vssra`` at SEW 8, 16 and 32, ``vnclipu`` and ``vnclip``
+       from SEW 16 and 32, under each vxrm: every shift amount against each single set bit, alone and
+       beside the round bit of its shift, so that each bit below the round bit decides the rounding of
+       some element alone; the results and each clip's vxsat against the model and QEMU),
        ``random_stream_alu``, ``vxsat_order``, ``vill_whole_register`` (``vmv<n>r.v`` with vstart in
        bytes and whole-register accesses from a vstart above zero under vill, then an add and a load that
        must trap as illegal and leave vstart as written)
@@ -1023,7 +1027,8 @@ tree and never part of the design. ``dv/mutants.tsv`` holds them as id, file, re
 draws lines of logic from the unit's RTL with ``shuf`` and picks one fault per line from a fixed list
 of operators. The table holds three rows for each of the ten units, 15 in control logic and 15 in
 datapath. Rows m013 and m015 left the table because their lines are gone, and m028 and m029 were drawn
-in their place.
+in their place. Row m033 was not drawn: it drops bit 7 of each byte from the sticky bit of the ALU
+shifter's rounding, which decides a result only when no lower bit of the element is set beside it.
 
 ``scripts/mutants.sh run`` (``make mutants``) applies each row that is not waived to a copy under
 ``build/mutants`` and runs its test:
@@ -1046,7 +1051,7 @@ The rows run ``JOBS`` at a time (``MUTANT_JOBS``), each compiling on ``JOBS / MU
 testbench rows. Every simulator is compiled through ccache (``OBJCACHE=ccache``), so a mutant takes
 from the cache the Verilator output files that its line leaves unchanged. A row that changes the set
 of variables Verilator keeps changes the model's root header and recompiles all 74 output files. Of
-the 14 top-level rows that are run, m010, m014, m023 and m024 do so. A row runs against a unit
+the 15 top-level rows that are run, m010, m014, m023 and m024 do so. A row runs against a unit
 testbench where one compiles the mutated file and catches the fault, because that builds one unit
 instead of the whole top level.
 
@@ -1083,6 +1088,7 @@ m029 ``rtl/scp_alu_adder.sv``     datapath ``alu_smoke``                        
 m030 ``rtl/scp_perm_wbuf.sv``     control  ``perm_cover_e16``                    killed
 m031 ``rtl/scp_perm_reduce.sv``   datapath eqy ``scp_perm_reduce``               equivalent
 m032 ``rtl/scp_perm_plan.sv``     datapath ``perm_cover_e16``                    killed
+m033 ``rtl/scp_alu_lane.sv``      datapath ``shift_round_bits``                  killed
 ==== ============================ ======== ===================================== ==========
 
 In the CI run of this tree ``make mutants`` killed 25 of the 30 rows and proved 3 equivalent with eqy.

@@ -148,6 +148,13 @@ async def alu_logic(dut):
     await env.run_program(program.build("alu_logic"), qemu=True)
 
 
+@cocotb.test()
+async def shift_round_bits(dut):
+    """Each bit below the round bit of a scaling or narrowing shift decides some element's rounding."""
+    env = await start(dut, "shift_round_bits")
+    await env.run_program(program.build("shift_round_bits"), qemu=True)
+
+
 CHAIN_PAIRS = [f"m{lmul}{between}{head}" for head in ("", "_head") for lmul in (1, 2, 4, 8) for between in ("", "_between")]
 
 
