@@ -1028,7 +1028,11 @@ draws lines of logic from the unit's RTL with ``shuf`` and picks one fault per l
 of operators. The table holds three rows for each of the ten units, 15 in control logic and 15 in
 datapath. Rows m013 and m015 left the table because their lines are gone, and m028 and m029 were drawn
 in their place. Row m033 was not drawn: it drops bit 7 of each byte from the sticky bit of the ALU
-shifter's rounding, which decides a result only when no lower bit of the element is set beside it.
+shifter's rounding, which decides a result only when no lower bit of the element is set beside it. Four
+other faults of the same lines, each applied to a copy of the tree and run with ``python3 -m pytest -q
+dv/tb/test_top.py -k shift_round_bits``, also fail that case on the stored results: the round bit or
+the kept bit taken over seven bits of each byte, the sticky bit without bit 0 of each byte, and a
+sticky bit that leaves out the bit just below the round bit.
 
 ``scripts/mutants.sh run`` (``make mutants``) applies each row that is not waived to a copy under
 ``build/mutants`` and runs its test:

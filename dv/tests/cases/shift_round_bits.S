@@ -50,6 +50,32 @@
   csrwi vxsat, 0
 .endm
 
+// the values into vs2 and their shift amounts into vs1
+.macro operands values, shifts, vs2, vs1, load
+  la a0, \values
+  \load \vs2, (a0)
+  la a0, \shifts
+  \load \vs1, (a0)
+.endm
+
+// both scaling shifts of vs2 by vs1, each kept
+.macro scaling_shifts vs2, vs1, bytes, store
+  vssrl.vv v24, \vs2, \vs1
+  keep \bytes, \store
+  vssra.vv v24, \vs2, \vs1
+  keep \bytes, \store
+.endm
+
+// both clips of v8 by vs1, each kept with its vxsat
+.macro clips vs1, bytes, store
+  vnclipu.wv v24, v8, \vs1
+  keep \bytes, \store
+  keep_vxsat
+  vnclip.wv v24, v8, \vs1
+  keep \bytes, \store
+  keep_vxsat
+.endm
+
   .text
   .globl _start
 _start:
@@ -62,34 +88,17 @@ each_vxrm:
 
   # SEW 8, 128 elements
   vsetvli t0, x0, e8, m1, ta, ma
-  la a0, values8
-  vle8.v v1, (a0)
-  la a0, shifts8
-  vle8.v v2, (a0)
-  vssrl.vv v24, v1, v2
-  keep 128, vse8.v
-  vssra.vv v24, v1, v2
-  keep 128, vse8.v
+  operands values8, shifts8, v1, v2, vle8.v
+  scaling_shifts v1, v2, 128, vse8.v
 
   # SEW 16, 512 elements, and the clips of the same values to SEW 8
   vsetvli t0, x0, e16, m8, ta, ma
-  la a0, values16
-  vle16.v v8, (a0)
-  la a0, shifts16
-  vle16.v v16, (a0)
-  vssrl.vv v24, v8, v16
-  keep 1024, vse16.v
-  vssra.vv v24, v8, v16
-  keep 1024, vse16.v
+  operands values16, shifts16, v8, v16, vle16.v
+  scaling_shifts v8, v16, 1024, vse16.v
   vsetvli t0, x0, e8, m4, ta, ma
   la a0, narrow_shifts16
   vle8.v v16, (a0)
-  vnclipu.wv v24, v8, v16
-  keep 512, vse8.v
-  keep_vxsat
-  vnclip.wv v24, v8, v16
-  keep 512, vse8.v
-  keep_vxsat
+  clips v16, 512, vse8.v
 
   # SEW 32, 2048 elements in eight passes of 256, and the clips to SEW 16
   la s3, values32
@@ -100,18 +109,10 @@ each_pass:
   vsetvli t0, x0, e32, m8, ta, ma
   vle32.v v8, (s3)
   vle32.v v16, (s4)
-  vssrl.vv v24, v8, v16
-  keep 1024, vse32.v
-  vssra.vv v24, v8, v16
-  keep 1024, vse32.v
+  scaling_shifts v8, v16, 1024, vse32.v
   vsetvli t0, x0, e16, m4, ta, ma
   vle16.v v16, (s5)
-  vnclipu.wv v24, v8, v16
-  keep 512, vse16.v
-  keep_vxsat
-  vnclip.wv v24, v8, v16
-  keep 512, vse16.v
-  keep_vxsat
+  clips v16, 512, vse16.v
   addi s3, s3, 1024
   addi s4, s4, 1024
   addi s5, s5, 512
