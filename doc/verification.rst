@@ -988,8 +988,8 @@ empty, and a listed miss that is met again fails the report.
    * - ``rtl/ram/sim/*.v``
      - Simulation models of the register-file macros, which belong to the PDK.
 
-On this tree ``make coverage`` reported 97.4% of the line points (1,447 of 1,486) and 99.3% of the
-branch points (1,465 of 1,476) of the whole design and hit all 26 cover points. The table per unit below was taken on an
+On this tree ``make coverage`` reported 97.4% of the line points (1,451 of 1,490) and 99.3% of the
+branch points (1,470 of 1,480) of the whole design and hit all 26 cover points. The table per unit below was taken on an
 earlier tree with 146 top-level cases, in which the exclusions removed 51 line and 62 branch points and
 all 24 cover points were hit as well. Its whole-design row includes the RAM wrapper (1 line point and 2
 branch points), which has no row of its own.
@@ -1095,7 +1095,7 @@ m032 ``rtl/scp_perm_plan.sv``     datapath ``perm_cover_e16``                   
 m033 ``rtl/scp_alu_lane.sv``      datapath ``shift_round_bits``                  killed
 ==== ============================ ======== ===================================== ==========
 
-In the CI run of this tree ``make mutants`` killed 25 of the 30 rows and proved 3 equivalent with eqy.
+In the CI run of this tree ``make mutants`` killed 26 of the 31 rows and proved 3 equivalent with eqy.
 The two waived rows are not run, and none survived.
 
 .. table:: Rows not killed

@@ -157,16 +157,13 @@ not timed.
 
 ## Checks run for this version
 
-`.ci/run` ran on the final RTL, on this machine with eight jobs beside synthesis and layout runs, and
-reached `make mutants` after 32 minutes: `make lint`, `make elab` and `make formal` (eleven proof tasks and the simulation of
-their properties) passed, and `make test` gave 632 passed and 11 expected failures, each in the
-known-issues list of doc/verification.rst. Its one failure, the `scp_shadow` and `scp_seq` unit bench,
-planned a saturation for random ALU opcodes that included `vmv.x.s`, which the window now asserts
-against. The bench was corrected and passes, and the sixth soak test and the four tests that share the
-CSR access macro, added after that run, pass when run alone. `make coverage` gave 97.4% of lines
-(1,451 of 1,490), 99.3% of branches (1,470 of 1,480) and 26 of 26 cover points, and `make mutants`
-had not finished when this version was released: of its rows run by then, 3 were killed and 2 proved
-equivalent by eqy, and none survived. `make model JOBS=2` passed on the RTL before the `vmv.x.s` result left the ALU from its slot,
+`.ci/run` ran on a clean clone of this version's RTL and tests (only documents changed after it), on
+this machine with eight jobs, and passed in 25 minutes 33 seconds: `make lint`, `make elab` and
+`make formal` (eleven proof tasks and the simulation of their properties) passed, `make test` gave 635
+passed and 11 expected failures, each in the known-issues list of doc/verification.rst, `make coverage`
+gave 97.4% of lines (1,451 of 1,490), 99.3% of branches (1,470 of 1,480) and 26 of 26 cover points,
+and `make mutants` killed 26 of its 31 rows and proved 3 equivalent with eqy; the two waived rows are
+not run, and none survived. `make model JOBS=2` passed on the RTL before the `vmv.x.s` result left the ALU from its slot,
 each of its four Murphi models reporting no error, and was not run again, since none of them models the
 ALU select or the `vxsat` wait. The fifth soak of doc/verification.rst
 ran 390 fresh programs on the RTL before the fixes of design review findings 37 and 38, and saw no data
