@@ -2527,6 +2527,13 @@ Other known issues
        there. No test shows it.
      - Found by reading the arbitration. ``alu_chain_timing_move`` uses adds as consumers, whose sources
        are captured off the write bus.
+   * - The ALU and MAC cover streams draw operands at random, so a fault in logic that decides a result
+       only for rare bit patterns of an operand can pass them. ``shift_round_bits`` takes every bit
+       position through the rounding of the right shifts; the rounding of ``vaadd``, ``vasub`` and
+       ``vsmul`` has no such directed test.
+     - Found by reasoning from mutant m033, reported as passing the tests before ``shift_round_bits``
+       (that run was not repeated here). Random operands clear bits 0 to 6 of a byte beside a set bit 7
+       in one byte of 256, and the shift amount, round bit and kept bit must then let it decide.
    * - The response bound of a store counts from its last source read, which the load-store unit makes
        element by element after the response, so the bound does not limit how long a store holds back
        younger scalar instructions.
