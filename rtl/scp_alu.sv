@@ -116,6 +116,7 @@ module scp_alu
 
   // write buffer
   logic                                                               wb_push;
+  vrf_wr_t                                                            wreq_own;
   logic                                                               wb_pop;
   // reports take the tag, slot and last flag of the head
   /* verilator lint_off UNUSEDSIGNAL */
@@ -216,7 +217,7 @@ module scp_alu
         .i_free        (slot_free[s]),
         .i_pop         (slot_pop[s]),
         .i_wbus        (i_wbus),
-        .i_own         (o_wreq),
+        .i_own         (wreq_own),
         .i_own_grant   (i_wgnt),
         .i_eg_ready    (i_eg_ready),
         .i_grant       (slot_grant[s]),
@@ -488,9 +489,11 @@ module scp_alu
       .i_push       (wb_push),
       .i_write      (exec_write),
       .i_rdone_sent (rdone_sent_r),
+      .i_rdone_next (rdone_sent_nxt),
       .i_wgnt       (i_wgnt),
       .i_kill       (i_kill),
       .o_wreq       (o_wreq),
+      .o_own        (wreq_own),
       .o_pop        (wb_pop),
       .o_head       (wb_head),
       .o_head_killed(wb_head_killed),

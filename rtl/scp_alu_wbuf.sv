@@ -7,9 +7,11 @@ module scp_alu_wbuf
     input  logic                       i_push,
     input  alu_write_t                 i_write,
     input  logic       [ALU_SLOTS-1:0] i_rdone_sent,
+    input  logic       [ALU_SLOTS-1:0] i_rdone_next,
     input  logic                       i_wgnt,
     input  kill_t                      i_kill,
     output vrf_wr_t                    o_wreq,
+    output vrf_wr_t                    o_own,
     output logic                       o_pop,
     output alu_write_t                 o_head,
     output logic                       o_head_killed,
@@ -31,6 +33,8 @@ module scp_alu_wbuf
   logic                      wb_push_ahead;
   logic                      wb_second_ahead;
   logic                      wb_ahead;
+  logic                      req_valid_r;
+  logic                      req_valid_nxt;
 
   function automatic logic killed(tag_t tag);
     return i_kill.valid && tag_older(i_kill.tag, tag);
@@ -81,13 +85,21 @@ module scp_alu_wbuf
     wb_ahead = wb_keep[0] && wb_keep[1] ? wb_second_ahead : wb_push_ahead;
     wb_swap = wb_valid_nxt[1] && wb_ahead && !wb_nxt[0].chained && wb_nxt[1].slot != wb_nxt[0].slot;
     if (wb_swap) wb_nxt = {wb_nxt[0], wb_nxt[1]};
+
+    // the port's request valid leaves from a flop of its own, loaded with the next head's valid,
+    // write flag and read-done wait, i_rdone_next being the value that i_rdone_sent takes. the pop
+    // and the slots' own-write captures decode the same condition from the head entry.
+    req_valid_nxt = wb_valid_nxt[0] && wb_nxt[0].write &&
+        !(wb_nxt[0].last && !i_rdone_next[wb_nxt[0].slot]);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wb_valid_r <= '0;
+      wb_valid_r  <= '0;
+      req_valid_r <= 1'b0;
     end else begin
-      wb_valid_r <= wb_valid_nxt;
+      wb_valid_r  <= wb_valid_nxt;
+      req_valid_r <= req_valid_nxt;
     end
   end
 
@@ -95,11 +107,17 @@ module scp_alu_wbuf
     wb_r <= wb_nxt;
   end
 
-  assign o_wreq.valid = wb_valid_r[0] && wb_r[0].write && !wb_wait_rdone;
+  assign o_wreq.valid = req_valid_r;
   assign o_wreq.preg = wb_r[0].preg;
   assign o_wreq.eg = wb_r[0].eg;
   assign o_wreq.tag = wb_r[0].tag;
   assign o_wreq.data = wb_r[0].data;
+
+  assign o_own.valid = wb_valid_r[0] && wb_r[0].write && !wb_wait_rdone;
+  assign o_own.preg = wb_r[0].preg;
+  assign o_own.eg = wb_r[0].eg;
+  assign o_own.tag = wb_r[0].tag;
+  assign o_own.data = wb_r[0].data;
 
   assign o_pop = wb_pop;
   assign o_head = wb_r[0];
@@ -115,6 +133,8 @@ module scp_alu_wbuf
   a_wb_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_swap |->
       wb_nxt[0].slot != wb_nxt[1].slot);
+  a_wreq_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wreq.valid == o_own.valid);
   a_wb_swap_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_swap |=> o_wreq.valid);
 
