@@ -53,15 +53,17 @@ module scp_alu
   logic       [      NRP-1:0]                                         rreq_entry_nxt;
 
   // next read requests for each outcome of the grant and the pop
-  logic       [ALU_SLOTS-1:0][           1:0][       1:0][   NRP-1:0] slot_req_valid;
-  logic       [ALU_SLOTS-1:0][           1:0][       1:0][   NRP-1:0] slot_req_entry;
-  logic       [ALU_SLOTS-1:0][           1:0][       1:0][   NRP-1:0] slot_req_chained;
-  vrf_rreq_t  [ALU_SLOTS-1:0][           1:0][       1:0][   NRP-1:0] slot_req;
-  vrf_rreq_t  [          1:0][   ALU_SLOTS:0][   NRP-1:0]             scenario_rreq;
-  logic       [          1:0][   ALU_SLOTS:0][   NRP-1:0][SLOT_W-1:0] scenario_slot;
-  logic       [          1:0][   ALU_SLOTS:0][   NRP-1:0]             scenario_entry;
+  logic       [ALU_SLOTS-1:0][           1:0][          1:0][NRP-1:0] slot_req_valid;
+  logic       [ALU_SLOTS-1:0][           1:0][          1:0][NRP-1:0] slot_req_entry;
+  logic       [ALU_SLOTS-1:0][           1:0][          1:0][NRP-1:0] slot_req_chained;
+  vrf_rreq_t  [ALU_SLOTS-1:0][           1:0][          1:0][NRP-1:0] slot_req;
+  logic       [          1:0][       NRP-1:0][ALU_SLOTS-1:0]          offer_valid;
+  logic       [          1:0][       NRP-1:0][ALU_SLOTS-1:0]          offer_chained;
+  logic       [          1:0][       NRP-1:0][ALU_SLOTS-1:0]          offer_entry;
+  vrf_rreq_t  [          1:0][       NRP-1:0][ALU_SLOTS-1:0]          offer;
+  logic       [          1:0][       NRP-1:0][ALU_SLOTS-1:0]          offer_win;
   vrf_rreq_t  [          1:0][       NRP-1:0]                         rreq_pick;
-  logic       [          1:0][       NRP-1:0][SLOT_W-1:0]             rreq_slot_pick;
+  logic       [          1:0][       NRP-1:0][   SLOT_W-1:0]          rreq_slot_pick;
   logic       [          1:0][       NRP-1:0]                         rreq_entry_pick;
 
   // issue select
@@ -244,35 +246,18 @@ module scp_alu
 
   // read request per port, oldest first, except that a chained entry goes ahead. it must hold its
   // other operands when the capture comes, or it loses its issue cycle. vmv.x.s goes ahead as well
-  // because every younger response waits for its result. the requests are arbitrated for every slot
-  // that may pop its head in this cycle and for none, and for the port's registered request granted
-  // and not, and issue select and then the grant pick one of the outcomes at the end, to keep them
-  // off the long path.
-  for (genvar g = 0; g < 2; g++) begin : g_grant
-    for (genvar k = 0; k <= ALU_SLOTS; k++) begin : g_request
-      always_comb begin
-        for (int p = 0; p < NRP; p++) begin
-          scenario_rreq[g][k][p]  = '0;
-          scenario_slot[g][k][p]  = '0;
-          scenario_entry[g][k][p] = 1'b0;
-          for (int s = 0; s < ALU_SLOTS; s++) begin
-            logic beaten;
-            beaten = 1'b0;
-            for (int t = 0; t < ALU_SLOTS; t++) begin
-              logic chained_first;
-              logic same_rank;
-              logic ahead;
-              chained_first = slot_req_chained[t][g][t==k][p] && !slot_req_chained[s][g][s==k][p];
-              same_rank = slot_req_chained[t][g][t==k][p] == slot_req_chained[s][g][s==k][p];
-              ahead = chained_first || same_rank && slot_older[t][s];
-              if (t != s && slot_req_valid[t][g][t==k][p] && ahead) beaten = 1'b1;
-            end
-            if (slot_req_valid[s][g][s==k][p] && !beaten) begin
-              scenario_rreq[g][k][p]  = slot_req[s][g][s==k][p];
-              scenario_slot[g][k][p]  = SLOT_W'(s);
-              scenario_entry[g][k][p] = slot_req_entry[s][g][s==k][p];
-            end
-          end
+  // because every younger response waits for its result. each slot offers its requests for a pop of
+  // its head and for none, and the pop from issue select, which settles before the captures off the
+  // write bus, picks one in front of the arbitration. the requests are arbitrated for the port's
+  // registered request granted and not, and the grant picks one of the outcomes at the end.
+  always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      for (int p = 0; p < NRP; p++) begin
+        for (int s = 0; s < ALU_SLOTS; s++) begin
+          offer_valid[g][p][s] = slot_req_valid[s][g][slot_pop[s]][p];
+          offer_chained[g][p][s] = slot_req_chained[s][g][slot_pop[s]][p];
+          offer_entry[g][p][s] = slot_req_entry[s][g][slot_pop[s]][p];
+          offer[g][p][s] = slot_req[s][g][slot_pop[s]][p];
         end
       end
     end
@@ -280,14 +265,32 @@ module scp_alu
 
   always_comb begin
     for (int g = 0; g < 2; g++) begin
-      rreq_pick[g] = scenario_rreq[g][ALU_SLOTS];
-      rreq_slot_pick[g] = scenario_slot[g][ALU_SLOTS];
-      rreq_entry_pick[g] = scenario_entry[g][ALU_SLOTS];
-      for (int s = 0; s < ALU_SLOTS; s++) begin
-        if (slot_pop[s]) begin
-          rreq_pick[g] = scenario_rreq[g][s];
-          rreq_slot_pick[g] = scenario_slot[g][s];
-          rreq_entry_pick[g] = scenario_entry[g][s];
+      for (int p = 0; p < NRP; p++) begin
+        for (int s = 0; s < ALU_SLOTS; s++) begin
+          logic beaten;
+          beaten = 1'b0;
+          for (int t = 0; t < ALU_SLOTS; t++) begin
+            logic chained_first;
+            logic same_rank;
+            logic ahead;
+            chained_first = offer_chained[g][p][t] && !offer_chained[g][p][s];
+            same_rank = offer_chained[g][p][t] == offer_chained[g][p][s];
+            ahead = chained_first || same_rank && slot_older[t][s];
+            if (t != s && offer_valid[g][p][t] && ahead) beaten = 1'b1;
+          end
+          offer_win[g][p][s] = offer_valid[g][p][s] && !beaten;
+        end
+
+        // the winner is one-hot, so its request is or-ed in rather than chained through a
+        // priority multiplexer
+        rreq_pick[g][p] = '0;
+        rreq_slot_pick[g][p] = '0;
+        rreq_entry_pick[g][p] = 1'b0;
+        for (int s = 0; s < ALU_SLOTS; s++) begin
+          rreq_pick[g][p] = rreq_pick[g][p] |
+              (offer[g][p][s] & {$bits(vrf_rreq_t) {offer_win[g][p][s]}});
+          rreq_slot_pick[g][p] = rreq_slot_pick[g][p] | (SLOT_W'(s) & {SLOT_W{offer_win[g][p][s]}});
+          rreq_entry_pick[g][p] = rreq_entry_pick[g][p] | (offer_entry[g][p][s] && offer_win[g][p][s]);
         end
       end
     end
@@ -587,6 +590,12 @@ module scp_alu
           slot_req_entry[s][0][1][p] == slot_req_entry[s][1][1][p] &&
           slot_req_chained[s][0][0][p] == slot_req_chained[s][1][0][p] &&
           slot_req_chained[s][0][1][p] == slot_req_chained[s][1][1][p]);
+    end
+  end
+  for (genvar g = 0; g < 2; g++) begin : g_win_check
+    for (genvar p = 0; p < NRP; p++) begin : g_port
+      a_one_winner :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(offer_win[g][p]));
     end
   end
   a_one_issue :
