@@ -626,8 +626,11 @@ Operands
   the next cycle instead. The old destination operand is never captured. It waits for its write and is
   then read. An entry is chained when it captured or waits for a source or v0 operand, or when the last
   EG of its vs1 or vs2 group is not yet written, and a chained entry gets its reads ahead of older
-  requests. Each read request leaves from a register, precomputed for every possible pop and grant
-  outcome so that the grant passes through one multiplexer into the request register.
+  requests. Each read request leaves from a register. Each slot works out its next requests for a
+  pop of its head and for none, and its pop bit from issue select, which settles before the captures
+  off the write bus, picks one of them ahead of the arbitration. The arbitration runs for the port's
+  registered request granted and for it not granted, so that the grant passes through one multiplexer
+  into the request register.
 Select
   A head entry is complete when each operand is held, was granted a read in the cycle before, or waits
   for the EG at the head of the unit's own write buffer. An operand captured off the write bus counts
@@ -648,6 +651,9 @@ Execute
   unchained EG of another slot, so an older EG that lost its bank cannot cost the chain a second write.
   A chained last EG moves ahead only once its read-done report has been sent, and an entry that writes
   nothing (``vmv.x.s``) never moves ahead, so the waiting request is never withdrawn.
+  The valid of the write request leaves from a register of its own, loaded with the valid, write flag
+  and read-done wait of the next head entry. The pop and the own-write captures of the slots decode the
+  same condition from the head entry, so that their load stays off the port.
 Chaining
   An ALU producer writes EG0 in c0. A consumer waiting for it is selected in c0 with the EG taken from
   the write-buffer head, executes in c1 and is written in c2. A narrowing consumer needs EG1 and is

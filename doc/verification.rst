@@ -1566,9 +1566,10 @@ Each unit was synthesized whole with ``make synth UNIT=scp_<unit> FLOW_VARIANT=w
    ============== ======= =========== =========================================================================
    Unit           Cells   Setup slack Tree and worst path
    ============== ======= =========== =========================================================================
-   ``scp_alu``    187,211 360.4 ps    Tree with the registered LSU read-port select and the ALU read requests
-                                      worked out for both grant outcomes, before the execute register moved
-                                      into ``scp_alu_exec``.
+   ``scp_alu``    184,841 172.1 ps    This tree. From ``i_wbus`` through the captures of a slot and the read
+                                      arbitration to ``o_rreq``. The write request leaves at 172.1 ps, with
+                                      207.9 ps to spare within the 380 ps of ``wreq``. Worst hold slack
+                                      26.9 ps at the fast corner.
    ``scp_mac``    107,085 89.5 ps     Tree with the running total in the multiply stage, before the
                                       multiplicand reuse of the widening forms.
    ``scp_rq``     114,541 426.1 ps    Tree after the split of the queue, before the stage registers moved into
@@ -1652,7 +1653,7 @@ where it passes, is therefore given at most 2,500 ps by all the runs on it toget
 edge of the block keeps the delays of the block port, and ``i_rst_n`` reaches a unit at 1,000 ps, which
 leaves 250 ps for the reset buffer tree of the block top.
 
-The boundary times were set from the whole-block synthesis of this tree. Each unit was timed alone with
+The boundary times were set from the whole-block synthesis of an earlier tree. Each unit was timed alone with
 zero port delays for the latest arrival at each output, the latest time each input can arrive, and the
 delay of every path from an input to an output. Each boundary time splits the slack of the longest
 chain through its net evenly between the runs on that chain. The chains with the least slack are:
@@ -2563,15 +2564,6 @@ Other known issues
        missed after two attempts (Layout runs), and the layouts of ``scp_vrf_bank`` and
        ``scp_perm_reduce`` were not run again for this version. The earlier passing layout of ``scp_shadow`` used the
        earlier port delays.
-   * - ``make synth UNIT=scp_alu FLOW_VARIANT=whole`` and ``make sta UNIT=scp_alu FLOW_VARIANT=whole``
-       on this tree miss by 7.7 ps at the slow corner, from the write buffer's head register to
-       ``o_wreq``, against the 380 ps of ``wreq``. The paths from ``i_wbus`` to the read requests have
-       5.5 ps.
-     - The request valid is decoded from the head entry through the read-done wait of its slot, and its
-       driver also feeds the pop logic. Driving the valid from flops of its own in ``scp_alu_wbuf`` (a
-       registered write flag and the head's read-done wait decoded by slot) gave +5.5 ps on the same
-       target, but it is not in this tree, because the whole-block synthesis and gate-level runs have
-       not been repeated with it.
    * - In the whole-block netlist the write path through ``scp_vrf`` takes 738.0 ps from its
        ``wreq`` inputs to its ``wbus`` outputs, 68.0 ps past the 670 ps that the unit budgets give it.
      - The path meets the clock by 198.4 ps, because the units on either side use less than their
