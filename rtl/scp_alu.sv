@@ -290,7 +290,8 @@ module scp_alu
           rreq_pick[g][p] = rreq_pick[g][p] |
               (offer[g][p][s] & {$bits(vrf_rreq_t) {offer_win[g][p][s]}});
           rreq_slot_pick[g][p] = rreq_slot_pick[g][p] | (SLOT_W'(s) & {SLOT_W{offer_win[g][p][s]}});
-          rreq_entry_pick[g][p] = rreq_entry_pick[g][p] | (offer_entry[g][p][s] && offer_win[g][p][s]);
+          rreq_entry_pick[g][p] = rreq_entry_pick[g][p] |
+              (offer_entry[g][p][s] && offer_win[g][p][s]);
         end
       end
     end
