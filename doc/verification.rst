@@ -1530,7 +1530,7 @@ netlist in ``NETLIST``.
 Whole block
 ~~~~~~~~~~~
 
-The whole block of this tree was synthesized with ``make synth`` (1,065,402 cells, each unit mapped on
+The whole block of this tree was synthesized with ``make synth`` (1,062,176 cells, each unit mapped on
 its own) and timed with ``make sta``. It meets the 2,500 ps clock with no failing endpoint:
 
 .. table:: ``make sta`` on the whole block (ps)
@@ -1538,22 +1538,30 @@ its own) and timed with ``make sta``. It meets the 2,500 ps clock with no failin
    ====== ============ ===========
    Corner Setup slack  Hold slack
    ====== ============ ===========
-   Slow   198.4        51.2
+   Slow   207.1        52.3
    Fast   944.9        1.7
    ====== ============ ===========
 
-The worst setup path is the write path, from the write buffer of ``scp_mask`` (``o_done_tag``) through
-the write arbitration of ``scp_vrf`` to the read-request state of ``scp_alu``, with 198.4 ps. It leaves
-``scp_mask`` at 140.6 ps against the 380 ps of ``wreq`` and ``scp_vrf`` at 878.6 ps against the 1,050 ps
-of ``wbus``, so the register file takes 738.0 ps of its 670 ps here, because every unit that captures
-the write bus loads the net. The path from the bypass register of a ``scp_vrf`` bank through ``rdata``
-into the carry-save sums of the ``scp_mac`` multiply stage comes next, with 207.1 ps, and leaves
-``scp_vrf`` at 558.7 ps, within the 670 ps of ``rdata``. The worst path inside ``scp_lsu`` has 485.5 ps.
-The paths from ``i_rst_n`` have 664.7 ps of setup slack at the slow corner and 47.6 ps of hold slack at
-the fast corner (to ``o_resp_valid``). The worst hold path runs from the write data register of a
-register-file bank to a macro data pin, whose hold time is
-50 ps. ``make netlist-test`` and ``make netlist-reset`` pass on
-this netlist (Gate-level checks).
+The worst setup path runs from the bypass register of a ``scp_vrf`` bank through ``rdata`` into the
+carry-save sums of the ``scp_mac`` multiply stage, with 207.1 ps, and leaves ``scp_vrf`` at 558.7 ps,
+within the 670 ps of ``rdata``. A path inside ``scp_mac``, from its operand queue to the same sums,
+comes next with 231.1 ps. The write path, from the write buffer of ``scp_mask`` (``o_done_tag``)
+through the write arbitration of ``scp_vrf`` to the read-request state of ``scp_alu``, has 312.4 ps. It
+leaves ``scp_mask`` at 140.6 ps against the 380 ps of ``wreq`` and ``scp_vrf`` at 913.9 ps against the
+1,050 ps of ``wbus``, so the register file takes 773.3 ps of its 670 ps here, because every unit that
+captures the write bus loads the net. The last gate of that ``wbus`` bit drives 37 inputs, 25 of them
+in the four ALU slots, and takes 170.0 ps. The worst path inside ``scp_lsu`` has 422.3 ps. The paths
+from ``i_rst_n`` have 754.2 ps of setup slack at the slow corner and 47.6 ps of hold slack at the fast
+corner (to ``o_resp_valid``). The worst hold path runs from the write data register of a register-file
+bank to a macro data pin, whose hold time is 50 ps. ``make netlist-test`` and ``make netlist-reset``
+pass on this netlist (Gate-level checks).
+
+The figures before placement move by tens of picoseconds between syntheses of unchanged modules. On the
+tree before the ALU's write request valid left from a register of its own, the same write path left
+``scp_vrf`` after 738.0 ps and the worst path inside ``scp_lsu`` had 485.5 ps, with the RTL of both
+units as now. The slot RTL of ``scp_alu`` is also unchanged, and its captures load each ``wbus`` bit
+with 12.9 fF at most in the unit synthesis of that tree (``make synth UNIT=scp_alu FLOW_VARIANT=whole``)
+and with 13.5 fF at most in that of this tree, on a different bit.
 
 Units alone
 ~~~~~~~~~~~
@@ -1680,7 +1688,7 @@ passes through the write bus, which ``scp_vrf`` does not register because of the
 (*Scarp-VPU microarchitecture*, section Register file), and the bus is a net to every unit that captures
 from it, which no run lays out. The figures were taken with no load on the unit outputs. In the
 whole-block netlist, where the write bus drives the gates of every capturing unit directly, the chain
-takes 743.6 ps in ``scp_vrf`` (Whole block), 73.6 ps over its budget. The run of ``scp_vrf`` sees 4 fF
+takes 773.3 ps in ``scp_vrf`` on this tree (Whole block), 103.3 ps over its budget. The run of ``scp_vrf`` sees 4 fF
 on ``wbus``, and ``make sta-block`` adds the input pins of the units but not the wire between them, so
 the wire of this net is timed nowhere.
 
@@ -2012,9 +2020,9 @@ Verilator (``test_harness_case`` of ``dv/tb/test_top.py``, built in ``build/tb/h
 checks those offsets and the rename probe. In a copy of ``tb_netlist.v`` that adds one to the rename
 tag, ``netlist_smoke`` fails in the write comparison.
 
-Both targets pass on the whole-block netlist of the final RTL, 1,065,402 cells (Synthesis and timing),
-with the rename-port tags and the write comparison of this harness. ``netlist_smoke`` took 319 s in
-Icarus beside other runs, and the peak of ``make netlist-test`` was 10.9 GB. Six responses were not
+Both targets pass on the whole-block netlist of the final RTL, 1,062,176 cells (Synthesis and timing),
+with the rename-port tags and the write comparison of this harness. ``netlist_smoke`` took 186 s in
+Icarus, and the peak of ``make netlist-test`` was 10.9 GB. Six responses were not
 measured against the bound, because the harness has no read probe. The netlist check was also shown to
 fail on a small stand-in
 for ``scp_vpu`` whose ``o_axi_arvalid`` comes from a flop without reset: ``netlist_reset`` fails with
@@ -2564,9 +2572,10 @@ Other known issues
        missed after two attempts (Layout runs), and the layouts of ``scp_vrf_bank`` and
        ``scp_perm_reduce`` were not run again for this version. The earlier passing layout of ``scp_shadow`` used the
        earlier port delays.
-   * - In the whole-block netlist the write path through ``scp_vrf`` takes 738.0 ps from its
-       ``wreq`` inputs to its ``wbus`` outputs, 68.0 ps past the 670 ps that the unit budgets give it.
-     - The path meets the clock by 198.4 ps, because the units on either side use less than their
+   * - In the whole-block netlist the write path through ``scp_vrf`` takes 773.3 ps from its
+       ``wreq`` inputs to its ``wbus`` outputs, 103.3 ps past the 670 ps that the unit budgets give it.
+       It took 738.0 ps in the synthesis of the tree before, with the same ``scp_vrf`` RTL.
+     - The path meets the clock by 312.4 ps, because the units on either side use less than their
        budgets, but a ``scp_vrf`` top laid out to its own budgets would miss there. Every unit that
        captures the write bus loads the net, and before placement the load is buffered as a chain. The
        fix is a registered ``wbus`` boundary or a shorter capture path in the units, and has not been

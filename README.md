@@ -126,11 +126,13 @@ waits. Its load-stream figures are those of the named tests' own short streams o
 streams fall below one beat per cycle on it, and three of the four convolution cases miss, so none of
 these figures holds on a memory that can leave a burst waiting without bound.
 
-`make synth` and `make sta` on the final RTL give 1,065,402 cells, meeting the 2,500 ps clock with
-198.4 ps of setup slack at the slow corner and 1.7 ps of hold slack at the fast corner, and 664.7 ps and
+`make synth` and `make sta` on the final RTL give 1,062,176 cells, meeting the 2,500 ps clock with
+207.1 ps of setup slack at the slow corner and 1.7 ps of hold slack at the fast corner, and 754.2 ps and
 47.6 ps on the reset paths. The figures are before placement, with the port constraints of the layout
 runs (Synthesis and timing in doc/verification.rst). `make netlist-test` and `make netlist-reset`
-pass on this netlist in Icarus.
+pass on this netlist in Icarus. `make synth UNIT=scp_alu FLOW_VARIANT=whole` and
+`make sta UNIT=scp_alu FLOW_VARIANT=whole` meet the port budgets of `scp_alu` with 172.1 ps of setup
+slack.
 
 ## Layout
 
