@@ -988,8 +988,8 @@ empty, and a listed miss that is met again fails the report.
    * - ``rtl/ram/sim/*.v``
      - Simulation models of the register-file macros, which belong to the PDK.
 
-On this tree ``make coverage`` reported 97.4% of the line points (1,451 of 1,490) and 99.3% of the
-branch points (1,470 of 1,480) of the whole design and hit all 26 cover points. The table per unit below was taken on an
+On this tree ``make coverage`` reported 97.4% of the line points (1,454 of 1,493) and 99.3% of the
+branch points (1,466 of 1,476) of the whole design and hit all 26 cover points. The table per unit below was taken on an
 earlier tree with 146 top-level cases, in which the exclusions removed 51 line and 62 branch points and
 all 24 cover points were hit as well. Its whole-design row includes the RAM wrapper (1 line point and 2
 branch points), which has no row of its own.

@@ -160,10 +160,10 @@ not timed.
 ## Checks run for this version
 
 `.ci/run` ran on a clean clone of this version's RTL and tests (only documents changed after it), on
-this machine with eight jobs, and passed in 25 minutes 33 seconds: `make lint`, `make elab` and
+this machine with eight jobs, and passed in 24 minutes 24 seconds: `make lint`, `make elab` and
 `make formal` (eleven proof tasks and the simulation of their properties) passed, `make test` gave 635
 passed and 11 expected failures, each in the known-issues list of doc/verification.rst, `make coverage`
-gave 97.4% of lines (1,451 of 1,490), 99.3% of branches (1,470 of 1,480) and 26 of 26 cover points,
+gave 97.4% of lines (1,454 of 1,493), 99.3% of branches (1,466 of 1,476) and 26 of 26 cover points,
 and `make mutants` killed 26 of its 31 rows and proved 3 equivalent with eqy; the two waived rows are
 not run, and none survived. `make model JOBS=2` passed on the RTL before the `vmv.x.s` result left the ALU from its slot,
 each of its four Murphi models reporting no error, and was not run again, since none of them models the
